@@ -1,0 +1,722 @@
+.. ============================================================================
+.. interface.rst : ports, formats, registers and behaviour of hx_xeng
+.. ============================================================================
+
+=====================================
+Holbrook-XENG Interface Specification
+=====================================
+
+1 Design
+========
+
+Holbrook-XENG (``hx_xeng``) is the X-engine of an FX correlator. Antenna
+packets arrive on a 512-bit AXI4-Stream port and are corner-turned into a frame
+buffer. Tile engines form the complex products of every signal pair for one
+channel at a time, and a long-term accumulator adds each finished tile-channel
+into 2x32-bit words in external memory over an AXI4 master port. Two memory
+regions alternate between accumulation and readout. Finished integrations
+leave on a 512-bit AXI4-Stream port as data packets followed by weight
+packets. Software controls the block through an AXI4-Lite slave.
+
+The whole block runs on one clock (``clk``, 480 MHz) with one reset
+(``rst_n``). This document gives everything that is visible at the ports and
+registers, and the interfaces between the units. Values that verification
+needs are given once, here. The shared widths, field positions and codes are in
+the include file ``rtl/hx_defs.vh``, named ``HX_*``.
+
+1.1 Builds
+----------
+
+Two builds are shipped from one top level. The build is chosen by the file
+list (``rtl/hx_xeng_large.f`` or ``rtl/hx_xeng_small.f``), which defines
+``HX_BUILD_LARGE`` or ``HX_BUILD_SMALL``. The top-level parameters
+``NUM_ANT`` and ``NUM_ENG`` take their defaults from that define, and any other
+pair stops elaboration.
+
+The build figures are listed below.
+
+=====================================  =========  =========
+Figure                                 Large      Small
+=====================================  =========  =========
+``NUM_ANT`` (antennas)                 64         32
+Signals (2 polarizations each)         128        64
+``NUM_ENG`` (tile engines)             4          1
+Tiles, full polarization (T)           36         10
+Tiles, parallel hand (T)               20         6
+Rounds per frame, full polarization    9          10
+Antenna pairs in a weight packet       2,080      528
+Frame buffer slots                     6          6
+Slot size                              128 KB     64 KB
+=====================================  =========  =========
+
+1.2 Terms
+---------
+
+A *frame* is 4 channels by 256 time samples of every antenna. Channel group
+``g`` holds channels 4g to 4g+3, and ``G`` groups (1 to 256) are active. A frame
+is identified by its key (t, g), where t is the 32-bit time frame index.
+
+Time indices are compared in serial-number arithmetic modulo 2^32: t1 is later
+than t0 when (t1 - t0) mod 2^32 lies in 1 to 2^31-1. A difference of exactly
+2^31 is neither later nor earlier, and is treated as not later. Key (t1, g1) is
+later than key (t0, g0) when t1 is later than t0, or t1 equals t0 and g1 > g0.
+Every comparison of t in the block uses this rule.
+
+An *integration* covers 2^n consecutive time indices (n = 0 to 10) of every
+active group, aligned so that its index I = t >> n is the same for all of its
+frames.
+
+2 Ports
+=======
+
+All ports are synchronous to ``clk``. Signals named ``*_tready``, ``*ready``
+and ``*valid`` follow the AXI handshake: a transfer happens on a rising edge at
+which both valid and ready are high, and a valid, once raised, stays high with
+its payload unchanged until the transfer.
+
+2.1 Clock, reset and interrupt
+------------------------------
+
+===========  ===  =====  =======================================================
+Port         Dir  Width  Description
+===========  ===  =====  =======================================================
+``clk``      in   1      Block clock, 480 MHz
+``rst_n``    in   1      Reset, active low. Asserted asynchronously, released
+                         two ``clk`` edges after it rises (section 7.1)
+``irq``      out  1      Interrupt, active high, level (section 5.5)
+===========  ===  =====  =======================================================
+
+2.2 Input stream ``s_axis``
+---------------------------
+
+==================  ===  =====  ==================================================
+Port                Dir  Width  Description
+==================  ===  =====  ==================================================
+``s_axis_tdata``    in   512    Packet beat; byte k is ``tdata[8k+7:8k]``
+``s_axis_tkeep``    in   64     Must be all ones on every beat
+``s_axis_tlast``    in   1      Last beat of a packet
+``s_axis_tvalid``   in   1      Beat valid
+``s_axis_tready``   out  1      High in every cycle outside reset
+==================  ===  =====  ==================================================
+
+``s_axis_tready`` is low only while the block is in reset, so the port accepts
+one beat every cycle. Packets that cannot be used are discarded and counted
+(section 3.3).
+
+2.3 Output stream ``m_axis``
+----------------------------
+
+==================  ===  =====  ==================================================
+Port                Dir  Width  Description
+==================  ===  =====  ==================================================
+``m_axis_tdata``    out  512    Packet beat (section 4.2)
+``m_axis_tkeep``    out  64     All ones
+``m_axis_tlast``    out  1      Last beat of a packet
+``m_axis_tvalid``   out  1      Beat valid
+``m_axis_tready``   in   1      Any pattern of backpressure is allowed
+==================  ===  =====  ==================================================
+
+2.4 Memory master ``m_axi``
+---------------------------
+
+The AXI4 master has a 32-bit address and 512-bit data. The table below lists
+its signals. Signals not listed (user, region, QoS) are not present.
+
+================================  ===  =====  ========================================
+Port                              Dir  Width  Value or use
+================================  ===  =====  ========================================
+``m_axi_awid``, ``m_axi_arid``    out  1      0 for RMW traffic, 1 for readout reads
+``m_axi_awaddr``, ``m_axi_araddr`` out 32     Byte address, burst aligned
+``m_axi_awlen``, ``m_axi_arlen``  out  8      Beats minus one
+``m_axi_awsize``, ``m_axi_arsize`` out 3      6 (64 bytes)
+``m_axi_awburst``, ``m_axi_arburst`` out 2    1 (INCR)
+``m_axi_awlock``, ``m_axi_arlock`` out 1      0
+``m_axi_awcache``, ``m_axi_arcache`` out 4    4'b0011
+``m_axi_awprot``, ``m_axi_arprot`` out 3      0
+``m_axi_awvalid/awready``         o/i  1      Write address handshake
+``m_axi_wdata``                   out  512    Write data
+``m_axi_wstrb``                   out  64     All ones
+``m_axi_wlast``                   out  1      Last beat of a burst
+``m_axi_wvalid/wready``           o/i  1      Write data handshake
+``m_axi_bid``                     in   1      Write response ID
+``m_axi_bresp``                   in   2      Ignored apart from the assertion checker
+``m_axi_bvalid/bready``           i/o  1      ``bready`` high outside reset
+``m_axi_arvalid/arready``         o/i  1      Read address handshake
+``m_axi_rid``                     in   1      Read data ID
+``m_axi_rdata``                   in   512    Read data
+``m_axi_rresp``                   in   2      Ignored apart from the assertion checker
+``m_axi_rlast``                   in   1      Last beat of a burst
+``m_axi_rvalid/rready``           i/o  1      ``rready`` high outside reset
+================================  ===  =====  ========================================
+
+The master relies on the AXI ordering rule that responses with one ID return in
+request order. Reads with ID 0 and ID 1 may return interleaved. A read is issued
+only when room for all of its data is reserved, so ``m_axi_rready`` is high in
+every cycle outside reset. ``m_axi_bready`` is also always high outside reset.
+A write address is issued only when its data is ready, and write data never
+leads its address by more than one burst. Bursts are 8 beats (512 bytes) and
+never cross a 4 KB boundary.
+
+2.5 Register slave ``s_axil``
+-----------------------------
+
+The AXI4-Lite slave has a 12-bit byte address and 32-bit data.
+
+=====================================  ===  =====  ==================================
+Port                                   Dir  Width  Description
+=====================================  ===  =====  ==================================
+``s_axil_awaddr``, ``s_axil_araddr``   in   12     Byte address; bits 1:0 ignored
+``s_axil_awprot``, ``s_axil_arprot``   in   3      Ignored
+``s_axil_awvalid/awready``             i/o  1      Write address handshake
+``s_axil_wdata``                       in   32     Write data
+``s_axil_wstrb``                       in   4      Byte enables
+``s_axil_wvalid/wready``               i/o  1      Write data handshake
+``s_axil_bresp``                       out  2      0 OKAY, 2 SLVERR
+``s_axil_bvalid/bready``               o/i  1      Write response handshake
+``s_axil_arvalid/arready``             i/o  1      Read address handshake
+``s_axil_rdata``                       out  32     Read data
+``s_axil_rresp``                       out  2      0 OKAY, 2 SLVERR
+``s_axil_rvalid/rready``               o/i  1      Read data handshake
+=====================================  ===  =====  ==================================
+
+The slave accepts one write and one read at a time. The write address and data
+may arrive in either order or together. A write takes effect in the cycle after
+both have been accepted, and its response follows. A read returns the register
+value of the cycle in which its address is accepted. When a read and a write to
+one register are accepted in the same cycle, the read returns the old value.
+Byte enables apply to RW registers. Control (``CTRL``) and write-one-to-clear
+bits act only on bytes whose enable is set.
+
+3 Input Packets
+===============
+
+3.1 Packet format
+-----------------
+
+Each packet carries one antenna, one channel group and one frame. It is a header
+beat followed by the payload. At 4 bits the payload is 2,048 bytes (32 beats),
+and at 8 bits it is 4,096 bytes (64 beats). ``tlast`` is set on the last payload
+beat only.
+
+The header fields are listed below. Bits not listed are ignored.
+
+============  ==========  ======================================================
+Field         Bits        Value
+============  ==========  ======================================================
+MAGIC         31:0        ``HX_IN_MAGIC`` = 0x4858_4E47
+VERSION       39:32       ``HX_IN_VERSION`` = 1
+WIDTH         47:40       0 for 4-bit samples, 1 for 8-bit samples
+ANTENNA       55:48       Antenna number, 0 to ``NUM_ANT``-1
+GROUP         79:64       Channel group g
+LENGTH        95:80       Payload length in bytes (2,048 or 4,096)
+T             127:96      Time frame index t
+============  ==========  ======================================================
+
+3.2 Payload order
+-----------------
+
+The payload runs in channel-major, then time, then polarization order. At 4 bits
+a sample is one byte, with the real part in bits 7:4 and the imaginary part in
+bits 3:0, each two's complement from -8 to 7. Payload beat b (0 to 31) holds
+channel c = b / 8 and times 32(b mod 8) to 32(b mod 8)+31. Byte k of the beat
+holds time 32(b mod 8) + k/2 and polarization k mod 2 (0 is X, 1 is Y).
+
+At 8 bits a sample is two bytes, real then imaginary, each two's complement from
+-128 to 127. Payload beat b (0 to 63) holds channel b / 16 and times 16(b mod 16)
+to 16(b mod 16)+15. Bytes 4m to 4m+3 hold time 16(b mod 16) + m as X real, X
+imaginary, Y real, Y imaginary.
+
+Signal s of the correlation matrix is antenna s / 2, polarization s mod 2.
+
+3.3 Packet outcomes
+-------------------
+
+Each packet is counted under exactly one outcome, decided in the order of the
+table below. The first column names the event counter (section 5.4). The header
+checks use the active configuration (section 5.3).
+
+========================  ====================================================================
+Outcome                   Condition
+========================  ====================================================================
+``STOPPED_PKT``           The block is not running (a packet that starts while stopped)
+``BAD_MAGIC``             MAGIC differs from ``HX_IN_MAGIC``
+``BAD_VERSION``           VERSION differs from 1
+``BAD_WIDTH``             WIDTH is not the configured sample width code
+``BAD_ANTENNA``           ANTENNA is ``NUM_ANT`` or more, or its enable bit is clear
+``BAD_GROUP``             GROUP is ``G`` or more
+``BAD_LENGTH``            LENGTH is not the payload length of the configured width
+``BAD_KEEP``              ``tkeep`` is not all ones on the header beat
+``TRUNCATED``             ``tlast`` on the header beat
+``LATE``                  The key is not later than the high-water mark, or belongs to a
+                          closed frame that still waits for its token and whose antenna bit
+                          is clear, or is older than both frames of a full window (3.4)
+``DUPLICATE``             The frame is open or closed-waiting and already holds this antenna
+``DROPPED_PKT``           The frame was opened as dropped (no free slot)
+``UNANCHORED``            A new frame whose t is not anchored (3.5)
+``BAD_KEEP``              ``tkeep`` not all ones on a payload beat
+``TRUNCATED``             ``tlast`` before the expected last payload beat
+``OVERLONG``              No ``tlast`` on the expected last payload beat; the beats up to and
+                          including the next ``tlast`` are discarded
+``PKT_ACCEPTED``          None of the above: the antenna's bit is set in its frame
+========================  ====================================================================
+
+The first nine outcomes are decided from the header beat. A packet rejected at
+the header is discarded up to and including its ``tlast`` beat. A packet that
+passes the header and the frame checks is written to its frame's slot as it
+arrives. If a payload check then fails, the antenna's bit stays clear and the
+partial data is never used, so the antenna remains flagged in that frame unless
+a later packet for it arrives and succeeds. A packet that starts in the cycle
+after a ``tlast`` beat is a new packet, whatever happened to the one before.
+
+3.4 Frame window
+----------------
+
+The ingest unit holds at most two frames whose token has not yet left (the
+*window*). Each window entry is open or closed-waiting and holds a bitmap of
+the antennas whose packets were accepted. A packet passes the frame checks as
+follows, in this order.
+
+1. If the high-water mark is valid and the key is not later than it, the packet
+   is ``LATE``.
+2. If the key matches a window entry, the packet is ``DROPPED_PKT`` when the
+   entry was opened as dropped, ``DUPLICATE`` when the antenna's bit is set,
+   ``LATE`` when the entry is closed-waiting, and otherwise accepted.
+3. Otherwise the key names a new frame. The anchor rule (3.5) is applied first.
+   When the window is full and the key is older than both entries, the packet is
+   ``LATE``. When the window is full otherwise, the older entry closes and its
+   token leaves at once (it is the oldest).
+4. The new frame takes a free slot of the frame buffer. If none is free, it is
+   opened as dropped: ``FRAME_DROPPED`` is counted, its packets are counted as
+   ``DROPPED_PKT`` and it will emit no token.
+
+An entry closes when its bitmap equals the enabled antennas (complete), when it
+has been open for ``CLOSE_TIMEOUT`` cycles (``FRAME_TIMEOUT`` is counted), when
+a packet for a third frame forces it (step 3), or on a stop. A closed entry
+emits its token as soon as no older entry is in the window, so tokens leave in
+key order. A closed-waiting entry keeps its bitmap and accepts no packet. When a
+token leaves (or a dropped entry closes in its turn), the high-water mark
+becomes that frame's key. ``FRAME_ACCEPTED`` is counted for every token, and
+``FRAME_INCOMPLETE`` for every token whose bitmap differs from the enabled
+antennas.
+
+A frame opened by a packet whose payload later fails still exists, and can
+close with an empty bitmap. Its token is sent, and every product of that frame
+is flagged.
+
+3.5 Anchor
+----------
+
+A stray packet far ahead in time would otherwise open a frame, move the
+high-water mark forward and make every good packet late until real time catches
+up. New frames therefore open only near the *anchor*, which is the latest t of
+any frame opened since the start.
+
+A packet for a new frame is *anchored* when the anchor is valid and t is at most
+``AHEAD_LIMIT`` indices later than it, or not later at all. An unanchored packet
+is discarded and counted as ``UNANCHORED``, and its antenna is recorded in a
+candidate set for its t. A packet with another t restarts the candidate set with
+that t and antenna. When the candidate set holds ``QUORUM`` distinct antennas,
+the packet that completed it is treated as anchored: the anchor becomes its t
+and the packet opens its frame. The anchor, the candidate set and the
+high-water mark are invalidated by every start, so the first frame after a
+start opens only after ``QUORUM`` antennas have sent its t. ``QUORUM`` of 0 or 1
+opens the first frame at its first packet.
+
+3.6 Frame tokens and the frame buffer
+-------------------------------------
+
+The frame buffer holds six slots of one 4-bit frame each. A slot is FREE, FILL
+(owned by ingest), READY (closed, queued for compute) or COMPUTE (owned by the
+compute path). A slot goes from FREE to FILL when a frame opens, from FILL to
+READY when its token leaves, from READY to COMPUTE when the compute path starts
+that frame, and back to FREE after the last read of its last round. Slots reach
+COMPUTE in token order. An 8-bit frame takes two slots.
+
+Six slots, rather than four, let four 4-bit frames wait behind an 8-bit frame
+in compute, which is what a switch from 8-bit to 4-bit samples at full rate
+needs in the small build (one 8-bit frame computes for 40,960 cycles while new
+frames arrive every 12,288).
+
+4 Memory and Output Formats
+===========================
+
+4.1 External memory
+-------------------
+
+Each region holds one integration. Its base address is ``REGION0_BASE`` or
+``REGION1_BASE`` (4 KB aligned). A cell word is 8 bytes, with the real part in
+bits 31:0 and the imaginary part in bits 63:32, both two's complement. The word
+for group g, memory tile index k, channel c (0 to 3 within the group) and cell
+(r, col) is at byte address
+
+``base + ((((g * T + k) * 4 + c) * 256) + 16 * r + col) * 8``
+
+where T is the tile count of the integration's mode. A region therefore takes
+``G * T * 8`` KB, and one tile-channel is 2 KB, aligned.
+
+The memory tile index is the position of a tile in its mode's table. In full
+polarization block b holds signals 16b to 16b+15 and the table lists the tiles
+(rb, cb) with rb <= cb in row-major order: (0,0), (0,1), ... (0,B-1), (1,1),
+and so on, with B = 8 (large) or 4 (small). Cell (r, col) of tile (rb, cb)
+holds the product of row signal 16rb+r and column signal 16cb+col. In parallel
+hand the X signals and the Y signals each form a half matrix of ``NUM_ANT``
+signals cut into blocks of 16 antennas (B = 4 large, 2 small); the table lists
+the X half in the same order, then the Y half.
+
+A component that overflows the range -2^31+1 to 2^31-1 is set to -2^31
+(``HX_SAT_VALUE``) and stays there for the rest of the integration, because
+hx_lta never changes a value it reads as -2^31. The first frame of each group in
+an integration is written without a read, which is how a region is cleared.
+
+4.2 Output packets
+------------------
+
+For every integration, the readout sends, for each group g from 0 to G-1, one
+data packet and then one weight packet. Every packet is a header beat followed
+by its payload beats, with ``tlast`` on the last beat. The header fields are
+listed below. Bits not listed are zero.
+
+==============  ========  ==================================================================
+Field           Bits      Value
+==============  ========  ==================================================================
+MAGIC           31:0      ``HX_OUT_MAGIC`` = 0x4858_4F55
+VERSION         39:32     1
+TYPE            47:40     0 data, 1 weights
+MODE            48        0 full polarization, 1 parallel hand
+WIDTH           49        0 4-bit, 1 8-bit
+SATURATED       50        A component of this group saturated in this integration
+PARTIAL         51        FRAMES is less than 2^n
+INTERVAL        59:56     n
+GROUP           79:64     g
+GROUPS          95:80     G
+INDEX           127:96    Integration index I = t >> n
+START_T         159:128   First time index of the integration, I * 2^n mod 2^32
+FRAMES          175:160   Frames of group g accumulated in this integration
+TILES           191:176   T
+BEATS           223:192   Payload beats that follow: T * 128 (data), pairs / 16 (weights)
+ANTENNAS        231:224   ``NUM_ANT``
+==============  ========  ==================================================================
+
+A data packet's payload is the group's words in memory order: beat j holds the
+words at byte offsets 64j to 64j+63 of the group's part of the region, word i of
+the beat in bits 64i+63:64i. A group with FRAMES = 0 is sent as zeros without
+reading memory.
+
+A weight packet's payload is one 32-bit count per antenna pair (i <= j), in
+row-major order (0,0), (0,1), ... (0, ``NUM_ANT``-1), (1,1), and so on; count m
+of the packet sits in beat m / 16, bits 32(m mod 16)+31:32(m mod 16). A count
+is 1,024 times the number of frames of group g in this integration in which
+both antennas of the pair were present (4 channels of 256 samples each). The
+weights of one group therefore match that group's visibilities exactly. A
+cross-polarization or same-antenna product uses the count of its antenna pair.
+
+The header of a weight packet repeats the data packet's fields, with TYPE 1 and
+its own BEATS.
+
+5 Registers
+===========
+
+5.1 Register map
+----------------
+
+The registers are listed below. Access types are RO (read only), RW, WO (write
+only, reads zero), RW1C (write one to clear) and RWS (RW, static: writes are
+ignored and answered SLVERR unless the block is stopped). Shadow registers are
+RW and take effect through a start or a commit (5.3). Addresses not listed read
+zero and answer SLVERR. Writes to RO registers are ignored and answered OKAY.
+
+==========  ==================  ======  ===============  ================================================
+Address     Name                Access  Reset            Fields
+==========  ==================  ======  ===============  ================================================
+0x000       ``ID``              RO      0x4858_0100      Block identifier and version
+0x004       ``BUILD``           RO      build            7:0 antennas, 11:8 engines, 15:12 slots,
+                                                         23:16 tiles full, 31:24 tiles parallel
+0x008       ``CTRL``            WO      0                0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS
+0x00C       ``STATUS``          RO      0                1:0 run state (0 stopped, 1 running,
+                                                         2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
+                                                         5:4 region 0 state, 7:6 region 1 state,
+                                                         8 CONFIG_ERROR
+0x010       ``CONFIG``          RW      0x0001_0000      0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
+0x014       ``ANT_ENABLE_LO``   RW      all ones         Enable of antennas 31:0
+0x018       ``ANT_ENABLE_HI``   RW      all ones (large) Enable of antennas 63:32 (reads zero, small)
+0x020       ``ACTIVE_CONFIG``   RO      0x0001_0000      Configuration in force, fields as ``CONFIG``
+0x024       ``ACTIVE_ANT_LO``   RO      all ones         Antenna enables in force
+0x028       ``ACTIVE_ANT_HI``   RO      as ANT_ENABLE_HI Antenna enables in force
+0x030       ``REGION0_BASE``    RWS     0                Region 0 byte address, bits 11:0 read zero
+0x034       ``REGION1_BASE``    RWS     0x0800_0000      Region 1 byte address, bits 11:0 read zero
+0x038       ``CLOSE_TIMEOUT``   RWS     24,576           Frame close timeout in cycles
+0x03C       ``WINDOW``          RWS     0x0000_0204      7:0 AHEAD_LIMIT, 14:8 QUORUM
+0x040       ``IRQ_STATUS``      RW1C    0                Interrupt causes (5.5)
+0x044       ``IRQ_ENABLE``      RW      0                Enables, bits as ``IRQ_STATUS``
+0x100+4e    ``COUNT[e]``        RO      0                Event counter e, e = 0 to 21 (5.4)
+0x180       ``CYCLES``          RO      0                Cycles spent running or stopping
+0x184+4k    ``ENGINE_BUSY[k]``  RO      0                Cycles in which engine k takes a sample,
+                                                         k = 0 to 3 (reads zero beyond ``NUM_ENG``)
+==========  ==================  ======  ===============  ================================================
+
+``STATUS`` region states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3.
+
+5.2 Start and stop
+------------------
+
+The block leaves reset stopped. Writing START while stopped, with no sweep in
+progress and a legal shadow configuration, copies ``CONFIG`` and the antenna
+enables into the active configuration, invalidates the high-water mark, the
+anchor and the candidate set, and starts the block. A START with an illegal
+shadow configuration (GROUPS 0 or above 256, INTERVAL above 10, or a MODE or
+WIDTH that this release does not support, see the known-issues list) is refused
+and sets CONFIG_ERROR, which the next accepted START clears. START while
+running, stopping or sweeping is ignored.
+
+Writing STOP while running makes the block stopping. Ingest closes its open
+frames, their tokens leave in order, and packets are then discarded as
+``STOPPED_PKT``. The integration in progress ends with its last frame, is read
+out in full, and when every region is FREE the block is stopped and the STOPPED
+interrupt cause is set. STOP while stopped or stopping is ignored. When START
+and STOP are written together, STOP wins.
+
+5.3 Configuration
+-----------------
+
+Mode, sample width, group count, interval and antenna enables are shadowed. A
+start applies them at once. A COMMIT while running marks them pending
+(COMMIT_PENDING). Ingest applies pending values to the first frame it opens
+whose t is a multiple of 2^max(n_old, n_new), so that every integration is
+exactly 2^n frames long and aligned. The old configuration applies until then.
+Every frame token carries its own configuration, and every region records the
+configuration of its integration for the readout. COMMIT while stopped has no
+effect beyond the shadow registers, which the next start applies.
+
+The static registers (region bases, close timeout, window) change only while the
+block is stopped.
+
+5.4 Event counters
+------------------
+
+Every counter is 32 bits, wraps, and is cleared by reset and by
+CLEAR_COUNTERS. Events that happen in one cycle in different units are each
+counted. The counters are listed below by index e; the macro names are
+``HX_EV_*``.
+
+====  ========================  ==============================================================
+e     Name                      Counts
+====  ========================  ==============================================================
+0     ``PKT_ACCEPTED``          Packets whose antenna bit was set
+1     ``BAD_MAGIC``             Packets rejected for MAGIC
+2     ``BAD_VERSION``           Packets rejected for VERSION
+3     ``BAD_WIDTH``             Packets rejected for WIDTH
+4     ``BAD_ANTENNA``           Packets rejected for ANTENNA (range or disabled)
+5     ``BAD_GROUP``             Packets rejected for GROUP
+6     ``BAD_LENGTH``            Packets rejected for LENGTH
+7     ``BAD_KEEP``              Packets rejected for ``tkeep``
+8     ``TRUNCATED``             Packets ending early
+9     ``OVERLONG``              Packets without ``tlast`` where expected
+10    ``LATE``                  Late packets
+11    ``DUPLICATE``             Duplicate packets
+12    ``UNANCHORED``            Packets discarded by the anchor rule
+13    ``DROPPED_PKT``           Packets of dropped frames
+14    ``STOPPED_PKT``           Packets that started while the block was not running
+15    ``FRAME_ACCEPTED``        Frame tokens sent to compute
+16    ``FRAME_DROPPED``         Frames opened without a slot
+17    ``FRAME_TIMEOUT``         Frames closed by the timeout
+18    ``FRAME_INCOMPLETE``      Tokens with at least one enabled antenna missing
+19    ``SATURATION``            Memory writes of a beat in which a component newly saturated
+20    ``INTEGRATION_SENT``      Integrations whose last weight packet was sent
+21    ``TOKEN_HELD``            Tokens held because their integration's region was not FREE
+====  ========================  ==============================================================
+
+5.5 Interrupt
+-------------
+
+``IRQ_STATUS`` bits are set by the events below and cleared by writing one.
+When a set event and a clear meet in one cycle, the bit stays set. ``irq`` is
+high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set, one cycle after the
+bit changes.
+
+===  ====================  ====================================================
+Bit  Name                  Set by
+===  ====================  ====================================================
+0    ``INTEGRATION_SENT``  An integration's last weight packet sent
+1    ``FRAME_DROPPED``     ``FRAME_DROPPED`` event
+2    ``BAD_PACKET``        Any of events 1 to 9
+3    ``SATURATION``        ``SATURATION`` event
+4    ``STOPPED``           The block became stopped after a STOP
+===  ====================  ====================================================
+
+6 Integration and Readout
+=========================
+
+6.1 Boundaries and regions
+--------------------------
+
+Frame tokens reach the integration control (hx_dump) in key order. A token whose
+index t >> n differs from that of the current integration ends the current one
+and starts a new one, and so does the first token after a start. Integrations
+in which no frame was accepted are therefore never started or sent. The two
+regions are used alternately by started integrations, region 0 first after
+reset.
+
+A region is FREE, ACCUM (its integration takes frames), CLOSING (ended, writes
+still outstanding) or READOUT. It passes from CLOSING to READOUT when every
+write of its frames has been acknowledged, and back to FREE after the weight
+packet of its last group has been sent, its weights cleared and its record used.
+A token that starts an integration whose region is not FREE is held, and
+``TOKEN_HELD`` is counted once for it. While it is held, no further token is
+taken, the frame buffer fills, and ingest drops new frames and counts them.
+Frames already in the buffer are never lost. Readout never reads a region in
+ACCUM or CLOSING, and only one region is in READOUT at a time.
+
+The first frame of each group in an integration is marked first and written
+without a read. Per region and group, the number of accumulated frames is kept
+and cleared after that group's header has been sent. The per-group frame counts
+and the weight counts live in RAM, which reset does not clear, so both are
+cleared by a sweep after reset (``STATUS.SWEEP_BUSY``), and a start waits for
+it.
+
+6.2 Readout
+-----------
+
+The readout takes each region in READOUT in integration order and sends, for
+each group g from 0 to G-1, the data packet and then the weight packet (4.2).
+It sends at full rate while ``m_axis_tready`` is high.
+
+7 Reset, Ordering and Contention
+================================
+
+7.1 Reset
+---------
+
+``rst_n`` is synchronized by ``hx_reset_sync``: its assertion takes effect at
+once and its release two ``clk`` edges after ``rst_n`` rises. While reset is in
+effect no port accepts a transfer and no valid is driven: ``s_axis_tready``,
+``m_axis_tvalid``, every ``m_axi`` valid, ``m_axi_bready``, ``m_axi_rready``,
+every ``s_axil`` ready and valid, and ``irq`` are low. Reset returns all control
+state to its defaults and the block to stopped, clears the counters and
+registers, and abandons outstanding AXI transactions, so the memory's responder
+must be reset with the block. A packet in progress on ``s_axis`` at reset is
+lost; the first beat after reset is taken as a header. The block accepts a
+transfer on every port in the first cycle after reset ends, but the sweep
+(6.1) must finish before a start is accepted.
+
+7.2 Where requests meet
+-----------------------
+
+The outcome of every case in which two requests meet on one resource is listed
+below.
+
+=============================================  ============================================================
+Case                                           Outcome
+=============================================  ============================================================
+Two packets for one antenna of one frame       The first good one is used, the second is ``DUPLICATE``
+Packet for a frame at the moment it times out  The timeout applies first: the packet is ``LATE``
+Third frame and a completion in one cycle      The completion closes its entry; the third frame then
+                                               closes the older remaining entry if the window is full
+Slot request with no FREE slot                 The frame is dropped (3.4)
+Slot release and a slot request in one cycle   The request sees the slot still in COMPUTE
+RMW of one address by consecutive frames       The later frame's read waits until the earlier frame's
+                                               write of that burst has its response
+RMW reads (ID 0) and readout reads (ID 1)      Both issue; they never touch the same region at once
+Token of a new integration, region not FREE    The token is held until the region is FREE
+Stop and a token in flight                     Tokens already issued are integrated; the stop ends the
+                                               integration after them
+Commit and a boundary                          The commit applies to the first frame that opens after
+                                               it whose t is a multiple of 2^max(n_old, n_new)
+Register read and write in one cycle           The read returns the old value
+W1C and a new event on one bit                 The bit stays set
+START and STOP in one write                    STOP wins
+=============================================  ============================================================
+
+8 Unit Interfaces
+=================
+
+This section fixes the signals between units. All units take ``clk`` and a
+synchronous active-high ``rst`` from ``hx_reset_sync``. Handshakes are
+valid/ready as in section 2.
+
+8.1 Frame token (hx_ingest to hx_dump)
+--------------------------------------
+
+=========================  =============  ====================================================
+Signal                     Width          Meaning
+=========================  =============  ====================================================
+``tok_valid/tok_ready``    1              Handshake
+``tok_stop``               1              Stop marker: no frame, sent after the last token of
+                                          a stop
+``tok_t``                  32             t
+``tok_group``              8              g
+``tok_slot``               3              Frame buffer slot (READY)
+``tok_mask``               ``NUM_ANT``    Antennas present
+``tok_cfg``                ``HX_CFG_W``   Frame configuration {groups, interval, width, mode}
+=========================  =============  ====================================================
+
+8.2 Frame command (hx_dump to hx_tsched)
+----------------------------------------
+
+The frame token fields (without ``tok_stop``), renamed ``frm_*``, plus
+``frm_region`` (1 bit) and ``frm_first`` (1 bit, the frame is the first of its
+group in its integration), with handshake ``frm_valid/frm_ready``. hx_tsched
+acquires the slot when it starts the frame.
+
+8.3 Frame buffer compute port (hx_tsched and hx_opnet to hx_ftbuf)
+-------------------------------------------------------------------
+
+=========================  =============  ====================================================
+Signal                     Width          Meaning
+=========================  =============  ====================================================
+``acquire``, ``acquire_slot``  1, 3       READY to COMPUTE; must be the oldest READY slot
+``rd_valid``               1              Read four words
+``rd_slot``                3              Slot (COMPUTE)
+``rd_quad``                4              Antennas 4q to 4q+3
+``rd_ch``                  2              Channel
+``rd_chunk``               4              Times 16u to 16u+15
+``rd_data``                1024           Word of antenna 4q+i in bits 256i+255:256i,
+                                          ``HX_FTBUF_RD_LATENCY`` (2) cycles after ``rd_valid``
+``rd_data_valid``          1              ``rd_valid`` delayed by the latency
+``release``, ``release_slot``  1, 3       COMPUTE to FREE
+=========================  =============  ====================================================
+
+A 256-bit frame buffer word holds one antenna, one channel and 16 times at 4
+bits: byte 2m+p holds time m, polarization p.
+
+8.4 Engine inputs (hx_tsched and hx_opnet to hx_tile)
+-----------------------------------------------------
+
+Per engine e: ``stage_en`` (``HX_NUM_STAGES`` bits), the lane operands
+``row_re``, ``row_im``, ``col_re``, ``col_im`` (16 lanes of 5-bit signed, lane l
+in bits 5l+4:5l), ``row_valid`` and ``col_valid`` (16 bits), and the unit tag
+(``HX_UTAG_W``). Shared by all engines: ``first``, ``last`` and ``shift``
+(``HX_SHIFT_W``). hx_tile returns ``shadow_free`` per engine. A sample pass
+moves one stage per enabled clock. hx_tsched freezes every engine (all stage
+enables low) in a cycle in which a last pass would reach the accumulate stage
+while any engine's ``shadow_free`` is low.
+
+The unit tag fields are channel (1:0), memory tile index (7:2), group (15:8),
+region (16), first (17), frame_last (18, the final unit of its frame on that
+engine) and mode (19).
+
+8.5 Drain (hx_tile to hx_lta)
+-----------------------------
+
+Per engine: ``drain_valid/drain_ready``, ``drain_re`` and ``drain_im`` (32-bit,
+sign-extended sums), ``drain_cell`` (8 bits, row * 16 + col, in order 0 to 255),
+``drain_tag`` and ``drain_last`` (cell 255).
+
+8.6 Integration control and readout
+-----------------------------------
+
+=========================  ============================  =======================================
+Signal                     From, to                      Meaning
+=========================  ============================  =======================================
+``frame_done``             hx_lta to hx_dump             One pulse per frame, in frame order,
+                                                         after every write of it is acknowledged
+``sat_event``,             hx_lta to hx_dump, hx_csr     A written beat newly saturated a
+``sat_region``,                                          component of that region and group
+``sat_group``
+``rd_*``                   hx_readout to hx_lta          Region reads on ID 1 (address, length,
+                                                         data, last); no data ready
+``stop_done``              hx_dump to hx_csr             Stop finished: every region FREE
+=========================  ============================  =======================================
+
+The interfaces between hx_dump, hx_wgt and hx_readout, and between hx_tsched
+and hx_opnet, are internal to those unit pairs and are described in their own
+sections.

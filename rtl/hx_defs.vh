@@ -1,0 +1,268 @@
+// ============================================================================
+// hx_defs.vh : shared widths, fields and codes of Holbrook-XENG
+// ============================================================================
+`ifndef HX_DEFS_VH
+`define HX_DEFS_VH
+
+// ----------------------------------------------------------------------------
+// Builds
+// ----------------------------------------------------------------------------
+`define HX_LARGE_NUM_ANT       64
+`define HX_LARGE_NUM_ENG       4
+`define HX_SMALL_NUM_ANT       32
+`define HX_SMALL_NUM_ENG       1
+
+`ifdef HX_BUILD_SMALL
+`define HX_BUILD_NUM_ANT       `HX_SMALL_NUM_ANT
+`define HX_BUILD_NUM_ENG       `HX_SMALL_NUM_ENG
+`else
+`define HX_BUILD_NUM_ANT       `HX_LARGE_NUM_ANT
+`define HX_BUILD_NUM_ENG       `HX_LARGE_NUM_ENG
+`endif
+
+`define HX_MAX_ANT             64
+`define HX_ANT_W               6
+`define HX_POLS                2
+`define HX_SIG_PER_BLOCK       16
+
+// ----------------------------------------------------------------------------
+// Frames, channels and samples
+// ----------------------------------------------------------------------------
+`define HX_CH_PER_FRAME        4
+`define HX_CH_W                2
+`define HX_TIMES_PER_FRAME     256
+`define HX_TIME_W              8
+`define HX_MAX_GROUPS          256
+`define HX_GROUP_W             8
+`define HX_GROUP_COUNT_W       9
+`define HX_T_W                 32
+`define HX_INTERVAL_W          4
+`define HX_MAX_INTERVAL        10
+`define HX_FRAME_COUNT_W       11
+
+// Sample formats (4-bit sample: real in [7:4], imaginary in [3:0])
+`define HX_NIBBLE_W            4
+`define HX_OPERAND_W           5
+`define HX_SAMPLE4_W           8
+`define HX_SAMPLE8_W           16
+`define HX_PASSES_8BIT         4
+
+// Width codes (input header, configuration, output header)
+`define HX_WIDTH_4BIT          1'b0
+`define HX_WIDTH_8BIT          1'b1
+
+// Mode codes
+`define HX_MODE_FULL           1'b0
+`define HX_MODE_PARALLEL       1'b1
+
+// Per-sample shift of an 8-bit pass (added product scaled by 2^(4*code))
+`define HX_SHIFT_W             2
+`define HX_SHIFT_0             2'd0
+`define HX_SHIFT_4             2'd1
+`define HX_SHIFT_8             2'd2
+
+// ----------------------------------------------------------------------------
+// Streams
+// ----------------------------------------------------------------------------
+`define HX_AXIS_W              512
+`define HX_AXIS_KEEP_W         64
+`define HX_BEAT_BYTES          64
+
+// Input packet header (beat 0)
+`define HX_IN_MAGIC            32'h4858_4E47
+`define HX_IN_VERSION          8'h01
+`define HX_IN_MAGIC_LSB        0
+`define HX_IN_MAGIC_W          32
+`define HX_IN_VERSION_LSB      32
+`define HX_IN_VERSION_W        8
+`define HX_IN_WIDTH_LSB        40
+`define HX_IN_WIDTH_W          8
+`define HX_IN_ANT_LSB          48
+`define HX_IN_ANT_W            8
+`define HX_IN_GROUP_LSB        64
+`define HX_IN_GROUP_W          16
+`define HX_IN_LENGTH_LSB       80
+`define HX_IN_LENGTH_W         16
+`define HX_IN_T_LSB            96
+`define HX_IN_T_W              32
+
+// Payload sizes
+`define HX_PAYLOAD4_BYTES      2048
+`define HX_PAYLOAD8_BYTES      4096
+`define HX_PAYLOAD4_BEATS      32
+`define HX_PAYLOAD8_BEATS      64
+`define HX_BEATS4_PER_CH       8
+`define HX_BEATS8_PER_CH       16
+`define HX_TIMES4_PER_BEAT     32
+`define HX_TIMES8_PER_BEAT     16
+
+// Output packet header (beat 0 of data and weight packets)
+`define HX_OUT_MAGIC           32'h4858_4F55
+`define HX_OUT_VERSION         8'h01
+`define HX_OUT_TYPE_DATA       8'h00
+`define HX_OUT_TYPE_WEIGHT     8'h01
+`define HX_OUT_MAGIC_LSB       0
+`define HX_OUT_MAGIC_W         32
+`define HX_OUT_VERSION_LSB     32
+`define HX_OUT_VERSION_W       8
+`define HX_OUT_TYPE_LSB        40
+`define HX_OUT_TYPE_W          8
+`define HX_OUT_MODE_LSB        48
+`define HX_OUT_WIDTH_LSB       49
+`define HX_OUT_SAT_LSB         50
+`define HX_OUT_PARTIAL_LSB     51
+`define HX_OUT_INTERVAL_LSB    56
+`define HX_OUT_INTERVAL_W      4
+`define HX_OUT_GROUP_LSB       64
+`define HX_OUT_GROUP_W         16
+`define HX_OUT_GCOUNT_LSB      80
+`define HX_OUT_GCOUNT_W        16
+`define HX_OUT_INDEX_LSB       96
+`define HX_OUT_INDEX_W         32
+`define HX_OUT_START_T_LSB     128
+`define HX_OUT_START_T_W       32
+`define HX_OUT_FRAMES_LSB      160
+`define HX_OUT_FRAMES_W        16
+`define HX_OUT_TILES_LSB       176
+`define HX_OUT_TILES_W         16
+`define HX_OUT_BEATS_LSB       192
+`define HX_OUT_BEATS_W         32
+`define HX_OUT_NUM_ANT_LSB     224
+`define HX_OUT_NUM_ANT_W       8
+
+// Weight payload: 32-bit count per antenna pair, 16 per beat
+`define HX_WEIGHT_W            32
+`define HX_WEIGHTS_PER_BEAT    16
+`define HX_WEIGHT_PER_FRAME    1024
+
+// ----------------------------------------------------------------------------
+// Tiles, cells and external memory
+// ----------------------------------------------------------------------------
+`define HX_TILE_DIM            16
+`define HX_CELLS_PER_TILE      256
+`define HX_CELL_W              8
+`define HX_ACC_W               25
+`define HX_LTA_W               32
+`define HX_WORD_W              64
+`define HX_CELLS_PER_BEAT      8
+`define HX_BEATS_PER_UNIT      32
+`define HX_UNIT_BYTES          2048
+`define HX_TILE_W              6
+`define HX_CELL_IDX_W          8
+`define HX_SAT_VALUE           32'h8000_0000
+
+`define HX_LARGE_TILES_FULL    36
+`define HX_LARGE_TILES_PAR     20
+`define HX_SMALL_TILES_FULL    10
+`define HX_SMALL_TILES_PAR     6
+
+// AXI4 master
+`define HX_AXI_ADDR_W          32
+`define HX_AXI_DATA_W          512
+`define HX_AXI_STRB_W          64
+`define HX_AXI_ID_W            1
+`define HX_AXI_ID_RMW          1'b0
+`define HX_AXI_ID_READOUT      1'b1
+`define HX_AXI_SIZE_64B        3'd6
+`define HX_AXI_BURST_INCR      2'b01
+`define HX_AXI_RESP_OKAY       2'b00
+`define HX_RMW_BURST_BEATS     8
+`define HX_READOUT_BURST_BEATS 8
+`define HX_REGION_ALIGN_W      12
+
+// AXI4-Lite slave
+`define HX_AXIL_ADDR_W         12
+`define HX_AXIL_DATA_W         32
+
+// ----------------------------------------------------------------------------
+// Frame buffer
+// ----------------------------------------------------------------------------
+`define HX_NUM_SLOTS           6
+`define HX_SLOT_W              3
+`define HX_FTBUF_WORD_W        256
+`define HX_FTBUF_DEPTH         256
+`define HX_FTBUF_ADDR_W        8
+`define HX_CHUNK_TIMES         16
+`define HX_CHUNKS_PER_CH       16
+`define HX_CHUNK_W             4
+`define HX_READ_ANTS           4
+`define HX_FTBUF_RD_LATENCY    2
+
+// Slot states
+`define HX_SLOT_STATE_W        2
+`define HX_SLOT_FREE           2'd0
+`define HX_SLOT_FILL           2'd1
+`define HX_SLOT_READY          2'd2
+`define HX_SLOT_COMPUTE        2'd3
+
+// ----------------------------------------------------------------------------
+// Integration regions
+// ----------------------------------------------------------------------------
+`define HX_NUM_REGIONS         2
+`define HX_REGION_STATE_W      2
+`define HX_REGION_FREE         2'd0
+`define HX_REGION_ACCUM        2'd1
+`define HX_REGION_CLOSING      2'd2
+`define HX_REGION_READOUT      2'd3
+
+// ----------------------------------------------------------------------------
+// Frame configuration carried by every token
+// ----------------------------------------------------------------------------
+// {groups[8:0], interval[3:0], width, mode}
+`define HX_CFG_MODE_LSB        0
+`define HX_CFG_WIDTH_LSB       1
+`define HX_CFG_INTERVAL_LSB    2
+`define HX_CFG_GROUPS_LSB      6
+`define HX_CFG_W               15
+
+// ----------------------------------------------------------------------------
+// Unit tag carried from hx_tsched through hx_tile to hx_lta
+// ----------------------------------------------------------------------------
+// {frame_last, first, region, group[7:0], tile[5:0], channel[1:0]}
+`define HX_UTAG_CH_LSB         0
+`define HX_UTAG_TILE_LSB       2
+`define HX_UTAG_GROUP_LSB      8
+`define HX_UTAG_REGION_LSB     16
+`define HX_UTAG_FIRST_LSB      17
+`define HX_UTAG_FRAME_LAST_LSB 18
+`define HX_UTAG_MODE_LSB       19
+`define HX_UTAG_W              20
+
+// ----------------------------------------------------------------------------
+// MAC pipeline stages of hx_tile (one gated clock each)
+// ----------------------------------------------------------------------------
+`define HX_STAGE_LANE          0
+`define HX_STAGE_OPERAND       1
+`define HX_STAGE_MULTIPLY      2
+`define HX_STAGE_COMBINE       3
+`define HX_STAGE_ACCUMULATE    4
+`define HX_NUM_STAGES          5
+
+// ----------------------------------------------------------------------------
+// Event pulses counted by hx_csr
+// ----------------------------------------------------------------------------
+`define HX_EV_PKT_ACCEPTED     0
+`define HX_EV_BAD_MAGIC        1
+`define HX_EV_BAD_VERSION      2
+`define HX_EV_BAD_WIDTH        3
+`define HX_EV_BAD_ANTENNA      4
+`define HX_EV_BAD_GROUP        5
+`define HX_EV_BAD_LENGTH       6
+`define HX_EV_BAD_KEEP         7
+`define HX_EV_TRUNCATED        8
+`define HX_EV_OVERLONG         9
+`define HX_EV_LATE             10
+`define HX_EV_DUPLICATE        11
+`define HX_EV_UNANCHORED       12
+`define HX_EV_DROPPED_PKT      13
+`define HX_EV_STOPPED_PKT      14
+`define HX_EV_FRAME_ACCEPTED   15
+`define HX_EV_FRAME_DROPPED    16
+`define HX_EV_FRAME_TIMEOUT    17
+`define HX_EV_FRAME_INCOMPLETE 18
+`define HX_EV_SATURATION       19
+`define HX_EV_INTEGRATION_SENT 20
+`define HX_EV_TOKEN_HELD       21
+`define HX_NUM_EVENTS          22
+
+`endif
