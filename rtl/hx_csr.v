@@ -1,0 +1,492 @@
+// ============================================================================
+// hx_csr.v : AXI4-Lite registers, run control, counters and interrupt
+// ============================================================================
+`include "hx_defs.vh"
+`include "hx_regs.vh"
+
+module hx_csr #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter NUM_ENG = `HX_BUILD_NUM_ENG
+) (
+    input  wire                                          clk,
+    input  wire                                          rst,
+    // AXI4-Lite slave
+    input  wire [                   `HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                                   2:0] s_axil_awprot,
+    input  wire                                          s_axil_awvalid,
+    output wire                                          s_axil_awready,
+    input  wire [                   `HX_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                 `HX_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  wire                                          s_axil_wvalid,
+    output wire                                          s_axil_wready,
+    output wire [                                   1:0] s_axil_bresp,
+    output wire                                          s_axil_bvalid,
+    input  wire                                          s_axil_bready,
+    input  wire [                   `HX_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                                   2:0] s_axil_arprot,
+    input  wire                                          s_axil_arvalid,
+    output wire                                          s_axil_arready,
+    output wire [                   `HX_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                                   1:0] s_axil_rresp,
+    output wire                                          s_axil_rvalid,
+    input  wire                                          s_axil_rready,
+    output wire                                          irq,
+    // run control
+    output wire                                          run_start,
+    output wire                                          run_stop,
+    output wire [                         `HX_CFG_W-1:0] cfg_active,
+    output wire [                           NUM_ANT-1:0] ant_enable_active,
+    // static configuration
+    output wire [                    `HX_AXI_ADDR_W-1:0] region0_base,
+    output wire [                    `HX_AXI_ADDR_W-1:0] region1_base,
+    output wire [                                  31:0] close_timeout,
+    output wire [          `HX_WINDOW_AHEAD_LIMIT_W-1:0] ahead_limit,
+    output wire [               `HX_WINDOW_QUORUM_W-1:0] quorum,
+    // status from the units
+    input  wire                                          stop_done,
+    input  wire                                          sweep_busy,
+    input  wire [`HX_NUM_REGIONS*`HX_REGION_STATE_W-1:0] region_state,
+    input  wire [                    `HX_NUM_EVENTS-1:0] events,
+    input  wire [                           NUM_ENG-1:0] engine_busy
+);
+
+  // --------------------------------------------------------------------------
+  // Constants
+  // --------------------------------------------------------------------------
+  localparam DATA_W = `HX_AXIL_DATA_W;
+  localparam STRB_W = DATA_W / 8;
+  localparam WORD_ADDR_W = `HX_AXIL_ADDR_W - 2;
+  localparam MAX_ENG = 4;
+  localparam NUM_COUNTERS = `HX_NUM_EVENTS;
+  localparam RESP_OKAY = 2'b00;
+  localparam RESP_SLVERR = 2'b10;
+
+  localparam [1:0] RUN_STOPPED = 2'd0;
+  localparam [1:0] RUN_RUNNING = 2'd1;
+  localparam [1:0] RUN_STOPPING = 2'd2;
+
+  localparam [DATA_W-1:0] ID_VALUE = 32'h4858_0100;
+  localparam [DATA_W-1:0] CONFIG_RESET = 32'h0001_0000;
+  localparam [DATA_W-1:0] REGION1_RESET = 32'h0800_0000;
+  localparam [DATA_W-1:0] TIMEOUT_RESET = 32'd24576;
+  localparam [DATA_W-1:0] WINDOW_RESET = 32'h0000_0204;
+  localparam ANT_LO_W = (NUM_ANT > 32) ? 32 : NUM_ANT;
+  localparam ANT_HI_W = (NUM_ANT > 32) ? NUM_ANT - 32 : 1;
+  localparam TILES_FULL = (NUM_ANT == `HX_LARGE_NUM_ANT) ? `HX_LARGE_TILES_FULL : `HX_SMALL_TILES_FULL;
+  localparam TILES_PAR = (NUM_ANT == `HX_LARGE_NUM_ANT) ? `HX_LARGE_TILES_PAR : `HX_SMALL_TILES_PAR;
+  localparam [DATA_W-1:0] BUILD_VALUE = (TILES_PAR << `HX_BUILD_TILES_PARALLEL_LSB) |
+      (TILES_FULL << `HX_BUILD_TILES_FULL_LSB) | (`HX_NUM_SLOTS << `HX_BUILD_SLOTS_LSB) |
+      (NUM_ENG << `HX_BUILD_ENGINES_LSB) | (NUM_ANT << `HX_BUILD_ANTENNAS_LSB);
+
+  // Modes and widths built in this release; a start with any other is refused
+  localparam SUPPORT_PARALLEL = 0;
+  localparam SUPPORT_8BIT = 0;
+
+  localparam [`HX_AXIL_ADDR_W-1:0] COUNT_BASE = `HX_REG_COUNT_PKT_ACCEPTED;
+  localparam [`HX_AXIL_ADDR_W-1:0] BUSY_BASE = `HX_REG_ENGINE_BUSY0;
+
+  // --------------------------------------------------------------------------
+  // Write channel
+  // --------------------------------------------------------------------------
+  reg                    aw_held_reg;
+  reg  [WORD_ADDR_W-1:0] aw_addr_reg;
+  reg                    w_held_reg;
+  reg  [     DATA_W-1:0] w_data_reg;
+  reg  [     STRB_W-1:0] w_strb_reg;
+  reg                    bvalid_reg;
+  reg  [            1:0] bresp_reg;
+
+  wire                   aw_take = s_axil_awvalid && s_axil_awready;
+  wire                   w_take = s_axil_wvalid && s_axil_wready;
+  wire                   write_fire = aw_held_reg && w_held_reg;
+  wire [     DATA_W-1:0] byte_mask;
+
+  genvar b;
+  generate
+    for (b = 0; b < STRB_W; b = b + 1) begin : g_mask
+      assign byte_mask[8*b+:8] = {8{w_strb_reg[b]}};
+    end
+  endgenerate
+
+  assign s_axil_awready = !rst && !aw_held_reg && !bvalid_reg;
+  assign s_axil_wready  = !rst && !w_held_reg && !bvalid_reg;
+  assign s_axil_bvalid  = bvalid_reg;
+  assign s_axil_bresp   = bresp_reg;
+
+  // --------------------------------------------------------------------------
+  // Write decode
+  // --------------------------------------------------------------------------
+  wire [`HX_AXIL_ADDR_W-1:0] wr_addr = {aw_addr_reg, 2'b00};
+  wire wr_ctrl = write_fire && (wr_addr == `HX_REG_CTRL);
+  wire wr_config = write_fire && (wr_addr == `HX_REG_CONFIG);
+  wire wr_ant_lo = write_fire && (wr_addr == `HX_REG_ANT_ENABLE_LO);
+  wire wr_ant_hi = write_fire && (wr_addr == `HX_REG_ANT_ENABLE_HI);
+  wire wr_irq_status = write_fire && (wr_addr == `HX_REG_IRQ_STATUS);
+  wire wr_irq_enable = write_fire && (wr_addr == `HX_REG_IRQ_ENABLE);
+  wire wr_static_addr = (wr_addr == `HX_REG_REGION0_BASE) || (wr_addr == `HX_REG_REGION1_BASE) ||
+      (wr_addr == `HX_REG_CLOSE_TIMEOUT) || (wr_addr == `HX_REG_WINDOW);
+  wire wr_ro_addr = (wr_addr == `HX_REG_ID) || (wr_addr == `HX_REG_BUILD) ||
+      (wr_addr == `HX_REG_STATUS) || (wr_addr == `HX_REG_ACTIVE_CONFIG) ||
+      (wr_addr == `HX_REG_ACTIVE_ANT_LO) || (wr_addr == `HX_REG_ACTIVE_ANT_HI) ||
+      (wr_addr == `HX_REG_CYCLES) ||
+      ((wr_addr >= COUNT_BASE) && (wr_addr < COUNT_BASE + 4 * NUM_COUNTERS)) ||
+      ((wr_addr >= BUSY_BASE) && (wr_addr < BUSY_BASE + 4 * MAX_ENG));
+  wire wr_rw_addr = (wr_addr == `HX_REG_CTRL) || (wr_addr == `HX_REG_CONFIG) ||
+      (wr_addr == `HX_REG_ANT_ENABLE_LO) || (wr_addr == `HX_REG_ANT_ENABLE_HI) ||
+      (wr_addr == `HX_REG_IRQ_STATUS) || (wr_addr == `HX_REG_IRQ_ENABLE);
+
+  reg [1:0] run_state_reg;
+  wire stopped = (run_state_reg == RUN_STOPPED);
+  wire wr_static = write_fire && wr_static_addr && stopped;
+  wire [1:0] write_resp = (wr_rw_addr || wr_ro_addr || (wr_static_addr && stopped)) ?
+      RESP_OKAY : RESP_SLVERR;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_held_reg <= 1'b0;
+      aw_addr_reg <= {WORD_ADDR_W{1'b0}};
+      w_held_reg  <= 1'b0;
+      w_data_reg  <= {DATA_W{1'b0}};
+      w_strb_reg  <= {STRB_W{1'b0}};
+      bvalid_reg  <= 1'b0;
+      bresp_reg   <= RESP_OKAY;
+    end else begin
+      if (aw_take) begin
+        aw_held_reg <= 1'b1;
+        aw_addr_reg <= s_axil_awaddr[`HX_AXIL_ADDR_W-1:2];
+      end
+      if (w_take) begin
+        w_held_reg <= 1'b1;
+        w_data_reg <= s_axil_wdata;
+        w_strb_reg <= s_axil_wstrb;
+      end
+      if (write_fire) begin
+        aw_held_reg <= 1'b0;
+        w_held_reg  <= 1'b0;
+        bvalid_reg  <= 1'b1;
+        bresp_reg   <= write_resp;
+      end else if (bvalid_reg && s_axil_bready) begin
+        bvalid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Control pulses
+  // --------------------------------------------------------------------------
+  wire ctrl_start = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_START_LSB];
+  wire ctrl_stop = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_STOP_LSB];
+  wire ctrl_clear = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_CLEAR_COUNTERS_LSB];
+
+  // --------------------------------------------------------------------------
+  // Shadow and static registers
+  // --------------------------------------------------------------------------
+  reg [DATA_W-1:0] config_reg;
+  reg [DATA_W-1:0] ant_lo_reg;
+  reg [DATA_W-1:0] ant_hi_reg;
+  reg [DATA_W-1:0] region0_reg;
+  reg [DATA_W-1:0] region1_reg;
+  reg [DATA_W-1:0] timeout_reg;
+  reg [DATA_W-1:0] window_reg;
+  reg [DATA_W-1:0] active_config_reg;
+  reg [DATA_W-1:0] active_ant_lo_reg;
+  reg [DATA_W-1:0] active_ant_hi_reg;
+
+  localparam [DATA_W-1:0] CONFIG_MASK = (((1 << `HX_CONFIG_GROUPS_W) - 1) << `HX_CONFIG_GROUPS_LSB) |
+      (((1 << `HX_CONFIG_INTERVAL_W) - 1) << `HX_CONFIG_INTERVAL_LSB) |
+      (1 << `HX_CONFIG_WIDTH_LSB) | (1 << `HX_CONFIG_MODE_LSB);
+  localparam [2*DATA_W-1:0] ANT_MASK = (NUM_ANT >= 2 * DATA_W) ? {(2 * DATA_W) {1'b1}} :
+      ((({{(2 * DATA_W - 1) {1'b0}}, 1'b1}) << NUM_ANT) - 1'b1);
+  localparam [DATA_W-1:0] ANT_LO_MASK = ANT_MASK[DATA_W-1:0];
+  localparam [DATA_W-1:0] ANT_HI_MASK = ANT_MASK[2*DATA_W-1:DATA_W];
+  localparam [DATA_W-1:0] BASE_MASK = {
+    {(DATA_W - `HX_REGION_ALIGN_W) {1'b1}}, {`HX_REGION_ALIGN_W{1'b0}}
+  };
+  localparam [DATA_W-1:0] WINDOW_MASK =
+      (((1 << `HX_WINDOW_QUORUM_W) - 1) << `HX_WINDOW_QUORUM_LSB) |
+      (((1 << `HX_WINDOW_AHEAD_LIMIT_W) - 1) << `HX_WINDOW_AHEAD_LIMIT_LSB);
+
+  wire [DATA_W-1:0] write_value = w_data_reg & byte_mask;
+
+  function [DATA_W-1:0] merge;
+    input [DATA_W-1:0] old_value;
+    input [DATA_W-1:0] field_mask;
+    begin
+      merge = ((old_value & ~byte_mask) | write_value) & field_mask;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      config_reg  <= CONFIG_RESET;
+      ant_lo_reg  <= ANT_LO_MASK;
+      ant_hi_reg  <= ANT_HI_MASK;
+      region0_reg <= {DATA_W{1'b0}};
+      region1_reg <= REGION1_RESET;
+      timeout_reg <= TIMEOUT_RESET;
+      window_reg  <= WINDOW_RESET;
+    end else begin
+      if (wr_config) config_reg <= merge(config_reg, CONFIG_MASK);
+      if (wr_ant_lo) ant_lo_reg <= merge(ant_lo_reg, ANT_LO_MASK);
+      if (wr_ant_hi) ant_hi_reg <= merge(ant_hi_reg, ANT_HI_MASK);
+      if (wr_static && (wr_addr == `HX_REG_REGION0_BASE))
+        region0_reg <= merge(region0_reg, BASE_MASK);
+      if (wr_static && (wr_addr == `HX_REG_REGION1_BASE))
+        region1_reg <= merge(region1_reg, BASE_MASK);
+      if (wr_static && (wr_addr == `HX_REG_CLOSE_TIMEOUT))
+        timeout_reg <= merge(timeout_reg, {DATA_W{1'b1}});
+      if (wr_static && (wr_addr == `HX_REG_WINDOW)) window_reg <= merge(window_reg, WINDOW_MASK);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Run state
+  // --------------------------------------------------------------------------
+  wire [`HX_CONFIG_GROUPS_W-1:0] shadow_groups =
+      config_reg[`HX_CONFIG_GROUPS_LSB+:`HX_CONFIG_GROUPS_W];
+  wire [`HX_CONFIG_INTERVAL_W-1:0] shadow_interval =
+      config_reg[`HX_CONFIG_INTERVAL_LSB+:`HX_CONFIG_INTERVAL_W];
+  wire shadow_mode = config_reg[`HX_CONFIG_MODE_LSB];
+  wire shadow_width = config_reg[`HX_CONFIG_WIDTH_LSB];
+  wire shadow_legal = (shadow_groups != 0) && (shadow_groups <= `HX_MAX_GROUPS) &&
+      (shadow_interval <= `HX_MAX_INTERVAL) && (SUPPORT_PARALLEL || !shadow_mode) &&
+      (SUPPORT_8BIT || !shadow_width);
+
+  wire start_accept = stopped && ctrl_start && !ctrl_stop && !sweep_busy && shadow_legal;
+  wire start_refuse = stopped && ctrl_start && !ctrl_stop && !sweep_busy && !shadow_legal;
+  wire stop_accept = (run_state_reg == RUN_RUNNING) && ctrl_stop;
+  wire stop_finish = (run_state_reg == RUN_STOPPING) && stop_done;
+
+  reg run_start_reg;
+  reg run_stop_reg;
+  reg config_error_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      run_state_reg     <= RUN_STOPPED;
+      run_start_reg     <= 1'b0;
+      run_stop_reg      <= 1'b0;
+      config_error_reg  <= 1'b0;
+      active_config_reg <= CONFIG_RESET;
+      active_ant_lo_reg <= ANT_LO_MASK;
+      active_ant_hi_reg <= ANT_HI_MASK;
+    end else begin
+      run_start_reg <= start_accept;
+      run_stop_reg  <= stop_accept;
+      if (start_accept) begin
+        run_state_reg     <= RUN_RUNNING;
+        config_error_reg  <= 1'b0;
+        active_config_reg <= config_reg;
+        active_ant_lo_reg <= ant_lo_reg;
+        active_ant_hi_reg <= ant_hi_reg;
+      end else if (start_refuse) begin
+        config_error_reg <= 1'b1;
+      end
+      if (stop_accept) run_state_reg <= RUN_STOPPING;
+      if (stop_finish) run_state_reg <= RUN_STOPPED;
+    end
+  end
+
+  assign run_start = run_start_reg;
+  assign run_stop = run_stop_reg;
+  assign cfg_active[`HX_CFG_MODE_LSB] = active_config_reg[`HX_CONFIG_MODE_LSB];
+  assign cfg_active[`HX_CFG_WIDTH_LSB] = active_config_reg[`HX_CONFIG_WIDTH_LSB];
+  assign cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W] =
+      active_config_reg[`HX_CONFIG_INTERVAL_LSB+:`HX_CONFIG_INTERVAL_W];
+  assign cfg_active[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W] =
+      active_config_reg[`HX_CONFIG_GROUPS_LSB+:`HX_CONFIG_GROUPS_W];
+
+  generate
+    if (NUM_ANT > 32) begin : g_ant_wide
+      assign ant_enable_active = {active_ant_hi_reg[ANT_HI_W-1:0], active_ant_lo_reg};
+    end else begin : g_ant_narrow
+      assign ant_enable_active = active_ant_lo_reg[ANT_LO_W-1:0];
+    end
+  endgenerate
+
+  assign region0_base = region0_reg;
+  assign region1_base = region1_reg;
+  assign close_timeout = timeout_reg;
+  assign ahead_limit = window_reg[`HX_WINDOW_AHEAD_LIMIT_LSB+:`HX_WINDOW_AHEAD_LIMIT_W];
+  assign quorum = window_reg[`HX_WINDOW_QUORUM_LSB+:`HX_WINDOW_QUORUM_W];
+
+  // --------------------------------------------------------------------------
+  // Event counters
+  // --------------------------------------------------------------------------
+  // Events are registered once before counting to keep the unit outputs off
+  // the 32-bit increment path.
+  reg [`HX_NUM_EVENTS-1:0] events_reg;
+  reg [       NUM_ENG-1:0] busy_reg;
+  reg                      clear_reg;
+  reg [        DATA_W-1:0] count_reg     [0:NUM_COUNTERS-1];
+  reg [        DATA_W-1:0] busy_count_reg[     0:NUM_ENG-1];
+  reg [        DATA_W-1:0] cycles_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      events_reg <= {`HX_NUM_EVENTS{1'b0}};
+      busy_reg   <= {NUM_ENG{1'b0}};
+      clear_reg  <= 1'b0;
+    end else begin
+      events_reg <= events;
+      busy_reg   <= engine_busy;
+      clear_reg  <= ctrl_clear;
+    end
+  end
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_COUNTERS; e = e + 1) begin : g_count
+      always @(posedge clk) begin
+        if (rst || clear_reg) begin
+          count_reg[e] <= {DATA_W{1'b0}};
+        end else if (events_reg[e]) begin
+          count_reg[e] <= count_reg[e] + 1'b1;
+        end
+      end
+    end
+    for (e = 0; e < NUM_ENG; e = e + 1) begin : g_busy
+      always @(posedge clk) begin
+        if (rst || clear_reg) begin
+          busy_count_reg[e] <= {DATA_W{1'b0}};
+        end else if (busy_reg[e]) begin
+          busy_count_reg[e] <= busy_count_reg[e] + 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst || clear_reg) begin
+      cycles_reg <= {DATA_W{1'b0}};
+    end else if (!stopped) begin
+      cycles_reg <= cycles_reg + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Interrupt
+  // --------------------------------------------------------------------------
+  localparam IRQ_W = `HX_IRQ_STATUS_STOPPED_LSB + 1;
+
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_enable_reg;
+  reg irq_reg;
+  reg stopped_event_reg;
+  wire [IRQ_W-1:0] irq_set;
+  wire [IRQ_W-1:0] irq_clear = wr_irq_status ? write_value[IRQ_W-1:0] : {IRQ_W{1'b0}};
+  wire [DATA_W-1:0] irq_enable_next = merge(
+      {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg}, {{(DATA_W - IRQ_W) {1'b0}}, {IRQ_W{1'b1}}}
+  );
+
+  assign irq_set[`HX_IRQ_STATUS_INTEGRATION_SENT_LSB] = events_reg[`HX_EV_INTEGRATION_SENT];
+  assign irq_set[`HX_IRQ_STATUS_FRAME_DROPPED_LSB] = events_reg[`HX_EV_FRAME_DROPPED];
+  assign irq_set[`HX_IRQ_STATUS_BAD_PACKET_LSB] = |events_reg[`HX_EV_OVERLONG:`HX_EV_BAD_MAGIC];
+  assign irq_set[`HX_IRQ_STATUS_SATURATION_LSB] = events_reg[`HX_EV_SATURATION];
+  assign irq_set[`HX_IRQ_STATUS_STOPPED_LSB] = stopped_event_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      irq_status_reg    <= {IRQ_W{1'b0}};
+      irq_enable_reg    <= {IRQ_W{1'b0}};
+      irq_reg           <= 1'b0;
+      stopped_event_reg <= 1'b0;
+    end else begin
+      stopped_event_reg <= stop_finish;
+      irq_status_reg    <= (irq_status_reg & ~irq_clear) | irq_set;
+      if (wr_irq_enable) irq_enable_reg <= irq_enable_next[IRQ_W-1:0];
+      irq_reg <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // --------------------------------------------------------------------------
+  // Read channel
+  // --------------------------------------------------------------------------
+  reg                        rvalid_reg;
+  reg  [         DATA_W-1:0] rdata_reg;
+  reg  [                1:0] rresp_reg;
+  reg  [         DATA_W-1:0] read_value;
+  reg                        read_hit;
+
+  wire                       ar_take = s_axil_arvalid && s_axil_arready;
+  wire [`HX_AXIL_ADDR_W-1:0] rd_addr = {s_axil_araddr[`HX_AXIL_ADDR_W-1:2], 2'b00};
+  wire [`HX_AXIL_ADDR_W-1:0] count_offset = rd_addr - COUNT_BASE;
+  wire [`HX_AXIL_ADDR_W-1:0] busy_offset = rd_addr - BUSY_BASE;
+  wire [`HX_AXIL_ADDR_W-3:0] count_index = count_offset[`HX_AXIL_ADDR_W-1:2];
+  wire [`HX_AXIL_ADDR_W-3:0] busy_index = busy_offset[`HX_AXIL_ADDR_W-1:2];
+  wire [         DATA_W-1:0] status_value;
+
+  assign status_value = ({{(DATA_W - 1) {1'b0}}, config_error_reg} << `HX_STATUS_CONFIG_ERROR_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, region_state[`HX_REGION_STATE_W+:`HX_REGION_STATE_W]}
+       << `HX_STATUS_REGION1_STATE_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, region_state[0+:`HX_REGION_STATE_W]}
+       << `HX_STATUS_REGION0_STATE_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, sweep_busy} << `HX_STATUS_SWEEP_BUSY_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, run_state_reg} << `HX_STATUS_RUN_STATE_LSB);
+
+  integer i;
+  always @(*) begin
+    read_value = {DATA_W{1'b0}};
+    read_hit   = 1'b1;
+    case (rd_addr)
+      `HX_REG_ID:            read_value = ID_VALUE;
+      `HX_REG_BUILD:         read_value = BUILD_VALUE;
+      `HX_REG_CTRL:          read_value = {DATA_W{1'b0}};
+      `HX_REG_STATUS:        read_value = status_value;
+      `HX_REG_CONFIG:        read_value = config_reg;
+      `HX_REG_ANT_ENABLE_LO: read_value = ant_lo_reg;
+      `HX_REG_ANT_ENABLE_HI: read_value = ant_hi_reg;
+      `HX_REG_ACTIVE_CONFIG: read_value = active_config_reg;
+      `HX_REG_ACTIVE_ANT_LO: read_value = active_ant_lo_reg;
+      `HX_REG_ACTIVE_ANT_HI: read_value = active_ant_hi_reg;
+      `HX_REG_REGION0_BASE:  read_value = region0_reg;
+      `HX_REG_REGION1_BASE:  read_value = region1_reg;
+      `HX_REG_CLOSE_TIMEOUT: read_value = timeout_reg;
+      `HX_REG_WINDOW:        read_value = window_reg;
+      `HX_REG_IRQ_STATUS:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_reg};
+      `HX_REG_IRQ_ENABLE:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
+      `HX_REG_CYCLES:        read_value = cycles_reg;
+      default: begin
+        read_hit = 1'b0;
+        for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
+          if (count_index == i[`HX_AXIL_ADDR_W-3:0]) begin
+            read_value = count_reg[i];
+            read_hit   = 1'b1;
+          end
+        end
+        for (i = 0; i < MAX_ENG; i = i + 1) begin
+          if (busy_index == i[`HX_AXIL_ADDR_W-3:0]) begin
+            read_value = (i < NUM_ENG) ? busy_count_reg[i%NUM_ENG] : {DATA_W{1'b0}};
+            read_hit   = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  assign s_axil_arready = !rst && !rvalid_reg;
+  assign s_axil_rvalid  = rvalid_reg;
+  assign s_axil_rdata   = rdata_reg;
+  assign s_axil_rresp   = rresp_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rvalid_reg <= 1'b0;
+      rdata_reg  <= {DATA_W{1'b0}};
+      rresp_reg  <= RESP_OKAY;
+    end else if (ar_take) begin
+      rvalid_reg <= 1'b1;
+      rdata_reg  <= read_value;
+      rresp_reg  <= read_hit ? RESP_OKAY : RESP_SLVERR;
+    end else if (rvalid_reg && s_axil_rready) begin
+      rvalid_reg <= 1'b0;
+    end
+  end
+
+  // Protection bits and byte offsets carry no meaning here
+  wire unused_bits = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0],
+                       irq_enable_next[DATA_W-1:IRQ_W], count_offset[1:0], busy_offset[1:0]};
+
+endmodule
