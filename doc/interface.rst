@@ -122,32 +122,32 @@ Port                Dir  Width  Description
 The AXI4 master has a 32-bit address and 512-bit data. The table below lists
 its signals. Signals not listed (user, region, QoS) are not present.
 
-================================  ===  =====  ========================================
-Port                              Dir  Width  Value or use
-================================  ===  =====  ========================================
-``m_axi_awid``, ``m_axi_arid``    out  1      0 for RMW traffic, 1 for readout reads
-``m_axi_awaddr``, ``m_axi_araddr`` out 32     Byte address, burst aligned
-``m_axi_awlen``, ``m_axi_arlen``  out  8      Beats minus one
-``m_axi_awsize``, ``m_axi_arsize`` out 3      6 (64 bytes)
-``m_axi_awburst``, ``m_axi_arburst`` out 2    1 (INCR)
-``m_axi_awlock``, ``m_axi_arlock`` out 1      0
-``m_axi_awcache``, ``m_axi_arcache`` out 4    4'b0011
-``m_axi_awprot``, ``m_axi_arprot`` out 3      0
-``m_axi_awvalid/awready``         o/i  1      Write address handshake
-``m_axi_wdata``                   out  512    Write data
-``m_axi_wstrb``                   out  64     All ones
-``m_axi_wlast``                   out  1      Last beat of a burst
-``m_axi_wvalid/wready``           o/i  1      Write data handshake
-``m_axi_bid``                     in   1      Write response ID
-``m_axi_bresp``                   in   2      Ignored apart from the assertion checker
-``m_axi_bvalid/bready``           i/o  1      ``bready`` high outside reset
-``m_axi_arvalid/arready``         o/i  1      Read address handshake
-``m_axi_rid``                     in   1      Read data ID
-``m_axi_rdata``                   in   512    Read data
-``m_axi_rresp``                   in   2      Ignored apart from the assertion checker
-``m_axi_rlast``                   in   1      Last beat of a burst
-``m_axi_rvalid/rready``           i/o  1      ``rready`` high outside reset
-================================  ===  =====  ========================================
+====================================  ===  =====  ========================================
+Port                                  Dir  Width  Value or use
+====================================  ===  =====  ========================================
+``m_axi_awid``, ``m_axi_arid``        out  1      0 for RMW traffic, 1 for readout reads
+``m_axi_awaddr``, ``m_axi_araddr``    out  32     Byte address, burst aligned
+``m_axi_awlen``, ``m_axi_arlen``      out  8      Beats minus one
+``m_axi_awsize``, ``m_axi_arsize``    out  3      6 (64 bytes)
+``m_axi_awburst``, ``m_axi_arburst``  out  2      1 (INCR)
+``m_axi_awlock``, ``m_axi_arlock``    out  1      0
+``m_axi_awcache``, ``m_axi_arcache``  out  4      4'b0011
+``m_axi_awprot``, ``m_axi_arprot``    out  3      0
+``m_axi_awvalid/awready``             o/i  1      Write address handshake
+``m_axi_wdata``                       out  512    Write data
+``m_axi_wstrb``                       out  64     All ones
+``m_axi_wlast``                       out  1      Last beat of a burst
+``m_axi_wvalid/wready``               o/i  1      Write data handshake
+``m_axi_bid``                         in   1      Write response ID
+``m_axi_bresp``                       in   2      Ignored apart from the assertion checker
+``m_axi_bvalid/bready``               i/o  1      ``bready`` high outside reset
+``m_axi_arvalid/arready``             o/i  1      Read address handshake
+``m_axi_rid``                         in   1      Read data ID
+``m_axi_rdata``                       in   512    Read data
+``m_axi_rresp``                       in   2      Ignored apart from the assertion checker
+``m_axi_rlast``                       in   1      Last beat of a burst
+``m_axi_rvalid/rready``               i/o  1      ``rready`` high outside reset
+====================================  ===  =====  ========================================
 
 The master relies on the AXI ordering rule that responses with one ID return in
 request order. Reads with ID 0 and ID 1 may return interleaved. A read is issued
@@ -425,34 +425,34 @@ ignored and answered SLVERR unless the block is stopped). Shadow registers are
 RW and take effect through a start or a commit (5.3). Addresses not listed read
 zero and answer SLVERR. Writes to RO registers are ignored and answered OKAY.
 
-==========  ==================  ======  ===============  ================================================
-Address     Name                Access  Reset            Fields
-==========  ==================  ======  ===============  ================================================
-0x000       ``ID``              RO      0x4858_0100      Block identifier and version
-0x004       ``BUILD``           RO      build            7:0 antennas, 11:8 engines, 15:12 slots,
-                                                         23:16 tiles full, 31:24 tiles parallel
-0x008       ``CTRL``            WO      0                0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS
-0x00C       ``STATUS``          RO      0                1:0 run state (0 stopped, 1 running,
-                                                         2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
-                                                         5:4 region 0 state, 7:6 region 1 state,
-                                                         8 CONFIG_ERROR
-0x010       ``CONFIG``          RW      0x0001_0000      0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
-0x014       ``ANT_ENABLE_LO``   RW      all ones         Enable of antennas 31:0
-0x018       ``ANT_ENABLE_HI``   RW      all ones (large) Enable of antennas 63:32 (reads zero, small)
-0x020       ``ACTIVE_CONFIG``   RO      0x0001_0000      Configuration in force, fields as ``CONFIG``
-0x024       ``ACTIVE_ANT_LO``   RO      all ones         Antenna enables in force
-0x028       ``ACTIVE_ANT_HI``   RO      as ANT_ENABLE_HI Antenna enables in force
-0x030       ``REGION0_BASE``    RWS     0                Region 0 byte address, bits 11:0 read zero
-0x034       ``REGION1_BASE``    RWS     0x0800_0000      Region 1 byte address, bits 11:0 read zero
-0x038       ``CLOSE_TIMEOUT``   RWS     24,576           Frame close timeout in cycles
-0x03C       ``WINDOW``          RWS     0x0000_0204      7:0 AHEAD_LIMIT, 14:8 QUORUM
-0x040       ``IRQ_STATUS``      RW1C    0                Interrupt causes (5.5)
-0x044       ``IRQ_ENABLE``      RW      0                Enables, bits as ``IRQ_STATUS``
-0x100+4e    ``COUNT[e]``        RO      0                Event counter e, e = 0 to 21 (5.4)
-0x180       ``CYCLES``          RO      0                Cycles spent running or stopping
-0x184+4k    ``ENGINE_BUSY[k]``  RO      0                Cycles in which engine k takes a sample,
-                                                         k = 0 to 3 (reads zero beyond ``NUM_ENG``)
-==========  ==================  ======  ===============  ================================================
+==========  ==================  ======  ==================  ===============================================
+Address     Name                Access  Reset               Fields
+==========  ==================  ======  ==================  ===============================================
+0x000       ``ID``              RO      0x4858_0100         Block identifier and version
+0x004       ``BUILD``           RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
+                                                            23:16 tiles full, 31:24 tiles parallel
+0x008       ``CTRL``            WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS
+0x00C       ``STATUS``          RO      0                   1:0 run state (0 stopped, 1 running,
+                                                            2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
+                                                            5:4 region 0 state, 7:6 region 1 state,
+                                                            8 CONFIG_ERROR
+0x010       ``CONFIG``          RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
+0x014       ``ANT_ENABLE_LO``   RW      all ones            Enables of antennas 31:0
+0x018       ``ANT_ENABLE_HI``   RW      all ones (large)    Enables of antennas 63:32 (zero, small)
+0x020       ``ACTIVE_CONFIG``   RO      0x0001_0000         Configuration in force, fields as ``CONFIG``
+0x024       ``ACTIVE_ANT_LO``   RO      all ones            Antenna enables in force
+0x028       ``ACTIVE_ANT_HI``   RO      as ANT_ENABLE_HI    Antenna enables in force
+0x030       ``REGION0_BASE``    RWS     0                   Region 0 byte address, bits 11:0 read zero
+0x034       ``REGION1_BASE``    RWS     0x0800_0000         Region 1 byte address, bits 11:0 read zero
+0x038       ``CLOSE_TIMEOUT``   RWS     24,576              Frame close timeout in cycles
+0x03C       ``WINDOW``          RWS     0x0000_0204         7:0 AHEAD_LIMIT, 14:8 QUORUM
+0x040       ``IRQ_STATUS``      RW1C    0                   Interrupt causes (5.5)
+0x044       ``IRQ_ENABLE``      RW      0                   Enables, bits as ``IRQ_STATUS``
+0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 21 (5.4)
+0x180       ``CYCLES``          RO      0                   Cycles spent running or stopping
+0x184+4k    ``ENGINE_BUSY[k]``  RO      0                   Cycles in which engine k takes a sample,
+                                                            k = 0 to 3 (zero beyond ``NUM_ENG``)
+==========  ==================  ======  ==================  ===============================================
 
 ``STATUS`` region states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3.
 
@@ -660,20 +660,20 @@ acquires the slot when it starts the frame.
 8.3 Frame buffer compute port (hx_tsched and hx_opnet to hx_ftbuf)
 -------------------------------------------------------------------
 
-=========================  =============  ====================================================
-Signal                     Width          Meaning
-=========================  =============  ====================================================
-``acquire``, ``acquire_slot``  1, 3       READY to COMPUTE; must be the oldest READY slot
-``rd_valid``               1              Read four words
-``rd_slot``                3              Slot (COMPUTE)
-``rd_quad``                4              Antennas 4q to 4q+3
-``rd_ch``                  2              Channel
-``rd_chunk``               4              Times 16u to 16u+15
-``rd_data``                1024           Word of antenna 4q+i in bits 256i+255:256i,
-                                          ``HX_FTBUF_RD_LATENCY`` (2) cycles after ``rd_valid``
-``rd_data_valid``          1              ``rd_valid`` delayed by the latency
-``release``, ``release_slot``  1, 3       COMPUTE to FREE
-=========================  =============  ====================================================
+===================================  =====  ======================================================
+Signal                               Width  Meaning
+===================================  =====  ======================================================
+``acquire``, ``acquire_slot``        1, 3   READY to COMPUTE; must be the oldest READY slot
+``rd_valid``                         1      Read four words
+``rd_slot``                          3      Slot (COMPUTE)
+``rd_quad``                          4      Antennas 4q to 4q+3
+``rd_ch``                            2      Channel
+``rd_chunk``                         4      Times 16u to 16u+15
+``rd_data``                          1024   Word of antenna 4q+i in bits 256i+255:256i,
+                                            ``HX_FTBUF_RD_LATENCY`` (2) cycles after ``rd_valid``
+``rd_data_valid``                    1      ``rd_valid`` delayed by the latency
+``release_valid``, ``release_slot``  1, 3   COMPUTE to FREE
+===================================  =====  ======================================================
 
 A 256-bit frame buffer word holds one antenna, one channel and 16 times at 4
 bits: byte 2m+p holds time m, polarization p.
