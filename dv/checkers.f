@@ -1,0 +1,7 @@
+dv/checkers/hx_handshake_checker.sv
+dv/checkers/hx_fifo_checker.sv
+dv/checkers/hx_reg_slice_checker.sv
+dv/checkers/hx_ram_sp_checker.sv
+dv/checkers/hx_reset_sync_checker.sv
+dv/checkers/hx_clock_gate_checker.sv
+dv/checkers/hx_common_binds.sv

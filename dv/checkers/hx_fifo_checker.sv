@@ -1,0 +1,75 @@
+// ============================================================================
+// hx_fifo_checker.sv : hx_fifo occupancy and flag rules
+// ============================================================================
+
+module hx_fifo_checker #(
+    parameter WIDTH   = 32,
+    parameter DEPTH   = 16,
+    parameter USE_RAM = 0
+) (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   s_valid,
+    input logic                   s_ready,
+    input logic [      WIDTH-1:0] s_data,
+    input logic                   m_valid,
+    input logic                   m_ready,
+    input logic [      WIDTH-1:0] m_data,
+    input logic [$clog2(DEPTH):0] count,
+    input logic                   full,
+    input logic                   empty
+);
+
+  logic push;
+  logic pop;
+
+  assign push = s_valid && s_ready;
+  assign pop  = m_valid && m_ready;
+
+  // Parameters
+  initial begin
+    assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+    else $error("DEPTH must be a power of two of at least 2");
+    assert (USE_RAM == 0 || DEPTH >= 4)
+    else $error("RAM storage needs DEPTH of at least 4");
+  end
+
+  // Count bounds
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (rst) count <= DEPTH)
+  else $error("count %0d above DEPTH", count);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (rst) 1 |=> count == $past(
+      count
+  ) + $past(
+      push
+  ) - $past(
+      pop
+  ))
+  else $error("count does not follow push and pop");
+
+  // Flags
+  a_full_flag :
+  assert property (@(posedge clk) disable iff (rst) full == (count == DEPTH))
+  else $error("full flag disagrees with count");
+
+  a_empty_flag :
+  assert property (@(posedge clk) disable iff (rst) empty == (count == 0))
+  else $error("empty flag disagrees with count");
+
+  // No overflow or underflow
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) s_ready == !full)
+  else $error("s_ready high while full");
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) m_valid == !empty)
+  else $error("m_valid disagrees with empty");
+
+  // Empty after reset
+  a_reset_empty :
+  assert property (@(posedge clk) rst |=> empty && !m_valid && count == 0)
+  else $error("not empty after reset");
+
+endmodule

@@ -1,0 +1,32 @@
+// ============================================================================
+// fakeram7_256x34.v : simulation model of the ASAP7 fakeram macro
+// ============================================================================
+`default_nettype none
+
+module fakeram7_256x34 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [33:0] wd_in,
+    output reg  [33:0] rd_out
+);
+
+  reg [33:0] mem[0:255];
+
+  // Read-first. The output is unknown after a cycle without ce_in, so a
+  // caller that relies on a held read word fails in simulation.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      rd_out <= mem[addr_in];
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+      end
+    end else begin
+      rd_out <= {34{1'bx}};
+    end
+  end
+
+endmodule
+
+`default_nettype wire
