@@ -70,11 +70,16 @@ def load_module(path):
 
 
 def discover():
-    """All suites, each a dict with its module and test names added."""
+    """All suites with their module and test names, and modules that fail to load."""
     suites = []
+    broken = []
     seen = set()
     for path in sorted(TEST_DIR.glob("test_*.py")):
-        module = load_module(path)
+        try:
+            module = load_module(path)
+        except Exception as error:  # a broken test module fails the run
+            broken.append((path.stem, f"{type(error).__name__}: {error}"))
+            continue
         if hasattr(module, "SUITES"):
             entries = list(module.SUITES)
             for entry in entries:
@@ -104,7 +109,7 @@ def discover():
                 if wanted is None or any(fnmatch.fnmatchcase(name, w) for w in wanted)
             ]
             suites.append(suite)
-    return suites
+    return suites, broken
 
 
 def read_known_failures():
@@ -306,12 +311,17 @@ def run_suite(spec, timeout_s):
     elapsed = time.monotonic() - start
 
     results = build_dir / "results.xml"
-    if not (build_dir / "results.xml").exists():
+    kind = "test"
+    if not results.exists():
         built = (build_dir / spec["toplevel"]).exists()
         reason = problem or "no results.xml"
-        if not built:
+        if problem and "time-out" in problem:
+            kind = "timeout"
+        elif not built:
+            kind = "build"
             reason = f"build failed ({reason}), see {build_dir / 'build.log'}"
         else:
+            kind = "crash"
             reason = f"no results ({reason}), see {log_path}"
         outcome = {}
     else:
@@ -320,7 +330,10 @@ def run_suite(spec, timeout_s):
             reason = None
         except ElementTree.ParseError as error:
             outcome = {}
+            kind = "crash"
             reason = f"results.xml unreadable: {error}"
+    if problem and "time-out" in problem:
+        kind = "timeout"
     if problem and reason is None:
         reason = f"{problem}, see {log_path}"
 
@@ -341,7 +354,7 @@ def run_suite(spec, timeout_s):
         report["<build>"] = ("fail", reason or "no test ran")
     elif problem and all(status != "fail" for status, _ in report.values()):
         report["<exit>"] = ("fail", f"{problem}, see {log_path}")
-    return spec["name"], report, elapsed
+    return spec["name"], report, elapsed, kind
 
 
 def default_jobs():
@@ -369,6 +382,9 @@ def main():
     parser.add_argument("--rtl-root", help="folder used in place of rtl/")
     parser.add_argument("--build-root", default=str(DEFAULT_BUILD_ROOT),
                         help="folder that holds one build folder per suite")
+    parser.add_argument("--make-jobs", type=int, default=0,
+                        help="C++ compile jobs per suite (default: cores shared by the suites)")
+    parser.add_argument("--json", help="also write the results to this file")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
@@ -376,7 +392,7 @@ def main():
         run_worker(args.worker)
         return 0
 
-    suites = discover()
+    suites, broken = discover()
     if args.suite:
         suites = [s for s in suites
                   if any(fnmatch.fnmatchcase(s["name"], pattern) for pattern in args.suite)]
@@ -389,6 +405,8 @@ def main():
             selected.append((suite, tests))
 
     if args.list:
+        for module, error in broken:
+            print(f"{module}  (cannot be loaded: {error})")
         for suite, tests in selected:
             units = ", ".join(suite.get("units", []))
             print(f"{suite['name']}  ({suite['module']}, top {suite['toplevel']}, units: {units})")
@@ -405,19 +423,27 @@ def main():
     rtl_root = str(Path(args.rtl_root).resolve()) if args.rtl_root else None
     jobs = args.jobs if args.jobs > 0 else default_jobs()
     jobs = min(jobs, len(selected))
-    make_jobs = max(1, (os.cpu_count() or 1) // jobs)
+    make_jobs = args.make_jobs or max(1, (os.cpu_count() or 1) // jobs)
 
     specs = []
     for suite, tests in selected:
-        spec = build_spec(suite, tests, args.build_root, rtl_root, make_jobs)
+        spec = build_spec(suite, tests, Path(args.build_root).resolve(), rtl_root, make_jobs)
         specs.append((spec, int(suite.get("timeout_s", DEFAULT_TIMEOUT_S))))
 
     counts = {"pass": 0, "fail": 0, "skip": 0, "xfail": 0, "xpass": 0}
+    records = []
+    for module, error in broken:
+        counts["fail"] += 1
+        records.append({"suite": module, "test": "<import>", "status": "fail",
+                        "message": error, "kind": "crash"})
+        print(f"FAIL   {module}::<import>  ({error})", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = [pool.submit(run_suite, spec, timeout) for spec, timeout in specs]
         for future in futures:
-            name, report, elapsed = future.result()
+            name, report, elapsed, kind = future.result()
             for test, (status, message) in report.items():
+                records.append({"suite": name, "test": test, "status": status,
+                                "message": message, "kind": kind if status == "fail" else ""})
                 key = f"{name}::{test}"
                 if key in known:
                     if status == "fail":
@@ -430,6 +456,9 @@ def main():
                     line += f"  ({message})"
                 print(line, flush=True)
             print(f"       {name} took {elapsed:.0f} s", flush=True)
+
+    if args.json:
+        Path(args.json).write_text(json.dumps(records, indent=2))
 
     if counts["xfail"] or counts["xpass"]:
         print(f"known failures: {counts['xfail']} xfail, {counts['xpass']} xpass")

@@ -22,7 +22,7 @@ module hx_clock_gate (
 `else
 
   // Enable latch, transparent while clk is low
-  reg enable_latch;
+  (* hx_intended_latch *) reg enable_latch;
 
   always @(*) begin
     if (!clk) begin

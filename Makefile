@@ -1,0 +1,147 @@
+# ============================================================================
+# Makefile : lint, test, elab, mutants, model and formal targets
+# ============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILDS      := large small
+TOP_RTL     := rtl/hx_xeng.v
+BUILD_DIR   := build
+PYTHON      ?= python3
+TEST_ARGS   ?=
+
+RTL_FILES     = $(sort $(wildcard rtl/*.v))
+CHECKER_FILES = $(sort $(wildcard dv/checkers/*.sv))
+MODEL_FILES   = $(sort $(wildcard dv/protocol/*.m))
+FORMAL_FILES  = $(sort $(wildcard dv/formal/*.sby))
+
+# Stop unless every named tool is on PATH
+define require
+	@for tool in $(1); do \
+	  command -v $$tool >/dev/null || { echo "$@: $$tool not found on PATH"; exit 1; }; \
+	done
+endef
+
+# Stop unless the top level exists, so a missing top never passes
+define require_top
+	@test -f $(TOP_RTL) || { echo "$@: $(TOP_RTL) is missing, so the shipped builds cannot be checked"; exit 1; }
+endef
+
+.PHONY: ci lint test elab mutants model formal clean
+
+# ----------------------------------------------------------------------------
+# CI
+# ----------------------------------------------------------------------------
+ci:
+	@for target in lint test elab mutants; do \
+	  echo "==== make $$target"; \
+	  $(MAKE) --no-print-directory $$target || { echo "==== make $$target failed"; exit 1; }; \
+	done
+	@echo "==== make ci passed"
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint:
+	$(call require,verilator slang verible-verilog-format)
+	$(call require_top)
+	@mkdir -p $(BUILD_DIR)/lint
+	@awk '/lint_off/ && !/\/\/ *[A-Za-z]/ { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } \
+	  END { exit bad }' lint/hx_xeng.vlt
+	@awk '/^-Wno-/ && !/\/\/ *[A-Za-z]/ { print FILENAME ":" FNR ": waiver without a reason"; bad = 1 } \
+	  END { exit bad }' lint/slang.f
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator -Wall, $$build build"; \
+	  verilator --lint-only -Wall --default-language 1364-2005 lint/hx_xeng.vlt \
+	    -f rtl/hx_xeng_$$build.f --top-module hx_xeng 2>&1 | tee $(BUILD_DIR)/lint/verilator_$$build.log; \
+	  echo "lint: slang, $$build build"; \
+	  sed 's|//.*||' lint/slang.f > $(BUILD_DIR)/lint/slang.args; \
+	  slang -f $(BUILD_DIR)/lint/slang.args -f rtl/hx_xeng_$$build.f --top hx_xeng -q \
+	    2>&1 | tee $(BUILD_DIR)/lint/slang_$$build.log; \
+	done
+	@echo "lint: verible format of $(words $(RTL_FILES) $(CHECKER_FILES)) files"
+	@bad=0; for file in $(RTL_FILES) $(CHECKER_FILES); do \
+	  verible-verilog-format --verify $$file >/dev/null 2>&1 || { echo "$$file: not formatted"; bad=1; }; \
+	done; exit $$bad
+	@echo "lint: passed"
+
+# ----------------------------------------------------------------------------
+# Test
+# ----------------------------------------------------------------------------
+test:
+	$(call require,verilator)
+	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+elab:
+	$(call require,yosys)
+	$(call require_top)
+	@mkdir -p $(BUILD_DIR)/elab
+	@for build in $(BUILDS); do \
+	  echo "elab: $$build build"; \
+	  status=0; \
+	  HX_BUILD=$$build yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl >/dev/null 2>&1 || status=$$?; \
+	  grep -E '^(elab:|hx_xeng/|Warning:|ERROR:)' $(BUILD_DIR)/elab/$$build.log || true; \
+	  if [ $$status -ne 0 ]; then echo "elab: $$build failed, see $(BUILD_DIR)/elab/$$build.log"; exit 1; fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants:
+	$(call require,verilator)
+	$(PYTHON) dv/mutants/run.py
+
+# ----------------------------------------------------------------------------
+# Protocol models (outside CI)
+# ----------------------------------------------------------------------------
+model:
+	$(call require,rumur cc)
+	@test -n "$(MODEL_FILES)" || { echo "model: no dv/protocol/*.m to check"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	@for model in $(MODEL_FILES); do \
+	  name=$$(basename $$model .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(BUILD_DIR)/model/$$name.c $$model; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
+	  status=0; \
+	  $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 || status=$$?; \
+	  grep -A3 -E '^Status:' $(BUILD_DIR)/model/$$name.log || true; \
+	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD_DIR)/model/$$name.log; then \
+	    echo "model: $$name failed, see $(BUILD_DIR)/model/$$name.log"; exit 1; \
+	  fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+formal:
+	$(call require,sby yosys)
+	@test -n "$(FORMAL_FILES)" || { echo "formal: no dv/formal/*.sby to run"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/formal
+	@for job in $(FORMAL_FILES); do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal: $$name"; \
+	  status=0; \
+	  rm -rf $(BUILD_DIR)/formal/$$name; \
+	  mkdir -p $(BUILD_DIR)/formal/$$name; \
+	  sby -f --prefix $(BUILD_DIR)/formal/$$name/run $$job > $(BUILD_DIR)/formal/$$name.log 2>&1 || status=$$?; \
+	  tasks=$$(ls -d $(BUILD_DIR)/formal/$$name/*/ 2>/dev/null || true); \
+	  test -n "$$tasks" || { echo "formal: $$name produced no task folder"; exit 1; }; \
+	  for task in $$tasks; do \
+	    result=$$(cat $$task/status 2>/dev/null || echo "NO STATUS"); \
+	    echo "formal: $$(basename $$task): $$result"; \
+	    case "$$result" in PASS*) ;; *) status=1 ;; esac; \
+	  done; \
+	  if [ $$status -ne 0 ]; then echo "formal: $$name failed, see $(BUILD_DIR)/formal/$$name.log"; exit 1; fi; \
+	done
+
+# ----------------------------------------------------------------------------
+# Clean
+# ----------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
+	  $(BUILD_DIR)/model $(BUILD_DIR)/formal

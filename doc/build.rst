@@ -1,0 +1,202 @@
+.. ===========================================================================
+.. build.rst : build targets and what they check
+.. ===========================================================================
+
+==============
+Build and Test
+==============
+
+1 Overview
+==========
+
+Every check is a make target run from the repository root. Each target
+writes into its own folder under ``build/`` and stops with a non-zero status
+on the first problem. A missing tool, file list or report is a failure, never
+a pass. CI runs ``.ci/run``, which installs the Python packages (cocotb 2.1,
+cocotbext-axi and NumPy) and then runs ``make ci``. The EDA tools (Verilator,
+slang, Verible, Yosys, SymbiYosys and Icarus) must already be on ``PATH``.
+
+The targets are listed below.
+
+=============  =============================================  ================
+Target         Check                                          In CI
+=============  =============================================  ================
+``lint``       Verilator ``-Wall`` and slang on each build,   yes
+               Verible format of ``rtl/`` and checkers
+``test``       cocotb suites under Verilator with assertions  yes
+``elab``       Yosys structural check of each build           yes
+``mutants``    mutant rows of the enabled units               yes
+``model``      Murphi protocol models with rumur              no
+``formal``     SymbiYosys proofs in ``dv/formal/``            no
+``clean``      removes the target folders under ``build/``    no
+=============  =============================================  ================
+
+``make ci`` runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order
+and stops at the first failure.
+
+2 Builds
+========
+
+The two shipped builds are described by ``rtl/hx_xeng_large.f`` and
+``rtl/hx_xeng_small.f``. Each file list holds ``+incdir+rtl``, the build
+define (``HX_BUILD_LARGE`` or ``HX_BUILD_SMALL``) and the RTL files relative
+to the repository root. The checkers in ``dv/checkers.f`` and the macro
+models in ``syn/macros/`` are never part of a shipped build. ``lint`` and
+``elab`` fail while the top level ``rtl/hx_xeng.v`` is missing.
+
+3 Lint
+======
+
+Verilator runs ``--lint-only -Wall`` with Verilog-2005 as the default
+language and the waivers of ``lint/hx_xeng.vlt``. slang runs with the
+options of ``lint/slang.f``, which select Verilog-2005 and turn every warning
+of ``-Wextra`` into an error. Every waiver line must carry a ``//`` reason on
+the same line, and ``lint`` fails otherwise. The format check runs
+``verible-verilog-format --verify`` on every ``rtl/*.v`` and
+``dv/checkers/*.sv`` with the default style.
+
+4 Tests
+=======
+
+``make test`` runs ``dv/run_tests.py``. Arguments are passed with
+``TEST_ARGS``, for example ``make test TEST_ARGS="--suite 'fifo*' -j 4"``.
+
+4.1 Suites
+----------
+
+Each ``dv/tests/test_<name>.py`` module holds cocotb tests and a
+``SUITE`` dictionary, or a ``SUITES`` list whose entries have a ``name``.
+A suite is one Verilator build of one top with one parameter set. Its keys
+are given in the following table.
+
+==============  =====================================================
+Key             Meaning
+==============  =====================================================
+``name``        suite name, unique (default: module name without
+                ``test_``)
+``toplevel``    top module of the build
+``sources``     source files relative to the repository root
+``filelists``   ``.f`` files with ``+incdir+``, ``+define+`` and paths
+``includes``    include folders
+``defines``     macro definitions
+``parameters``  top-level parameter overrides
+``checkers``    adds ``dv/checkers.f`` when true (default true)
+``timeout_s``   wall-clock limit of the suite (default 600 s)
+``units``       units the suite covers
+``tests``       test function names or globs to run (default all)
+``seed``        fixed seed (default a hash of the suite name)
+``build_args``  extra Verilator arguments
+``plusargs``    extra simulation plusargs
+``opt``         C++ optimization flag (default ``-O1``)
+==============  =====================================================
+
+The parameters and defines of the running suite are passed to the tests in
+the ``HX_PARAMETERS`` and ``HX_DEFINES`` environment variables as JSON, and
+its name in ``HX_SUITE``.
+
+4.2 Build and run
+-----------------
+
+Every suite is built into ``build/test/<suite>/`` with ``--assert``,
+``-Wno-fatal`` and ``--x-assign unique --x-initial unique``. The simulation
+gets ``+verilator+seed+<seed>`` and ``+verilator+rand+reset+2``, so every
+variable starts from a random value and no test relies on initial state.
+The seed is also the cocotb random seed. Suites run in parallel, by default
+one per core as long as 2 GB of free memory remains per suite, and their C++
+builds share the cores.
+
+4.3 Results
+-----------
+
+One line is printed per test, and the run ends with the line
+``N passed, N failed``, followed by ``, N skipped`` when tests were skipped.
+A suite that fails to build, crashes, exceeds ``timeout_s`` or leaves no
+``results.xml`` fails every selected test, or the single entry
+``<suite>::<build>`` when no test is known. A test module that cannot be
+imported fails as ``<module>::<import>``. A run in which no test ran fails.
+
+A test listed in ``dv/known_failures.txt`` as ``suite::test  reason`` is
+reported as ``XFAIL`` with its reason when it fails and does not fail the
+run. When it passes it is reported as ``XPASS``, so that the list can be
+trimmed. Both are counted apart from the closing line.
+
+The options of ``dv/run_tests.py`` are listed below.
+
+=====================  ==============================================
+Option                 Effect
+=====================  ==============================================
+``--suite NAME``       suite name or glob, repeatable
+``--test NAME``        test name or glob, repeatable
+``-j N``               suites run at once
+``--list``             lists suites and tests without building
+``--rtl-root DIR``     uses ``DIR`` in place of ``rtl/``
+``--build-root DIR``   builds under ``DIR`` in place of ``build/test``
+``--make-jobs N``      C++ compile jobs per suite
+``--json FILE``        writes the per-test results as JSON
+=====================  ==============================================
+
+5 Elaboration Check
+===================
+
+``syn/elab.tcl`` reads each whole build with ``read_slang``, runs
+``hierarchy -check -top hx_xeng`` and ``proc``, and fails on:
+
+- any latch other than the enable latch of ``hx_clock_gate``;
+- any combinational loop, found by ``scc`` on the flattened design;
+- any conflicting driver, undriven used net or loop reported by
+  ``check -assert``.
+
+``read_slang`` flattens the design, so the clock gate latch is recognised by
+the ``hx_intended_latch`` attribute on its enable register. Each finding is
+printed, and the full log is in ``build/elab/<build>.log``.
+
+6 Mutants
+=========
+
+The mutant table ``dv/mutants/mutants.tsv`` holds deliberate test bugs, one
+changed line each, which are applied only to copies of ``rtl/``. Its columns
+are given in the following table.
+
+==========  ==========================================================
+Column      Content
+==========  ==========================================================
+``id``      row name (``m01`` onwards)
+``unit``    unit whose file holds the line
+``file``    RTL file relative to the repository root
+``line``    line number
+``kind``    ``control`` or ``data``
+``old``     the line before the fault, without indentation
+``new``     the line with the fault
+``test``    ``suite::test`` that must fail with the fault in place
+``status``  ``active``, ``equivalent: <proof>`` or ``waived: <reason>``
+==========  ==========================================================
+
+``dv/mutants/draw.py`` draws the rows. It shuffles the candidate lines of
+each unit with ``shuf``, whose random source is derived from
+``dv/mutants/seed.txt``, takes three rows per unit with half of all rows on
+control lines, and gives each line the first matching operator of
+``dv/mutants/operators.txt``. A line is control when it holds an ``if``,
+``case`` or ``?`` condition or assigns a valid, ready, enable, counter,
+pointer or state signal, and data otherwise. A later draw keeps every row
+and only adds rows for units below their share.
+
+``make mutants`` runs ``dv/mutants/run.py`` for the units listed in
+``dv/mutants/enabled.txt``. It first runs every named test on the unchanged
+RTL and stops unless all pass. Each row is then applied to
+``build/mutants/<id>/rtl`` after checking that the old text is on its line,
+and its test is run against that copy. A row is killed when the test fails,
+including by an assertion or by the testbench's cycle watchdog. A build
+error, a simulation crash without results or a wall-clock time-out is not a
+kill and fails the run. A surviving row fails the run unless its status
+records an equivalence proof (eqy or mcy) or a waiver. At most two rows may
+be waived, each with a reason.
+
+7 Protocol Models and Formal
+============================
+
+``make model`` translates every ``dv/protocol/*.m`` with rumur, compiles
+it with ``cc -O2 -mcx16 -lpthread``, runs it and fails unless the checker
+exits with status 0 and reports ``No error found``. ``make formal`` runs
+every ``dv/formal/*.sby`` with ``sby -f`` under ``build/formal/`` and fails
+unless every task reports ``PASS``. Both fail when their folder holds no
+input.

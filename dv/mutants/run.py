@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run.py : run the mutant rows of the enabled units
+# ============================================================================
+"""Apply each mutant of an enabled unit to its own copy of rtl/ and run the
+test named in its row against that copy.
+
+A row is killed when its test fails, including by an assertion or by the
+testbench's cycle watchdog. A build error, a crash without results or a
+wall-clock time-out is not a kill. The run fails when a row survives that is
+neither proved equivalent nor waived, when any row cannot be judged, or when
+more than two rows are waived.
+"""
+
+import argparse
+import json
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[1]
+sys.path.insert(0, str(HERE))
+
+from draw import read_table  # noqa: E402
+
+MAX_WAIVED = 2
+
+
+def read_enabled(path):
+    units = []
+    if path.exists():
+        for line in path.read_text().splitlines():
+            text = line.split("#", 1)[0].strip()
+            if text:
+                units.append(text)
+    return units
+
+
+def run_tests(test, rtl_root, build_root, report, make_jobs):
+    suite, name = test.split("::", 1)
+    command = [
+        sys.executable, str(ROOT / "dv" / "run_tests.py"),
+        "--suite", suite, "--test", name, "-j", "1",
+        "--make-jobs", str(make_jobs),
+        "--build-root", str(build_root), "--json", str(report),
+    ]
+    if rtl_root is not None:
+        command += ["--rtl-root", str(rtl_root)]
+    log = build_root.parent / "run_tests.log"
+    build_root.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as output:
+        subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+    if not report.exists():
+        return "error", f"no report from run_tests.py, see {log}"
+    records = [r for r in json.loads(report.read_text())
+               if r["suite"] == suite and r["test"] == name]
+    if not records:
+        return "error", f"{test} did not run, see {log}"
+    record = records[0]
+    if record["status"] == "pass":
+        return "pass", ""
+    if record["kind"] == "test":
+        return "fail", record["message"]
+    return "error", f"{record['kind']}: {record['message']}"
+
+
+def run_row(row, work, make_jobs):
+    folder = work / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    rtl_copy = folder / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+
+    target = rtl_copy / row["file"][len("rtl/"):]
+    if not target.exists():
+        return "line gone", f"{row['file']} is missing"
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    outcome, message = run_tests(row["test"], rtl_copy, folder / "test",
+                                 folder / "report.json", make_jobs)
+    if outcome == "fail":
+        return "killed", message
+    if outcome == "pass":
+        return "survived", ""
+    return "not judged", message
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutant table.")
+    parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
+    parser.add_argument("--enabled", default=str(HERE / "enabled.txt"))
+    parser.add_argument("--units", nargs="+", help="units to run instead of enabled.txt")
+    parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("-j", "--jobs", type=int, default=0)
+    args = parser.parse_args()
+
+    units = args.units or read_enabled(Path(args.enabled))
+    if not units:
+        print(f"mutants: no unit is enabled in {Path(args.enabled).name}, so no mutant was run")
+        return 0
+
+    table = Path(args.table)
+    if not table.exists():
+        print(f"mutants: {table} is missing while units are enabled: {' '.join(units)}")
+        return 1
+    rows = [row for row in read_table(table) if row["unit"] in units]
+    problems = []
+    for unit in units:
+        if not any(row["unit"] == unit for row in rows):
+            problems.append(f"{unit} is enabled but has no row")
+    for row in rows:
+        if "::" not in row["test"]:
+            problems.append(f"{row['id']} names no suite::test")
+    waived = [row for row in read_table(table) if row["status"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows waived, at most {MAX_WAIVED} allowed")
+    for row in waived:
+        if not row["status"].partition(":")[2].strip():
+            problems.append(f"{row['id']} is waived without a reason")
+    if problems:
+        for problem in problems:
+            print(f"mutants: {problem}")
+        return 1
+
+    work = Path(args.work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    cores = os.cpu_count() or 1
+    jobs = args.jobs or max(1, cores // 2)
+    make_jobs = max(1, cores // jobs)
+
+    # Baseline: every named test must pass on the unchanged RTL
+    tests = sorted({row["test"] for row in rows})
+    print(f"mutants: baseline of {len(tests)} tests on the unchanged RTL")
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        baseline = list(pool.map(
+            lambda item: run_tests(item[1], None, work / f"baseline_{item[0]}" / "test",
+                                   work / f"baseline_{item[0]}" / "report.json", make_jobs),
+            enumerate(tests)))
+    failed = [(test, result) for test, result in zip(tests, baseline) if result[0] != "pass"]
+    for test, (outcome, message) in failed:
+        print(f"mutants: baseline {test} does not pass ({outcome}: {message})")
+    if failed:
+        return 1
+
+    print(f"mutants: {len(rows)} rows of {' '.join(units)}")
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = list(pool.map(lambda row: run_row(row, work, make_jobs), rows))
+
+    bad = 0
+    counts = {}
+    for row, (result, message) in zip(rows, results):
+        accepted = result == "killed" or (
+            result == "survived" and row["status"].startswith(("equivalent", "waived")))
+        bad += not accepted
+        counts[result] = counts.get(result, 0) + 1
+        line = f"{row['id']:5} {row['unit']:12} {row['kind']:7} {result:10} {row['test']}"
+        if result == "survived" and accepted:
+            line += f"  ({row['status']})"
+        elif message:
+            line += f"  ({message})"
+        print(line)
+
+    summary = ", ".join(f"{count} {result}" for result, count in sorted(counts.items()))
+    print(f"mutants: {summary}; {bad} not accepted")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
