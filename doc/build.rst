@@ -103,7 +103,10 @@ gets ``+verilator+seed+<seed>`` and ``+verilator+rand+reset+2``, so every
 variable starts from a random value and no test relies on initial state.
 The seed is also the cocotb random seed. Suites run in parallel, by default
 one per core as long as 2 GB of free memory remains per suite, and their C++
-builds share the cores.
+builds share the cores. When ``ccache`` is installed the C++ builds go
+through it, with the cache in ``build/ccache/``, because every suite
+compiles the same Verilator runtime. The first suite then runs alone to fill
+the cache.
 
 4.3 Results
 -----------

@@ -15,6 +15,7 @@ import fnmatch
 import importlib.util
 import json
 import os
+import shutil
 import signal
 import subprocess
 import sys
@@ -29,6 +30,7 @@ TEST_DIR = ROOT / "dv" / "tests"
 CHECKER_LIST = ROOT / "dv" / "checkers.f"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
+CCACHE_DIR = ROOT / "build" / "ccache"
 
 SUITE_KEYS = {
     "name", "toplevel", "sources", "filelists", "includes", "defines",
@@ -230,6 +232,13 @@ def run_worker(spec_path):
     os.environ["HX_PARAMETERS"] = json.dumps(spec["parameters"])
     os.environ["HX_DEFINES"] = json.dumps(spec["defines"])
     os.environ["HX_SEED"] = str(spec["seed"])
+
+    # Every suite compiles the same Verilator runtime, so a compiler cache
+    # saves most of the C++ build after the first suites
+    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+        os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
 
     runner = SuiteVerilator()
     runner.build(
@@ -438,7 +447,11 @@ def main():
                         "message": error, "kind": "crash"})
         print(f"FAIL   {module}::<import>  ({error})", flush=True)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_suite, spec, timeout) for spec, timeout in specs]
+        # With a cold compiler cache, one suite goes first to fill it
+        futures = [pool.submit(run_suite, *specs[0])]
+        if shutil.which("ccache") and len(specs) > 1:
+            futures[0].result()
+        futures += [pool.submit(run_suite, spec, timeout) for spec, timeout in specs[1:]]
         for future in futures:
             name, report, elapsed, kind = future.result()
             for test, (status, message) in report.items():

@@ -42,12 +42,15 @@ SKIP_LINE = re.compile(
 )
 DECLARATION = re.compile(r"^\s*(wire|reg)\b(?!.*=)")
 GENERATE_BRANCH = re.compile(r"\bif\s*\(.*\)\s*begin\s*:")
+DECLARATION_INIT = re.compile(r"^\s*(wire|reg)\b[^=]*=")
+RESET_IF = re.compile(r"\bif\s*\(\s*!?\s*rst(_n)?\s*\)")
+BEGIN_END = re.compile(r"\b(begin|end)\b")
 CONDITION = re.compile(r"\b(if|case|casez|while)\s*\(|\?")
 CONTROL_NAME = re.compile(
     r"(valid|ready|_en\b|^en\b|enable|count|ptr|state|full|empty|busy|last|first|stall|"
     r"req|ack|grant|done|start|stop|flag|sel|_we\b|^we\b|pending|credit|hold|load|"
     r"issue|release|owner|drop|commit|clear|flush|lock|read|write|accept|free|push|pop|"
-    r"bypass|row)", re.IGNORECASE)
+    r"bypass|take|advance|fire|turn|handover|wr_|rd_|_ok\b)", re.IGNORECASE)
 NONBLOCKING_LHS = re.compile(r"^\s*[A-Za-z_][\w\.]*(\s*\[[^\]]*\])*\s*<=")
 ASSIGN_LHS = re.compile(r"^\s*(assign\s+)?([A-Za-z_]\w*)")
 
@@ -75,11 +78,15 @@ def code_part(text):
 
 
 def protected_spans(code):
-    """Spans where no operator may apply: the non-blocking assignment arrow."""
+    """Spans where no operator may apply: the non-blocking assignment arrow
+    and the type and range of a declaration with an initial assignment."""
     spans = []
     match = NONBLOCKING_LHS.match(code)
     if match:
         spans.append((match.end() - 2, match.end()))
+    match = DECLARATION_INIT.match(code)
+    if match:
+        spans.append((0, match.end()))
     return spans
 
 
@@ -105,11 +112,17 @@ def classify(text):
     code = code_part(text)
     if CONDITION.search(code):
         return "control"
-    match = NONBLOCKING_LHS.match(code) or ASSIGN_LHS.match(code)
-    if match:
-        name = re.sub(r"^\s*(assign\s+)?", "", match.group(0)).split("[")[0].strip(" <=")
-        if CONTROL_NAME.search(name):
-            return "control"
+    declared = DECLARATION_INIT.match(code)
+    if declared:
+        name = re.findall(r"(\w+)\s*=$", declared.group(0))
+        name = name[0] if name else ""
+    else:
+        match = NONBLOCKING_LHS.match(code) or ASSIGN_LHS.match(code)
+        name = ""
+        if match:
+            name = re.sub(r"^\s*(assign\s+)?", "", match.group(0)).split("[")[0].strip(" <=")
+    if CONTROL_NAME.search(name):
+        return "control"
     return "data"
 
 
@@ -118,10 +131,36 @@ def unit_files(unit, rtl_root):
     return [path for path in files if path.exists()]
 
 
+def reset_lines(lines):
+    """Numbers of the lines of reset branches, which are left out because a
+    fault there only changes the value that the next cycle overwrites."""
+    skipped = set()
+    depth = None
+    level = 0
+    for number, text in enumerate(lines, 1):
+        code = code_part(text)
+        if depth is None and RESET_IF.search(code):
+            skipped.add(number)
+            if re.search(r"\bbegin\b", code):
+                depth = level
+            level += sum(1 if word == "begin" else -1 for word in BEGIN_END.findall(code))
+            continue
+        if depth is not None:
+            skipped.add(number)
+        level += sum(1 if word == "begin" else -1 for word in BEGIN_END.findall(code))
+        if depth is not None and level <= depth:
+            depth = None
+    return skipped
+
+
 def candidates(unit, rtl_root, operators):
     found = {"control": [], "data": []}
     for path in unit_files(unit, rtl_root):
-        for number, text in enumerate(path.read_text().splitlines(), 1):
+        lines = path.read_text().splitlines()
+        in_reset = reset_lines(lines)
+        for number, text in enumerate(lines, 1):
+            if number in in_reset:
+                continue
             if not code_part(text).strip() or SKIP_LINE.match(text) or DECLARATION.match(text):
                 continue
             if GENERATE_BRANCH.search(text):
