@@ -1,0 +1,327 @@
+# ============================================================================
+# hx_env.py : top-level testbench of hx_xeng
+# ============================================================================
+
+import logging
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, RisingEdge
+
+from hx_memory import HxMemory
+from hx_model import CHANNELS, EVENTS, POLS, TIMES, Build, Config, expected_counts
+from hx_packets import DEFS, parse_output_header
+from hx_regs import CTRL_START, CTRL_STOP, RUN_STOPPED, Registers
+from hx_sink import OutputSink
+from hx_source import PacketSource
+
+CLOCK_NS = 2
+MEMORY_BYTES = 1 << 22
+REGION_BASES = (0x0000_0000, 0x0020_0000)
+SYNC_EDGES = 2
+
+QUIET_IN_RESET = (
+    "s_axis_tready", "m_axis_tvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid",
+    "m_axi_bready", "m_axi_rready", "s_axil_awready", "s_axil_wready", "s_axil_arready",
+    "s_axil_bvalid", "s_axil_rvalid", "irq",
+)
+
+
+class WatchdogExpired(AssertionError):
+    pass
+
+
+class HxEnv:
+    """Clock, reset, watchdog and the four port models around hx_xeng."""
+
+    def __init__(self, dut, build_name, seed):
+        self.dut = dut
+        self.build = Build(build_name)
+        self.seed = seed
+        self.rng = np.random.default_rng(seed)
+        self.log = dut._log
+        self.cycle = 0
+        self.watchdog_limit = None
+        self.release_edge = None
+        self.reset_low = False
+        self.reset_low_since = 0
+        self.errors = []
+        self.tready_low = 0
+        self.tready_edges = []
+        self.irq_high_cycles = 0
+        self.reset_request = None
+        self.reset_applied = Event()
+
+        for port in ("s_axil", "m_axi", "m_axis"):
+            logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
+        dut.rst_n.value = 0
+        dut.m_axis_tready.value = 0
+        self.ranges = {}
+        self.bases = REGION_BASES
+        self.memory = HxMemory(dut, MEMORY_BYTES, self.ranges, seed)
+        self.source = PacketSource(dut, self)
+        self.regs = Registers(dut)
+        self.sink = OutputSink(dut, self, seed)
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        self.ticker = cocotb.start_soon(self._tick())
+
+    # ------------------------------------------------------------------------
+    # Cycle loop
+    # ------------------------------------------------------------------------
+    def in_reset(self):
+        return self.reset_low or self.release_edge is None or self.cycle <= self.release_edge + SYNC_EDGES
+
+    async def _tick(self):
+        dut = self.dut
+        edge = RisingEdge(dut.clk)
+        while True:
+            await edge
+            self.cycle += 1
+            if self.reset_request is not None:
+                self._apply_reset(self.reset_request)
+            in_reset = self.in_reset()
+            ready = int(dut.s_axis_tready.value)
+            self.source.step(self.cycle, in_reset, ready)
+
+            if in_reset:
+                if self.reset_low and self.cycle > self.reset_low_since + 1:
+                    for name in QUIET_IN_RESET:
+                        if int(getattr(dut, name).value):
+                            self._error(f"{name} high in reset at cycle {self.cycle}")
+                if not self.reset_low and self.release_edge is not None:
+                    self.tready_edges.append(ready)
+                    if ready and self.cycle <= self.release_edge + SYNC_EDGES:
+                        self._error(f"s_axis_tready high {self.cycle - self.release_edge} edges after reset release")
+            else:
+                if not ready:
+                    self.tready_low += 1
+                if not int(dut.m_axi_rready.value) or not int(dut.m_axi_bready.value):
+                    self._error(f"m_axi rready or bready low at cycle {self.cycle}")
+                if int(dut.irq.value):
+                    self.irq_high_cycles += 1
+
+            if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
+                raise WatchdogExpired(f"watchdog: cycle {self.cycle} reached")
+
+    def _error(self, text):
+        if len(self.errors) < 50:
+            self.errors.append(text)
+
+    def watchdog(self, cycles):
+        self.watchdog_limit = self.cycle + cycles
+
+    async def cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    async def until(self, cycle):
+        if cycle > self.cycle:
+            await ClockCycles(self.dut.clk, cycle - self.cycle)
+
+    # ------------------------------------------------------------------------
+    # Reset
+    # ------------------------------------------------------------------------
+    def _apply_reset(self, level):
+        self.dut.rst_n.value = level
+        if level:
+            self.reset_low = False
+            self.release_edge = self.cycle
+        else:
+            self.reset_low = True
+            self.reset_low_since = self.cycle
+            self.source.flush()
+            self.sink.clear()
+        self.reset_request = None
+        self.reset_applied.set()
+
+    async def _request_reset(self, level):
+        self.reset_applied.clear()
+        self.reset_request = level
+        await self.reset_applied.wait()
+
+    async def assert_reset(self):
+        """rst_n falls just after the next edge."""
+        await self._request_reset(0)
+
+    async def release_reset(self):
+        """rst_n rises just after the next edge, which becomes release_edge."""
+        await self._request_reset(1)
+
+    async def reset(self, low_cycles=8, wait_sweep=True):
+        await self.assert_reset()
+        await self.cycles(low_cycles)
+        await self.release_reset()
+        await self.cycles(SYNC_EDGES + 1)
+        if wait_sweep:
+            await self.wait_sweep()
+
+    async def wait_sweep(self, limit=200_000):
+        begin = self.cycle
+        while (await self.regs.status()).sweep_busy:
+            if self.cycle - begin > limit:
+                raise AssertionError(f"SWEEP_BUSY still set after {limit} cycles")
+            await self.cycles(256)
+
+    # ------------------------------------------------------------------------
+    # Configuration and control
+    # ------------------------------------------------------------------------
+    def region_ranges(self, config):
+        size = config.groups * self.build.group_bytes(config.mode)
+        return {region: (base, base + size) for region, base in enumerate(self.bases)}
+
+    async def configure(self, config, close_timeout=24_576, ahead_limit=4, quorum=1):
+        self.ranges.clear()
+        self.ranges.update(self.region_ranges(config))
+        regs = self.regs
+        checks = [
+            ("REGION0_BASE", self.bases[0]),
+            ("REGION1_BASE", self.bases[1]),
+            ("CLOSE_TIMEOUT", close_timeout),
+            ("WINDOW", ahead_limit | (quorum << 8)),
+            ("CONFIG", config.register()),
+            ("ANT_ENABLE_LO", config.enable & 0xFFFF_FFFF),
+        ]
+        if self.build.num_ant > 32:
+            checks.append(("ANT_ENABLE_HI", config.enable >> 32))
+        for name, value in checks:
+            response = await regs.write_resp(name, value)
+            assert response == 0, f"write of {name} answered {response}"
+        for name, value in checks:
+            read = await regs.read(name)
+            assert read == value, f"{name} reads 0x{read:x}, wrote 0x{value:x}"
+        self.close_timeout = close_timeout
+        self.ahead_limit = ahead_limit
+        self.quorum = quorum
+
+    async def start(self):
+        await self.regs.write("CTRL", CTRL_START)
+        return self.cycle
+
+    async def stop(self):
+        await self.regs.write("CTRL", CTRL_STOP)
+        return self.cycle
+
+    async def wait_stopped(self, limit=2_000_000, poll=512):
+        begin = self.cycle
+        while (await self.regs.status()).run != RUN_STOPPED:
+            if self.cycle - begin > limit:
+                raise AssertionError(f"block not stopped {limit} cycles after STOP")
+            await self.cycles(poll)
+
+    async def wait_source(self, poll=64):
+        while self.source.busy:
+            await self.cycles(poll)
+
+    async def wait_output(self, count, limit=2_000_000):
+        begin = self.cycle
+        while len(self.sink.packets) < count:
+            if self.cycle - begin > limit:
+                raise AssertionError(f"{len(self.sink.packets)} of {count} output packets after {limit} cycles")
+            await self.cycles(256)
+
+    # ------------------------------------------------------------------------
+    # Stimulus helpers
+    # ------------------------------------------------------------------------
+    def random_frame(self, bits=4):
+        limit = 1 << (bits - 1)
+        return self.rng.integers(-limit, limit, size=(self.build.num_ant, CHANNELS, TIMES, POLS, 2))
+
+    def full_config(self, groups=1, interval=0, enable=None):
+        return Config(mode=DEFS["HX_MODE_FULL"], bits=4, interval=interval, groups=groups,
+                      enable=self.build.all_antennas if enable is None else enable)
+
+    # ------------------------------------------------------------------------
+    # Checks
+    # ------------------------------------------------------------------------
+    async def read_counts(self):
+        return dict(zip(EVENTS, await self.regs.counts()))
+
+    async def check_counts(self, ingest, integration, loose=(), at_least=None):
+        """Counters against the model; loose names are skipped, at_least gives minimums."""
+        expected = expected_counts(ingest, integration)
+        seen = await self.read_counts()
+        errors = []
+        for name in EVENTS:
+            if name in loose:
+                continue
+            if at_least and name in at_least:
+                if seen[name] < at_least[name]:
+                    errors.append(f"COUNT {name}: {seen[name]}, expected at least {at_least[name]}")
+                continue
+            if seen[name] != expected[name]:
+                errors.append(f"COUNT {name}: {seen[name]}, expected {expected[name]}")
+        return errors, seen
+
+    def check_outputs(self, integration_model, packets=None, diagonal=True):
+        """Every output packet against the model, header beat and payload exact."""
+        received = self.sink.packets if packets is None else packets
+        expected = []
+        for integration in integration_model.integrations():
+            expected.extend(integration_model.packets(integration))
+        errors = []
+        if len(received) != len(expected):
+            errors.append(f"{len(received)} output packets, expected {len(expected)}")
+        for number, (packet, (header, payload, kind)) in enumerate(zip(received, expected)):
+            name = f"packet {number} ({kind})"
+            if not packet.keep_ok or not packet.whole:
+                errors.append(f"{name}: tkeep not all ones or partial beat")
+            if packet.header_value != header:
+                want = parse_output_header(header)
+                diff = {k: (packet.header[k], want[k]) for k in want if packet.header[k] != want[k]}
+                if not diff:
+                    diff = {"reserved bits": hex(packet.header_value ^ header)}
+                errors.append(f"{name}: header fields (seen, expected) {diff}")
+            if packet.beats != 1 + want_beats(header):
+                errors.append(f"{name}: {packet.beats} beats, header says {1 + want_beats(header)}")
+                continue
+            if kind == "data":
+                words = packet.words().astype(np.int64)
+                if words.shape != payload.shape or not np.array_equal(words, payload):
+                    errors.append(f"{name}: {describe_word_mismatch(words, payload)}")
+                elif diagonal:
+                    errors.extend(f"{name}: {text}" for text in self.diagonal_errors(words, packet.header))
+            else:
+                weights = packet.weights().astype(np.int64)
+                if weights.shape != payload.shape or not np.array_equal(weights, payload):
+                    bad = np.flatnonzero(weights != payload) if weights.shape == payload.shape else []
+                    errors.append(f"{name}: weights differ at {len(bad)} pairs, first {bad[:4]}")
+        return errors
+
+    def diagonal_errors(self, words, header):
+        """Diagonal tiles read back: conjugate halves and real autocorrelations."""
+        mode = header["mode"]
+        if mode != DEFS["HX_MODE_FULL"]:
+            return []
+        dim = DEFS["HX_TILE_DIM"]
+        cells = words.reshape(-1, CHANNELS, dim, dim, 2)
+        errors = []
+        for tile in self.build.diagonal_tiles(mode):
+            block = cells[tile]
+            if not np.array_equal(block[..., 0], block[..., 0].transpose(0, 2, 1)):
+                errors.append(f"tile {tile}: real part not symmetric")
+            if not np.array_equal(block[..., 1], -block[..., 1].transpose(0, 2, 1)):
+                errors.append(f"tile {tile}: imaginary part not antisymmetric")
+            if np.diagonal(block[..., 1], axis1=1, axis2=2).any():
+                errors.append(f"tile {tile}: autocorrelation with imaginary part")
+        return errors
+
+    def check_port_rules(self):
+        errors = list(self.errors) + list(self.memory.traffic.errors)
+        if self.tready_low:
+            errors.append(f"s_axis_tready low in {self.tready_low} cycles outside reset")
+        return errors
+
+
+def want_beats(header):
+    return parse_output_header(header)["beats"]
+
+
+def describe_word_mismatch(words, payload):
+    if words.shape != payload.shape:
+        return f"payload shape {words.shape}, expected {payload.shape}"
+    bad = np.flatnonzero((words != payload).any(axis=1))
+    first = int(bad[0])
+    unit, cell = divmod(first, DEFS["HX_CELLS_PER_TILE"])
+    tile, channel = divmod(unit, CHANNELS)
+    return (f"{len(bad)} words differ, first word {first} (tile {tile}, channel {channel}, "
+            f"cell {cell}): seen {tuple(words[first])}, expected {tuple(payload[first])}")

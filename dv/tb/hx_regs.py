@@ -1,0 +1,100 @@
+# ============================================================================
+# hx_regs.py : register access over the s_axil port
+# ============================================================================
+
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+from hx_packets import DEFS
+
+REGISTERS = {
+    "ID":             0x000,
+    "BUILD":          0x004,
+    "CTRL":           0x008,
+    "STATUS":         0x00C,
+    "CONFIG":         0x010,
+    "ANT_ENABLE_LO":  0x014,
+    "ANT_ENABLE_HI":  0x018,
+    "ACTIVE_CONFIG":  0x020,
+    "ACTIVE_ANT_LO":  0x024,
+    "ACTIVE_ANT_HI":  0x028,
+    "REGION0_BASE":   0x030,
+    "REGION1_BASE":   0x034,
+    "CLOSE_TIMEOUT":  0x038,
+    "WINDOW":         0x03C,
+    "IRQ_STATUS":     0x040,
+    "IRQ_ENABLE":     0x044,
+    "CYCLES":         0x180,
+}
+COUNT_BASE = 0x100
+ENGINE_BUSY_BASE = 0x184
+
+CTRL_START = 1 << 0
+CTRL_STOP = 1 << 1
+CTRL_COMMIT = 1 << 2
+CTRL_CLEAR_COUNTERS = 1 << 3
+
+RUN_STOPPED = 0
+RUN_RUNNING = 1
+RUN_STOPPING = 2
+
+IRQ_BITS = {"INTEGRATION_SENT": 0, "FRAME_DROPPED": 1, "BAD_PACKET": 2, "SATURATION": 3, "STOPPED": 4}
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+
+
+def address_of(name):
+    if name.startswith("COUNT[") or name.startswith("ENGINE_BUSY["):
+        index = int(name[name.index("[") + 1:-1])
+        base = COUNT_BASE if name.startswith("COUNT") else ENGINE_BUSY_BASE
+        return base + 4 * index
+    return REGISTERS[name]
+
+
+class Status:
+    def __init__(self, value):
+        self.value = value
+        self.run = value & 0x3
+        self.sweep_busy = (value >> 2) & 1
+        self.commit_pending = (value >> 3) & 1
+        self.regions = ((value >> 4) & 0x3, (value >> 6) & 0x3)
+        self.config_error = (value >> 8) & 1
+
+
+class Registers:
+    """Register helpers named as in the register map."""
+
+    def __init__(self, dut):
+        self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                    reset_active_level=False)
+
+    async def read(self, name):
+        value, _ = await self.read_resp(name)
+        return value
+
+    async def read_resp(self, name):
+        response = await self.master.read(address_of(name), 4)
+        return int.from_bytes(response.data, "little"), int(response.resp)
+
+    async def write(self, name, value, strobe_bytes=None):
+        response = await self.write_resp(name, value, strobe_bytes)
+        return response
+
+    async def write_resp(self, name, value, strobe_bytes=None):
+        address = address_of(name)
+        data = (value & 0xFFFFFFFF).to_bytes(4, "little")
+        if strobe_bytes is not None:
+            low, high = strobe_bytes
+            response = await self.master.write(address + low, data[low:high])
+        else:
+            response = await self.master.write(address, data)
+        return int(response.resp)
+
+    async def status(self):
+        return Status(await self.read("STATUS"))
+
+    async def counts(self):
+        return [await self.read(f"COUNT[{index}]") for index in range(DEFS["HX_NUM_EVENTS"])]
+
+    async def ctrl(self, bits):
+        return await self.write("CTRL", bits)
