@@ -129,7 +129,7 @@ formal:
 	  rm -rf $(BUILD_DIR)/formal/$$name; \
 	  mkdir -p $(BUILD_DIR)/formal/$$name; \
 	  sby -f --prefix $(BUILD_DIR)/formal/$$name/run $$job > $(BUILD_DIR)/formal/$$name.log 2>&1 || status=$$?; \
-	  tasks=$$(ls -d $(BUILD_DIR)/formal/$$name/*/ 2>/dev/null || true); \
+	  tasks=$$(dirname $$(ls $(BUILD_DIR)/formal/$$name/*/config.sby 2>/dev/null) 2>/dev/null || true); \
 	  test -n "$$tasks" || { echo "formal: $$name produced no task folder"; exit 1; }; \
 	  for task in $$tasks; do \
 	    result=$$(cat $$task/status 2>/dev/null || echo "NO STATUS"); \

@@ -200,6 +200,7 @@ be waived, each with a reason.
 ``make model`` translates every ``dv/protocol/*.m`` with rumur, compiles
 it with ``cc -O2 -mcx16 -lpthread``, runs it and fails unless the checker
 exits with status 0 and reports ``No error found``. ``make formal`` runs
-every ``dv/formal/*.sby`` with ``sby -f`` under ``build/formal/`` and fails
-unless every task reports ``PASS``. Both fail when their folder holds no
+every ``dv/formal/*.sby`` with ``sby -f`` under ``build/formal/<name>/`` and
+fails unless every task reports ``PASS``. sby runs from the repository root,
+so the ``[files]`` section of a job names its files relative to the root. Both fail when their folder holds no
 input.
