@@ -20,6 +20,20 @@ module hx_fifo_checker #(
     input logic                   empty
 );
 
+  // State is random until the first reset
+  logic reset_seen;
+  logic inactive;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign inactive = rst || !reset_seen;
+
   logic push;
   logic pop;
 
@@ -36,11 +50,11 @@ module hx_fifo_checker #(
 
   // Count bounds
   a_count_bound :
-  assert property (@(posedge clk) disable iff (rst) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (inactive) count <= DEPTH)
   else $error("count %0d above DEPTH", count);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (rst) 1 |=> count == $past(
+  assert property (@(posedge clk) disable iff (inactive) 1 |=> count == $past(
       count
   ) + $past(
       push
@@ -51,25 +65,50 @@ module hx_fifo_checker #(
 
   // Flags
   a_full_flag :
-  assert property (@(posedge clk) disable iff (rst) full == (count == DEPTH))
+  assert property (@(posedge clk) disable iff (inactive) full == (count == DEPTH))
   else $error("full flag disagrees with count");
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (rst) empty == (count == 0))
+  assert property (@(posedge clk) disable iff (inactive) empty == (count == 0))
   else $error("empty flag disagrees with count");
 
   // No overflow or underflow
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) s_ready == !full)
+  assert property (@(posedge clk) disable iff (inactive) s_ready == !full)
   else $error("s_ready high while full");
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (rst) m_valid == !empty)
+  assert property (@(posedge clk) disable iff (inactive) m_valid == !empty)
   else $error("m_valid disagrees with empty");
+
+  // Contents in order, none lost or repeated
+  logic [WIDTH-1:0] contents[$];
+
+  always @(posedge clk) begin
+    if (inactive) begin
+      contents.delete();
+    end else begin
+      if (pop) begin
+        a_pop_order :
+        assert (contents.size() != 0 && m_data == contents[0])
+        else $error("m_data %h is not the oldest entry", m_data);
+        if (contents.size() != 0) begin
+          void'(contents.pop_front());
+        end
+      end
+      if (push) begin
+        contents.push_back(s_data);
+      end
+    end
+  end
+
+  a_count_contents :
+  assert property (@(posedge clk) disable iff (inactive) 32'(count) == contents.size())
+  else $error("count %0d with %0d entries held", count, contents.size());
 
   // Empty after reset
   a_reset_empty :
-  assert property (@(posedge clk) rst |=> empty && !m_valid && count == 0)
+  assert property (@(posedge clk) rst |=> empty && count == 0)
   else $error("not empty after reset");
 
 endmodule

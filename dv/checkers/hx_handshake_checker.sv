@@ -12,23 +12,37 @@ module hx_handshake_checker #(
     input logic [WIDTH-1:0] data
 );
 
+  // State is random until the first reset
+  logic reset_seen;
+  logic inactive;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign inactive = rst || !reset_seen;
+
   // Valid held until ready
   a_valid_held :
-  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (inactive) valid && !ready |=> valid)
   else $error("valid dropped before ready");
 
   // Data stable while stalled
   a_data_stable :
-  assert property (@(posedge clk) disable iff (rst) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (inactive) valid && !ready |=> $stable(data))
   else $error("data changed while valid and not ready");
 
   // No unknowns on a transfer
   a_valid_known :
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(valid))
+  assert property (@(posedge clk) disable iff (inactive) !$isunknown(valid))
   else $error("valid is unknown");
 
   a_data_known :
-  assert property (@(posedge clk) disable iff (rst) valid |-> !$isunknown(data))
+  assert property (@(posedge clk) disable iff (inactive) valid |-> !$isunknown(data))
   else $error("data is unknown while valid");
 
 endmodule

@@ -11,6 +11,11 @@ module hx_ram_sp_checker #(
     input logic [$clog2(DEPTH)-1:0] addr
 );
 
+  initial begin
+    assert (DEPTH >= 2)
+    else $error("DEPTH must be at least 2");
+  end
+
   // The RAM has no reset, so these hold in every cycle
   a_en_known :
   assert property (@(posedge clk) !$isunknown(en))
