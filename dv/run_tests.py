@@ -15,6 +15,7 @@ import fnmatch
 import importlib.util
 import json
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -262,7 +263,8 @@ def run_worker(spec_path):
     runner.test(
         test_module=spec["module"],
         hdl_toplevel=spec["toplevel"],
-        testcase=spec["tests"],
+        test_filter="^{}\\.({})$".format(
+            re.escape(spec["module"]), "|".join(re.escape(test) for test in spec["tests"])),
         seed=spec["seed"],
         plusargs=[
             f"+verilator+seed+{spec['seed']}",
