@@ -20,14 +20,20 @@ module hx_fifo_checker #(
     input logic                   empty
 );
 
-  // State is random until the first reset
+  // State is random until a reset has been seen at two edges, because the
+  // first edge of the simulation may not reach the design
   logic reset_seen;
+  logic reset_last;
   logic inactive;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    reset_last = 1'b0;
+  end
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       reset_seen <= 1'b1;
     end
   end
@@ -106,9 +112,10 @@ module hx_fifo_checker #(
   assert property (@(posedge clk) disable iff (inactive) 32'(count) == contents.size())
   else $error("count %0d with %0d entries held", count, contents.size());
 
-  // Empty after reset
+  // Empty after a reset held over two edges, so that the first edge
+  // of the simulation is not taken as a reset
   a_reset_empty :
-  assert property (@(posedge clk) rst |=> empty && count == 0)
+  assert property (@(posedge clk) rst ##1 rst |=> empty && count == 0)
   else $error("not empty after reset");
 
 endmodule

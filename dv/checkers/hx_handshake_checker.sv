@@ -12,14 +12,20 @@ module hx_handshake_checker #(
     input logic [WIDTH-1:0] data
 );
 
-  // State is random until the first reset
+  // State is random until a reset has been seen at two edges, because the
+  // first edge of the simulation may not reach the design
   logic reset_seen;
+  logic reset_last;
   logic inactive;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    reset_last = 1'b0;
+  end
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       reset_seen <= 1'b1;
     end
   end

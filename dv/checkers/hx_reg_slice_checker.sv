@@ -15,14 +15,20 @@ module hx_reg_slice_checker #(
     input logic [WIDTH-1:0] m_data
 );
 
-  // State is random until the first reset
+  // State is random until a reset has been seen at two edges, because the
+  // first edge of the simulation may not reach the design
   logic reset_seen;
+  logic reset_last;
   logic inactive;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_seen = 1'b0;
+    reset_last = 1'b0;
+  end
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       reset_seen <= 1'b1;
     end
   end
@@ -74,7 +80,7 @@ module hx_reg_slice_checker #(
 
   // Idle after reset
   a_reset_idle :
-  assert property (@(posedge clk) $fell(rst) |-> !m_valid && s_ready)
+  assert property (@(posedge clk) rst ##1 rst ##1 !rst |-> !m_valid && s_ready)
   else $error("not idle after reset");
 
 endmodule
