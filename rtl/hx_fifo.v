@@ -23,8 +23,7 @@ module hx_fifo #(
 
   localparam ADDR_W = $clog2(DEPTH);
   localparam COUNT_W = ADDR_W + 1;
-  localparam [COUNT_W-1:0] COUNT_ONE = 1;
-  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH;
+  localparam [COUNT_W-1:0] COUNT_ONE = {{ADDR_W{1'b0}}, 1'b1};
 
   wire push;
   wire pop;
@@ -56,7 +55,7 @@ module hx_fifo #(
       empty_reg <= 1'b1;
     end else begin
       count_reg <= count_next;
-      full_reg  <= (count_next == COUNT_FULL);
+      full_reg  <= count_next[ADDR_W];
       empty_reg <= (count_next == {COUNT_W{1'b0}});
     end
   end
@@ -115,9 +114,9 @@ module hx_fifo #(
       localparam QUEUE_DEPTH = 8;
       localparam QUEUE_ADDR_W = 3;
       localparam QUEUE_COUNT_W = 4;
-      localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_DEPTH;
-      localparam [QUEUE_COUNT_W-1:0] QUEUE_READ_LIMIT = QUEUE_DEPTH - 2;
-      localparam [QUEUE_COUNT_W-1:0] QUEUE_PENDING_LIMIT = QUEUE_DEPTH - 4;
+      localparam [QUEUE_COUNT_W-1:0] QUEUE_FULL = 4'd8;
+      localparam [QUEUE_COUNT_W-1:0] QUEUE_READ_LIMIT = 4'd6;
+      localparam [QUEUE_COUNT_W-1:0] QUEUE_PENDING_LIMIT = 4'd4;
 
       // Pair assembly
       reg                      hold_valid_reg;
