@@ -1,0 +1,241 @@
+.. ============================================================================
+.. hx_output.rst : hx_dump, hx_wgt and hx_readout datasheet section
+.. ============================================================================
+
+==================================
+Integration Control and Readout
+==================================
+
+1 Design
+========
+
+Three units close the data path. ``hx_dump`` takes frame tokens in order,
+decides where integrations begin and end, owns the two memory regions and
+passes each frame to ``hx_tsched`` with its region and first-frame mark.
+``hx_wgt`` keeps one valid-sample count per region, channel group and antenna
+pair. ``hx_readout`` reads a finished region through ``hx_lta`` and sends, for
+every group, the data packet followed by that group's weight packet on
+``m_axis``.
+
+All three run on ``clk`` with the synchronous reset ``rst``. Every unit carries
+the parameter ``NUM_ANT`` (64 for the large build, 32 for the small one).
+
+2 Integration Control (hx_dump)
+===============================
+
+2.1 Tokens and boundaries
+-------------------------
+
+A token is taken into a one-entry register and handled in a short sequence:
+the integration index ``t >> n`` is registered, the boundary decision is made,
+the frame count of the token's group is read and written back, and the frame
+command and weight update are offered. A token therefore takes seven cycles
+at least, well inside the shortest frame period.
+
+A token starts a new integration when no integration is open (after reset or
+a stop marker), when its index differs from the open integration's index, or
+when its configuration differs from the open integration's configuration. The
+new integration takes the region after the one last started, region 0 first
+after reset. If that region is not FREE the token is held in its register and
+``token_held`` pulses once for it. While a token is held no further token is
+taken, but requests from the readout are still served, so the region in
+readout can finish and free the held token's region.
+
+A stop marker closes the open integration, if any, and is not passed on.
+``stop_done`` pulses once both regions are FREE after it, including the case in
+which nothing was open.
+
+2.2 Region states
+-----------------
+
+The region states are coded as ``HX_REGION_*`` and reported on
+``region_state`` (region 1 in the upper bits). The transitions are listed
+below.
+
+===========  ==========  =====================================================
+From         To          Condition
+===========  ==========  =====================================================
+FREE         ACCUM       A token starts an integration in the region
+ACCUM        CLOSING     A token of a later integration, or a stop marker
+CLOSING      READOUT     The region's turn, no frame of it in flight, and no
+                         weight update pending or in progress
+READOUT      FREE        ``hx_readout`` reports the region done
+===========  ==========  =====================================================
+
+Frames in flight are counted per region, up from the frame command and down
+at ``frame_done``. Because frames complete in order and integrations alternate
+between the regions, a ``frame_done`` belongs to the only region with frames
+in flight, or to the older of the two when both have some. The older region is
+the one not in ACCUM, or the region whose readout turn comes first when both
+are closing. The readout turn alternates exactly as the integrations do.
+
+2.3 Frame counts and saturation
+-------------------------------
+
+The frame count of every region and group (``HX_FRAME_COUNT_W`` bits) is kept
+in one ``hx_ram_sp`` of 512 words, addressed by {region, group}. A frame is
+marked first when its count reads zero, and the count is incremented when the
+frame command is loaded. The readout fetches a group's count and saturation
+flag before it formats the header, and the same access writes the count back
+as zero and clears the flag. The region is in READOUT at that time, so no
+frame or ``sat_event`` can reach the entry between the fetch and the header.
+The 512 saturation flags are flops, set by ``sat_event`` and cleared by reset.
+
+After reset the count RAM is swept to zero in 512 cycles. ``sweep_busy`` is
+high until both this sweep and the ``hx_wgt`` sweep have finished, and no
+token is handled before then.
+
+3 Weights (hx_wgt)
+==================
+
+3.1 Storage
+-----------
+
+Each region has its own RAM, so the updates of the accumulating region and
+the reads of the region in readout never share a port. A word holds 48 counts
+of ``HX_FRAME_COUNT_W`` bits, which is exactly three output beats of 16 counts.
+Pair m of a group sits in word m / 48, slot m mod 48, with pairs in the
+row-major order of the weight packet. The sizes are given below.
+
+==============================  ===============  ===============
+Figure                          Large            Small
+==============================  ===============  ===============
+Antenna pairs                   2,080            528
+Words per group                 44               11
+Word width                      528 bits         528 bits
+Words per region RAM            11,264           2,816
+Bits per region RAM             5,947,392        1,486,848
+Both regions                    11.9 Mbit        2.97 Mbit
+Sweep after reset               11,264 cycles    2,816 cycles
+==============================  ===============  ===============
+
+The last word of a large-build group holds 16 used counts, and its other
+slots stay zero.
+
+3.2 Update
+----------
+
+An update adds one to every pair of the group whose two antennas are both set
+in the frame's mask. The unit reads a word every other cycle. A constant table
+gives the row and column antenna of each slot of the word, the two mask bits
+are selected in the next stage, the 48 increments are added in the stage after
+that, and the sum is written three cycles after the read. The write therefore
+always falls between two reads. An update takes 2 cycles per word plus 3,
+which is 91 cycles in the large build. ``s_update_ready`` is low while an
+update runs, so a token that comes sooner waits in ``hx_dump``.
+
+3.3 Read and clear
+------------------
+
+A read request names a region and group. Each word is read on one cycle and
+written back as zero on the next. Words enter a four-word queue whose room is
+reserved before each read, and the output takes 16 counts per beat from the
+queue head. Each count leaves as a 32-bit field holding the count times
+``HX_WEIGHT_PER_FRAME``. Reads yield three beats per two cycles, more than the
+output can take, so the weight packet runs at one beat per cycle.
+
+4 Readout (hx_readout)
+======================
+
+4.1 Reads
+---------
+
+When the region whose turn it is enters READOUT, the unit latches its record
+(index, configuration) and base address. A read issuer then walks the groups.
+For each group it fetches the frame count and saturation flag from
+``hx_dump`` and queues them, together with the PARTIAL bit, in a four-entry
+group queue. A group with frames is read in 8-beat bursts (T x 16 bursts,
+``HX_READOUT_BURST_BEATS``), starting at ``base + g x T x 8 KB``. A group
+without frames is not read.
+
+Read data has no ready, so each burst reserves 8 beats of a 512-beat data
+queue before its request is raised, and the reservation is returned as beats
+leave the queue. The queue covers one beat per cycle over a read latency of
+about 500 cycles.
+
+4.2 Packets
+-----------
+
+A sequencer takes one group entry at a time and sends the data header, the T x
+128 payload beats (read data, or zeros for a group without frames), the weight
+header and the weight beats, with ``tlast`` on the last beat of each packet.
+The weight read of a group is requested when its data header is formatted, so
+the weight beats are ready when the data packet ends. Both headers are built
+from the region record and the group entry in one registered step. START_T is
+formed once per region as the index shifted left by n. The output passes
+through a full-throughput register slice, so the stream runs at one beat per
+cycle while ``m_axis_tready`` is high.
+
+After the last weight beat of the last group has left the port and the weight
+read has finished, ``region_done`` and ``integration_sent`` pulse, and
+``hx_dump`` returns the region to FREE.
+
+5 Unit Interfaces
+=================
+
+The signals between the three units are listed below. Each is a valid/ready
+handshake as in the interface specification, section 2, unless stated.
+
+===========================  =====================  ============================================
+Signal                       From, to               Meaning
+===========================  =====================  ============================================
+``update_valid/ready``       hx_dump to hx_wgt      Add one frame of ``update_group`` in
+``update_region``,                                  ``update_region`` for the antennas in
+``update_group``,                                   ``update_mask``
+``update_mask``
+``wgt_update_busy``          hx_wgt to hx_dump      An update is in progress
+``wgt_sweep_busy``           hx_wgt to hx_dump      The weight sweep is in progress
+``region_valid``             hx_dump to hx_readout  Level: the region of the current readout
+``region_id``,                                      turn is in READOUT, with its index and
+``region_index``,                                   configuration
+``region_cfg``
+``region_done``              hx_readout to hx_dump  Pulse: every packet of the region is sent
+``info_valid``,              hx_readout to hx_dump  Request for the count and flag of
+``info_group``                                      ``info_group`` of the region in readout
+``info_ready``,              hx_dump to hx_readout  Pulse that completes the request. The
+``info_frames``,                                    count and flag are valid with it, and the
+``info_saturated``                                  entry is cleared in the same cycle
+``read_valid/ready``         hx_readout to hx_wgt   Read and clear the weights of
+``read_region``,                                    ``read_group`` in ``read_region``
+``read_group``
+``weight_valid/ready``,      hx_wgt to hx_readout   Weight beats of the requested group,
+``weight_data``,                                    ``weight_last`` on beat pairs / 16 - 1
+``weight_last``
+``read_busy``                hx_wgt to hx_readout   A read is in progress
+===========================  =====================  ============================================
+
+6 Verification
+==============
+
+``dv/tests/test_hx_output.py`` drives the three units together through
+``dv/tests/hx_output_harness.v`` on both builds. Stand-ins for ``hx_tsched``
+and ``hx_lta`` take frame commands with random backpressure and return
+``frame_done`` in order after a random delay. A memory model answers reads in
+order after a random latency of 20 to 350 cycles, and the output sink applies
+random backpressure. Expected frame commands, headers, data words and weights
+come from a Python model of the interface specification. Every test has a
+cycle watchdog. The checkers in ``dv/checkers/hx_output_checker.sv`` are
+bound to the three units.
+
+The tests are listed below.
+
+============================  ====================================================
+Test                          Checks
+============================  ====================================================
+``test_intervals``            Boundaries at n = 0, 1, 2 with 1 to 3 groups, region
+                              alternation, ``integration_sent`` and ``stop_done``
+``test_weights_per_group``    An antenna missing in one group changes only that
+                              group's weights; a saturation flag in one group
+``test_zero_group``           A group without frames is sent as zeros, PARTIAL set
+``test_token_held``           A token held at the handover under a slow port,
+                              ``token_held`` once, weights of both integrations
+``test_frame_done_counting``  The region stays CLOSING until its last frame is done
+``test_stop``                 Stop with and without an open integration
+``test_time_wrap``            t across the 2^32 wrap, INDEX and START_T
+``test_reset_in_weights``     Reset during a weight packet, then a new integration
+``test_full_rate``            No idle output cycle inside an integration with the
+                              sink always ready and a read latency of 300 to 340
+============================  ====================================================
+
+Every header field, data word and weight is compared in every test. Random
+initial RAM contents come from the simulator's random initialization.

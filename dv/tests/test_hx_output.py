@@ -1,0 +1,692 @@
+# ============================================================================
+# test_hx_output.py : integration control, weights and readout tests
+# ============================================================================
+
+import json
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotbext.axi import AxiStreamBus, AxiStreamSink
+
+OUTPUT_SOURCES = [
+    "rtl/hx_dump.v",
+    "rtl/hx_wgt.v",
+    "rtl/hx_readout.v",
+    "rtl/hx_fifo.v",
+    "rtl/hx_ram_sp.v",
+    "rtl/hx_ram_macro.v",
+    "rtl/hx_reg_slice.v",
+    "dv/tests/hx_output_harness.v",
+    "dv/checkers/hx_output_checker.sv",
+    "dv/checkers/hx_output_binds.sv",
+]
+
+SUITES = [
+    {
+        "name": "hx_output_large",
+        "toplevel": "hx_output_harness",
+        "sources": OUTPUT_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_LARGE": 1},
+        "parameters": {},
+        "checkers": ["dv/checkers/hx_output_checker.sv", "dv/checkers/hx_output_binds.sv"],
+        "timeout_s": 900,
+        "units": ["hx_dump", "hx_wgt", "hx_readout"],
+    },
+    {
+        "name": "hx_output_small",
+        "toplevel": "hx_output_harness",
+        "sources": OUTPUT_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_SMALL": 1},
+        "parameters": {},
+        "checkers": ["dv/checkers/hx_output_checker.sv", "dv/checkers/hx_output_binds.sv"],
+        "timeout_s": 900,
+        "units": ["hx_dump", "hx_wgt", "hx_readout"],
+    },
+]
+
+# ----------------------------------------------------------------------------
+# Figures from the interface specification (sections 1.1, 4.1, 4.2)
+# ----------------------------------------------------------------------------
+LARGE = {"ants": 64, "tiles": {0: 36, 1: 20}}
+SMALL = {"ants": 32, "tiles": {0: 10, 1: 6}}
+
+OUT_MAGIC = 0x48584F55
+OUT_VERSION = 1
+BEATS_PER_TILE = 128
+BEAT_BYTES = 64
+WEIGHT_PER_FRAME = 1024
+REGION_BASES = (0x0010_0000, 0x0800_0000)
+CLOCK_NS = 2
+
+
+def build():
+    defines = json.loads(os.environ.get("HX_DEFINES", "{}"))
+    return SMALL if "HX_BUILD_SMALL" in defines else LARGE
+
+
+def pair_list(ants):
+    return [(i, j) for i in range(ants) for j in range(i, ants)]
+
+
+def make_cfg(mode=0, width=0, interval=0, groups=1):
+    return mode | (width << 1) | (interval << 2) | (groups << 6)
+
+
+def cfg_fields(cfg):
+    return {
+        "mode": cfg & 1,
+        "width": (cfg >> 1) & 1,
+        "interval": (cfg >> 2) & 0xF,
+        "groups": (cfg >> 6) & 0x1FF,
+    }
+
+
+def memory_words(addr, count):
+    """Contents of the memory model: a fixed hash of the word address."""
+    index = (np.arange(count, dtype=np.uint64) + np.uint64(addr // 8))
+    value = index * np.uint64(0x9E3779B97F4A7C15)
+    value ^= value >> np.uint64(29)
+    value *= np.uint64(0xBF58476D1CE4E5B9)
+    value ^= value >> np.uint64(32)
+    return value
+
+
+def memory_bytes(addr, length):
+    return memory_words(addr, length // 8).astype("<u8").tobytes()
+
+
+# ----------------------------------------------------------------------------
+# Reference model of hx_dump, hx_wgt and hx_readout
+# ----------------------------------------------------------------------------
+class Integration:
+    def __init__(self, region, index, cfg, first_t):
+        self.region = region
+        self.index = index
+        self.cfg = cfg
+        self.fields = cfg_fields(cfg)
+        groups = self.fields["groups"]
+        self.frames = [0] * groups
+        self.saturated = [False] * groups
+        self.weights = {}
+        self.first_t = first_t
+
+
+class Model:
+    """Transaction model written from the interface specification, 6.1 and 4.2."""
+
+    def __init__(self, ants):
+        self.ants = ants
+        self.pairs = pair_list(ants)
+        self.reset()
+
+    def reset(self):
+        self.open = None
+        self.next_region = 0
+        self.integrations = []
+        self.commands = []
+        self.command_sat = []
+
+    def token(self, tok):
+        if tok.get("stop"):
+            self.open = None
+            return
+        fields = cfg_fields(tok["cfg"])
+        index = tok["t"] >> fields["interval"]
+        if self.open is None or self.open.index != index or self.open.cfg != tok["cfg"]:
+            self.open = Integration(self.next_region, index, tok["cfg"], tok["t"])
+            self.next_region ^= 1
+            self.integrations.append(self.open)
+        integ = self.open
+        group = tok["group"]
+        first = integ.frames[group] == 0
+        integ.frames[group] += 1
+        if tok.get("sat"):
+            integ.saturated[group] = True
+        counts = integ.weights.setdefault(group, np.zeros(len(self.pairs), dtype=np.int64))
+        mask = tok["mask"]
+        present = np.array([(mask >> i) & 1 for i in range(self.ants)], dtype=np.int64)
+        counts += np.array([present[i] & present[j] for i, j in self.pairs], dtype=np.int64)
+        self.commands.append({
+            "slot": tok["slot"], "group": group, "mask": mask, "cfg": tok["cfg"],
+            "region": integ.region, "first": int(first),
+        })
+        self.command_sat.append(bool(tok.get("sat")))
+
+    def packets(self, integ, tiles_of_mode):
+        """Expected packets of one integration as (header fields, payload bytes)."""
+        fields = integ.fields
+        tiles = tiles_of_mode[fields["mode"]]
+        base = REGION_BASES[integ.region]
+        n = fields["interval"]
+        group_bytes = tiles * BEATS_PER_TILE * BEAT_BYTES
+        result = []
+        for group in range(fields["groups"]):
+            frames = integ.frames[group]
+            common = {
+                "magic": OUT_MAGIC, "version": OUT_VERSION, "mode": fields["mode"],
+                "width": fields["width"], "saturated": int(integ.saturated[group]),
+                "partial": int(frames < (1 << n)), "interval": n, "group": group,
+                "groups": fields["groups"], "index": integ.index,
+                "start_t": (integ.index << n) & 0xFFFFFFFF, "frames": frames,
+                "tiles": tiles, "antennas": self.ants,
+            }
+            if frames:
+                payload = memory_bytes(base + group * group_bytes, group_bytes)
+            else:
+                payload = bytes(group_bytes)
+            result.append((dict(common, type=0, beats=tiles * BEATS_PER_TILE), payload))
+            counts = integ.weights.get(group, np.zeros(len(self.pairs), dtype=np.int64))
+            weights = (counts * WEIGHT_PER_FRAME).astype("<u4").tobytes()
+            result.append((dict(common, type=1, beats=len(self.pairs) // 16), weights))
+        return result
+
+
+def parse_header(beat):
+    value = int.from_bytes(beat, "little")
+
+    def field(lsb, width):
+        return (value >> lsb) & ((1 << width) - 1)
+
+    fields = {
+        "magic": field(0, 32), "version": field(32, 8), "type": field(40, 8),
+        "mode": field(48, 1), "width": field(49, 1), "saturated": field(50, 1),
+        "partial": field(51, 1), "interval": field(56, 4), "group": field(64, 16),
+        "groups": field(80, 16), "index": field(96, 32), "start_t": field(128, 32),
+        "frames": field(160, 16), "tiles": field(176, 16), "beats": field(192, 32),
+        "antennas": field(224, 8),
+    }
+    # Bits the specification leaves zero
+    known = 0
+    for lsb, width in ((0, 48), (48, 4), (56, 4), (64, 168)):
+        known |= ((1 << width) - 1) << lsb
+    fields["stray"] = value & ~known
+    return fields
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+class Bench:
+    def __init__(self, dut, seed=0, frame_delay=(20, 200), read_latency=(20, 350),
+                 out_pause=0.0, frm_pause=0.2):
+        self.dut = dut
+        self.build = build()
+        self.ants = self.build["ants"]
+        self.rng = random.Random(seed)
+        self.model = Model(self.ants)
+        self.frame_delay = frame_delay
+        self.read_latency = read_latency
+        self.frm_pause = frm_pause
+        self.cycle = 0
+        self.tokens = []
+        self.frames_seen = []
+        self.sat_pending = []
+        self.done_queue = []
+        self.last_done = 0
+        self.done_allowance = None
+        self.read_queue = []
+        self.read_beats = []
+        self.token_held_pulses = 0
+        self.stop_done_pulses = 0
+        self.sent_pulses = 0
+        self.region_log = []
+        self.errors = []
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst)
+        self.sink.log.setLevel("WARNING")
+        self.set_out_pause(out_pause)
+
+    def set_out_pause(self, probability):
+        rng = self.rng
+
+        def pauses():
+            while True:
+                yield rng.random() < probability
+
+        if probability > 0:
+            self.sink.set_pause_generator(pauses())
+        else:
+            self.sink.clear_pause_generator()
+
+    async def start(self, watchdog_cycles):
+        dut = self.dut
+        dut.clk.value = 0
+        dut.rst.value = 1
+        dut.region0_base.value = REGION_BASES[0]
+        dut.region1_base.value = REGION_BASES[1]
+        dut.s_tok_valid.value = 0
+        dut.s_tok_stop.value = 0
+        dut.s_tok_t.value = 0
+        dut.s_tok_group.value = 0
+        dut.s_tok_slot.value = 0
+        dut.s_tok_mask.value = 0
+        dut.s_tok_cfg.value = 0
+        dut.m_frm_ready.value = 0
+        dut.frame_done.value = 0
+        dut.sat_event.value = 0
+        dut.sat_region.value = 0
+        dut.sat_group.value = 0
+        dut.m_rd_ready.value = 0
+        dut.s_rd_valid.value = 0
+        dut.s_rd_data.value = 0
+        dut.s_rd_last.value = 0
+        await Timer(CLOCK_NS // 2, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        cocotb.start_soon(self.watchdog(watchdog_cycles))
+        cocotb.start_soon(self.environment())
+        cocotb.start_soon(self.token_driver())
+        await self.reset()
+
+    async def watchdog(self, limit):
+        await ClockCycles(self.dut.clk, limit)
+        raise AssertionError(f"cycle watchdog: test ran past {limit} cycles")
+
+    async def reset(self, cycles=4):
+        dut = self.dut
+        dut.rst.value = 1
+        await ClockCycles(dut.clk, cycles)
+        self.model.reset()
+        self.done_queue.clear()
+        self.read_queue.clear()
+        self.read_beats.clear()
+        self.sat_pending.clear()
+        self.tokens.clear()
+        self.frames_seen.clear()
+        dut.rst.value = 0
+        await RisingEdge(dut.clk)
+        while int(dut.sweep_busy.value):
+            await RisingEdge(dut.clk)
+
+    # Token source, one token at a time with random gaps
+    async def token_driver(self):
+        dut = self.dut
+        current = None
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.rst.value):
+                current = None
+                dut.s_tok_valid.value = 0
+                continue
+            if current is not None and int(dut.s_tok_ready.value):
+                current = None
+                dut.s_tok_valid.value = 0
+            if current is None and self.tokens and self.rng.random() < 0.5:
+                current = self.tokens.pop(0)
+                self.model.token(current)
+                dut.s_tok_stop.value = int(bool(current.get("stop")))
+                dut.s_tok_t.value = current.get("t", 0)
+                dut.s_tok_group.value = current.get("group", 0)
+                dut.s_tok_slot.value = current.get("slot", 0)
+                dut.s_tok_mask.value = current.get("mask", 0)
+                dut.s_tok_cfg.value = current.get("cfg", 0)
+                dut.s_tok_valid.value = 1
+
+    def send(self, t, group, cfg, mask=None, slot=None, sat=False):
+        if mask is None:
+            mask = (1 << self.ants) - 1
+        if slot is None:
+            slot = self.rng.randrange(6)
+        self.tokens.append({"t": t & 0xFFFFFFFF, "group": group, "cfg": cfg, "mask": mask,
+                            "slot": slot, "sat": sat})
+
+    def stop(self):
+        self.tokens.append({"stop": True})
+
+    # Compute stand-in, memory behind the read port, and event monitors
+    async def environment(self):
+        dut = self.dut
+        rng = self.rng
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if int(dut.rst.value):
+                dut.frame_done.value = 0
+                dut.sat_event.value = 0
+                dut.s_rd_valid.value = 0
+                dut.m_frm_ready.value = 0
+                dut.m_rd_ready.value = 0
+                continue
+
+            # Frame commands
+            if int(dut.m_frm_valid.value) and int(dut.m_frm_ready.value):
+                command = {
+                    "slot": int(dut.m_frm_slot.value), "group": int(dut.m_frm_group.value),
+                    "mask": int(dut.m_frm_mask.value), "cfg": int(dut.m_frm_cfg.value),
+                    "region": int(dut.m_frm_region.value), "first": int(dut.m_frm_first.value),
+                }
+                position = len(self.frames_seen)
+                self.frames_seen.append(command)
+                if position < len(self.model.commands):
+                    expected = self.model.commands[position]
+                    if command != expected:
+                        self.errors.append(f"frame {position}: got {command}, want {expected}")
+                else:
+                    self.errors.append(f"unexpected frame command {command}")
+                due = max(self.last_done + 1, self.cycle + rng.randint(*self.frame_delay))
+                self.last_done = due
+                self.done_queue.append(due)
+                if position < len(self.model.command_sat) and self.model.command_sat[position]:
+                    self.sat_pending.append((command["region"], command["group"]))
+            dut.m_frm_ready.value = int(rng.random() >= self.frm_pause)
+
+            # Frame completion in order
+            fire = (self.done_allowance != 0 and self.done_queue
+                    and self.done_queue[0] <= self.cycle)
+            if fire:
+                self.done_queue.pop(0)
+                if self.done_allowance is not None:
+                    self.done_allowance -= 1
+            dut.frame_done.value = int(bool(fire))
+
+            # Saturation events for flagged tokens
+            if self.sat_pending:
+                region, group = self.sat_pending.pop(0)
+                dut.sat_event.value = 1
+                dut.sat_region.value = region
+                dut.sat_group.value = group
+            else:
+                dut.sat_event.value = 0
+
+            # Read requests, returned in order after a random latency
+            if int(dut.m_rd_valid.value) and int(dut.m_rd_ready.value):
+                addr = int(dut.m_rd_addr.value)
+                length = int(dut.m_rd_len.value) + 1
+                if addr % (length * BEAT_BYTES) != 0:
+                    self.errors.append(f"read address {addr:#x} not burst aligned")
+                start = self.cycle + rng.randint(*self.read_latency)
+                if self.read_beats:
+                    start = max(start, self.read_beats[-1][0] + 1)
+                for beat in range(length):
+                    self.read_beats.append((start + beat, addr + beat * BEAT_BYTES,
+                                            beat == length - 1))
+            dut.m_rd_ready.value = int(rng.random() < 0.7)
+            if self.read_beats and self.read_beats[0][0] <= self.cycle:
+                _, addr, last = self.read_beats.pop(0)
+                data = int.from_bytes(memory_bytes(addr, BEAT_BYTES), "little")
+                dut.s_rd_valid.value = 1
+                dut.s_rd_data.value = data
+                dut.s_rd_last.value = int(last)
+            else:
+                dut.s_rd_valid.value = 0
+                dut.s_rd_last.value = 0
+
+            # Events and region states
+            self.token_held_pulses += int(dut.token_held.value)
+            self.stop_done_pulses += int(dut.stop_done.value)
+            self.sent_pulses += int(dut.integration_sent.value)
+            state = int(dut.region_state.value)
+            if not self.region_log or self.region_log[-1][1] != state:
+                self.region_log.append((self.cycle, state))
+
+    # Output checks
+    async def expect_integrations(self, integrations, timeout_cycles=400_000):
+        tiles = self.build["tiles"]
+        for number, integ in enumerate(integrations):
+            for packet, (fields, payload) in enumerate(self.model.packets(integ, tiles)):
+                frame = await self.receive(timeout_cycles)
+                data = bytes(frame.tdata)
+                where = f"integration {number} (index {integ.index}) packet {packet}"
+                assert len(data) == BEAT_BYTES * (1 + fields["beats"]), (
+                    f"{where}: {len(data) // BEAT_BYTES} beats, want {1 + fields['beats']}")
+                assert frame.tkeep is None or all(keep == 1 for keep in frame.tkeep), (
+                    f"{where}: tkeep not all ones")
+                header = parse_header(data[:BEAT_BYTES])
+                stray = header.pop("stray")
+                assert stray == 0, f"{where}: nonzero reserved header bits {stray:#x}"
+                assert header == fields, f"{where}: header {header}, want {fields}"
+                if data[BEAT_BYTES:] != payload:
+                    got = np.frombuffer(data[BEAT_BYTES:], dtype="<u4")
+                    want = np.frombuffer(payload, dtype="<u4")
+                    first = int(np.nonzero(got != want)[0][0])
+                    raise AssertionError(
+                        f"{where}: payload differs at 32-bit word {first}: "
+                        f"{got[first]:#x}, want {want[first]:#x}")
+        assert not self.errors, "; ".join(self.errors[:5])
+
+    async def receive(self, timeout_cycles):
+        for _ in range(timeout_cycles):
+            if not self.sink.empty():
+                return self.sink.recv_nowait()
+            await RisingEdge(self.dut.clk)
+        raise AssertionError("no output packet within the time limit")
+
+    async def idle(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+
+    async def wait_tokens(self):
+        while self.tokens:
+            await RisingEdge(self.dut.clk)
+
+    async def wait_all_free(self, limit=400_000):
+        for _ in range(limit):
+            if int(self.dut.region_state.value) == 0 and not self.tokens:
+                # Let the stop_done pulse that follows the last FREE pass
+                await ClockCycles(self.dut.clk, 10)
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError("regions did not return FREE")
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_intervals(dut):
+    """Boundaries at intervals 1, 2 and 4 with one to three groups."""
+    bench = Bench(dut, seed=1, out_pause=0.3)
+    await bench.start(watchdog_cycles=900_000)
+    t = 40
+    for interval, groups in ((0, 1), (1, 2), (2, 3)):
+        cfg = make_cfg(mode=1, interval=interval, groups=groups)
+        span = 1 << interval
+        t = (t + span - 1) // span * span
+        for _ in range(2):
+            for step in range(span):
+                for group in range(groups):
+                    bench.send(t + step, group, cfg)
+            t += span
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+    regions = [integ.region for integ in bench.model.integrations]
+    assert regions == [k % 2 for k in range(len(regions))], f"regions {regions}"
+    assert bench.sent_pulses == len(regions), f"{bench.sent_pulses} INTEGRATION_SENT pulses"
+    assert bench.stop_done_pulses == 1, f"{bench.stop_done_pulses} stop_done pulses"
+    assert len(bench.frames_seen) == len(bench.model.commands)
+
+
+@cocotb.test()
+async def test_weights_per_group(dut):
+    """One antenna missing in one group only changes only that group's weights."""
+    bench = Bench(dut, seed=2, out_pause=0.2)
+    await bench.start(watchdog_cycles=900_000)
+    full = (1 << bench.ants) - 1
+    missing = full & ~(1 << 5)
+    cfg = make_cfg(mode=1, interval=2, groups=3)
+    for step in range(4):
+        bench.send(8 + step, 0, cfg, mask=full)
+        bench.send(8 + step, 1, cfg, mask=missing if step in (1, 2) else full)
+        bench.send(8 + step, 2, cfg, mask=full, sat=(step == 3))
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    integ = bench.model.integrations[0]
+    pairs = bench.model.pairs
+    with_five = [k for k, (i, j) in enumerate(pairs) if 5 in (i, j)]
+    assert all(integ.weights[1][k] == 2 for k in with_five)
+    assert all(integ.weights[0][k] == 4 for k in with_five)
+    assert integ.saturated == [False, False, True]
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_zero_group(dut):
+    """A group without frames is sent as zeros without reading memory."""
+    bench = Bench(dut, seed=3)
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=0, interval=1, groups=3)
+    for step in range(2):
+        bench.send(100 + step, 0, cfg)
+        bench.send(100 + step, 2, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    assert bench.model.integrations[0].frames == [2, 0, 2]
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_token_held(dut):
+    """A token held at the region handover under a slow output port."""
+    bench = Bench(dut, seed=4, out_pause=0.9)
+    await bench.start(watchdog_cycles=1_500_000)
+    cfg = make_cfg(mode=1, interval=0, groups=1)
+    masks = [(1 << bench.ants) - 1, 0b1011, 0x0F0F0F0F]
+    for step, mask in enumerate(masks):
+        bench.send(500 + step, 0, cfg, mask=mask)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations, timeout_cycles=1_000_000)
+    assert bench.token_held_pulses == 1, f"{bench.token_held_pulses} TOKEN_HELD pulses"
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_frame_done_counting(dut):
+    """A region stays CLOSING until every frame of it is done."""
+    bench = Bench(dut, seed=5)
+    await bench.start(watchdog_cycles=900_000)
+    bench.done_allowance = 0
+    cfg = make_cfg(mode=1, interval=1, groups=2)
+    for step in range(2):
+        for group in range(2):
+            bench.send(20 + step, group, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.idle(400)
+    closing = 2
+    assert int(dut.region_state.value) == closing, f"state {int(dut.region_state.value):#x}"
+    assert bench.sink.empty()
+    # Release all but the last frame
+    assert len(bench.done_queue) == 4, f"{len(bench.done_queue)} frames sent"
+    bench.done_allowance = 3
+    await bench.idle(300)
+    assert bench.done_allowance == 0 and len(bench.done_queue) == 1
+    assert int(dut.region_state.value) == closing, "left CLOSING before the last frame_done"
+    assert bench.sink.empty()
+    bench.done_allowance = None
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+    assert bench.stop_done_pulses == 1
+
+
+@cocotb.test()
+async def test_stop(dut):
+    """Stop with nothing open, and stop ending an open integration."""
+    bench = Bench(dut, seed=6)
+    await bench.start(watchdog_cycles=900_000)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.idle(50)
+    assert bench.stop_done_pulses == 1, "no stop_done without an open integration"
+    cfg = make_cfg(mode=1, interval=2, groups=1)
+    bench.send(64, 0, cfg)
+    bench.send(65, 0, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.idle(20)
+    assert bench.stop_done_pulses == 1, "stop_done before the readout"
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+    await bench.idle(10)
+    assert bench.stop_done_pulses == 2
+    # The next token starts a new integration in the other region
+    bench.send(66, 0, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations[1:])
+    assert bench.model.integrations[1].region == 1
+    assert bench.model.integrations[1].index == bench.model.integrations[0].index
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    """t runs across the 2^32 wrap."""
+    bench = Bench(dut, seed=7)
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=1, interval=1, groups=1)
+    for t in (0xFFFFFFFC, 0xFFFFFFFD, 0xFFFFFFFE, 0xFFFFFFFF, 0, 1):
+        bench.send(t, 0, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    indices = [integ.index for integ in bench.model.integrations]
+    assert indices == [0x7FFFFFFE, 0x7FFFFFFF, 0], indices
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_reset_in_weights(dut):
+    """Reset during a weight packet, then a new integration from clean counts."""
+    bench = Bench(dut, seed=8, out_pause=0.5)
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=1, interval=1, groups=2)
+    for step in range(2):
+        for group in range(2):
+            bench.send(30 + step, group, cfg, mask=0x5A5A5A5A)
+    bench.stop()
+    await bench.wait_tokens()
+    # Wait for the weight header of group 0
+    while True:
+        await RisingEdge(dut.clk)
+        if int(dut.m_axis_tvalid.value) and int(dut.m_axis_tready.value):
+            beat = int(dut.m_axis_tdata.value)
+            if (beat & 0xFFFFFFFF) == OUT_MAGIC and (beat >> 40) & 0xFF == 1:
+                break
+    await ClockCycles(dut.clk, 5)
+    await bench.reset()
+    bench.sink.clear()
+    assert int(dut.region_state.value) == 0
+    cfg = make_cfg(mode=1, interval=1, groups=2)
+    for step in range(2):
+        for group in range(2):
+            bench.send(30 + step, group, cfg, mask=0x3 if group else 0x1)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """No gap on the output stream inside an integration while tready is high."""
+    bench = Bench(dut, seed=9, read_latency=(300, 340), frm_pause=0.0)
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=1, interval=0, groups=2)
+    bench.send(7, 0, cfg)
+    bench.send(7, 1, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    gaps = 0
+    beats = 0
+    started = False
+    total = 2 * (1 + bench.build["tiles"][1] * BEATS_PER_TILE + 1 + len(bench.model.pairs) // 16)
+    while beats < total:
+        await RisingEdge(dut.clk)
+        valid = int(dut.m_axis_tvalid.value)
+        if valid:
+            beats += 1
+            # Count from the first data beat, after the read latency
+            started = started or beats >= 2
+        elif started:
+            gaps += 1
+    await bench.expect_integrations(bench.model.integrations)
+    assert gaps == 0, f"{gaps} idle cycles inside the integration"
+    await bench.wait_all_free()
