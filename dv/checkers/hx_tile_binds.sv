@@ -1,0 +1,24 @@
+// ============================================================================
+// hx_tile_binds.sv : binds the tile engine checker
+// ============================================================================
+
+bind hx_tile hx_tile_checker #(
+    .DIM  (DIM),
+    .ACC_W(ACC_W),
+    .TAG_W(TAG_W)
+) u_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .stage_en     (stage_en),
+    .s_row_valid  (s_row_valid),
+    .s_col_valid  (s_col_valid),
+    .s_last       (s_last),
+    .shadow_free  (shadow_free),
+    .m_drain_valid(m_drain_valid),
+    .m_drain_ready(m_drain_ready),
+    .m_drain_re   (m_drain_re),
+    .m_drain_im   (m_drain_im),
+    .m_drain_cell (m_drain_cell),
+    .m_drain_tag  (m_drain_tag),
+    .m_drain_last (m_drain_last)
+);
