@@ -1,0 +1,344 @@
+// ============================================================================
+// hx_compute_harness.v : scheduler, operand network, engines and slot model
+// ============================================================================
+`include "hx_defs.vh"
+
+module hx_compute_harness #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter NUM_ENG = `HX_BUILD_NUM_ENG
+) (
+    input  wire                               clk,
+    input  wire                               rst,
+    // Frame command
+    input  wire                               s_frm_valid,
+    output wire                               s_frm_ready,
+    input  wire [             `HX_SLOT_W-1:0] s_frm_slot,
+    input  wire [            `HX_GROUP_W-1:0] s_frm_group,
+    input  wire [                NUM_ANT-1:0] s_frm_mask,
+    input  wire [              `HX_CFG_W-1:0] s_frm_cfg,
+    input  wire                               s_frm_region,
+    input  wire                               s_frm_first,
+    // Slot loading: the 16 chunk words of one antenna and channel
+    input  wire                               load_valid,
+    input  wire [             `HX_SLOT_W-1:0] load_slot,
+    input  wire [              `HX_ANT_W-1:0] load_ant,
+    input  wire [               `HX_CH_W-1:0] load_ch,
+    input  wire [CHUNKS*`HX_FTBUF_WORD_W-1:0] load_data,
+    input  wire                               load_ready_slot,
+    // Drains
+    input  wire [                NUM_ENG-1:0] drain_ready,
+    output wire [                NUM_ENG-1:0] drain_valid,
+    output wire [      NUM_ENG*`HX_LTA_W-1:0] drain_re,
+    output wire [      NUM_ENG*`HX_LTA_W-1:0] drain_im,
+    output wire [ NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
+    output wire [     NUM_ENG*`HX_UTAG_W-1:0] drain_tag,
+    output wire [                NUM_ENG-1:0] drain_last,
+    // Observation
+    output wire                               acquire,
+    output wire [             `HX_SLOT_W-1:0] acquire_slot,
+    output wire                               release_valid,
+    output wire [             `HX_SLOT_W-1:0] release_slot,
+    output wire [ NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
+    output wire [                NUM_ENG-1:0] engine_busy,
+    output wire                               advance,
+    output reg  [                       31:0] cycle_count,
+    output reg  [                       31:0] freeze_count,
+    output reg  [                       31:0] slot_errors,
+    output reg  [                       31:0] read_count
+);
+
+  localparam CHUNKS = `HX_CHUNKS_PER_CH;
+  localparam SELECT_W = $clog2(2 * NUM_ANT / `HX_SIG_PER_BLOCK);
+  localparam LANES_W = `HX_TILE_DIM * `HX_OPERAND_W;
+  localparam SLOTS = `HX_NUM_SLOTS;
+  localparam WORDS = SLOTS * NUM_ANT * `HX_CH_PER_FRAME * CHUNKS;
+  localparam WORD_W = `HX_FTBUF_WORD_W;
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  // The simulator may see a clock edge at time 0, before the test drives
+  // rst, so reset is also held until the first edge has passed.
+  reg  power_on_reg;
+  wire core_rst = rst | power_on_reg;
+
+  initial power_on_reg = 1'b1;
+
+  always @(posedge clk) begin
+    power_on_reg <= 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Scheduler and operand network
+  // --------------------------------------------------------------------------
+  wire                            chunk_valid;
+  wire                            chunk_ready;
+  wire [          `HX_SLOT_W-1:0] chunk_slot;
+  wire [            `HX_CH_W-1:0] chunk_ch;
+  wire [         `HX_CHUNK_W-1:0] chunk_index;
+  wire                            chunk_first;
+  wire                            chunk_last;
+  wire                            chunk_final;
+  wire                            chunk_mode;
+  wire [         `HX_SHIFT_W-1:0] chunk_shift;
+  wire [             NUM_ANT-1:0] chunk_mask;
+  wire [             NUM_ENG-1:0] chunk_active;
+  wire [    NUM_ENG*SELECT_W-1:0] chunk_row_select;
+  wire [    NUM_ENG*SELECT_W-1:0] chunk_col_select;
+  wire [  NUM_ENG*`HX_UTAG_W-1:0] chunk_tag;
+
+  wire                            rd_valid;
+  wire [          `HX_SLOT_W-1:0] rd_slot;
+  wire [           `HX_ANT_W-3:0] rd_quad;
+  wire [            `HX_CH_W-1:0] rd_ch;
+  wire [         `HX_CHUNK_W-1:0] rd_chunk;
+  wire                            rd_final;
+  reg  [`HX_READ_ANTS*WORD_W-1:0] rd_data;
+  reg                             rd_data_valid;
+
+  wire [             NUM_ENG-1:0] lane_sample;
+  wire                            lane_last;
+  wire [     NUM_ENG*LANES_W-1:0] row_re;
+  wire [     NUM_ENG*LANES_W-1:0] row_im;
+  wire [     NUM_ENG*LANES_W-1:0] col_re;
+  wire [     NUM_ENG*LANES_W-1:0] col_im;
+  wire [NUM_ENG*`HX_TILE_DIM-1:0] row_valid;
+  wire [NUM_ENG*`HX_TILE_DIM-1:0] col_valid;
+  wire [  NUM_ENG*`HX_UTAG_W-1:0] tag;
+  wire                            first;
+  wire                            last;
+  wire [         `HX_SHIFT_W-1:0] shift;
+  wire [             NUM_ENG-1:0] shadow_free;
+
+  hx_tsched #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) u_tsched (
+      .clk               (clk),
+      .rst               (core_rst),
+      .s_frm_valid       (s_frm_valid),
+      .s_frm_ready       (s_frm_ready),
+      .s_frm_slot        (s_frm_slot),
+      .s_frm_group       (s_frm_group),
+      .s_frm_mask        (s_frm_mask),
+      .s_frm_cfg         (s_frm_cfg),
+      .s_frm_region      (s_frm_region),
+      .s_frm_first       (s_frm_first),
+      .acquire           (acquire),
+      .acquire_slot      (acquire_slot),
+      .release_valid     (release_valid),
+      .release_slot      (release_slot),
+      .rd_valid          (rd_valid),
+      .rd_slot           (rd_slot),
+      .rd_final          (rd_final),
+      .m_chunk_valid     (chunk_valid),
+      .m_chunk_ready     (chunk_ready),
+      .m_chunk_slot      (chunk_slot),
+      .m_chunk_ch        (chunk_ch),
+      .m_chunk_index     (chunk_index),
+      .m_chunk_first     (chunk_first),
+      .m_chunk_last      (chunk_last),
+      .m_chunk_final     (chunk_final),
+      .m_chunk_mode      (chunk_mode),
+      .m_chunk_shift     (chunk_shift),
+      .m_chunk_mask      (chunk_mask),
+      .m_chunk_active    (chunk_active),
+      .m_chunk_row_select(chunk_row_select),
+      .m_chunk_col_select(chunk_col_select),
+      .m_chunk_tag       (chunk_tag),
+      .lane_sample       (lane_sample),
+      .lane_last         (lane_last),
+      .advance           (advance),
+      .stage_en          (stage_en),
+      .shadow_free       (shadow_free),
+      .engine_busy       (engine_busy)
+  );
+
+  hx_opnet #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) u_opnet (
+      .clk               (clk),
+      .rst               (core_rst),
+      .advance           (advance),
+      .s_chunk_valid     (chunk_valid),
+      .s_chunk_ready     (chunk_ready),
+      .s_chunk_slot      (chunk_slot),
+      .s_chunk_ch        (chunk_ch),
+      .s_chunk_index     (chunk_index),
+      .s_chunk_first     (chunk_first),
+      .s_chunk_last      (chunk_last),
+      .s_chunk_final     (chunk_final),
+      .s_chunk_mode      (chunk_mode),
+      .s_chunk_shift     (chunk_shift),
+      .s_chunk_mask      (chunk_mask),
+      .s_chunk_active    (chunk_active),
+      .s_chunk_row_select(chunk_row_select),
+      .s_chunk_col_select(chunk_col_select),
+      .s_chunk_tag       (chunk_tag),
+      .rd_valid          (rd_valid),
+      .rd_slot           (rd_slot),
+      .rd_quad           (rd_quad),
+      .rd_ch             (rd_ch),
+      .rd_chunk          (rd_chunk),
+      .rd_final          (rd_final),
+      .rd_data           (rd_data),
+      .rd_data_valid     (rd_data_valid),
+      .lane_sample       (lane_sample),
+      .lane_last         (lane_last),
+      .row_re            (row_re),
+      .row_im            (row_im),
+      .col_re            (col_re),
+      .col_im            (col_im),
+      .row_valid         (row_valid),
+      .col_valid         (col_valid),
+      .tag               (tag),
+      .first             (first),
+      .last              (last),
+      .shift             (shift)
+  );
+
+  // --------------------------------------------------------------------------
+  // Engines
+  // --------------------------------------------------------------------------
+  genvar e;
+  generate
+    for (e = 0; e < NUM_ENG; e = e + 1) begin : gen_engine
+      hx_tile #(
+          .DIM  (`HX_TILE_DIM),
+          .ACC_W(`HX_ACC_W),
+          .TAG_W(`HX_UTAG_W)
+      ) u_tile (
+          .clk          (clk),
+          .rst          (core_rst),
+          .stage_en     (stage_en[e*`HX_NUM_STAGES+:`HX_NUM_STAGES]),
+          .s_row_re     (row_re[e*LANES_W+:LANES_W]),
+          .s_row_im     (row_im[e*LANES_W+:LANES_W]),
+          .s_col_re     (col_re[e*LANES_W+:LANES_W]),
+          .s_col_im     (col_im[e*LANES_W+:LANES_W]),
+          .s_row_valid  (row_valid[e*`HX_TILE_DIM+:`HX_TILE_DIM]),
+          .s_col_valid  (col_valid[e*`HX_TILE_DIM+:`HX_TILE_DIM]),
+          .s_first      (first),
+          .s_last       (last),
+          .s_shift      (shift),
+          .s_tag        (tag[e*`HX_UTAG_W+:`HX_UTAG_W]),
+          .shadow_free  (shadow_free[e]),
+          .m_drain_valid(drain_valid[e]),
+          .m_drain_ready(drain_ready[e]),
+          .m_drain_re   (drain_re[e*`HX_LTA_W+:`HX_LTA_W]),
+          .m_drain_im   (drain_im[e*`HX_LTA_W+:`HX_LTA_W]),
+          .m_drain_cell (drain_cell[e*`HX_CELL_IDX_W+:`HX_CELL_IDX_W]),
+          .m_drain_tag  (drain_tag[e*`HX_UTAG_W+:`HX_UTAG_W]),
+          .m_drain_last (drain_last[e])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Frame buffer model
+  // --------------------------------------------------------------------------
+  // Words are kept per slot, antenna, channel and chunk. Slots become READY
+  // in the order the test marks them, and every acquire, read and release is
+  // checked against the slot state.
+  reg [WORD_W-1:0] words[0:WORDS-1];
+
+  function integer word_index;
+    input integer slot;
+    input integer ant;
+    input integer ch;
+    input integer chunk;
+    word_index = ((slot * NUM_ANT + ant) * `HX_CH_PER_FRAME + ch) * CHUNKS + chunk;
+  endfunction
+
+  integer u;
+  always @(posedge clk) begin
+    if (load_valid) begin
+      for (u = 0; u < CHUNKS; u = u + 1) begin
+        words[word_index(load_slot, load_ant, load_ch, u)] <= load_data[u*WORD_W+:WORD_W];
+      end
+    end
+  end
+
+  // Read pipeline of HX_FTBUF_RD_LATENCY cycles
+  reg     [`HX_READ_ANTS*WORD_W-1:0] read_stage;
+  reg                                read_stage_valid;
+  integer                            i;
+
+  always @(posedge clk) begin
+    if (core_rst) begin
+      read_stage_valid <= 1'b0;
+      rd_data_valid    <= 1'b0;
+    end else begin
+      read_stage_valid <= rd_valid;
+      rd_data_valid    <= read_stage_valid;
+    end
+    if (rd_valid) begin
+      for (i = 0; i < `HX_READ_ANTS; i = i + 1) begin
+        read_stage[i*WORD_W+:WORD_W] <=
+            words[word_index(rd_slot, rd_quad*`HX_READ_ANTS+i, rd_ch, rd_chunk)];
+      end
+    end else begin
+      read_stage <= {`HX_READ_ANTS * WORD_W{1'bx}};
+    end
+    rd_data <= read_stage;
+  end
+
+  // Slot ownership
+  reg     [`HX_SLOT_STATE_W-1:0] slot_state  [0:SLOTS-1];
+  reg     [      `HX_SLOT_W-1:0] ready_queue [0:SLOTS-1];
+  integer                        ready_count;
+  integer                        queue_count;
+  integer                        k;
+
+  always @(posedge clk) begin
+    if (core_rst) begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        slot_state[k] <= `HX_SLOT_FREE;
+      end
+      ready_count  <= 0;
+      slot_errors  <= 32'd0;
+      read_count   <= 32'd0;
+      cycle_count  <= 32'd0;
+      freeze_count <= 32'd0;
+    end else begin
+      cycle_count <= cycle_count + 32'd1;
+      if (!advance) begin
+        freeze_count <= freeze_count + 32'd1;
+      end
+      queue_count = ready_count;
+      if (acquire) begin
+        if (queue_count == 0 || ready_queue[0] != acquire_slot ||
+            slot_state[acquire_slot] != `HX_SLOT_READY) begin
+          slot_errors <= slot_errors + 32'd1;
+        end
+        slot_state[acquire_slot] <= `HX_SLOT_COMPUTE;
+        for (k = 0; k < SLOTS - 1; k = k + 1) begin
+          ready_queue[k] <= ready_queue[k+1];
+        end
+        queue_count = queue_count - 1;
+      end
+      if (load_ready_slot) begin
+        if (slot_state[load_slot] != `HX_SLOT_FREE) begin
+          slot_errors <= slot_errors + 32'd1;
+        end
+        slot_state[load_slot]    <= `HX_SLOT_READY;
+        ready_queue[queue_count] <= load_slot;
+        queue_count = queue_count + 1;
+      end
+      ready_count <= queue_count;
+      if (rd_valid) begin
+        read_count <= read_count + 32'd1;
+        if (slot_state[rd_slot] != `HX_SLOT_COMPUTE) begin
+          slot_errors <= slot_errors + 32'd1;
+        end
+      end
+      if (release_valid) begin
+        if (slot_state[release_slot] != `HX_SLOT_COMPUTE) begin
+          slot_errors <= slot_errors + 32'd1;
+        end
+        slot_state[release_slot] <= `HX_SLOT_FREE;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,584 @@
+# ============================================================================
+# test_hx_compute.py : scheduler, operand network and engines against NumPy
+# ============================================================================
+"""Subsystem tests of hx_tsched, hx_opnet and hx_tile.
+
+A behavioural frame buffer in the harness holds the frames. Expected cell
+sums come from NumPy einsum over the unflagged samples of each frame.
+"""
+
+import random
+import re
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, ReadOnly, RisingEdge, with_timeout
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+
+
+# ----------------------------------------------------------------------------
+# Suites
+# ----------------------------------------------------------------------------
+def _suite_sources():
+    sources = [
+        "rtl/hx_clock_gate.v",
+        "rtl/hx_fifo.v",
+        "rtl/hx_tsched_tiles.v",
+        "rtl/hx_tsched.v",
+        "rtl/hx_opnet.v",
+        "rtl/hx_tile_cell.v",
+        "rtl/hx_tile_drain.v",
+        "rtl/hx_tile.v",
+        "dv/tests/hx_compute_harness.v",
+    ]
+    # Checkers not yet in the common list are compiled with the suite
+    listed = set()
+    checker_list = ROOT / "dv" / "checkers.f"
+    if checker_list.exists():
+        for line in checker_list.read_text().splitlines():
+            text = line.split("//", 1)[0].split("#", 1)[0].strip()
+            if text:
+                listed.add(text)
+    for checker in (
+        "dv/checkers/hx_tile_checker.sv",
+        "dv/checkers/hx_tile_binds.sv",
+        "dv/checkers/hx_compute_checker.sv",
+        "dv/checkers/hx_compute_binds.sv",
+    ):
+        if checker not in listed:
+            sources.append(checker)
+    return sources
+
+
+SUITES = [
+    {
+        "name": f"hx_compute_{build.lower()}",
+        "toplevel": "hx_compute_harness",
+        "sources": _suite_sources(),
+        "includes": ["rtl"],
+        "defines": {f"HX_BUILD_{build}": 1},
+        "parameters": {},
+        "checkers": True,
+        "timeout_s": 900,
+        "units": ["hx_tsched", "hx_opnet"],
+    }
+    for build in ("LARGE", "SMALL")
+]
+
+
+# ----------------------------------------------------------------------------
+# Specification constants
+# ----------------------------------------------------------------------------
+def _read_defines():
+    values = {}
+    pattern = re.compile(r"^`define\s+(HX_\w+)\s+(\d+)\s*$")
+    for line in (ROOT / "rtl" / "hx_defs.vh").read_text().splitlines():
+        match = pattern.match(line.strip())
+        if match:
+            values[match.group(1)] = int(match.group(2))
+    return values
+
+
+DEFS = _read_defines()
+CHANNELS = DEFS["HX_CH_PER_FRAME"]
+TIMES = DEFS["HX_TIMES_PER_FRAME"]
+CHUNKS = DEFS["HX_CHUNKS_PER_CH"]
+DIM = DEFS["HX_TILE_DIM"]
+STAGES = DEFS["HX_NUM_STAGES"]
+LANE_STAGE = DEFS["HX_STAGE_LANE"]
+LTA_W = DEFS["HX_LTA_W"]
+CELL_W = DEFS["HX_CELL_IDX_W"]
+UTAG_W = DEFS["HX_UTAG_W"]
+CFG_GROUPS_LSB = DEFS["HX_CFG_GROUPS_LSB"]
+CFG_MODE_LSB = DEFS["HX_CFG_MODE_LSB"]
+READ_ANTS = DEFS["HX_READ_ANTS"]
+SLOTS = DEFS["HX_NUM_SLOTS"]
+WORD_W = DEFS["HX_FTBUF_WORD_W"]
+TAG_FIELDS = {
+    "ch": (DEFS["HX_UTAG_CH_LSB"], DEFS["HX_CH_W"]),
+    "tile": (DEFS["HX_UTAG_TILE_LSB"], DEFS["HX_TILE_W"]),
+    "group": (DEFS["HX_UTAG_GROUP_LSB"], DEFS["HX_GROUP_W"]),
+    "region": (DEFS["HX_UTAG_REGION_LSB"], 1),
+    "first": (DEFS["HX_UTAG_FIRST_LSB"], 1),
+    "frame_last": (DEFS["HX_UTAG_FRAME_LAST_LSB"], 1),
+    "mode": (DEFS["HX_UTAG_MODE_LSB"], 1),
+}
+FULL, PARALLEL = 0, 1
+CLOCK_NS = 2
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def tile_table(num_ant, mode):
+    """(row signals, column signals) of every tile, in memory tile order."""
+    tiles = []
+    if mode == FULL:
+        blocks = 2 * num_ant // DIM
+        for rb in range(blocks):
+            for cb in range(rb, blocks):
+                tiles.append(([DIM * rb + l for l in range(DIM)],
+                              [DIM * cb + l for l in range(DIM)]))
+    else:
+        blocks = num_ant // DIM
+        for pol in range(2):
+            for rb in range(blocks):
+                for cb in range(rb, blocks):
+                    tiles.append(([2 * (DIM * rb + l) + pol for l in range(DIM)],
+                                  [2 * (DIM * cb + l) + pol for l in range(DIM)]))
+    return tiles
+
+
+# ----------------------------------------------------------------------------
+# Frames
+# ----------------------------------------------------------------------------
+class Frame:
+    """One frame: samples, mask and command fields, with its expected sums."""
+
+    def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1):
+        self.num_ant = num_ant
+        self.group = group
+        self.mode = mode
+        self.region = region
+        self.first = first
+        self.mask = mask if mask is not None else [1] * num_ant
+        shape = (num_ant, CHANNELS, TIMES, 2)
+        self.real = rng.integers(-8, 8, size=shape)
+        self.imag = rng.integers(-8, 8, size=shape)
+        # Full-scale corners in every channel
+        self.real[0, :, 0, 0] = -8
+        self.imag[0, :, 0, 0] = -8
+        self.real[num_ant - 1, :, TIMES - 1, 1] = -8
+        self.imag[num_ant - 1, :, TIMES - 1, 1] = 7
+        self.slot = None
+
+    def words(self, ant, ch):
+        """The 16 chunk words of one antenna and channel as one integer."""
+        data = ((self.real[ant, ch] & 0xF) << 4) | (self.imag[ant, ch] & 0xF)
+        return int.from_bytes(data.astype(np.uint8).reshape(-1).tobytes(), "little")
+
+    def expected(self):
+        """Map of (tile, channel) to the 16x16 complex sums."""
+        signals = (self.real + 1j * self.imag).astype(np.complex128)
+        signals = signals.transpose(0, 3, 1, 2).reshape(2 * self.num_ant, CHANNELS, TIMES)
+        present = np.array([self.mask[s // 2] for s in range(2 * self.num_ant)])
+        result = {}
+        for index, (rows, cols) in enumerate(tile_table(self.num_ant, self.mode)):
+            weight = np.outer(present[rows], present[cols])
+            for ch in range(CHANNELS):
+                sums = np.einsum("it,jt->ij", signals[rows, ch], np.conj(signals[cols, ch]))
+                result[(index, ch)] = np.rint(sums * weight).astype(np.complex128)
+        return result
+
+    def cfg(self):
+        return (1 << CFG_GROUPS_LSB) | (self.mode << CFG_MODE_LSB)
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+class ComputeBench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.num_ant = len(dut.s_frm_mask)
+        self.num_eng = len(dut.drain_valid)
+        self.rng = np.random.default_rng(seed)
+        self.random = random.Random(seed)
+        self.ready_probability = 1.0
+        self.pending = {}
+        self.frames = {}
+        self.done = Event()
+        self.errors = []
+        self.cycle = 0
+        self.stage_counts = [[0] * STAGES for _ in range(self.num_eng)]
+        self.busy_first = [None] * self.num_eng
+        self.busy_last = [None] * self.num_eng
+        self.acquires = []
+        self.releases = []
+        self.partial = [dict() for _ in range(self.num_eng)]
+        self.units = []
+        self.free_slots = list(range(SLOTS))
+        self.slot_freed = Event()
+        self.commanded = 0
+        self.total_frames = None
+
+    def units_per_engine(self, mode):
+        tiles = len(tile_table(self.num_ant, mode))
+        rounds = -(-tiles // self.num_eng)
+        return rounds * CHANNELS
+
+    async def start(self):
+        dut = self.dut
+        dut.rst.value = 1
+        dut.s_frm_valid.value = 0
+        dut.load_valid.value = 0
+        dut.load_ready_slot.value = 0
+        dut.drain_ready.value = (1 << self.num_eng) - 1
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst.value = 0
+        cocotb.start_soon(self.monitor())
+
+    def clear(self):
+        """Forget all expectations and counts, for a reset in mid-traffic."""
+        self.pending = {}
+        self.frames = {}
+        self.partial = [dict() for _ in range(self.num_eng)]
+        self.stage_counts = [[0] * STAGES for _ in range(self.num_eng)]
+        self.busy_first = [None] * self.num_eng
+        self.busy_last = [None] * self.num_eng
+        self.acquires = []
+        self.releases = []
+        self.free_slots = list(range(SLOTS))
+        self.commanded = 0
+        self.total_frames = None
+        self.done.clear()
+
+    # Frame buffer and frame commands
+    async def load_words(self, frame):
+        dut = self.dut
+        for ant in range(self.num_ant):
+            for ch in range(CHANNELS):
+                dut.load_valid.value = 1
+                dut.load_slot.value = frame.slot
+                dut.load_ant.value = ant
+                dut.load_ch.value = ch
+                dut.load_data.value = frame.words(ant, ch)
+                await RisingEdge(dut.clk)
+        dut.load_valid.value = 0
+
+    async def load(self, frame):
+        dut = self.dut
+        while not self.free_slots:
+            self.slot_freed.clear()
+            await self.slot_freed.wait()
+            await RisingEdge(dut.clk)
+        frame.slot = self.free_slots.pop(0)
+        await self.load_words(frame)
+        dut.load_ready_slot.value = 1
+        await RisingEdge(dut.clk)
+        dut.load_ready_slot.value = 0
+
+    def expect(self, frame):
+        for (tile, ch), sums in frame.expected().items():
+            self.pending[(frame.group, tile, ch)] = sums
+        self.frames[frame.group] = frame
+        self.commanded += 1
+
+    async def command(self, frame):
+        dut = self.dut
+        self.expect(frame)
+        dut.s_frm_slot.value = frame.slot
+        dut.s_frm_group.value = frame.group
+        dut.s_frm_mask.value = sum(bit << a for a, bit in enumerate(frame.mask))
+        dut.s_frm_cfg.value = frame.cfg()
+        dut.s_frm_region.value = frame.region
+        dut.s_frm_first.value = frame.first
+        dut.s_frm_valid.value = 1
+        while True:
+            await ReadOnly()
+            ready = int(dut.s_frm_ready.value)
+            await RisingEdge(dut.clk)
+            if ready:
+                break
+        dut.s_frm_valid.value = 0
+
+    async def send(self, frames, load_all_first=True):
+        if load_all_first:
+            for frame in frames:
+                await self.load(frame)
+            for frame in frames:
+                await self.command(frame)
+        else:
+            for frame in frames:
+                await self.load(frame)
+                await self.command(frame)
+
+    # Monitor of drains, stage enables and slots
+    async def monitor(self):
+        dut = self.dut
+        mask32 = (1 << LTA_W) - 1
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if self.ready_probability < 1.0:
+                ready = 0
+                for engine in range(self.num_eng):
+                    if self.random.random() < self.ready_probability:
+                        ready |= 1 << engine
+                dut.drain_ready.value = ready
+            await ReadOnly()
+
+            stage_en = int(dut.stage_en.value)
+            if stage_en:
+                for engine in range(self.num_eng):
+                    bits = (stage_en >> (engine * STAGES)) & ((1 << STAGES) - 1)
+                    for stage in range(STAGES):
+                        if bits >> stage & 1:
+                            self.stage_counts[engine][stage] += 1
+                    if bits >> LANE_STAGE & 1:
+                        if self.busy_first[engine] is None:
+                            self.busy_first[engine] = self.cycle
+                        self.busy_last[engine] = self.cycle
+
+            if int(dut.acquire.value):
+                self.acquires.append((self.cycle, int(dut.acquire_slot.value)))
+            if int(dut.release_valid.value):
+                slot = int(dut.release_slot.value)
+                self.releases.append((self.cycle, slot))
+                self.free_slots.append(slot)
+                self.slot_freed.set()
+
+            fire = int(dut.drain_valid.value) & int(dut.drain_ready.value)
+            if fire:
+                re_bus = int(dut.drain_re.value)
+                im_bus = int(dut.drain_im.value)
+                cell_bus = int(dut.drain_cell.value)
+                tag_bus = int(dut.drain_tag.value)
+                last_bus = int(dut.drain_last.value)
+                for engine in range(self.num_eng):
+                    if not fire >> engine & 1:
+                        continue
+                    cell = (cell_bus >> (engine * CELL_W)) & ((1 << CELL_W) - 1)
+                    value = complex(signed(re_bus >> (engine * LTA_W) & mask32, LTA_W),
+                                    signed(im_bus >> (engine * LTA_W) & mask32, LTA_W))
+                    tag = (tag_bus >> (engine * UTAG_W)) & ((1 << UTAG_W) - 1)
+                    self.partial[engine][cell] = (value, tag)
+                    if last_bus >> engine & 1:
+                        self.unit_done(engine)
+
+    def unit_done(self, engine):
+        cells = self.partial[engine]
+        self.partial[engine] = {}
+        if sorted(cells) != list(range(DIM * DIM)):
+            self.errors.append(f"engine {engine}: unit with {len(cells)} cells")
+            return
+        tags = {tag for _, tag in cells.values()}
+        if len(tags) != 1:
+            self.errors.append(f"engine {engine}: tag changes within a unit")
+            return
+        tag = tags.pop()
+        fields = {name: (tag >> lsb) & ((1 << width) - 1)
+                  for name, (lsb, width) in TAG_FIELDS.items()}
+        key = (fields["group"], fields["tile"], fields["ch"])
+        self.units.append((engine, fields))
+        if key not in self.pending:
+            self.errors.append(f"engine {engine}: unexpected or repeated unit {key}")
+            return
+        expected = self.pending.pop(key)
+        frame = self.frames[fields["group"]]
+        got = np.array([[cells[r * DIM + c][0] for c in range(DIM)] for r in range(DIM)])
+        if not np.array_equal(got, expected):
+            bad = np.argwhere(got != expected)
+            r, c = bad[0]
+            self.errors.append(
+                f"unit {key} on engine {engine}: {len(bad)} cells differ, "
+                f"cell ({r},{c}) {got[r, c]} expected {expected[r, c]}")
+        tiles = len(tile_table(self.num_ant, frame.mode))
+        rounds = -(-tiles // self.num_eng)
+        final_round = max(r for r in range(rounds) if r * self.num_eng + engine < tiles)
+        expect_fields = {
+            "region": frame.region,
+            "first": frame.first,
+            "mode": frame.mode,
+            "frame_last": int(fields["tile"] // self.num_eng == final_round
+                              and fields["ch"] == CHANNELS - 1),
+        }
+        for name, value in expect_fields.items():
+            if fields[name] != value:
+                self.errors.append(f"unit {key}: tag {name} {fields[name]} expected {value}")
+        if fields["tile"] % self.num_eng != engine:
+            self.errors.append(f"unit {key} ran on engine {engine}")
+        rows, cols = tile_table(self.num_ant, frame.mode)[fields["tile"]]
+        if rows == cols:
+            self.check_diagonal(key, got)
+        if not self.pending and self.commanded == self.total_frames:
+            self.done.set()
+
+    def check_diagonal(self, key, got):
+        if not np.array_equal(got, np.conj(got.T)):
+            self.errors.append(f"diagonal unit {key}: lower half is not the conjugate")
+        if np.any(np.diag(got).imag != 0):
+            self.errors.append(f"diagonal unit {key}: autocorrelation with imaginary part")
+
+    async def finish(self, frames, backpressure=1.0):
+        """Wait for every unit, under a cycle watchdog, and check the counts."""
+        self.total_frames = len(frames)
+        if not self.pending and self.commanded == self.total_frames:
+            self.done.set()
+        per_frame = max(self.units_per_engine(f.mode) for f in frames) * TIMES
+        limit = int(len(frames) * per_frame / backpressure) * 2 + 20000
+        try:
+            await with_timeout(self.done.wait(), limit * CLOCK_NS, "ns")
+        except Exception as error:
+            raise AssertionError(
+                f"watchdog: {len(self.pending)} units missing after {limit} cycles") from error
+        for _ in range(50):
+            await RisingEdge(self.dut.clk)
+        assert not self.errors, "\n".join(self.errors[:20])
+        assert not self.pending
+
+        busy = sum(self.units_per_engine(f.mode) * TIMES for f in frames)
+        for engine in range(self.num_eng):
+            counts = self.stage_counts[engine]
+            assert counts[LANE_STAGE] == busy, \
+                f"engine {engine} busy {counts[LANE_STAGE]} cycles, expected {busy}"
+            assert counts == [busy] * STAGES, f"engine {engine} stage enables {counts}"
+
+        dut = self.dut
+        assert int(dut.slot_errors.value) == 0, "frame buffer ownership error"
+        quads = self.num_ant // READ_ANTS
+        reads = sum(self.units_per_engine(f.mode) * CHUNKS * quads for f in frames)
+        assert int(dut.read_count.value) == reads, \
+            f"{int(dut.read_count.value)} reads, expected {reads}"
+        assert [slot for _, slot in self.acquires] == [f.slot for f in frames]
+        assert [slot for _, slot in self.releases] == [f.slot for f in frames]
+        for (acquired, _), (released, _) in zip(self.acquires, self.releases):
+            assert acquired < released
+        assert not int(dut.drain_valid.value)
+
+
+async def new_bench(dut, seed):
+    bench = ComputeBench(dut, seed)
+    await bench.start()
+    return bench
+
+
+def random_mask(rng, num_ant, flagged):
+    mask = [1] * num_ant
+    for ant in rng.sample(range(num_ant), flagged):
+        mask[ant] = 0
+    return mask
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_single_frame(dut):
+    """One frame with every antenna, drained completely after the stream ends."""
+    bench = await new_bench(dut, 1)
+    frames = [Frame(bench.rng, bench.num_ant, group=3, region=1, first=1)]
+    await bench.send(frames)
+    await bench.finish(frames)
+    engine = 0
+    busy = bench.busy_last[engine] - bench.busy_first[engine] + 1
+    assert busy == bench.units_per_engine(FULL) * TIMES, f"busy span {busy}"
+
+
+@cocotb.test()
+async def test_flagged_antennas(dut):
+    """Frames with flagged antennas: flagged products are zero, others exact."""
+    bench = await new_bench(dut, 2)
+    num_ant = bench.num_ant
+    frames = [
+        Frame(bench.rng, num_ant, group=1, mask=random_mask(bench.random, num_ant, 5), first=0),
+        Frame(bench.rng, num_ant, group=2, mask=[1 if a == 0 else 0 for a in range(num_ant)]),
+    ]
+    await bench.send(frames)
+    await bench.finish(frames)
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Three queued frames run with no bubble between units, rounds or frames."""
+    bench = await new_bench(dut, 3)
+    frames = [Frame(bench.rng, bench.num_ant, group=g, region=g % 2) for g in range(3)]
+    await bench.send(frames)
+    await bench.finish(frames)
+    per_frame = bench.units_per_engine(FULL) * TIMES
+    for engine in range(bench.num_eng):
+        span = bench.busy_last[engine] - bench.busy_first[engine] + 1
+        assert span == 3 * per_frame, f"engine {engine}: busy span {span}, expected {3 * per_frame}"
+    assert int(dut.freeze_count.value) == 0
+
+
+@cocotb.test()
+async def test_drain_backpressure(dut):
+    """Random drain ready freezes every engine, and the sums stay exact."""
+    bench = await new_bench(dut, 4)
+    bench.ready_probability = 0.6
+    num_ant = bench.num_ant
+    frames = [
+        Frame(bench.rng, num_ant, group=5, mask=random_mask(bench.random, num_ant, 3)),
+        Frame(bench.rng, num_ant, group=6),
+    ]
+    await bench.send(frames)
+    await bench.finish(frames, backpressure=0.5)
+    assert int(dut.freeze_count.value) > 0, "no freeze happened"
+
+
+@cocotb.test()
+async def test_parallel_hand(dut):
+    """Parallel-hand frames between full-polarization frames."""
+    bench = await new_bench(dut, 5)
+    num_ant = bench.num_ant
+    frames = [
+        Frame(bench.rng, num_ant, group=7, mode=PARALLEL,
+              mask=random_mask(bench.random, num_ant, 2)),
+        Frame(bench.rng, num_ant, group=8, mode=FULL),
+        Frame(bench.rng, num_ant, group=9, mode=PARALLEL),
+    ]
+    await bench.send(frames)
+    await bench.finish(frames)
+    per_engine = sum(bench.units_per_engine(f.mode) for f in frames) * TIMES
+    span = bench.busy_last[0] - bench.busy_first[0] + 1
+    assert span == per_engine, f"busy span {span}, expected {per_engine}"
+
+
+@cocotb.test()
+async def test_slot_reuse(dut):
+    """More frames than slots: each slot is loaded again after its release."""
+    bench = await new_bench(dut, 6)
+    frames = [Frame(bench.rng, bench.num_ant, group=10 + g) for g in range(SLOTS + 2)]
+    cocotb.start_soon(bench.send(frames, load_all_first=False))
+    await bench.finish(frames)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset while engines compute and drain, then a frame in the first cycle after."""
+    bench = await new_bench(dut, 7)
+    num_ant = bench.num_ant
+    frames = [Frame(bench.rng, num_ant, group=20), Frame(bench.rng, num_ant, group=21)]
+    await bench.send(frames)
+    for _ in range(3 * TIMES * 2):
+        await RisingEdge(dut.clk)
+    assert bench.units, "no unit finished before the reset"
+
+    # Reset while the next frame is loaded into slot 0
+    dut.rst.value = 1
+    await RisingEdge(dut.clk)
+    bench.clear()
+    after = Frame(bench.rng, num_ant, group=22, mask=random_mask(bench.random, num_ant, 1))
+    after.slot = bench.free_slots.pop(0)
+    await bench.load_words(after)
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    assert not int(dut.drain_valid.value)
+
+    # Slot ready and frame command in the first cycle after reset
+    bench.expect(after)
+    dut.rst.value = 0
+    dut.load_slot.value = after.slot
+    dut.load_ready_slot.value = 1
+    dut.s_frm_slot.value = after.slot
+    dut.s_frm_group.value = after.group
+    dut.s_frm_mask.value = sum(bit << a for a, bit in enumerate(after.mask))
+    dut.s_frm_cfg.value = after.cfg()
+    dut.s_frm_region.value = after.region
+    dut.s_frm_first.value = after.first
+    dut.s_frm_valid.value = 1
+    await ReadOnly()
+    assert int(dut.s_frm_ready.value), "frame command refused in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.load_ready_slot.value = 0
+    dut.s_frm_valid.value = 0
+    await bench.finish([after])
