@@ -154,8 +154,7 @@ processed normally.
 ======
 
 The register counts below follow from the RTL at ``DIM`` = 16. They are not
-synthesis results. The stage timing has not yet been measured by synthesis or
-static timing analysis.
+synthesis results, and no make target has measured the stage timing yet.
 
 ================================  =========
 Group                             Registers
