@@ -550,8 +550,10 @@ Bit  Name                  Set by
 --------------------------
 
 Frame tokens reach the integration control (hx_dump) in key order. A token whose
-index t >> n differs from that of the current integration ends the current one
-and starts a new one, and so does the first token after a start. Integrations
+index t >> n or whose configuration differs from that of the current
+integration ends the current one and starts a new one, and so does the first
+token after a start. The configuration test matters when the interval changes,
+because t >> n can then keep its value across the change. Integrations
 in which no frame was accepted are therefore never started or sent. The two
 regions are used alternately by started integrations, region 0 first after
 reset.
