@@ -223,7 +223,7 @@ test_8bit_passes                8-bit samples split into signed high and unsigne
                                 of -128 - 128j (2^23 per component)
 test_diagonal_unit              Row and column from one vector. The tile must be Hermitian
                                 with zero imaginary autocorrelations.
-test_operand_isolation          Cells with a flagged lane show zero operand toggles while
+test_operand_toggles_flagged    Cells with a flagged lane show zero operand toggles while
                                 the flagged lanes carry changing data
 test_reset_mid_unit             Reset during a unit and a drain, random stage enables in
                                 reset, and a clean unit in the first cycle after reset

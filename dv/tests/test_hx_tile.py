@@ -614,9 +614,9 @@ async def test_diagonal_unit(dut):
 
 
 @cocotb.test()
-async def test_operand_isolation(dut):
+async def test_operand_toggles_flagged(dut):
     """Multiplier operands of cells with a flagged lane never toggle."""
-    bench = TileBench(dut, "operand_isolation")
+    bench = TileBench(dut, "operand_toggles_flagged")
 
     async def body():
         await bench.start()
