@@ -1,0 +1,66 @@
+// ============================================================================
+// hx_ingest_checker.sv : input port, window and token queue rules
+// ============================================================================
+`include "hx_defs.vh"
+
+module hx_ingest_checker #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT
+) (
+    input logic                             clk,
+    input logic                             rst,
+    input logic                             s_axis_tready,
+    input logic                             push_valid,
+    input logic                             queue_ready,
+    input logic                             decide,
+    input logic                             fill_start,
+    input logic [           `HX_SLOT_W-1:0] fill_start_slot,
+    input logic [        `HX_NUM_SLOTS-1:0] slot_free,
+    input logic [                      1:0] entry_valid,
+    input logic [              `HX_T_W-1:0] entry_t0,
+    input logic [              `HX_T_W-1:0] entry_t1,
+    input logic [          `HX_GROUP_W-1:0] entry_group0,
+    input logic [          `HX_GROUP_W-1:0] entry_group1,
+    input logic                             running,
+    input logic [`HX_EV_FRAME_INCOMPLETE:0] events
+);
+
+  // Input port ready outside reset only
+  a_tready :
+  assert property (@(posedge clk) s_axis_tready == !rst)
+  else $error("s_axis_tready is not the inverse of reset");
+
+  // The token queue never refuses a token
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (rst) push_valid |-> queue_ready)
+  else $error("token pushed into a full queue");
+
+  // Frame decisions are never in consecutive cycles
+  a_decide_spacing :
+  assert property (@(posedge clk) disable iff (rst) decide |=> !decide)
+  else $error("frame decisions in consecutive cycles");
+
+  // A frame opens only on a FREE slot
+  a_fill_free :
+  assert property (@(posedge clk) disable iff (rst) fill_start |-> slot_free[fill_start_slot])
+  else $error("frame opened on a slot that is not FREE");
+
+  // Two window entries never hold one key
+  a_keys_distinct :
+  assert property (@(posedge clk) disable iff (rst)
+      entry_valid == 2'b11 |-> entry_t0 != entry_t1 || entry_group0 != entry_group1)
+  else $error("two window entries hold one key");
+
+  // At most one packet outcome per cycle
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(events[`HX_EV_STOPPED_PKT:0]))
+  else $error("two packet outcomes in one cycle");
+
+  // No window entry while stopped
+  a_stopped_empty :
+  assert property (@(posedge clk) disable iff (rst) !running |-> entry_valid == 2'b00)
+  else $error("window entry while stopped");
+
+  c_window_full :
+  cover property (@(posedge clk) disable iff (rst) entry_valid == 2'b11);
+
+endmodule

@@ -1,0 +1,102 @@
+// ============================================================================
+// hx_ftbuf_formal.sv : free-input wrapper for the slot ownership proof
+// ============================================================================
+`include "hx_defs.vh"
+
+module hx_ftbuf_formal (
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   fill_start,
+    input logic [ `HX_SLOT_W-1:0] fill_start_slot,
+    input logic                   fill_done,
+    input logic [ `HX_SLOT_W-1:0] fill_done_slot,
+    input logic                   wr_valid,
+    input logic [ `HX_SLOT_W-1:0] wr_slot,
+    input logic [  `HX_ANT_W-1:0] wr_ant,
+    input logic [   `HX_CH_W-1:0] wr_ch,
+    input logic [`HX_CHUNK_W-2:0] wr_pair,
+    input logic [            1:0] wr_data,
+    input logic                   acquire,
+    input logic [ `HX_SLOT_W-1:0] acquire_slot,
+    input logic                   rd_valid,
+    input logic [ `HX_SLOT_W-1:0] rd_slot,
+    input logic [  `HX_ANT_W-3:0] rd_quad,
+    input logic [   `HX_CH_W-1:0] rd_ch,
+    input logic [`HX_CHUNK_W-1:0] rd_chunk,
+    input logic                   release_valid,
+    input logic [ `HX_SLOT_W-1:0] release_slot
+);
+
+  logic [`HX_NUM_SLOTS-1:0] slot_free;
+  logic [`HX_READ_ANTS-1:0] rd_data;
+  logic rd_data_valid;
+  logic [`HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
+  logic ready_valid;
+  logic [`HX_SLOT_W-1:0] ready_head;
+  logic access_error;
+
+  // Start from reset
+  logic initial_reg = 1'b1;
+  always @(posedge clk) initial_reg <= 1'b0;
+  always @(*) if (initial_reg) assume (rst);
+
+  // One-bit words: the data path plays no part in ownership
+  hx_ftbuf #(
+      .NUM_ANT(`HX_SMALL_NUM_ANT),
+      .WORD_W (1)
+  ) u_ftbuf (
+      .clk            (clk),
+      .rst            (rst),
+      .fill_start     (fill_start),
+      .fill_start_slot(fill_start_slot),
+      .fill_done      (fill_done),
+      .fill_done_slot (fill_done_slot),
+      .wr_valid       (wr_valid),
+      .wr_slot        (wr_slot),
+      .wr_ant         (wr_ant),
+      .wr_ch          (wr_ch),
+      .wr_pair        (wr_pair),
+      .wr_data        (wr_data),
+      .slot_free      (slot_free),
+      .acquire        (acquire),
+      .acquire_slot   (acquire_slot),
+      .rd_valid       (rd_valid),
+      .rd_slot        (rd_slot),
+      .rd_quad        (rd_quad),
+      .rd_ch          (rd_ch),
+      .rd_chunk       (rd_chunk),
+      .rd_data        (rd_data),
+      .rd_data_valid  (rd_data_valid),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .slot_state     (slot_state),
+      .ready_valid    (ready_valid),
+      .ready_head     (ready_head),
+      .access_error   (access_error)
+  );
+
+endmodule
+
+bind hx_ftbuf hx_ftbuf_checker u_ftbuf_checker (
+    .clk            (clk),
+    .rst            (rst),
+    .fill_start     (fill_start),
+    .fill_start_slot(fill_start_slot),
+    .fill_done      (fill_done),
+    .fill_done_slot (fill_done_slot),
+    .acquire        (acquire),
+    .acquire_slot   (acquire_slot),
+    .release_valid  (release_valid),
+    .release_slot   (release_slot),
+    .wr_valid       (wr_valid),
+    .wr_slot        (wr_slot),
+    .rd_valid       (rd_valid),
+    .rd_slot        (rd_slot),
+    .rd_data_valid  (rd_data_valid),
+    .slot_write     (slot_write),
+    .slot_read      (slot_read),
+    .slot_state     (slot_state),
+    .queue          (queue_reg),
+    .queue_count    (queue_count_reg),
+    .access_error   (access_error)
+);

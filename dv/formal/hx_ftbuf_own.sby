@@ -1,0 +1,20 @@
+# Slot ownership of hx_ftbuf with one-bit words, proved by k-induction.
+# Paths are relative to the repository root, where make formal runs sby
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -DHX_BUILD_SMALL -I. hx_ram_macro.v hx_ram_sp.v hx_ftbuf.v hx_ftbuf_checker.sv hx_ftbuf_formal.sv --top hx_ftbuf_formal
+prep -top hx_ftbuf_formal
+
+[files]
+rtl/hx_defs.vh
+rtl/hx_ram_macro.v
+rtl/hx_ram_sp.v
+rtl/hx_ftbuf.v
+dv/checkers/hx_ftbuf_checker.sv
+dv/formal/hx_ftbuf_formal.sv

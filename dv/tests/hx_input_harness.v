@@ -1,0 +1,135 @@
+// ============================================================================
+// hx_input_harness.v : hx_ingest and hx_ftbuf for the unit tests
+// ============================================================================
+`include "hx_defs.vh"
+
+module hx_input_harness #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT
+) (
+    input  wire                                      clk,
+    input  wire                                      rst,
+    input  wire [                    `HX_AXIS_W-1:0] s_axis_tdata,
+    input  wire [               `HX_AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire                                      s_axis_tlast,
+    input  wire                                      s_axis_tvalid,
+    output wire                                      s_axis_tready,
+    input  wire                                      run_start,
+    input  wire                                      run_stop,
+    input  wire [                     `HX_CFG_W-1:0] cfg,
+    input  wire [                       NUM_ANT-1:0] ant_enable,
+    input  wire [                              31:0] close_timeout,
+    input  wire [                               7:0] ahead_limit,
+    input  wire [                               6:0] quorum,
+    output wire                                      running,
+    output wire                                      m_tok_valid,
+    input  wire                                      m_tok_ready,
+    output wire                                      m_tok_stop,
+    output wire [                       `HX_T_W-1:0] m_tok_t,
+    output wire [                   `HX_GROUP_W-1:0] m_tok_group,
+    output wire [                    `HX_SLOT_W-1:0] m_tok_slot,
+    output wire [                       NUM_ANT-1:0] m_tok_mask,
+    output wire [                     `HX_CFG_W-1:0] m_tok_cfg,
+    output wire [         `HX_EV_FRAME_INCOMPLETE:0] events,
+    input  wire                                      acquire,
+    input  wire [                    `HX_SLOT_W-1:0] acquire_slot,
+    input  wire                                      rd_valid,
+    input  wire [                    `HX_SLOT_W-1:0] rd_slot,
+    input  wire [                     `HX_ANT_W-3:0] rd_quad,
+    input  wire [                      `HX_CH_W-1:0] rd_ch,
+    input  wire [                   `HX_CHUNK_W-1:0] rd_chunk,
+    output wire [`HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data,
+    output wire                                      rd_data_valid,
+    input  wire                                      release_valid,
+    input  wire [                    `HX_SLOT_W-1:0] release_slot,
+    output wire [`HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state,
+    output wire                                      ready_valid,
+    output wire [                    `HX_SLOT_W-1:0] ready_head,
+    output wire                                      access_error
+);
+
+  wire                     fill_start;
+  wire [   `HX_SLOT_W-1:0] fill_start_slot;
+  wire                     fill_done;
+  wire [   `HX_SLOT_W-1:0] fill_done_slot;
+  wire                     wr_valid;
+  wire [   `HX_SLOT_W-1:0] wr_slot;
+  wire [    `HX_ANT_W-1:0] wr_ant;
+  wire [     `HX_CH_W-1:0] wr_ch;
+  wire [  `HX_CHUNK_W-2:0] wr_pair;
+  wire [   `HX_AXIS_W-1:0] wr_data;
+  wire [`HX_NUM_SLOTS-1:0] slot_free;
+
+  hx_ingest #(
+      .NUM_ANT(NUM_ANT)
+  ) u_ingest (
+      .clk                (clk),
+      .rst                (rst),
+      .s_axis_tdata       (s_axis_tdata),
+      .s_axis_tkeep       (s_axis_tkeep),
+      .s_axis_tlast       (s_axis_tlast),
+      .s_axis_tvalid      (s_axis_tvalid),
+      .s_axis_tready      (s_axis_tready),
+      .run_start          (run_start),
+      .run_stop           (run_stop),
+      .cfg                (cfg),
+      .ant_enable         (ant_enable),
+      .close_timeout      (close_timeout),
+      .ahead_limit        (ahead_limit),
+      .quorum             (quorum),
+      .running            (running),
+      .buf_fill_start     (fill_start),
+      .buf_fill_start_slot(fill_start_slot),
+      .buf_fill_done      (fill_done),
+      .buf_fill_done_slot (fill_done_slot),
+      .buf_wr_valid       (wr_valid),
+      .buf_wr_slot        (wr_slot),
+      .buf_wr_ant         (wr_ant),
+      .buf_wr_ch          (wr_ch),
+      .buf_wr_pair        (wr_pair),
+      .buf_wr_data        (wr_data),
+      .buf_slot_free      (slot_free),
+      .m_tok_valid        (m_tok_valid),
+      .m_tok_ready        (m_tok_ready),
+      .m_tok_stop         (m_tok_stop),
+      .m_tok_t            (m_tok_t),
+      .m_tok_group        (m_tok_group),
+      .m_tok_slot         (m_tok_slot),
+      .m_tok_mask         (m_tok_mask),
+      .m_tok_cfg          (m_tok_cfg),
+      .events             (events)
+  );
+
+  hx_ftbuf #(
+      .NUM_ANT(NUM_ANT)
+  ) u_ftbuf (
+      .clk            (clk),
+      .rst            (rst),
+      .fill_start     (fill_start),
+      .fill_start_slot(fill_start_slot),
+      .fill_done      (fill_done),
+      .fill_done_slot (fill_done_slot),
+      .wr_valid       (wr_valid),
+      .wr_slot        (wr_slot),
+      .wr_ant         (wr_ant),
+      .wr_ch          (wr_ch),
+      .wr_pair        (wr_pair),
+      .wr_data        (wr_data),
+      .slot_free      (slot_free),
+      .acquire        (acquire),
+      .acquire_slot   (acquire_slot),
+      .rd_valid       (rd_valid),
+      .rd_slot        (rd_slot),
+      .rd_quad        (rd_quad),
+      .rd_ch          (rd_ch),
+      .rd_chunk       (rd_chunk),
+      .rd_data        (rd_data),
+      .rd_data_valid  (rd_data_valid),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .slot_state     (slot_state),
+      .ready_valid    (ready_valid),
+      .ready_head     (ready_head),
+      .access_error   (access_error)
+  );
+
+endmodule

@@ -1,0 +1,301 @@
+# ============================================================================
+# ingest_ref.py : reference model of the ingest rules for unit tests
+# ============================================================================
+"""Packet outcomes, frame window, anchor and tokens of the input path.
+
+The model takes whole packets with the cycle at which each was sent, and
+applies the close timeout at packet granularity. Tests keep every packet well
+clear of a timeout instant, because the unit's own pipeline latency is not part
+of the rules.
+"""
+
+import re
+from collections import Counter
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+
+
+# ----------------------------------------------------------------------------
+# Include file
+# ----------------------------------------------------------------------------
+def read_defs(path=ROOT / "rtl" / "hx_defs.vh"):
+    """Numeric HX_* macros of the include file, references resolved."""
+    raw = {}
+    for line in Path(path).read_text().splitlines():
+        match = re.match(r"\s*`define\s+(HX_\w+)\s+(.+?)\s*(//.*)?$", line)
+        if match:
+            raw[match.group(1)] = match.group(2)
+
+    def value(text):
+        text = text.strip().replace("_", "") if "'" in text else text.strip()
+        based = re.fullmatch(r"(\d+)'([bdh])([0-9a-fA-F]+)", text)
+        if based:
+            return int(based.group(3), {"b": 2, "d": 10, "h": 16}[based.group(2)])
+        if text.startswith("`"):
+            return defs[text[1:]]
+        return int(text)
+
+    defs = {}
+    for name, text in raw.items():
+        try:
+            defs[name] = value(text)
+        except (KeyError, ValueError):
+            pass
+    return defs
+
+
+D = read_defs()
+EVENT_NAMES = {D[name]: name[len("HX_EV_"):] for name in D if name.startswith("HX_EV_")}
+T_MOD = 1 << D["HX_T_W"]
+HALF = T_MOD >> 1
+
+
+def t_later(t1, t0):
+    """Serial-number rule: t1 is later than t0."""
+    return 1 <= (t1 - t0) % T_MOD <= HALF - 1
+
+
+def key_later(k1, k0):
+    return t_later(k1[0], k0[0]) or (k1[0] == k0[0] and k1[1] > k0[1])
+
+
+# ----------------------------------------------------------------------------
+# Packets
+# ----------------------------------------------------------------------------
+BEAT_BYTES = D["HX_BEAT_BYTES"]
+KEEP_ALL = (1 << D["HX_AXIS_KEEP_W"]) - 1
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def make_header(ant, group, t, width=0, length=None, magic=None, version=None):
+    magic = D["HX_IN_MAGIC"] if magic is None else magic
+    version = D["HX_IN_VERSION"] if version is None else version
+    if length is None:
+        length = D["HX_PAYLOAD8_BYTES"] if width else D["HX_PAYLOAD4_BYTES"]
+    word = 0
+    word |= magic << D["HX_IN_MAGIC_LSB"]
+    word |= version << D["HX_IN_VERSION_LSB"]
+    word |= width << D["HX_IN_WIDTH_LSB"]
+    word |= ant << D["HX_IN_ANT_LSB"]
+    word |= group << D["HX_IN_GROUP_LSB"]
+    word |= length << D["HX_IN_LENGTH_LSB"]
+    word |= (t % T_MOD) << D["HX_IN_T_LSB"]
+    return word.to_bytes(BEAT_BYTES, "little")
+
+
+class Packet:
+    """One packet as beats of (64 bytes, keep mask, last)."""
+
+    def __init__(self, beats):
+        self.beats = beats
+
+    @classmethod
+    def build(cls, ant, group, t, payload, width=0, header_kw=None, payload_beats=None,
+              keep=None, truncate=None, extra=0):
+        header = make_header(ant, group, t, width, **(header_kw or {}))
+        data = [payload[i:i + BEAT_BYTES] for i in range(0, len(payload), BEAT_BYTES)]
+        if truncate is not None:
+            data = data[:truncate]
+        data = data + [bytes(BEAT_BYTES)] * extra
+        beats = [[header, KEEP_ALL, False]] + [[d, KEEP_ALL, False] for d in data]
+        for index, mask in (keep or {}).items():
+            beats[index][1] = mask
+        beats[-1][2] = True
+        return cls([tuple(b) for b in beats])
+
+    @property
+    def header(self):
+        return int.from_bytes(self.beats[0][0], "little")
+
+
+# ----------------------------------------------------------------------------
+# Model
+# ----------------------------------------------------------------------------
+class Entry:
+    def __init__(self, key, dropped, cycle, cfg):
+        self.key = key
+        self.dropped = dropped
+        self.closed = False
+        self.bitmap = set()
+        self.opened = cycle
+        self.cfg = cfg
+
+
+class IngestRef:
+    def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
+                 close_timeout=24576, ahead_limit=4, quorum=2, num_slots=None):
+        self.num_ant = num_ant
+        self.groups = groups
+        self.wide = wide
+        self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) | (interval << D["HX_CFG_INTERVAL_LSB"]) |
+                    (wide << D["HX_CFG_WIDTH_LSB"]) | (mode << D["HX_CFG_MODE_LSB"]))
+        self.enabled = set(range(num_ant)) if ant_enable is None else {
+            a for a in range(num_ant) if (ant_enable >> a) & 1}
+        self.close_timeout = close_timeout
+        self.ahead_limit = ahead_limit
+        self.quorum = quorum
+        self.free_slots = D["HX_NUM_SLOTS"] if num_slots is None else num_slots
+        self.running = False
+        self.hwm = None
+        self.anchor = None
+        self.candidate = None
+        self.window = []
+        self.tokens = []
+        self.events = Counter()
+        self.frame_data = {}
+        self.outcomes = []
+
+    @property
+    def enable_mask(self):
+        return sum(1 << a for a in self.enabled)
+
+    # Control
+    def start(self):
+        self.running = True
+        self.hwm = None
+        self.anchor = None
+        self.candidate = None
+
+    def stop(self):
+        for entry in self.window:
+            entry.closed = True
+        self.retire()
+        self.tokens.append({"stop": 1})
+        self.running = False
+
+    def release(self, count=1):
+        self.free_slots += count
+
+    # Time
+    def advance(self, cycle):
+        for entry in self.window:
+            if not entry.closed and cycle - entry.opened >= self.close_timeout:
+                entry.closed = True
+                self.events["FRAME_TIMEOUT"] += 1
+        self.retire()
+
+    def retire(self):
+        while self.window and self.window[0].closed:
+            entry = self.window.pop(0)
+            self.hwm = entry.key
+            if entry.dropped:
+                continue
+            mask = sum(1 << a for a in entry.bitmap)
+            self.tokens.append({"stop": 0, "t": entry.key[0], "group": entry.key[1],
+                                "mask": mask, "cfg": entry.cfg})
+            self.events["FRAME_ACCEPTED"] += 1
+            if not self.enabled <= entry.bitmap:
+                self.events["FRAME_INCOMPLETE"] += 1
+
+    # Packets
+    def packet(self, packet, cycle):
+        self.advance(cycle)
+        outcome = self._outcome(packet, cycle)
+        self.events[outcome] += 1
+        self.outcomes.append(outcome)
+        self.retire()
+        return outcome
+
+    def _outcome(self, packet, cycle):
+        header_data, header_keep, header_last = packet.beats[0]
+        word = packet.header
+        if not self.running:
+            return "STOPPED_PKT"
+        if field(word, D["HX_IN_MAGIC_LSB"], D["HX_IN_MAGIC_W"]) != D["HX_IN_MAGIC"]:
+            return "BAD_MAGIC"
+        if field(word, D["HX_IN_VERSION_LSB"], D["HX_IN_VERSION_W"]) != D["HX_IN_VERSION"]:
+            return "BAD_VERSION"
+        if field(word, D["HX_IN_WIDTH_LSB"], D["HX_IN_WIDTH_W"]) != self.wide:
+            return "BAD_WIDTH"
+        ant = field(word, D["HX_IN_ANT_LSB"], D["HX_IN_ANT_W"])
+        if ant >= self.num_ant or ant not in self.enabled:
+            return "BAD_ANTENNA"
+        group = field(word, D["HX_IN_GROUP_LSB"], D["HX_IN_GROUP_W"])
+        if group >= self.groups:
+            return "BAD_GROUP"
+        length = D["HX_PAYLOAD8_BYTES"] if self.wide else D["HX_PAYLOAD4_BYTES"]
+        if field(word, D["HX_IN_LENGTH_LSB"], D["HX_IN_LENGTH_W"]) != length:
+            return "BAD_LENGTH"
+        if header_keep != KEEP_ALL:
+            return "BAD_KEEP"
+        if header_last:
+            return "TRUNCATED"
+        t = field(word, D["HX_IN_T_LSB"], D["HX_IN_T_W"])
+        key = (t, group)
+
+        # Frame checks
+        if self.hwm is not None and not key_later(key, self.hwm):
+            return "LATE"
+        entry = next((e for e in self.window if e.key == key), None)
+        if entry is not None:
+            if entry.dropped:
+                return "DROPPED_PKT"
+            if ant in entry.bitmap:
+                return "DUPLICATE"
+            if entry.closed:
+                return "LATE"
+        else:
+            if not self._anchored(t, ant):
+                return "UNANCHORED"
+            if len(self.window) == 2:
+                if not key_later(key, self.window[0].key):
+                    return "LATE"
+                self.window[0].closed = True
+                self.retire()
+            if self.anchor is None or t_later(t, self.anchor):
+                self.anchor = t
+            dropped = self.free_slots == 0
+            if dropped:
+                self.events["FRAME_DROPPED"] += 1
+            else:
+                self.free_slots -= 1
+            entry = Entry(key, dropped, cycle, self.cfg)
+            position = len([e for e in self.window if key_later(key, e.key)])
+            self.window.insert(position, entry)
+            if dropped:
+                return "DROPPED_PKT"
+
+        # Payload checks
+        beats = packet.beats[1:]
+        expected = D["HX_PAYLOAD8_BEATS"] if self.wide else D["HX_PAYLOAD4_BEATS"]
+        for index, (data, keep, last) in enumerate(beats):
+            if keep != KEEP_ALL:
+                return "BAD_KEEP"
+            if last and index != expected - 1:
+                return "TRUNCATED"
+            if not last and index == expected - 1:
+                return "OVERLONG"
+            if last:
+                break
+        entry.bitmap.add(ant)
+        self.frame_data.setdefault(key, {})[ant] = b"".join(b[0] for b in beats)
+        if self.enabled <= entry.bitmap:
+            entry.closed = True
+        return "PKT_ACCEPTED"
+
+    def _anchored(self, t, ant):
+        if self.anchor is not None:
+            difference = (t - self.anchor) % T_MOD
+            if difference == 0 or difference >= HALF or difference <= self.ahead_limit:
+                return True
+        if self.candidate is not None and self.candidate[0] == t:
+            self.candidate[1].add(ant)
+        else:
+            self.candidate = (t, {ant})
+        if len(self.candidate[1]) >= self.quorum:
+            self.candidate = None
+            return True
+        return False
+
+    # Frame buffer words
+    @staticmethod
+    def slot_word(payload, ch, chunk):
+        """256-bit word of one antenna, channel and chunk, as an integer."""
+        beat = ch * D["HX_BEATS4_PER_CH"] + chunk // 2
+        half = D["HX_FTBUF_WORD_W"] // 8
+        start = beat * BEAT_BYTES + (chunk % 2) * half
+        return int.from_bytes(payload[start:start + half], "little")

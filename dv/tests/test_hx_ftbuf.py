@@ -1,0 +1,319 @@
+# ============================================================================
+# test_hx_ftbuf.py : frame buffer ownership, order, latency and data
+# ============================================================================
+
+import json
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from ingest_ref import D
+
+FTBUF_SOURCES = [
+    "rtl/hx_ram_macro.v",
+    "rtl/hx_ram_sp.v",
+    "rtl/hx_ftbuf.v",
+    "dv/checkers/hx_ftbuf_checker.sv",
+    "dv/checkers/hx_ingest_checker.sv",
+    "dv/checkers/hx_input_binds.sv",
+]
+
+SUITES = [
+    {
+        "name": "ftbuf_large",
+        "toplevel": "hx_ftbuf",
+        "sources": FTBUF_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_LARGE": 1},
+        "parameters": {},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_ftbuf"],
+    },
+    {
+        "name": "ftbuf_small",
+        "toplevel": "hx_ftbuf",
+        "sources": FTBUF_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_SMALL": 1},
+        "parameters": {},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_ftbuf"],
+    },
+]
+
+FREE = D["HX_SLOT_FREE"]
+FILL = D["HX_SLOT_FILL"]
+READY = D["HX_SLOT_READY"]
+COMPUTE = D["HX_SLOT_COMPUTE"]
+NUM_SLOTS = D["HX_NUM_SLOTS"]
+STATE_W = D["HX_SLOT_STATE_W"]
+WORD_W = D["HX_FTBUF_WORD_W"]
+LATENCY = D["HX_FTBUF_RD_LATENCY"]
+READ_ANTS = D["HX_READ_ANTS"]
+CHANNELS = D["HX_CH_PER_FRAME"]
+CHUNKS = D["HX_CHUNKS_PER_CH"]
+
+REQUESTS = ("fill_start", "fill_done", "acquire", "release_valid", "wr_valid", "rd_valid")
+
+
+class Tb:
+    def __init__(self, dut, watchdog_cycles=100_000):
+        self.dut = dut
+        defines = json.loads(os.environ.get("HX_DEFINES", "{}"))
+        self.num_ant = D["HX_SMALL_NUM_ANT"] if "HX_BUILD_SMALL" in defines else D["HX_LARGE_NUM_ANT"]
+        self.rng = random.Random(int(os.environ.get("HX_SEED", "1")))
+        self.cycle = 0
+        self.errors = []
+        self.read_log = []
+        self.read_issue = []
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        for name in REQUESTS:
+            getattr(dut, name).value = 0
+        for name in ("fill_start_slot", "fill_done_slot", "acquire_slot", "release_slot",
+                     "wr_slot", "wr_ant", "wr_ch", "wr_pair", "wr_data", "rd_slot", "rd_quad",
+                     "rd_ch", "rd_chunk"):
+            getattr(dut, name).value = 0
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._watchdog(watchdog_cycles))
+
+    async def _watchdog(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+        raise AssertionError(f"cycle watchdog expired after {cycles} cycles")
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(dut.rst.value):
+                continue
+            if int(dut.access_error.value):
+                self.errors.append(self.cycle)
+            if int(dut.rd_data_valid.value):
+                self.read_log.append((self.cycle, dut.rd_data.value.to_unsigned()))
+
+    async def reset(self):
+        self.dut.rst.value = 1
+        await ClockCycles(self.dut.clk, 4)
+        self.dut.rst.value = 0
+        await RisingEdge(self.dut.clk)
+
+    def states(self):
+        word = self.dut.slot_state.value.to_unsigned()
+        return [(word >> (s * STATE_W)) & ((1 << STATE_W) - 1) for s in range(NUM_SLOTS)]
+
+    async def pulse(self, name, slot):
+        getattr(self.dut, name).value = 1
+        getattr(self.dut, name.replace("_valid", "") + "_slot").value = slot
+        await RisingEdge(self.dut.clk)
+        getattr(self.dut, name).value = 0
+        await RisingEdge(self.dut.clk)
+
+    async def expect_error(self, name, slot):
+        before = len(self.errors)
+        states = self.states()
+        await self.pulse(name, slot)
+        await ClockCycles(self.dut.clk, 1)
+        assert len(self.errors) == before + 1, f"{name} of slot {slot} not flagged"
+        assert self.states() == states, f"{name} of slot {slot} changed the states"
+
+    async def expect_ok(self, name, slot, new_state):
+        before = len(self.errors)
+        await self.pulse(name, slot)
+        await ClockCycles(self.dut.clk, 1)
+        assert len(self.errors) == before, f"{name} of slot {slot} flagged"
+        assert self.states()[slot] == new_state, f"{name} of slot {slot}: {self.states()}"
+
+    def word(self, slot, ant, ch, chunk, salt=0):
+        return random.Random(hash((slot, ant, ch, chunk, salt))).getrandbits(WORD_W)
+
+    def drive_write(self, slot, ant, ch, pair, salt=0):
+        dut = self.dut
+        dut.wr_valid.value = 1
+        dut.wr_slot.value = slot
+        dut.wr_ant.value = ant
+        dut.wr_ch.value = ch
+        dut.wr_pair.value = pair
+        low = self.word(slot, ant, ch, 2 * pair, salt)
+        high = self.word(slot, ant, ch, 2 * pair + 1, salt)
+        dut.wr_data.value = low | (high << WORD_W)
+
+    def drive_read(self, slot, quad, ch, chunk):
+        dut = self.dut
+        dut.rd_valid.value = 1
+        dut.rd_slot.value = slot
+        dut.rd_quad.value = quad
+        dut.rd_ch.value = ch
+        dut.rd_chunk.value = chunk
+        self.read_issue.append((self.cycle, slot, quad, ch, chunk))
+
+    def write_steps(self, slot, salt=0):
+        return [(slot, ant, ch, pair, salt) for ant in range(self.num_ant)
+                for ch in range(CHANNELS) for pair in range(CHUNKS // 2)]
+
+    def read_steps(self, slot):
+        return [(slot, quad, ch, chunk) for quad in range(self.num_ant // READ_ANTS)
+                for ch in range(CHANNELS) for chunk in range(CHUNKS)]
+
+    async def fill(self, slot, salt=0):
+        for step in self.write_steps(slot, salt):
+            self.drive_write(*step)
+            await RisingEdge(self.dut.clk)
+        self.dut.wr_valid.value = 0
+
+    def check_reads(self, salt_of_slot):
+        """Every read returned LATENCY cycles after issue, with the written words."""
+        assert len(self.read_log) == len(self.read_issue), \
+            f"{len(self.read_log)} read results for {len(self.read_issue)} reads"
+        for (issued, slot, quad, ch, chunk), (seen, data) in zip(self.read_issue, self.read_log):
+            assert seen - issued == LATENCY + 1, f"read latency {seen - issued - 1}"
+            for lane in range(READ_ANTS):
+                ant = quad * READ_ANTS + lane
+                want = self.word(slot, ant, ch, chunk, salt_of_slot[slot])
+                got = (data >> (lane * WORD_W)) & ((1 << WORD_W) - 1)
+                assert got == want, f"slot {slot} ant {ant} ch {ch} chunk {chunk}"
+        self.read_log.clear()
+        self.read_issue.clear()
+
+
+@cocotb.test()
+async def test_ownership_errors(dut):
+    """Requests against the wrong owner are flagged and change nothing."""
+    tb = Tb(dut)
+    await tb.reset()
+    assert tb.states() == [FREE] * NUM_SLOTS
+    await tb.expect_error("fill_done", 0)
+    await tb.expect_error("acquire", 0)
+    await tb.expect_error("release_valid", 0)
+    await tb.expect_ok("fill_start", 0, FILL)
+    await tb.expect_error("fill_start", 0)
+    await tb.expect_error("acquire", 0)
+    await tb.expect_error("release_valid", 0)
+    await tb.fill(0, salt=1)
+    await tb.expect_ok("fill_done", 0, READY)
+    await tb.expect_error("fill_done", 0)
+    await tb.expect_error("release_valid", 0)
+
+    # Reads outside COMPUTE return nothing
+    tb.drive_read(0, 0, 0, 0)
+    await RisingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert tb.read_log == [] and len(tb.errors) == 9
+    tb.read_issue.clear()
+
+    await tb.expect_ok("acquire", 0, COMPUTE)
+    await tb.expect_error("acquire", 0)
+
+    # Writes outside FILL are dropped: the slot keeps its words
+    tb.drive_write(0, 1, 2, 3, salt=2)
+    await RisingEdge(dut.clk)
+    dut.wr_valid.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert len(tb.errors) == 11
+    for step in tb.read_steps(0):
+        tb.drive_read(*step)
+        await RisingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    tb.check_reads({0: 1})
+    await tb.expect_ok("release_valid", 0, FREE)
+    await tb.expect_error("release_valid", 0)
+
+    # Slot numbers past the last slot
+    await tb.expect_error("fill_start", NUM_SLOTS)
+    await tb.expect_error("release_valid", NUM_SLOTS + 1)
+
+
+@cocotb.test()
+async def test_ready_order(dut):
+    """READY slots are handed out in token order, only at the head."""
+    tb = Tb(dut)
+    await tb.reset()
+    order = [4, 1, 5, 0]
+    for slot in (0, 1, 4, 5):
+        await tb.expect_ok("fill_start", slot, FILL)
+    for slot in order:
+        await tb.expect_ok("fill_done", slot, READY)
+    for index, slot in enumerate(order):
+        assert int(dut.ready_valid.value) == 1
+        assert dut.ready_head.value.to_unsigned() == slot
+        for other in order[index + 1:]:
+            await tb.expect_error("acquire", other)
+        await tb.expect_ok("acquire", slot, COMPUTE)
+    assert int(dut.ready_valid.value) == 0
+    # Release in another order, then refill
+    for slot in (0, 5, 4, 1):
+        await tb.expect_ok("release_valid", slot, FREE)
+    await tb.expect_ok("fill_start", 2, FILL)
+    await tb.expect_ok("fill_done", 2, READY)
+    assert dut.ready_head.value.to_unsigned() == 2
+
+
+@cocotb.test()
+async def test_release_and_start_same_cycle(dut):
+    """A slot request sees a slot released in the same cycle still in COMPUTE."""
+    tb = Tb(dut)
+    await tb.reset()
+    await tb.expect_ok("fill_start", 3, FILL)
+    await tb.expect_ok("fill_done", 3, READY)
+    await tb.expect_ok("acquire", 3, COMPUTE)
+    dut.release_valid.value = 1
+    dut.release_slot.value = 3
+    dut.fill_start.value = 1
+    dut.fill_start_slot.value = 3
+    await RisingEdge(dut.clk)
+    dut.release_valid.value = 0
+    dut.fill_start.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert tb.states()[3] == FREE
+    assert len(tb.errors) == 1
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """Writes every cycle on one slot while reads every cycle on another."""
+    tb = Tb(dut, watchdog_cycles=200_000)
+    await tb.reset()
+    await tb.expect_ok("fill_start", 2, FILL)
+    await tb.fill(2, salt=5)
+    await tb.expect_ok("fill_done", 2, READY)
+    await tb.expect_ok("acquire", 2, COMPUTE)
+    await tb.expect_ok("fill_start", 4, FILL)
+
+    writes = tb.write_steps(4, salt=6)
+    reads = tb.read_steps(2)
+    for index in range(max(len(writes), len(reads))):
+        if index < len(writes):
+            tb.drive_write(*writes[index])
+        else:
+            dut.wr_valid.value = 0
+        if index < len(reads):
+            tb.drive_read(*reads[index])
+        else:
+            dut.rd_valid.value = 0
+        await RisingEdge(dut.clk)
+    dut.wr_valid.value = 0
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    tb.check_reads({2: 5})
+    assert tb.errors == []
+
+    # The slot written under the reads holds its words
+    await tb.expect_ok("fill_done", 4, READY)
+    await tb.expect_ok("release_valid", 2, FREE)
+    await tb.expect_ok("acquire", 4, COMPUTE)
+    for step in tb.read_steps(4):
+        tb.drive_read(*step)
+        await RisingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    tb.check_reads({4: 6})
+    assert tb.errors == []
+

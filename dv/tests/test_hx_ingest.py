@@ -1,0 +1,685 @@
+# ============================================================================
+# test_hx_ingest.py : hx_ingest with hx_ftbuf against the ingest model
+# ============================================================================
+
+import logging
+import os
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
+
+from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
+
+HARNESS_SOURCES = [
+    "rtl/hx_fifo.v",
+    "rtl/hx_ram_macro.v",
+    "rtl/hx_ram_sp.v",
+    "rtl/hx_ingest_window.v",
+    "rtl/hx_ingest.v",
+    "rtl/hx_ftbuf.v",
+    "dv/tests/hx_input_harness.v",
+    "dv/checkers/hx_ftbuf_checker.sv",
+    "dv/checkers/hx_ingest_checker.sv",
+    "dv/checkers/hx_input_binds.sv",
+]
+
+SUITES = [
+    {
+        "name": "ingest_large",
+        "toplevel": "hx_input_harness",
+        "sources": HARNESS_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_LARGE": 1},
+        "parameters": {},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_ingest", "hx_ftbuf"],
+    },
+    {
+        "name": "ingest_small",
+        "toplevel": "hx_input_harness",
+        "sources": HARNESS_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_SMALL": 1},
+        "parameters": {},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_ingest", "hx_ftbuf"],
+    },
+]
+
+FRAME_EVENTS = D["HX_EV_FRAME_INCOMPLETE"] + 1
+PAYLOAD_BYTES = D["HX_PAYLOAD4_BYTES"]
+QUADS_PER_ANT = D["HX_READ_ANTS"]
+WORD_W = D["HX_FTBUF_WORD_W"]
+WORD_MASK = (1 << WORD_W) - 1
+T_MOD = 1 << D["HX_T_W"]
+
+
+def frame_cycles(num_ant):
+    """Cycles to send one frame of packets back to back."""
+    return num_ant * (D["HX_PAYLOAD4_BEATS"] + 1)
+
+
+def value(signal):
+    return signal.value.to_unsigned()
+
+
+# ----------------------------------------------------------------------------
+# Testbench
+# ----------------------------------------------------------------------------
+class Tb:
+    def __init__(self, dut, watchdog_cycles=200_000, seed_offset=0, use_source=True):
+        self.dut = dut
+        self.num_ant = len(dut.ant_enable)
+        self.rng = random.Random(int(os.environ.get("HX_SEED", "1")) + seed_offset)
+        self.cycle = 0
+        self.in_reset = True
+        self.events = Counter()
+        self.tokens = []
+        self.failures = []
+        self.reads = []
+        self.compute_queue = []
+        self.compute_enabled = True
+        self.compute_busy = False
+        self.tok_ready_high = True
+        self.model = None
+        self.read_checks = 0
+
+        logging.getLogger("cocotb.hx_input_harness.s_axis").setLevel(logging.WARNING)
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        self.source = None
+        if use_source:
+            self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
+                                          dut.rst)
+            self.source.log.setLevel(logging.WARNING)
+        else:
+            dut.s_axis_tvalid.value = 0
+            dut.s_axis_tlast.value = 0
+            dut.s_axis_tkeep.value = KEEP_ALL
+        self.idle_inputs()
+        cocotb.start_soon(self._monitor())
+        cocotb.start_soon(self._tok_ready())
+        cocotb.start_soon(self._compute())
+        cocotb.start_soon(self._watchdog(watchdog_cycles))
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.run_start.value = 0
+        dut.run_stop.value = 0
+        dut.acquire.value = 0
+        dut.acquire_slot.value = 0
+        dut.rd_valid.value = 0
+        dut.rd_slot.value = 0
+        dut.rd_quad.value = 0
+        dut.rd_ch.value = 0
+        dut.rd_chunk.value = 0
+        dut.release_valid.value = 0
+        dut.release_slot.value = 0
+        dut.m_tok_ready.value = 1
+
+    def configure(self, **kw):
+        """New model and matching control inputs."""
+        self.model = IngestRef(self.num_ant, **kw)
+        dut = self.dut
+        dut.cfg.value = self.model.cfg
+        dut.ant_enable.value = self.model.enable_mask
+        dut.close_timeout.value = self.model.close_timeout
+        dut.ahead_limit.value = self.model.ahead_limit
+        dut.quorum.value = self.model.quorum
+        return self.model
+
+    async def _watchdog(self, cycles):
+        await ClockCycles(self.dut.clk, cycles)
+        raise AssertionError(f"cycle watchdog expired after {cycles} cycles")
+
+    async def reset(self, cycles=4):
+        self.dut.rst.value = 1
+        self.in_reset = True
+        await ClockCycles(self.dut.clk, cycles)
+        self.dut.rst.value = 0
+        self.in_reset = False
+        await RisingEdge(self.dut.clk)
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            rst = int(dut.rst.value)
+            tready = int(dut.s_axis_tready.value)
+            if rst and tready:
+                self.failures.append(f"cycle {self.cycle}: tready high in reset")
+            if not rst and not tready:
+                self.failures.append(f"cycle {self.cycle}: tready low outside reset")
+            if rst:
+                continue
+            events = value(dut.events)
+            for index in range(FRAME_EVENTS):
+                if (events >> index) & 1:
+                    self.events[EVENT_NAMES[index]] += 1
+            if int(dut.access_error.value):
+                self.failures.append(f"cycle {self.cycle}: frame buffer access error")
+            if int(dut.m_tok_valid.value) and int(dut.m_tok_ready.value):
+                token = {"stop": int(dut.m_tok_stop.value)}
+                if not token["stop"]:
+                    token.update(t=value(dut.m_tok_t), group=value(dut.m_tok_group),
+                                 mask=value(dut.m_tok_mask), cfg=value(dut.m_tok_cfg))
+                    self.compute_queue.append((token, value(dut.m_tok_slot)))
+                self.tokens.append(token)
+            if int(dut.rd_data_valid.value):
+                self._check_read(value(dut.rd_data))
+
+    async def _tok_ready(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.dut.m_tok_ready.value = 1 if self.tok_ready_high else 0
+
+    # Compute side: acquire each token's slot, read every word, release
+    async def _compute(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not self.compute_enabled or not self.compute_queue or self.in_reset:
+                continue
+            token, slot = self.compute_queue.pop(0)
+            self.compute_busy = True
+            dut.acquire.value = 1
+            dut.acquire_slot.value = slot
+            await RisingEdge(dut.clk)
+            dut.acquire.value = 0
+            expected = self.model.frame_data.get((token["t"], token["group"]), {})
+            for quad in range(self.num_ant // QUADS_PER_ANT):
+                for ch in range(D["HX_CH_PER_FRAME"]):
+                    for chunk in range(D["HX_CHUNKS_PER_CH"]):
+                        dut.rd_valid.value = 1
+                        dut.rd_slot.value = slot
+                        dut.rd_quad.value = quad
+                        dut.rd_ch.value = ch
+                        dut.rd_chunk.value = chunk
+                        self.reads.append((token, quad, ch, chunk, expected))
+                        await RisingEdge(dut.clk)
+            dut.rd_valid.value = 0
+            await ClockCycles(dut.clk, D["HX_FTBUF_RD_LATENCY"] + 1)
+            dut.release_valid.value = 1
+            dut.release_slot.value = slot
+            await RisingEdge(dut.clk)
+            dut.release_valid.value = 0
+            self.model.release()
+            self.compute_busy = False
+
+    def _check_read(self, data):
+        if not self.reads:
+            self.failures.append(f"cycle {self.cycle}: read data without a read")
+            return
+        token, quad, ch, chunk, expected = self.reads.pop(0)
+        for lane in range(QUADS_PER_ANT):
+            ant = quad * QUADS_PER_ANT + lane
+            if not (token["mask"] >> ant) & 1:
+                continue
+            got = (data >> (lane * WORD_W)) & WORD_MASK
+            want = IngestRef.slot_word(expected[ant], ch, chunk) if ant in expected else None
+            self.read_checks += 1
+            if got != want:
+                self.failures.append(
+                    f"frame {token['t']}/{token['group']} ant {ant} ch {ch} chunk {chunk}: "
+                    f"word {got:#x} expected {want if want is None else hex(want)}")
+
+    # Stimulus
+    async def start(self):
+        self.dut.run_start.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.run_start.value = 0
+        self.model.start()
+        await ClockCycles(self.dut.clk, 2)
+
+    async def stop(self, settle=200):
+        await self.source_idle()
+        await ClockCycles(self.dut.clk, 20)
+        self.model.advance(self.cycle)
+        self.dut.run_stop.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.run_stop.value = 0
+        self.model.stop()
+        await ClockCycles(self.dut.clk, settle)
+
+    def payload(self):
+        return bytes(self.rng.getrandbits(8) for _ in range(PAYLOAD_BYTES))
+
+    def good(self, ant, t, group=0, **kw):
+        return Packet.build(ant, group, t, self.payload(), **kw)
+
+    async def send(self, packet, wait=False):
+        # Hold at most one packet in the source queue, so that the model sees
+        # each packet no earlier than one packet time before the design does
+        while self.source is not None and self.source.queue_occupancy_frames:
+            await RisingEdge(self.dut.clk)
+        outcome = self.model.packet(packet, self.cycle)
+        data = b"".join(beat[0] for beat in packet.beats)
+        keep = []
+        for beat in packet.beats:
+            keep.extend((beat[1] >> i) & 1 for i in range(D["HX_BEAT_BYTES"]))
+        if self.source is None:
+            await self.drive(packet)
+            return outcome
+        await self.source.send(AxiStreamFrame(tdata=data, tkeep=keep))
+        if wait:
+            await self.source.wait()
+        return outcome
+
+    async def drive(self, packet):
+        """Beats driven by hand, one per cycle from the next edge on."""
+        dut = self.dut
+        for data, keep, last in packet.beats:
+            dut.s_axis_tdata.value = int.from_bytes(data, "little")
+            dut.s_axis_tkeep.value = keep
+            dut.s_axis_tlast.value = int(last)
+            dut.s_axis_tvalid.value = 1
+            await RisingEdge(dut.clk)
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tlast.value = 0
+
+    async def source_idle(self):
+        if self.source is not None:
+            await self.source.wait()
+
+    async def frame(self, t, group=0, ants=None, wait=False):
+        ants = range(self.num_ant) if ants is None else ants
+        outcomes = []
+        for ant in ants:
+            outcomes.append(await self.send(self.good(ant, t, group)))
+        if wait:
+            await self.source_idle()
+        return outcomes
+
+    async def idle(self, cycles):
+        await self.source_idle()
+        await ClockCycles(self.dut.clk, cycles)
+        self.model.advance(self.cycle)
+
+    async def drain(self, cycles=4000):
+        """Wait until every token has been read back."""
+        await self.source_idle()
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+            if not self.compute_queue and not self.compute_busy and not self.reads and \
+                    len(self.tokens) == len(self.model.tokens):
+                break
+        await ClockCycles(self.dut.clk, 50)
+
+    def check(self, expect_reads=True):
+        model_tokens = self.model.tokens
+        assert self.tokens == model_tokens, \
+            f"tokens differ:\n design {self.tokens}\n model  {model_tokens}"
+        model_events = {k: v for k, v in self.model.events.items() if v}
+        design_events = {k: v for k, v in self.events.items() if v}
+        assert design_events == model_events, \
+            f"event counts differ:\n design {design_events}\n model  {model_events}"
+        assert not self.failures, "\n".join(self.failures[:20])
+        if expect_reads:
+            assert self.read_checks > 0, "no slot word was compared"
+
+
+async def setup(dut, watchdog_cycles=200_000, use_source=True, **kw):
+    tb = Tb(dut, watchdog_cycles, use_source=use_source)
+    tb.configure(**kw)
+    await tb.reset()
+    return tb
+
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_complete_frames(dut):
+    """Complete frames in two groups, every slot word read back."""
+    tb = await setup(dut, groups=2, quorum=1)
+    await tb.start()
+    for t in (100, 101):
+        for group in (0, 1):
+            outcomes = await tb.frame(t, group)
+            assert outcomes == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert int(dut.running.value) == 0
+    assert tb.tokens[-1] == {"stop": 1}
+    assert tb.model.events["FRAME_ACCEPTED"] == 4
+
+
+@cocotb.test()
+async def test_bad_headers(dut):
+    """Every header rejection, in table order, and STOPPED_PKT."""
+    tb = await setup(dut, groups=2, quorum=1, ant_enable=None)
+    ant_enable = ((1 << tb.num_ant) - 1) & ~(1 << 3)
+    tb.configure(groups=2, quorum=1, ant_enable=ant_enable)
+    await tb.send(tb.good(0, 50), wait=True)
+    await tb.start()
+    cases = [
+        ("BAD_MAGIC", dict(header_kw={"magic": 0x12345678})),
+        ("BAD_VERSION", dict(header_kw={"version": 2})),
+        ("BAD_WIDTH", dict(width=1, header_kw={"length": PAYLOAD_BYTES})),
+        ("BAD_LENGTH", dict(header_kw={"length": PAYLOAD_BYTES * 2})),
+        ("BAD_KEEP", dict(keep={0: KEEP_ALL ^ 1})),
+        ("TRUNCATED", dict(truncate=0)),
+    ]
+    for name, kw in cases:
+        outcome = await tb.send(Packet.build(1, 0, 60, tb.payload(), **kw))
+        assert outcome == name, (name, outcome)
+    assert await tb.send(Packet.build(tb.num_ant, 0, 60, tb.payload())) == "BAD_ANTENNA"
+    assert await tb.send(Packet.build(255, 0, 60, tb.payload())) == "BAD_ANTENNA"
+    assert await tb.send(Packet.build(3, 0, 60, tb.payload())) == "BAD_ANTENNA"
+    assert await tb.send(Packet.build(1, 2, 60, tb.payload())) == "BAD_GROUP"
+    assert await tb.send(Packet.build(1, 300, 60, tb.payload())) == "BAD_GROUP"
+    # Magic wins over every later check
+    assert await tb.send(Packet.build(255, 9, 60, tb.payload(),
+                                      header_kw={"magic": 0}, truncate=0)) == "BAD_MAGIC"
+    await tb.frame(61, ants=[a for a in range(tb.num_ant) if a != 3])
+    await tb.drain()
+    await tb.stop()
+    await tb.send(tb.good(0, 70), wait=True)
+    await tb.idle(100)
+    tb.check()
+    assert tb.model.events["STOPPED_PKT"] == 2
+
+
+@cocotb.test()
+async def test_payload_errors(dut):
+    """Truncated, overlong and bad-keep payloads, then good packets."""
+    tb = await setup(dut, quorum=1)
+    await tb.start()
+    assert await tb.send(tb.good(0, 10)) == "PKT_ACCEPTED"
+    assert await tb.send(Packet.build(1, 0, 10, tb.payload(), truncate=5)) == "TRUNCATED"
+    assert await tb.send(Packet.build(2, 0, 10, tb.payload(), extra=3)) == "OVERLONG"
+    assert await tb.send(Packet.build(3, 0, 10, tb.payload(),
+                                      keep={7: KEEP_ALL >> 1})) == "BAD_KEEP"
+    assert await tb.send(Packet.build(4, 0, 10, tb.payload(),
+                                      keep={32: KEEP_ALL ^ (1 << 40)})) == "BAD_KEEP"
+    # One beat short and one beat long
+    assert await tb.send(Packet.build(5, 0, 10, tb.payload(), truncate=31)) == "TRUNCATED"
+    assert await tb.send(Packet.build(6, 0, 10, tb.payload(), extra=1)) == "OVERLONG"
+    # The failed antennas can still arrive and succeed
+    outcomes = await tb.frame(10, ants=range(1, tb.num_ant))
+    assert outcomes == ["PKT_ACCEPTED"] * (tb.num_ant - 1)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+
+
+@cocotb.test()
+async def test_missing_antenna_timeout(dut):
+    """A missing antenna closes the frame by timeout, flagged in the mask."""
+    timeout = 2 * frame_cycles(len(dut.ant_enable))
+    tb = await setup(dut, quorum=1, close_timeout=timeout)
+    await tb.start()
+    await tb.frame(20, ants=[a for a in range(tb.num_ant) if a != 5])
+    await tb.idle(timeout + 1000)
+    await tb.drain()
+    assert len(tb.tokens) == 1 and not (tb.tokens[0]["mask"] >> 5) & 1
+    await tb.stop()
+    tb.check()
+    assert tb.model.events["FRAME_TIMEOUT"] == 1
+    assert tb.model.events["FRAME_INCOMPLETE"] == 1
+
+
+@cocotb.test()
+async def test_straggler_after_timeout(dut):
+    """A straggler after its frame timed out is late and gives no token."""
+    timeout = 2 * frame_cycles(len(dut.ant_enable))
+    tb = await setup(dut, quorum=1, close_timeout=timeout)
+    await tb.start()
+    await tb.frame(30, ants=[a for a in range(tb.num_ant) if a != 2])
+    await tb.idle(timeout + 1000)
+    assert await tb.send(tb.good(2, 30), wait=True) == "LATE"
+    await tb.idle(timeout + 1000)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert len([t for t in tb.tokens if not t["stop"]]) == 1
+
+
+@cocotb.test()
+async def test_duplicate_after_complete(dut):
+    """A duplicate for a complete frame waiting behind an older open frame."""
+    tb = await setup(dut, quorum=1, close_timeout=4 * frame_cycles(len(dut.ant_enable)))
+    await tb.start()
+    await tb.frame(40, ants=range(1, tb.num_ant))
+    await tb.frame(41)
+    await tb.idle(100)
+    assert len(tb.tokens) == 0
+    assert await tb.send(tb.good(7, 41)) == "DUPLICATE"
+    assert await tb.send(tb.good(0, 41)) == "DUPLICATE"
+    assert await tb.send(tb.good(0, 40)) == "PKT_ACCEPTED"
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == [40, 41]
+
+
+@cocotb.test()
+async def test_third_frame(dut):
+    """A third frame forces the oldest closed, and an older key is late."""
+    tb = await setup(dut, quorum=1, close_timeout=50000, ahead_limit=8)
+    await tb.start()
+    await tb.frame(12, ants=[0, 1])
+    await tb.frame(13, ants=[0, 1, 2])
+    assert await tb.send(tb.good(0, 11)) == "LATE"
+    assert (await tb.frame(14, ants=[0]))[0] == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(3, 12)) == "LATE"
+    assert await tb.send(tb.good(3, 13)) == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(0, 16)) == "PKT_ACCEPTED"
+    # Between the two entries: the older one leaves and the new key goes first
+    assert await tb.send(tb.good(0, 15)) == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(1, 16)) == "PKT_ACCEPTED"
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == [12, 13, 14, 15, 16]
+
+
+@cocotb.test()
+async def test_drop_tokens_held(dut):
+    """Tokens held back: slots stay READY and new frames are dropped."""
+    tb = await setup(dut, quorum=1, close_timeout=50000)
+    tb.tok_ready_high = False
+    await tb.start()
+    for t in range(200, 209):
+        await tb.frame(t)
+    await tb.idle(200)
+    assert len(tb.tokens) == 0
+    tb.tok_ready_high = True
+    await tb.drain(20000)
+    for t in range(209, 211):
+        await tb.frame(t)
+    await tb.drain(8000)
+    await tb.stop()
+    tb.check()
+    assert tb.model.events["FRAME_DROPPED"] == 3
+
+
+@cocotb.test()
+async def test_drop_slots_held(dut):
+    """Slots not released by compute: new frames are dropped, then recover."""
+    tb = await setup(dut, groups=4, quorum=1, close_timeout=50000)
+    tb.compute_enabled = False
+    await tb.start()
+    for t in (300, 301):
+        for group in range(4):
+            await tb.frame(t, group)
+    await tb.idle(200)
+    assert len(tb.tokens) == 6
+    tb.compute_enabled = True
+    await tb.drain(20000)
+    await tb.frame(302, 0)
+    await tb.drain(8000)
+    await tb.stop()
+    tb.check()
+    assert tb.model.events["FRAME_DROPPED"] == 2
+    assert tb.model.events["DROPPED_PKT"] == 2 * tb.num_ant
+
+
+@cocotb.test()
+async def test_anchor(dut):
+    """Stray packets do not move the mark, and a quorum moves the anchor."""
+    tb = await setup(dut, quorum=3, ahead_limit=4, close_timeout=200000)
+    await tb.start()
+    assert await tb.send(tb.good(0, 500)) == "UNANCHORED"
+    assert await tb.send(tb.good(0, 500)) == "UNANCHORED"
+    assert await tb.send(tb.good(1, 500)) == "UNANCHORED"
+    assert await tb.send(tb.good(2, 500)) == "PKT_ACCEPTED"
+    await tb.frame(500, ants=[a for a in range(tb.num_ant) if a != 2])
+    # Strays far ahead are discarded, and a new t restarts the candidates
+    assert await tb.send(tb.good(9, 90000)) == "UNANCHORED"
+    assert await tb.send(tb.good(10, 90000)) == "UNANCHORED"
+    assert await tb.send(tb.good(11, 95000)) == "UNANCHORED"
+    assert await tb.send(tb.good(12, 90000)) == "UNANCHORED"
+    outcomes = await tb.frame(503)
+    assert outcomes == ["PKT_ACCEPTED"] * tb.num_ant
+    assert await tb.send(tb.good(0, 508)) == "UNANCHORED"
+    assert await tb.frame(504, ants=[0, 1]) == ["PKT_ACCEPTED"] * 2
+    # A quorum at a far t moves the anchor there
+    assert await tb.send(tb.good(4, 7000)) == "UNANCHORED"
+    assert await tb.send(tb.good(5, 7000)) == "UNANCHORED"
+    assert await tb.send(tb.good(6, 7000)) == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(7, 7003)) == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(8, 505)) == "LATE"
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == [500, 503, 504, 7000, 7003]
+
+
+@cocotb.test()
+async def test_restart_earlier_t(dut):
+    """A start invalidates the mark, so an earlier t is accepted."""
+    tb = await setup(dut, quorum=1)
+    await tb.start()
+    await tb.frame(1000)
+    await tb.drain()
+    await tb.stop()
+    await tb.start()
+    outcomes = await tb.frame(10)
+    assert outcomes == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t.get("t") for t in tb.tokens] == [1000, None, 10, None]
+
+
+@cocotb.test()
+async def test_t_wrap(dut):
+    """Frames across the 2^32 wrap of t stay in order and are never late."""
+    tb = await setup(dut, quorum=1, ahead_limit=4)
+    await tb.start()
+    keys = [T_MOD - 2, T_MOD - 1, 0, 1]
+    for t in keys:
+        outcomes = await tb.frame(t)
+        assert outcomes == ["PKT_ACCEPTED"] * tb.num_ant
+    assert await tb.send(tb.good(0, T_MOD - 1)) == "LATE"
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == keys
+
+
+@cocotb.test()
+async def test_reset_mid_packet(dut):
+    """Reset in mid-packet, then a header in the first cycle after reset."""
+    tb = await setup(dut, quorum=1, use_source=False)
+    await tb.start()
+    await tb.frame(4)
+    await tb.drain()
+    packet = tb.good(0, 5)
+    for data, keep, last in packet.beats[:10]:
+        dut.s_axis_tdata.value = int.from_bytes(data, "little")
+        dut.s_axis_tvalid.value = 1
+        await RisingEdge(dut.clk)
+    dut.s_axis_tvalid.value = 0
+    dut.rst.value = 1
+    tb.in_reset = True
+    await ClockCycles(dut.clk, 3)
+    await tb.drain(200)
+    tb.check()
+
+    # The first beat after reset is a header, presented with reset release
+    tb.configure(quorum=1)
+    tb.tokens.clear()
+    tb.events.clear()
+    tb.compute_queue.clear()
+    tb.reads.clear()
+    fresh = tb.good(1, 6)
+    dut.rst.value = 0
+    tb.in_reset = False
+    await tb.send(fresh)
+    assert tb.model.outcomes == ["STOPPED_PKT"]
+    await tb.start()
+    await tb.send(tb.good(2, 7))
+    await tb.frame(7, ants=[a for a in range(tb.num_ant) if a != 2])
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+
+
+@cocotb.test()
+async def test_back_to_back_random(dut):
+    """Random keys, antennas and faults at full input rate."""
+    tb = await setup(dut, groups=3, quorum=2, ahead_limit=3, close_timeout=200000,
+                     watchdog_cycles=400_000)
+    await tb.start()
+    rng = tb.rng
+    t = 1000
+    for _ in range(10):
+        group = rng.randrange(3)
+        ants = list(range(tb.num_ant))
+        rng.shuffle(ants)
+        for ant in ants[: rng.randrange(tb.num_ant // 2, tb.num_ant + 1)]:
+            kind = rng.random()
+            if kind < 0.05:
+                packet = Packet.build(ant, group, t, tb.payload(), truncate=rng.randrange(1, 32))
+            elif kind < 0.08:
+                packet = Packet.build(ant, group, t, tb.payload(), extra=rng.randrange(1, 3))
+            elif kind < 0.1:
+                packet = Packet.build(ant, group, t - 5, tb.payload())
+            else:
+                packet = Packet.build(ant, group, t, tb.payload())
+            await tb.send(packet)
+        t += rng.randrange(0, 2)
+    await tb.drain(60000)
+    await tb.stop()
+    await tb.drain(4000)
+    tb.check()
+
+
+@cocotb.test()
+async def test_short_packets(dut):
+    """Short packets at full rate make a frame decision every other cycle."""
+    tb = await setup(dut, groups=4, quorum=1, ahead_limit=16, close_timeout=200000)
+    tb.compute_enabled = False
+    await tb.start()
+    rng = tb.rng
+    for _ in range(300):
+        t = 50 + rng.randrange(12)
+        group = rng.randrange(4)
+        ant = rng.randrange(tb.num_ant)
+        kind = rng.random()
+        if kind < 0.6:
+            packet = Packet.build(ant, group, t, tb.payload(), truncate=1)
+        elif kind < 0.8:
+            packet = Packet.build(ant, group, t, tb.payload(), truncate=0)
+        else:
+            packet = Packet.build(ant, group, t, tb.payload(), truncate=1,
+                                  header_kw={"magic": 0})
+        await tb.send(packet)
+    await tb.idle(200)
+    tb.compute_enabled = True
+    await tb.drain(20000)
+    await tb.stop()
+    await tb.drain()
+    tb.check(expect_reads=False)
+    assert tb.model.events["FRAME_DROPPED"] > 0
+    assert tb.model.events["FRAME_ACCEPTED"] >= 6

@@ -1,0 +1,418 @@
+// ============================================================================
+// hx_ingest.v : input packet checks, payload writes and frame tokens
+// ============================================================================
+`include "hx_defs.vh"
+
+module hx_ingest #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT
+) (
+    input  wire                             clk,
+    input  wire                             rst,
+    input  wire [           `HX_AXIS_W-1:0] s_axis_tdata,
+    input  wire [      `HX_AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire                             s_axis_tlast,
+    input  wire                             s_axis_tvalid,
+    output wire                             s_axis_tready,
+    // Control
+    input  wire                             run_start,
+    input  wire                             run_stop,
+    input  wire [            `HX_CFG_W-1:0] cfg,
+    input  wire [              NUM_ANT-1:0] ant_enable,
+    input  wire [                     31:0] close_timeout,
+    input  wire [                      7:0] ahead_limit,
+    input  wire [                      6:0] quorum,
+    output wire                             running,
+    // Frame buffer
+    output wire                             buf_fill_start,
+    output wire [           `HX_SLOT_W-1:0] buf_fill_start_slot,
+    output wire                             buf_fill_done,
+    output wire [           `HX_SLOT_W-1:0] buf_fill_done_slot,
+    output wire                             buf_wr_valid,
+    output wire [           `HX_SLOT_W-1:0] buf_wr_slot,
+    output wire [            `HX_ANT_W-1:0] buf_wr_ant,
+    output wire [             `HX_CH_W-1:0] buf_wr_ch,
+    output wire [          `HX_CHUNK_W-2:0] buf_wr_pair,
+    output wire [           `HX_AXIS_W-1:0] buf_wr_data,
+    input  wire [        `HX_NUM_SLOTS-1:0] buf_slot_free,
+    // Frame tokens
+    output wire                             m_tok_valid,
+    input  wire                             m_tok_ready,
+    output wire                             m_tok_stop,
+    output wire [              `HX_T_W-1:0] m_tok_t,
+    output wire [          `HX_GROUP_W-1:0] m_tok_group,
+    output wire [           `HX_SLOT_W-1:0] m_tok_slot,
+    output wire [              NUM_ANT-1:0] m_tok_mask,
+    output wire [            `HX_CFG_W-1:0] m_tok_cfg,
+    // Event pulses
+    output wire [`HX_EV_FRAME_INCOMPLETE:0] events
+);
+
+  localparam DATA_W = `HX_AXIS_W;
+  localparam ANT_W = `HX_ANT_W;
+  localparam ANT_INDEX_W = $clog2(NUM_ANT);
+  localparam EVENTS = `HX_EV_FRAME_INCOMPLETE + 1;
+  localparam EVENT_W = 5;
+  localparam BEAT_W = 6;
+  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + `HX_SLOT_W + NUM_ANT + `HX_CFG_W;
+  localparam TOKEN_DEPTH = 8;
+
+  localparam integer LAST4_INDEX = `HX_PAYLOAD4_BEATS - 1;
+  localparam integer LAST8_INDEX = `HX_PAYLOAD8_BEATS - 1;
+  localparam [BEAT_W-1:0] LAST4 = LAST4_INDEX[BEAT_W-1:0];
+  localparam [BEAT_W-1:0] LAST8 = LAST8_INDEX[BEAT_W-1:0];
+  localparam [BEAT_W-1:0] BEAT_ONE = 1;
+  localparam [`HX_IN_LENGTH_W-1:0] LENGTH4 = `HX_PAYLOAD4_BYTES;
+  localparam [`HX_IN_LENGTH_W-1:0] LENGTH8 = `HX_PAYLOAD8_BYTES;
+  localparam [`HX_IN_ANT_W-1:0] ANT_LIMIT = NUM_ANT;
+
+  assign s_axis_tready = !rst;
+
+  // --------------------------------------------------------------------------
+  // Input register
+  // --------------------------------------------------------------------------
+  reg                       in_valid_reg;
+  reg                       in_header_reg;
+  reg                       in_last_reg;
+  reg [         DATA_W-1:0] in_data_reg;
+  reg [`HX_AXIS_KEEP_W-1:0] in_keep_reg;
+  reg                       expect_header_reg;
+
+  // The first beat after reset and every beat after tlast is a header
+  always @(posedge clk) begin
+    if (rst) begin
+      in_valid_reg      <= 1'b0;
+      in_header_reg     <= 1'b0;
+      expect_header_reg <= 1'b1;
+    end else begin
+      in_valid_reg  <= s_axis_tvalid;
+      in_header_reg <= expect_header_reg;
+      if (s_axis_tvalid) begin
+        expect_header_reg <= s_axis_tlast;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    in_data_reg <= s_axis_tdata;
+    in_keep_reg <= s_axis_tkeep;
+    in_last_reg <= s_axis_tlast;
+  end
+
+  // --------------------------------------------------------------------------
+  // Header checks
+  // --------------------------------------------------------------------------
+  wire                         accepting;
+  wire [   `HX_IN_MAGIC_W-1:0] field_magic;
+  wire [ `HX_IN_VERSION_W-1:0] field_version;
+  wire [   `HX_IN_WIDTH_W-1:0] field_width;
+  wire [     `HX_IN_ANT_W-1:0] field_ant;
+  wire [   `HX_IN_GROUP_W-1:0] field_group;
+  wire [  `HX_IN_LENGTH_W-1:0] field_length;
+  wire                         cfg_wide;
+  wire [`HX_GROUP_COUNT_W-1:0] cfg_groups;
+  wire                         keep_ok;
+  wire                         ant_ok;
+  reg                          reject;
+  reg  [          EVENT_W-1:0] reject_event;
+
+  assign field_magic   = in_data_reg[`HX_IN_MAGIC_LSB+:`HX_IN_MAGIC_W];
+  assign field_version = in_data_reg[`HX_IN_VERSION_LSB+:`HX_IN_VERSION_W];
+  assign field_width   = in_data_reg[`HX_IN_WIDTH_LSB+:`HX_IN_WIDTH_W];
+  assign field_ant     = in_data_reg[`HX_IN_ANT_LSB+:`HX_IN_ANT_W];
+  assign field_group   = in_data_reg[`HX_IN_GROUP_LSB+:`HX_IN_GROUP_W];
+  assign field_length  = in_data_reg[`HX_IN_LENGTH_LSB+:`HX_IN_LENGTH_W];
+  assign cfg_wide      = cfg[`HX_CFG_WIDTH_LSB];
+  assign cfg_groups    = cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W];
+  assign keep_ok       = &in_keep_reg;
+  assign ant_ok        = (field_ant < ANT_LIMIT) && ant_enable[field_ant[ANT_INDEX_W-1:0]];
+
+  always @(*) begin
+    reject       = 1'b1;
+    reject_event = `HX_EV_STOPPED_PKT;
+    if (!accepting) begin
+      reject_event = `HX_EV_STOPPED_PKT;
+    end else if (field_magic != `HX_IN_MAGIC) begin
+      reject_event = `HX_EV_BAD_MAGIC;
+    end else if (field_version != `HX_IN_VERSION) begin
+      reject_event = `HX_EV_BAD_VERSION;
+    end else if (field_width != {{(`HX_IN_WIDTH_W - 1) {1'b0}}, cfg_wide}) begin
+      reject_event = `HX_EV_BAD_WIDTH;
+    end else if (!ant_ok) begin
+      reject_event = `HX_EV_BAD_ANTENNA;
+    end else if (field_group >= {{(`HX_IN_GROUP_W - `HX_GROUP_COUNT_W) {1'b0}}, cfg_groups}) begin
+      reject_event = `HX_EV_BAD_GROUP;
+    end else if (field_length != (cfg_wide ? LENGTH8 : LENGTH4)) begin
+      reject_event = `HX_EV_BAD_LENGTH;
+    end else if (!keep_ok) begin
+      reject_event = `HX_EV_BAD_KEEP;
+    end else if (in_last_reg) begin
+      reject_event = `HX_EV_TRUNCATED;
+    end else begin
+      reject = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Beat register, the stage of the frame decision
+  // --------------------------------------------------------------------------
+  reg               beat_valid_reg;
+  reg               beat_header_reg;
+  reg               beat_last_reg;
+  reg               beat_keep_ok_reg;
+  reg [ DATA_W-1:0] beat_data_reg;
+  reg               beat_reject_reg;
+  reg [EVENT_W-1:0] beat_event_reg;
+  reg [  ANT_W-1:0] beat_ant_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_valid_reg  <= 1'b0;
+      beat_header_reg <= 1'b0;
+    end else begin
+      beat_valid_reg  <= in_valid_reg;
+      beat_header_reg <= in_header_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_last_reg    <= in_last_reg;
+    beat_keep_ok_reg <= keep_ok;
+    beat_data_reg    <= in_data_reg;
+    beat_reject_reg  <= reject;
+    beat_event_reg   <= reject_event;
+    beat_ant_reg     <= field_ant[ANT_W-1:0];
+  end
+
+  // --------------------------------------------------------------------------
+  // Frame window
+  // --------------------------------------------------------------------------
+  wire                   decide;
+  wire                   decide_accept;
+  wire                   decide_late;
+  wire                   decide_duplicate;
+  wire                   decide_dropped;
+  wire                   decide_unanchored;
+  wire                   decide_entry;
+  wire [ `HX_SLOT_W-1:0] decide_slot;
+  wire                   set_valid;
+  wire [            1:0] entry_open;
+  wire                   push_valid;
+  wire                   push_stop;
+  wire [    `HX_T_W-1:0] push_t;
+  wire [`HX_GROUP_W-1:0] push_group;
+  wire [ `HX_SLOT_W-1:0] push_slot;
+  wire [    NUM_ANT-1:0] push_mask;
+  wire [  `HX_CFG_W-1:0] push_cfg;
+  wire                   frame_accepted;
+  wire                   frame_dropped;
+  wire                   frame_timeout;
+  wire                   frame_incomplete;
+
+  reg                    packet_live_reg;
+  reg                    packet_entry_reg;
+  reg  [ `HX_SLOT_W-1:0] packet_slot_reg;
+  reg  [      ANT_W-1:0] packet_ant_reg;
+  reg  [     BEAT_W-1:0] packet_beat_reg;
+
+  assign decide = beat_valid_reg && beat_header_reg && !beat_reject_reg;
+
+  hx_ingest_window #(
+      .NUM_ANT(NUM_ANT)
+  ) u_window (
+      .clk              (clk),
+      .rst              (rst),
+      .run_start        (run_start),
+      .run_stop         (run_stop),
+      .cfg              (cfg),
+      .ant_enable       (ant_enable),
+      .close_timeout    (close_timeout),
+      .ahead_limit      (ahead_limit),
+      .quorum           (quorum),
+      .accepting        (accepting),
+      .running          (running),
+      .lookup_t         (in_data_reg[`HX_IN_T_LSB+:`HX_T_W]),
+      .lookup_group     (field_group[`HX_GROUP_W-1:0]),
+      .decide           (decide),
+      .decide_ant       (beat_ant_reg[ANT_INDEX_W-1:0]),
+      .decide_accept    (decide_accept),
+      .decide_late      (decide_late),
+      .decide_duplicate (decide_duplicate),
+      .decide_dropped   (decide_dropped),
+      .decide_unanchored(decide_unanchored),
+      .decide_entry     (decide_entry),
+      .decide_slot      (decide_slot),
+      .set_valid        (set_valid),
+      .set_entry        (packet_entry_reg),
+      .set_ant          (packet_ant_reg[ANT_INDEX_W-1:0]),
+      .entry_open       (entry_open),
+      .slot_free        (buf_slot_free),
+      .fill_start       (buf_fill_start),
+      .fill_start_slot  (buf_fill_start_slot),
+      .fill_done        (buf_fill_done),
+      .fill_done_slot   (buf_fill_done_slot),
+      .push_valid       (push_valid),
+      .push_stop        (push_stop),
+      .push_t           (push_t),
+      .push_group       (push_group),
+      .push_slot        (push_slot),
+      .push_mask        (push_mask),
+      .push_cfg         (push_cfg),
+      .frame_accepted   (frame_accepted),
+      .frame_dropped    (frame_dropped),
+      .frame_timeout    (frame_timeout),
+      .frame_incomplete (frame_incomplete)
+  );
+
+  // --------------------------------------------------------------------------
+  // Payload checks
+  // --------------------------------------------------------------------------
+  wire payload;
+  wire frame_open;
+  wire last_expected;
+  wire payload_late;
+  wire payload_bad_keep;
+  wire payload_truncated;
+  wire payload_overlong;
+  wire payload_done;
+
+  assign payload = beat_valid_reg && !beat_header_reg && packet_live_reg;
+  assign frame_open = entry_open[packet_entry_reg];
+  assign last_expected = (packet_beat_reg == (cfg_wide ? LAST8 : LAST4));
+
+  // A frame that closes under a packet makes the packet late
+  assign payload_late = payload && !frame_open;
+  assign payload_bad_keep = payload && frame_open && !beat_keep_ok_reg;
+  assign payload_truncated = payload && frame_open && beat_keep_ok_reg && beat_last_reg &&
+      !last_expected;
+  assign payload_overlong  = payload && frame_open && beat_keep_ok_reg && !beat_last_reg &&
+      last_expected;
+  assign set_valid = payload && frame_open && beat_keep_ok_reg && beat_last_reg && last_expected;
+  assign payload_done      = payload_late || payload_bad_keep || payload_truncated ||
+      payload_overlong || set_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      packet_live_reg <= 1'b0;
+    end else if (beat_valid_reg && beat_header_reg) begin
+      packet_live_reg <= decide_accept;
+    end else if (payload_done) begin
+      packet_live_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_valid_reg && beat_header_reg) begin
+      packet_entry_reg <= decide_entry;
+      packet_slot_reg  <= decide_slot;
+      packet_ant_reg   <= beat_ant_reg;
+      packet_beat_reg  <= {BEAT_W{1'b0}};
+    end else if (payload) begin
+      packet_beat_reg <= packet_beat_reg + BEAT_ONE;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Frame buffer writes
+  // --------------------------------------------------------------------------
+  // Only 4-bit frames are written, one slot each.
+  reg                   write_valid_reg;
+  reg [ `HX_SLOT_W-1:0] write_slot_reg;
+  reg [      ANT_W-1:0] write_ant_reg;
+  reg [   `HX_CH_W-1:0] write_ch_reg;
+  reg [`HX_CHUNK_W-2:0] write_pair_reg;
+  reg [     DATA_W-1:0] write_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_valid_reg <= 1'b0;
+    end else begin
+      write_valid_reg <= payload && frame_open && beat_keep_ok_reg && !cfg_wide;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_slot_reg <= packet_slot_reg;
+    write_ant_reg  <= packet_ant_reg;
+    write_ch_reg   <= packet_beat_reg[`HX_CHUNK_W-1+:`HX_CH_W];
+    write_pair_reg <= packet_beat_reg[`HX_CHUNK_W-2:0];
+    write_data_reg <= beat_data_reg;
+  end
+
+  assign buf_wr_valid = write_valid_reg;
+  assign buf_wr_slot  = write_slot_reg;
+  assign buf_wr_ant   = write_ant_reg;
+  assign buf_wr_ch    = write_ch_reg;
+  assign buf_wr_pair  = write_pair_reg;
+  assign buf_wr_data  = write_data_reg;
+
+  // --------------------------------------------------------------------------
+  // Token queue
+  // --------------------------------------------------------------------------
+  // Every queued frame token holds a slot, so the queue holds at most
+  // HX_NUM_SLOTS tokens and the stop marker.
+  wire [          TOKEN_W-1:0] push_token;
+  wire [          TOKEN_W-1:0] head_token;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                         queue_ready;
+  wire [$clog2(TOKEN_DEPTH):0] queue_count;
+  wire                         queue_full;
+  wire                         queue_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign push_token = {push_stop, push_t, push_group, push_slot, push_mask, push_cfg};
+
+  hx_fifo #(
+      .WIDTH(TOKEN_W),
+      .DEPTH(TOKEN_DEPTH)
+  ) u_token_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(push_valid),
+      .s_ready(queue_ready),
+      .s_data (push_token),
+      .m_valid(m_tok_valid),
+      .m_ready(m_tok_ready),
+      .m_data (head_token),
+      .count  (queue_count),
+      .full   (queue_full),
+      .empty  (queue_empty)
+  );
+
+  assign {m_tok_stop, m_tok_t, m_tok_group, m_tok_slot, m_tok_mask, m_tok_cfg} = head_token;
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  reg [EVENTS-1:0] events_next;
+  reg [EVENTS-1:0] events_reg;
+
+  always @(*) begin
+    events_next = {EVENTS{1'b0}};
+    if (beat_valid_reg && beat_header_reg && beat_reject_reg) begin
+      events_next[beat_event_reg] = 1'b1;
+    end
+    events_next[`HX_EV_PKT_ACCEPTED]     = set_valid;
+    events_next[`HX_EV_LATE]             = decide_late || payload_late;
+    events_next[`HX_EV_DUPLICATE]        = decide_duplicate;
+    events_next[`HX_EV_UNANCHORED]       = decide_unanchored;
+    events_next[`HX_EV_DROPPED_PKT]      = decide_dropped;
+    events_next[`HX_EV_BAD_KEEP]         = events_next[`HX_EV_BAD_KEEP] || payload_bad_keep;
+    events_next[`HX_EV_TRUNCATED]        = events_next[`HX_EV_TRUNCATED] || payload_truncated;
+    events_next[`HX_EV_OVERLONG]         = payload_overlong;
+    events_next[`HX_EV_FRAME_ACCEPTED]   = frame_accepted;
+    events_next[`HX_EV_FRAME_DROPPED]    = frame_dropped;
+    events_next[`HX_EV_FRAME_TIMEOUT]    = frame_timeout;
+    events_next[`HX_EV_FRAME_INCOMPLETE] = frame_incomplete;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      events_reg <= {EVENTS{1'b0}};
+    end else begin
+      events_reg <= events_next;
+    end
+  end
+
+  assign events = events_reg;
+
+endmodule
