@@ -259,10 +259,14 @@ class IngestRef:
             if dropped:
                 return "DROPPED_PKT"
 
-        # Payload checks
+        # Payload checks, with beat i at cycle + 1 + i. A frame that times out
+        # under the packet makes it late from its next beat on.
         beats = packet.beats[1:]
         expected = D["HX_PAYLOAD8_BEATS"] if self.wide else D["HX_PAYLOAD4_BEATS"]
+        close_at = entry.opened + self.close_timeout
         for index, (data, keep, last) in enumerate(beats):
+            if cycle + 1 + index >= close_at:
+                return "LATE"
             if keep != KEEP_ALL:
                 return "BAD_KEEP"
             if last and index != expected - 1:

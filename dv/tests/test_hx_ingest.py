@@ -428,6 +428,20 @@ async def test_missing_antenna_timeout(dut):
 
 
 @cocotb.test()
+async def test_timeout_under_packet(dut):
+    """A frame that times out while a packet arrives makes that packet late."""
+    tb = await setup(dut, quorum=1, close_timeout=50)
+    await tb.start()
+    assert await tb.send(tb.good(0, 25), wait=True) == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(1, 25), wait=True) == "LATE"
+    await tb.idle(200)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.tokens[0]["mask"] == 1
+
+
+@cocotb.test()
 async def test_straggler_after_timeout(dut):
     """A straggler after its frame timed out is late and gives no token."""
     timeout = 2 * frame_cycles(len(dut.ant_enable))
