@@ -1,0 +1,575 @@
+..
+   ===========================================================================
+   hx_lta.rst : long-term accumulator microarchitecture and protocol models
+   ===========================================================================
+
+==================================
+hx_lta Long-Term Accumulator
+==================================
+
+1 Design
+========
+
+hx_lta adds every drained tile cell into its 2x32-bit word in external memory.
+Each engine's cells are packed into 512-bit beats and the beats into 8-beat
+bursts (``HX_RMW_BURST_BEATS``). A burst is one read-modify-write: it is read on
+ID 0 (``HX_AXI_ID_RMW``), added with saturation and written back on ID 0. A
+burst of the first frame of its group in an integration (tag bit first) is
+written without a read. Readout reads from hx_readout share the read address
+channel on ID 1 (``HX_AXI_ID_READOUT``) and bypass the accumulator.
+
+The datapath is shown below.
+
+.. code-block:: text
+
+   s_drain[e] --> packer e --> contribution buffer e --+
+                      |                                |
+                      v                                v
+               completion arbiter --> issue queue --> compare --> issue --> tracker ring
+                                                                  |           |  (write order)
+                                                   RMW AR --+     |           v
+   s_rd ------------------------------------------> AR arbiter -> m_axi_ar    add path: CB + RDB
+                                                                               -> saturating add
+   m_axi_r --> R register --+--> ID 0: read data buffer (RDB) ------------->   -> W FIFO -> m_axi_w
+                            +--> ID 1: m_rd                                    -> AW    -> m_axi_aw
+   m_axi_b --> B register --> retire tracker head --> frame counters --> frame_done
+
+Every burst passes through one in-order issue queue and then through the hazard
+tracker, which is a ring of entries in allocation order. The add path walks the
+same ring, so every write (address and data) leaves in allocation order. Because
+write responses on one ID return in order, each response retires the oldest
+entry.
+
+2 Ports
+=======
+
+The ports are listed below. Widths are those of ``hx_defs.vh``.
+
+==============================================  ========  ====================================================================================
+Port                                            Dir       Meaning
+==============================================  ========  ====================================================================================
+``clk``, ``rst``                                in        Clock, synchronous active-high reset
+``s_drain_valid/ready``                         in/out    Per engine, one cell a transfer
+``s_drain_re``, ``s_drain_im``                  in        Per engine, ``HX_LTA_W`` sign-extended sums
+``s_drain_cell``                                in        Per engine, cell 0 to 255, in order
+``s_drain_tag``                                 in        Per engine, unit tag (``HX_UTAG_*`` fields)
+``s_drain_last``                                in        Per engine, cell 255 of the unit
+``region0_base``, ``region1_base``              in        Region base addresses, 4 KB aligned, static
+``frame_done``                                  out       One pulse per frame, in frame order, after every write of the frame has its response
+``sat_event``                                   out       Pulse per written beat with a newly saturated component
+``sat_region``, ``sat_group``                   out       Region and group of that beat, valid with ``sat_event``
+``s_rd_valid/ready``                            in/out    Readout read request
+``s_rd_addr``, ``s_rd_len``                     in        Burst-aligned byte address, AXI LEN
+``m_rd_valid``, ``m_rd_data``, ``m_rd_last``    out       Readout read data, no ready (the requester holds room)
+``idle``                                        out       Nothing buffered or in flight
+``m_axi_*``                                               AXI4 master, all five channels
+==============================================  ========  ====================================================================================
+
+The AXI4 fields that do not carry data are constant. They are listed below.
+
+==========================  =====================================================
+Field                       Value
+==========================  =====================================================
+``arid``                    ``HX_AXI_ID_RMW`` (RMW read), ``HX_AXI_ID_READOUT``
+``awid``                    ``HX_AXI_ID_RMW``
+``arlen``                   ``HX_RMW_BURST_BEATS`` - 1 (RMW), ``s_rd_len`` (readout)
+``awlen``                   ``HX_RMW_BURST_BEATS`` - 1
+``arsize``, ``awsize``      ``HX_AXI_SIZE_64B``
+``arburst``, ``awburst``    ``HX_AXI_BURST_INCR``
+``arlock``, ``awlock``      0
+``arcache``, ``awcache``    4'b0011
+``arprot``, ``awprot``      0
+``wstrb``                   all ones
+``rready``, ``bready``      1 outside reset
+==========================  =====================================================
+
+3 Operation
+===========
+
+3.1 Packing
+-----------
+
+Each engine has its own packer and its own partition of the contribution
+buffer (CB). An accepted cell is captured in the drain register and then placed
+in lane ``cell[2:0]`` of the engine's beat register. When lane 7 has been
+placed, the beat is written the next cycle to the engine's CB partition at
+(slot, ``cell[5:3]``). The next cell may enter lane 0 in that same cycle,
+because the RAM takes the write data before the edge.
+
+A CB partition is a ring of 8 slots of 8 beats. A slot is allocated when the
+first cell of a burst (``cell[5:0]`` = 0) is accepted, and it is freed when the
+add path reads its last beat. Slots of one engine are freed in allocation order,
+so head, tail and count registers are enough.
+
+When the last beat of a burst has been written, the burst is complete and its
+descriptor waits in the engine's completion register. A round-robin arbiter
+moves one completion a cycle into the issue queue. The descriptor holds the
+burst address, first, frame set, frame end (last burst of a unit with
+frame_last), engine, slot, region and group.
+
+The burst address is ``unit address + cell[7:6] * 512``. The unit address is
+computed once per unit, at its cell 0, in a three-stage address pipeline per
+engine:
+
+1. g * T, where T is the tile count for the tag's mode and the build
+   (``HX_LARGE_TILES_*`` when ``NUM_ENG`` is 4, ``HX_SMALL_TILES_*`` when it is 1),
+   formed as a sum of two shifts of g;
+2. the unit index ``(g * T + k) * 4 + c``;
+3. base (``region0_base`` or ``region1_base`` by the tag's region) plus the unit
+   index times ``HX_UNIT_BYTES``.
+
+The result is ready long before the burst completes (64 cycles).
+
+3.2 Drain acceptance
+--------------------
+
+``s_drain_ready[e]`` is formed from registers only. It is high when the engine's burst is
+already open, or when all of the following hold for the next burst:
+
+1. the engine's CB partition has a free slot;
+2. the engine's frame is not past the open frame (frame barrier, 3.8);
+3. the engine's frame is less than the oldest unfinished frame plus 2 (frame
+   window, 3.8).
+
+A low ``s_drain_ready`` only freezes the engines and costs throughput.
+
+3.3 Issue and hazard tracker
+----------------------------
+
+The issue queue is a FIFO of descriptors in flops, one entry per CB slot
+(``NUM_ENG`` x 8). It cannot overflow, because every entry holds a slot.
+
+The head of the queue is moved into the candidate register. The cycle after a
+candidate is loaded, its burst address is compared with every valid tracker
+entry in parallel and the result is registered. The compare is repeated every
+cycle while the candidate waits. The candidate issues when all of the following
+hold:
+
+1. a registered compare result exists and shows no match;
+2. the tracker has a free entry;
+3. for an RMW burst, the RMW read address register is empty and the read data
+   buffer has 8 unreserved beats.
+
+On issue the candidate gets the tracker entry at the tail pointer. An RMW burst
+also loads the RMW read address register and reserves 8 beats of the read data
+buffer. A first-frame burst needs neither, and its write follows in tracker
+order (3.5). The next candidate is loaded in the issue cycle, so it is compared
+against a tracker that already holds the new entry. The candidate therefore
+issues at most every second cycle, which is eight times the required rate.
+
+A compare result can only be stale in the safe direction. A response that
+frees an entry between the compare and the issue makes the candidate wait one
+more cycle, and no entry is allocated while a candidate waits.
+
+A tracker entry holds the burst address (``HX_AXI_ADDR_W`` - 9 bits), first,
+frame set, region, group, engine, slot and a written flag. The ring has three
+pointers: tail (allocation), write (next entry for the add path) and head
+(retirement). Every valid entry is compared, so no entry address is searched.
+The compare covers the whole burst address, including the region base, so
+bursts of different regions never match.
+
+3.4 Read address and read data
+------------------------------
+
+The AR output register is loaded when it is empty or accepted. When the RMW read
+address register and ``s_rd_valid`` are both pending, a round-robin arbiter
+alternates between them. ``s_rd_ready`` is high in a cycle in which the readout
+request is granted.
+
+``m_axi_r*`` is captured in the R register. In the next cycle a beat with RID
+``HX_AXI_ID_READOUT`` is driven on ``m_rd_valid``, ``m_rd_data`` and
+``m_rd_last`` (registered), and a beat with RID ``HX_AXI_ID_RMW`` is written to
+the read data buffer (RDB) at its write pointer. The RDB is a ring of beats.
+RMW reads return in issue order, and the add path consumes RMW bursts in the
+same order, so the RDB needs no tags. A beat of the RDB is released when the add
+path reads it.
+
+3.5 Add path and write
+----------------------
+
+The add path walks the tracker ring from the write pointer. It starts the entry
+there when the previous burst has been selected in full, the AW register is
+empty and, for an RMW burst, all 8 beats of the burst are in the RDB. At the
+start it loads the AW register, marks the entry written and advances the write
+pointer. It then reads one beat a cycle while
+the W FIFO has a credit, through three stages:
+
+1. select: CB address (engine, slot, beat) and RDB read pointer go to the RAMs;
+2. macro output: the engine's CB beat and the RDB beat are registered;
+3. saturating add: 16 components are added (a first-frame beat takes the
+   contribution alone) and the result is written into the W FIFO with WLAST on
+   beat 7.
+
+The CB slot is freed when its last beat is selected. The W FIFO holds 4 beats,
+and a credit is counted for every beat in the macro output and add stages, so
+the FIFO never overflows. The address is therefore issued only when all of the
+burst's data is inside the unit. W beats follow within three cycles and never
+wait for the memory.
+
+Per component, the add is ``sum = old + contribution`` on 33 bits. An old value
+of ``HX_SAT_VALUE`` is kept. A sum outside -2^31+1 to 2^31-1 gives
+``HX_SAT_VALUE`` and marks the component newly saturated. ``sat_event`` is
+registered from the add stage for every beat with at least one newly saturated
+component, with ``sat_region`` and ``sat_group`` from the burst descriptor.
+
+3.6 Write response and retirement
+---------------------------------
+
+``m_axi_b*`` is captured in the B register. In the next cycle the response
+retires the tracker entry at the head pointer, which must be valid and written.
+Retirement decrements the outstanding count of the entry's frame set.
+
+3.7 Readout reads
+-----------------
+
+Readout reads do not enter the tracker. They read only a region in READOUT
+(3.9), and every write to such a region has already been acknowledged, so no
+readout read can meet an RMW burst. A counter of outstanding readout bursts
+(incremented at AR issue, decremented at RLAST on ID 1) feeds ``idle``.
+
+3.8 Frame completion
+--------------------
+
+Each engine counts its frames at the port: its frame number advances after the
+last cell of a unit with frame_last. Frames are numbered modulo 4 (2 bits) and
+use two counter sets, selected by frame bit 0. Each set holds:
+
+1. an outstanding count, incremented when a burst of the frame enters the issue
+   queue and decremented when it retires;
+2. an end count, incremented when the last burst of a frame_last unit enters the
+   issue queue.
+
+Two more registers complete the scheme. The open frame is the oldest frame
+whose end count has not reached ``NUM_ENG``. It advances when the end count
+reaches ``NUM_ENG``, and only while it is less than the oldest unfinished frame
+plus 2, so that a set still held by an older frame is never read as its own.
+The done frame is the oldest frame without ``frame_done``. When its set has an
+end count of ``NUM_ENG`` and an outstanding count of zero, ``frame_done`` pulses
+(registered), the set's end count is cleared and the done frame advances.
+
+Frame numbers are compared as differences from the done frame, modulo 4. An
+engine's frame and the open frame are each 0 to 2 ahead of the done frame, so
+the differences never wrap.
+
+The frame barrier (3.2, rule 2) keeps every burst of frame f ahead of every
+burst of frame f+1 in the issue queue. Without it, an engine that runs ahead can
+issue the RMW read of frame f+1 for an address whose frame f burst, from
+another engine, is not yet queued, and the update of frame f is lost (7.1). In
+lockstep operation the barrier holds an engine for a few cycles per frame at
+most. The frame window (3.2, rule 3) keeps a counter set from being reused
+before its frame is done.
+
+3.9 Region handover
+-------------------
+
+hx_lta relies on the following rules of hx_dump and hx_readout and does not
+check them:
+
+1. readout reads only a region in READOUT;
+2. a region becomes READOUT only after ``frame_done`` of every frame of its
+   integration;
+3. a region leaves READOUT for FREE only after its last readout read has
+   returned its data, and only a FREE region is given to a new integration;
+4. the two regions do not overlap.
+
+With these rules a first-frame write never meets a readout read of the same
+region, and RMW bursts and readout reads never share an address.
+
+3.10 Reset and idle
+-------------------
+
+While ``rst`` is high every ready and valid output is low. Reset clears every
+control register, pointer, counter and valid bit. RAM contents (CB and RDB) are
+not reset, and nothing reads a RAM location before writing it. Outstanding AXI
+transactions are abandoned, so the memory's responder must be reset with the
+block. ``idle`` is high when no packer holds a cell, every CB partition, the
+issue queue, the candidate register, the tracker, the RMW and AR address
+registers, the R and B registers, the W FIFO and the AW register are empty, and
+no readout burst is outstanding.
+
+4 Sizes
+=======
+
+The sizes are listed below, with the arithmetic behind each. The rate is 0.5
+beats per cycle each way, so one burst every 16 cycles, and each engine fills
+one burst every 64 cycles.
+
+=====================  =================  ============================================================
+Resource               Size               Reason
+=====================  =================  ============================================================
+RDB                    192 beats          Reserved from issue to the select stage of each beat: issue
+                       (24 bursts), 1W1R  1, arbitration up to 2, read latency 256, R register 1, RDB
+                                          write 1, rest of the burst 7, start 1, select 8, about 277
+                                          cycles or 139 beats. 192 beats cover read latency up to
+                                          about 360 cycles, and at least 144 beats are in flight
+Tracker                32 entries         An entry lives about 290 cycles without write latency, or
+                                          18 bursts. 32 entries leave about 200 cycles for the write
+                                          response
+CB partition           8 slots x 8 beats  A slot lives 64 cycles of filling plus about 290 cycles to
+                       per engine, 1W1R   its last select, 5.5 slots. 8 slots leave about 150 cycles
+                                          for hazard waits
+Issue queue            ``NUM_ENG`` x 8    One entry per CB slot, cannot overflow
+W FIFO                 4 beats            Three-stage credit loop plus one
+Completion registers   1 per engine       Emptied in at most ``NUM_ENG`` cycles, refilled after 64
+Frame counter sets     2                  At most two frames between queue entry and frame_done
+=====================  =================  ============================================================
+
+The CB partitions and the RDB are 1W1R RAMs (one write port, one read port,
+one-cycle read) behind a RAM wrapper, because each takes a write and a read in
+the same cycle at full rate. The CB is 256 beats in the large build and 64 in
+the small build. The small
+build keeps the same RDB and tracker, which its rate of 0.125 beats per cycle
+does not need.
+
+5 Pipeline Stages
+=================
+
+The register stages are listed below. Each fits 2.08 ns at the ASAP7 slow
+corner. The saturating add and the tracker compare each have their own stage,
+and no logic follows a macro output in its cycle except the engine select of the
+CB.
+
+======================  ===================================================================
+Stage                   Work in the cycle
+======================  ===================================================================
+D0 drain register       Accepted cell, tag and last captured
+D1 lane                 Cell into lane ``cell[2:0]`` of the beat register, slot allocation
+D2 CB write             Full beat written to the CB partition
+D3 completion           Burst descriptor into the completion register
+A1, A2, A3 address      g * T, unit index, base plus offset (once per unit)
+Q issue queue           Round-robin push, head into the candidate register
+C compare               Candidate address against every valid tracker entry, registered
+I issue                 Tracker allocation, RMW AR register, RDB reservation
+AR                      Round-robin AR output register
+R0, R1 read data        R register, then RDB write or ``m_rd`` output
+L0 select               Add path start, AW register, CB and RDB read addresses
+L1 macro output         CB beat (engine select) and RDB beat registered
+L2 saturating add       33-bit adds, saturation, write into the W FIFO, ``sat_event``
+W                       W FIFO head on ``m_axi_w*``
+B0, B1 response         B register, then tracker retirement and counter update
+F frame done            Completion test, registered ``frame_done``
+======================  ===================================================================
+
+6 Protocol Models
+=================
+
+Two Murphi models check the protocol and this pipeline. ``make model`` runs
+them. ``dv/protocol/model.mk`` holds two targets that the top Makefile can
+include: ``protocol-models`` runs each model with a limit of 300 s and reports
+its state count and time, and ``model-bugs`` applies each deliberate test bug of
+``dv/protocol/model_bugs.tsv`` to a copy of its model and runs the copy. Each
+verifier is generated by rumur and compiled with ``cc -O2 -mcx16``. None of
+these targets runs in CI. A single model is run by hand as follows.
+
+.. code-block:: sh
+
+   mkdir -p build/protocol
+   rumur --output build/protocol/hx_lta_pipe.c dv/protocol/hx_lta_pipe.m
+   cc -O2 -mcx16 -o build/protocol/hx_lta_pipe build/protocol/hx_lta_pipe.c -lpthread
+   build/protocol/hx_lta_pipe
+
+The verifier prints "No error found" and the state count, or an error with its
+trace, and exits with 1 on an error.
+
+Memory values are sums modulo 8. Memory starts with a garbage value, and the
+contributions differ per frame, engine and beat, so a lost update, an update
+counted twice, a first frame that adds to garbage and misplaced data all give a
+wrong sum. Idle fields are undefined. A finished run restarts, so only a state
+with no way forward counts as a deadlock (stuttering detection), and a liveness
+property requires that the finished state can be reached from every state.
+
+6.1 Message model
+-----------------
+
+``dv/protocol/hx_lta_msg.m`` has hx_dump, hx_lta and the memory exchange
+messages over in-order channels: AR (both IDs), R per ID, W and B. The sizes are
+3 integrations of 2 frames of one group, 2 regions and one burst per region.
+The third integration reuses region 0 after its readout. The memory serves reads
+in order within an ID and in any order across IDs and channels, and applies a
+write when it sends its response. A message that the receiving state does not
+expect is an error: read data with no read outstanding, a write response whose
+oldest entry is not written or is another burst, and a ``frame_done`` out of
+order or for a region that does not own the frame.
+
+The model checks: one tracker entry per address; each write response carries
+the exact partial sum; readout data is the exact integration sum; writes go only
+to a region in ACCUM or CLOSING that owns the burst; RMW reads only to such a
+region and readout reads only to a region in READOUT; at most one region in
+READOUT; and the liveness property.
+
+6.2 Pipeline model
+------------------
+
+``dv/protocol/hx_lta_pipe.m`` is this pipeline cycle by cycle, with every table of
+sections 3 and 4: packers and CB rings, completion registers and arbiter, issue
+queue, candidate and compare registers, tracker ring with its three pointers,
+RMW and AR address registers with round-robin arbitration, R register and RDB
+with its reservation, add path with select, macro output and add stages, W FIFO
+with credits, AW register, B register, frame counter sets, open frame and done
+frame. Every register is computed from the values before the edge. Each cycle,
+every engine's drain valid and one memory event are chosen freely. The memory
+events are AR ready, an R beat of ID 0, an R beat of ID 1, AW ready, W ready, a
+write response and the readout request. The memory takes a read's data when it
+accepts the address and applies a write when it sends the response, which gives
+a hazard the widest window to show.
+
+The sizes are 2 engines, 3 frames of one group (one first frame), one unit of one
+2-beat burst per engine and frame, 2 CB slots per engine, 2 tracker entries, an
+RDB of one burst, a W FIFO of 2 beats, 3 addresses and one 2-beat readout read.
+Frame 0 puts engine e on address e. Frames 1 and 2 either do the same or swap the
+engines' addresses, chosen at the start, so that a burst can collide with a
+burst of the other engine.
+
+The model checks: one tracker entry per address; no RMW read address while a
+write to it is outstanding; the tracker count equals its valid entries; CB
+writes only to allocated slots and slots freed in order; no read of a freed
+slot or of an empty RDB; no RMW read data without an outstanding read and no
+RDB overflow; W FIFO, issue queue and memory queues never overflow; every write
+response finds the oldest entry written and the memory holding the exact
+partial sum; readout data and RLAST exact; no counter set used by two frames;
+``frame_done`` only when every write of its frame is acknowledged; the exact sums
+in memory at the end; and the liveness property.
+
+6.3 Results
+-----------
+
+The results measured by ``protocol-models`` are listed below. The run used 8
+threads on a machine shared with other jobs.
+
+=============  =========  =========  ========
+Model          States     Time       Result
+=============  =========  =========  ========
+hx_lta_msg     394        below 1 s  No error
+hx_lta_pipe    531,418    192 s      No error
+=============  =========  =========  ========
+
+Most of the pipeline model's time is spent on the liveness property. The
+results of ``model-bugs`` are listed below. These are deliberate test bugs,
+applied to copies only.
+
+====================  ================================================  =========================================
+Bug                   Change                                            Result
+====================  ================================================  =========================================
+msg_no_hazard         Issue ignores the tracker                         Caught: one tracker entry per address
+msg_early_readout     CLOSING passes to READOUT without frame_done      Caught: write to a region that does not
+                                                                        own the burst
+pipe_no_compare       Issue ignores the compare result                  Caught: one tracker entry per address
+pipe_stale_compare    New candidate compared in the issue cycle         Missed, see 7.2
+pipe_no_barrier       No frame barrier                                  Caught: update lost
+pipe_no_window        No frame window                                   Caught: counter set still in use
+pipe_early_done       frame_done without zero outstanding count         Caught: frame_done before every write
+                                                                        was acknowledged
+pipe_no_reserve       RMW read issued without RDB reservation           Caught: read data buffer overflow
+pipe_partial_start    Add path starts on the first RDB beat             Caught: add path read an empty RDB
+====================  ================================================  =========================================
+
+6.4 What the models leave out
+-----------------------------
+
+The models leave out the following:
+
+1. packing of 8 cells into a beat (one drain transfer is one beat in the
+   pipeline model), units of more than one burst and frames of more than one
+   unit per engine;
+2. 4 engines, 8-beat bursts and the full sizes of section 4;
+3. two memory handshakes in one cycle (one memory event a cycle);
+4. saturation, ``sat_event`` and the address computation (values are modular
+   sums, addresses are small numbers);
+5. reset, ``idle``, response codes and readout bursts other than one;
+6. in the pipeline model, region states (the message model has them) and any
+   readout read of an address that RMW traffic uses.
+
+7 Findings and Decisions
+========================
+
+7.1 Findings
+------------
+
+The pipeline model found one fault in the first version of this
+microarchitecture, which had no frame barrier. Engine 1 drains its frame 0 and
+frame 1 bursts while engine 0 has drained nothing. Engine 1's frame 1 burst is
+on address 0, which is engine 0's frame 0 burst (addresses swapped). The
+tracker is empty, so the RMW read of address 0 issues and returns garbage.
+Engine 0's first-frame burst then waits for that entry and overwrites address 0
+after it, so frame 1's update is lost. The fix is the frame barrier (3.8).
+
+The message model needed no change to the protocol. In its first version
+``frame_done`` was a queued message and the queue overflowed. It is a pulse that
+hx_dump takes in the same cycle, and the model was corrected to match.
+
+7.2 Limits of the checks
+------------------------
+
+The deliberate bug pipe_stale_compare (a candidate that takes the compare
+result of the cycle in which the burst ahead of it is allocated) is not caught.
+It needs two adjacent bursts in the issue queue on one address, both issuing on
+consecutive cycles. With frames of one burst per engine the frame window
+prevents this in the model, and with real frames the two bursts are separated
+by a whole frame (at least 96 bursts). The design keeps the rule of 3.3 anyway.
+The formal proof of hx_lta (no read issued to an address with an unacknowledged
+write) is the place where this rule can be checked.
+
+The RDB reservation is only needed when the tracker holds more bursts than the
+RDB, which is the case at the sizes of section 4 (32 entries, 24 bursts) and in
+the pipeline model (2 entries, one burst).
+
+7.3 Decisions
+-------------
+
+The following were decided for this microarchitecture:
+
+1. A burst enters the issue queue when its last beat is in the CB, and its read
+   is issued only then. This keeps one descriptor per burst and costs CB space
+   that is sized for it.
+2. The CB is split per engine into rings, so slots are freed in order without a
+   free list and four engines write without arbitration.
+3. The sum is formed when the burst is written, from the CB and the RDB, so the
+   RDB and the CB each take one write and one read per beat and can be 1W1R RAMs.
+4. The tracker ring is also the write order queue. First-frame bursts take their
+   entry when they leave the issue queue, before their write address is issued.
+5. A compare result is used only if no entry was allocated since it was taken.
+6. All engines pass a frame barrier, so bursts of one address enter the queue in
+   frame order whatever the address mapping of each engine.
+7. Two frame counter sets and a window of two frames.
+8. The write address is issued when all of the burst's data is inside the unit.
+9. AR arbitration is round robin between RMW reads and readout reads.
+10. RRESP and BRESP are not used. Every response is taken as OKAY, and the bound
+    checker reports any other value.
+11. In the models, a read takes the memory's data when its address is accepted
+    and a write takes effect when its response is sent.
+
+8 Directed Test Cases
+=====================
+
+Each counterexample and each caught deliberate bug gives a directed test of the
+hx_lta unit. They are listed below.
+
+=====  ==================================================================================
+Test   Scenario and expected outcome
+=====  ==================================================================================
+DT1    Frame race (7.1). ``NUM_ENG`` 4. Engine 0 holds its drain valid low through frame 0
+       while engines 1 to 3 drain frame 0 and present frame 1. Engine 1's frame 1 unit has
+       the tile index of engine 0's frame 0 unit. ``s_drain_ready[1]`` stays low at the
+       first cell of frame 1 until engine 0's last frame 0 burst is queued, no RMW read of
+       that address appears before the write response of engine 0's burst, and memory
+       holds the exact sums.
+DT2    Hazard (msg_no_hazard, pipe_no_compare). One group, frames 0 and 1 on the same
+       units, the write response of each frame 0 burst held for more than 1,000 cycles.
+       No read of a burst address appears between its write and that write's response.
+DT3    Early frame_done (pipe_early_done, msg_early_readout). The write response of the
+       last burst of a frame is held while the other engines finish the frame.
+       ``frame_done`` pulses only after that response, once per frame, in order.
+DT4    Frame window (pipe_no_window). Three frames of one group, responses of frame 0
+       held until frame 2 is presented. ``s_drain_ready`` falls at the first cell of
+       frame 2 until ``frame_done`` of frame 0, and all three frames are exact.
+DT5    RDB full (pipe_no_reserve). R data held back (read latency 400 cycles) with the W
+       channel stalled. At most 192 RMW read beats are ever outstanding, RREADY stays
+       high and no data is lost.
+DT6    Partial burst (pipe_partial_start). R beats of RMW bursts arrive with gaps of one
+       to five cycles. AW of a burst is issued only after its eighth R beat, and its W
+       beats carry the exact sums.
+DT7    Readout interleave. A readout read of 8 beats is issued while RMW reads are
+       outstanding, and the memory interleaves R beats of IDs 0 and 1 beat by beat.
+       ``m_rd`` returns exactly the readout beats with ``m_rd_last`` on the last, and the
+       RMW sums are exact.
+=====  ==================================================================================
