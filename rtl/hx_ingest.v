@@ -214,6 +214,11 @@ module hx_ingest #(
   reg  [      ANT_W-1:0] packet_ant_reg;
   reg  [     BEAT_W-1:0] packet_beat_reg;
 
+  wire                   fill_start;
+  wire [ `HX_SLOT_W-1:0] fill_start_slot;
+  wire                   fill_done;
+  wire [ `HX_SLOT_W-1:0] fill_done_slot;
+
   assign decide = beat_valid_reg && beat_header_reg && !beat_reject_reg;
 
   hx_ingest_window #(
@@ -246,10 +251,10 @@ module hx_ingest #(
       .set_ant          (packet_ant_reg[ANT_INDEX_W-1:0]),
       .entry_open       (entry_open),
       .slot_free        (buf_slot_free),
-      .fill_start       (buf_fill_start),
-      .fill_start_slot  (buf_fill_start_slot),
-      .fill_done        (buf_fill_done),
-      .fill_done_slot   (buf_fill_done_slot),
+      .fill_start       (fill_start),
+      .fill_start_slot  (fill_start_slot),
+      .fill_done        (fill_done),
+      .fill_done_slot   (fill_done_slot),
       .push_valid       (push_valid),
       .push_stop        (push_stop),
       .push_t           (push_t),
@@ -262,6 +267,38 @@ module hx_ingest #(
       .frame_timeout    (frame_timeout),
       .frame_incomplete (frame_incomplete)
   );
+
+  // --------------------------------------------------------------------------
+  // Slot requests
+  // --------------------------------------------------------------------------
+  // Registered to keep the frame decision and the slot state update of
+  // hx_ftbuf in separate cycles. The next decision and the first payload write
+  // reach the frame buffer two cycles after a decision, so both see the new
+  // slot state.
+  reg                  fill_start_reg;
+  reg [`HX_SLOT_W-1:0] fill_start_slot_reg;
+  reg                  fill_done_reg;
+  reg [`HX_SLOT_W-1:0] fill_done_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_start_reg <= 1'b0;
+      fill_done_reg  <= 1'b0;
+    end else begin
+      fill_start_reg <= fill_start;
+      fill_done_reg  <= fill_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    fill_start_slot_reg <= fill_start_slot;
+    fill_done_slot_reg  <= fill_done_slot;
+  end
+
+  assign buf_fill_start      = fill_start_reg;
+  assign buf_fill_start_slot = fill_start_slot_reg;
+  assign buf_fill_done       = fill_done_reg;
+  assign buf_fill_done_slot  = fill_done_slot_reg;
 
   // --------------------------------------------------------------------------
   // Payload checks
