@@ -262,9 +262,9 @@ module hx_ftbuf #(
       localparam [1:0] LANE = lane;
       wire [MACRO_W-1:0] column;
 
-      if (HIGH_ANT != 0) begin : g_high
+      if (HIGH_ANT != 0) begin : g_column_high
         assign column = {read_high_reg, LANE, read_odd_reg};
-      end else begin : g_low
+      end else begin : g_column_low
         assign column = {LANE, read_odd_reg};
       end
 
