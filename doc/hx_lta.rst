@@ -254,9 +254,13 @@ the differences never wrap.
 The frame barrier (3.2, rule 2) keeps every burst of frame f ahead of every
 burst of frame f+1 in the issue queue. Without it, an engine that runs ahead can
 issue the RMW read of frame f+1 for an address whose frame f burst, from
-another engine, is not yet queued, and the update of frame f is lost (7.1). In
-lockstep operation the barrier holds an engine for a few cycles per frame at
-most. The frame window (3.2, rule 3) keeps a counter set from being reused
+another engine, is not yet queued, and the update of frame f is lost (7.1).
+The barrier never waits on an engine. hx_tile moves a unit to the shadow bank
+only after every engine's previous drain has finished, so when one engine
+presents frame f+1, every engine has already presented all of frame f. The
+barrier then waits only for the last bursts of frame f to reach the issue queue
+(drain register, lane, CB write, completion, arbitration and the open frame
+update), about 10 cycles per frame. The frame window (3.2, rule 3) keeps a counter set from being reused
 before its frame is done.
 
 3.9 Region handover
@@ -433,14 +437,15 @@ in memory at the end; and the liveness property.
 6.3 Results
 -----------
 
-The results measured by ``protocol-models`` are listed below. The run used 8
-threads on a machine shared with other jobs.
+The results measured by ``protocol-models`` are listed below. The runs used 8
+threads on a machine shared with other jobs, and the pipeline model took 177 s
+and 192 s in two runs.
 
 =============  =========  =========  ========
 Model          States     Time       Result
 =============  =========  =========  ========
 hx_lta_msg     394        below 1 s  No error
-hx_lta_pipe    531,418    192 s      No error
+hx_lta_pipe    531,418    177 s      No error
 =============  =========  =========  ========
 
 Most of the pipeline model's time is spent on the liveness property. The
@@ -503,9 +508,12 @@ hx_dump takes in the same cycle, and the model was corrected to match.
 The deliberate bug pipe_stale_compare (a candidate that takes the compare
 result of the cycle in which the burst ahead of it is allocated) is not caught.
 It needs two adjacent bursts in the issue queue on one address, both issuing on
-consecutive cycles. With frames of one burst per engine the frame window
-prevents this in the model, and with real frames the two bursts are separated
-by a whole frame (at least 96 bursts). The design keeps the rule of 3.3 anyway.
+consecutive cycles. In the model such a pair is the last burst of one frame and
+the first of the next, and the first of the two never waits in the candidate
+register long enough for the second to queue behind it (a first-frame burst has
+nothing to wait for, and a later frame is held back by the frame window). In
+real frames the last and first bursts of two frames are on different channels,
+so adjacent bursts never share an address. The design keeps the rule of 3.3 anyway.
 The formal proof of hx_lta (no read issued to an address with an unacknowledged
 write) is the place where this rule can be checked.
 
