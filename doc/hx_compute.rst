@@ -28,7 +28,10 @@ no bubble.
 ========
 
 The round figures of both builds are listed below. Busy cycles are those with
-``stage_en[HX_STAGE_LANE]`` high, per engine and frame, at 4 bits.
+``stage_en[HX_STAGE_LANE]`` high, per engine and frame, at 4 bits. ``make test``
+measures them on both builds (``test_back_to_back`` for full polarization,
+``test_parallel_hand`` for a mix of both modes) and finds them exact, with
+every stage enable high once per sample and no idle cycle between frames.
 
 ========================================  =========  =========
 Figure                                    Large      Small
@@ -150,8 +153,8 @@ toggle.
 7 Resources
 ===========
 
-The storage of both units follows from the structure and is listed below. No
-synthesis figure is given here, because no make target synthesizes these units
+The storage of both units is listed below. The figures are counted from the
+RTL structure, not measured, because no make target synthesizes these units
 alone.
 
 ==================================  ============  ============

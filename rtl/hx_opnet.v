@@ -67,6 +67,7 @@ module hx_opnet #(
   localparam TIME_BITS = 2 * `HX_SAMPLE4_W;
   localparam PHASE_W = `HX_CHUNK_W;
   localparam BUFFER_DEPTH = 2;
+  // One cycle from decision to rd_valid and one from rd_data to the FIFO output
   localparam DUE_DEPTH = `HX_FTBUF_RD_LATENCY + 2;
 
   localparam integer CHUNK_TIMES = `HX_CHUNK_TIMES;
@@ -236,19 +237,20 @@ module hx_opnet #(
     end
   end
 
-  wire              pop = advance & due_read_reg[DUE_DEPTH-1];
-  wire              chunk_full = advance & due_end_reg[DUE_DEPTH-1];
-  wire              pop_buffer = due_buffer_reg[DUE_DEPTH-1];
-  wire [QUAD_W-1:0] pop_quad = due_quad_reg[DUE_DEPTH-1];
+  wire                       pop = advance & due_read_reg[DUE_DEPTH-1];
+  wire                       chunk_full = advance & due_end_reg[DUE_DEPTH-1];
+  wire                       pop_buffer = due_buffer_reg[DUE_DEPTH-1];
+  wire [         QUAD_W-1:0] pop_quad = due_quad_reg[DUE_DEPTH-1];
 
+  // The return FIFO status is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              return_ready;
-  wire              return_valid;
-  wire [       2:0] return_count;
-  wire              return_full;
-  wire              return_empty;
+  wire                       return_ready;
+  wire                       return_valid;
+  wire [$clog2(DUE_DEPTH):0] return_count;
+  wire                       return_full;
+  wire                       return_empty;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [READ_W-1:0] return_data;
+  wire [         READ_W-1:0] return_data;
 
   hx_fifo #(
       .WIDTH  (READ_W),

@@ -15,7 +15,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import Event, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 
@@ -301,6 +301,14 @@ class ComputeBench:
                 await self.load(frame)
                 await self.command(frame)
 
+    async def send_watched(self, frames):
+        """Load and command frames under a cycle watchdog."""
+        limit = len(frames) * (self.num_ant * CHANNELS + 2 * SLOTS * TIMES) + 20000
+        try:
+            await with_timeout(self.send(frames), limit * CLOCK_NS, "ns")
+        except SimTimeoutError as error:
+            raise AssertionError(f"watchdog: frames not taken after {limit} cycles") from error
+
     # Monitor of drains, stage enables and slots
     async def monitor(self):
         dut = self.dut
@@ -417,7 +425,7 @@ class ComputeBench:
         limit = int(len(frames) * per_frame / backpressure) * 2 + 20000
         try:
             await with_timeout(self.done.wait(), limit * CLOCK_NS, "ns")
-        except Exception as error:
+        except SimTimeoutError as error:
             raise AssertionError(
                 f"watchdog: {len(self.pending)} units missing after {limit} cycles") from error
         for _ in range(50):
@@ -466,7 +474,7 @@ async def test_single_frame(dut):
     """One frame with every antenna, drained completely after the stream ends."""
     bench = await new_bench(dut, 1)
     frames = [Frame(bench.rng, bench.num_ant, group=3, region=1, first=1)]
-    await bench.send(frames)
+    await bench.send_watched(frames)
     await bench.finish(frames)
     engine = 0
     busy = bench.busy_last[engine] - bench.busy_first[engine] + 1
@@ -482,7 +490,7 @@ async def test_flagged_antennas(dut):
         Frame(bench.rng, num_ant, group=1, mask=random_mask(bench.random, num_ant, 5), first=0),
         Frame(bench.rng, num_ant, group=2, mask=[1 if a == 0 else 0 for a in range(num_ant)]),
     ]
-    await bench.send(frames)
+    await bench.send_watched(frames)
     await bench.finish(frames)
 
 
@@ -491,7 +499,7 @@ async def test_back_to_back(dut):
     """Three queued frames run with no bubble between units, rounds or frames."""
     bench = await new_bench(dut, 3)
     frames = [Frame(bench.rng, bench.num_ant, group=g, region=g % 2) for g in range(3)]
-    await bench.send(frames)
+    await bench.send_watched(frames)
     await bench.finish(frames)
     per_frame = bench.units_per_engine(FULL) * TIMES
     for engine in range(bench.num_eng):
@@ -510,7 +518,7 @@ async def test_drain_backpressure(dut):
         Frame(bench.rng, num_ant, group=5, mask=random_mask(bench.random, num_ant, 3)),
         Frame(bench.rng, num_ant, group=6),
     ]
-    await bench.send(frames)
+    await bench.send_watched(frames)
     await bench.finish(frames, backpressure=0.5)
     assert int(dut.freeze_count.value) > 0, "no freeze happened"
 
@@ -526,7 +534,7 @@ async def test_parallel_hand(dut):
         Frame(bench.rng, num_ant, group=8, mode=FULL),
         Frame(bench.rng, num_ant, group=9, mode=PARALLEL),
     ]
-    await bench.send(frames)
+    await bench.send_watched(frames)
     await bench.finish(frames)
     per_engine = sum(bench.units_per_engine(f.mode) for f in frames) * TIMES
     span = bench.busy_last[0] - bench.busy_first[0] + 1
@@ -548,7 +556,7 @@ async def test_reset_mid_traffic(dut):
     bench = await new_bench(dut, 7)
     num_ant = bench.num_ant
     frames = [Frame(bench.rng, num_ant, group=20), Frame(bench.rng, num_ant, group=21)]
-    await bench.send(frames)
+    await bench.send_watched(frames)
     for _ in range(3 * TIMES * 2):
         await RisingEdge(dut.clk)
     assert bench.units, "no unit finished before the reset"
@@ -582,3 +590,28 @@ async def test_reset_mid_traffic(dut):
     dut.load_ready_slot.value = 0
     dut.s_frm_valid.value = 0
     await bench.finish([after])
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random modes, masks, gaps between frames and drain backpressure."""
+    bench = await new_bench(dut, 8)
+    bench.ready_probability = 0.8
+    num_ant = bench.num_ant
+    frames = []
+    for index in range(4):
+        mode = bench.random.choice((FULL, PARALLEL))
+        flagged = bench.random.randrange(0, num_ant // 4)
+        frames.append(Frame(bench.rng, num_ant, group=30 + index, mode=mode,
+                            mask=random_mask(bench.random, num_ant, flagged),
+                            region=bench.random.randrange(2), first=bench.random.randrange(2)))
+
+    async def gapped():
+        for frame in frames:
+            await bench.load(frame)
+            for _ in range(bench.random.randrange(0, 3000)):
+                await RisingEdge(dut.clk)
+            await bench.command(frame)
+
+    cocotb.start_soon(gapped())
+    await bench.finish(frames, backpressure=0.5)
