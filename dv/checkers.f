@@ -5,3 +5,7 @@ dv/checkers/hx_ram_sp_checker.sv
 dv/checkers/hx_reset_sync_checker.sv
 dv/checkers/hx_clock_gate_checker.sv
 dv/checkers/hx_common_binds.sv
+dv/checkers/hx_tile_checker.sv
+dv/checkers/hx_tile_binds.sv
+dv/checkers/hx_output_checker.sv
+dv/checkers/hx_output_binds.sv

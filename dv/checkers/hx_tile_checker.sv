@@ -24,6 +24,18 @@ module hx_tile_checker #(
     input logic                      m_drain_last
 );
 
+  // Three edges after the first reset edge, every gated clock has latched its
+  // enable and the lane valids are known.
+  logic [2:0] reset_history;
+  wire reset_seen = reset_history[2];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[1:0], reset_history[0] | rst};
+  end
+
+
   localparam int NUM_CELLS = DIM * DIM;
   localparam int CELL_INDEX_W = 2 * $clog2(DIM);
   localparam int OPERANDS_W = 4 * `HX_OPERAND_W;
@@ -53,13 +65,13 @@ module hx_tile_checker #(
     wire [STAGE_COUNT_W-1:0] backlog = enable_count[s-1] - enable_count[s];
 
     assert_backlog_bound :
-    assert property (@(posedge clk) disable iff (rst) backlog <= 1);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) backlog <= 1);
 
     assert_enable_with_sample :
-    assert property (@(posedge clk) disable iff (rst) stage_en[s] |-> backlog == 1);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) stage_en[s] |-> backlog == 1);
 
     assert_no_partial_freeze :
-    assert property (@(posedge clk) disable iff (rst) (backlog == 1 && |stage_en) |-> stage_en[s]);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) (backlog == 1 && |stage_en) |-> stage_en[s]);
   end
 
   // --------------------------------------------------------------------------
@@ -111,13 +123,13 @@ module hx_tile_checker #(
   end
 
   assert_transfer_into_free_shadow :
-  assert property (@(posedge clk) disable iff (rst) transfer |-> remaining <= 1);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) transfer |-> remaining <= 1);
 
   assert_shadow_free_exact :
-  assert property (@(posedge clk) disable iff (rst) shadow_free == (remaining <= 1));
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) shadow_free == (remaining <= 1));
 
   assert_no_extra_cells :
-  assert property (@(posedge clk) disable iff (rst) m_drain_valid |-> pending_cells != 0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_drain_valid |-> pending_cells != 0);
 
   // --------------------------------------------------------------------------
   // Drain handshake
@@ -126,11 +138,11 @@ module hx_tile_checker #(
   assert property (@(posedge clk) rst |-> !m_drain_valid && !shadow_free);
 
   assert_valid_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_drain_valid && !m_drain_ready |=> m_drain_valid);
 
   assert_payload_stable :
-  assert property (@(posedge clk) disable iff (rst) m_drain_valid && !m_drain_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_drain_valid && !m_drain_ready |=> $stable(
       {m_drain_re, m_drain_im, m_drain_cell, m_drain_tag, m_drain_last}
   ));
 
@@ -138,7 +150,7 @@ module hx_tile_checker #(
   wire [`HX_LTA_W-ACC_W:0] im_top = m_drain_im[`HX_LTA_W-1:ACC_W-1];
 
   assert_sums_sign_extended :
-  assert property (@(posedge clk) disable iff (rst) m_drain_valid |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_drain_valid |->
       (&re_top || !(|re_top)) && (&im_top || !(|im_top)));
 
   logic [CELL_INDEX_W-1:0] expected_cell;
@@ -153,10 +165,10 @@ module hx_tile_checker #(
   end
 
   assert_cell_order :
-  assert property (@(posedge clk) disable iff (rst) handshake |-> m_drain_cell == expected_cell);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) handshake |-> m_drain_cell == expected_cell);
 
   assert_last_on_final_cell :
-  assert property (@(posedge clk) disable iff (rst) handshake |-> m_drain_last == expected_final);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) handshake |-> m_drain_last == expected_final);
 
   // --------------------------------------------------------------------------
   // Operand isolation and toggle counters
@@ -199,10 +211,12 @@ module hx_tile_checker #(
 
       wire [COUNT_W-1:0] flips = primed ? $countones(operands ^ operands_before) : '0;
 
+      // Before reset_seen the lane valids that gate the operand registers may
+      // still hold random values.
       always @(posedge clk) begin
         operands_before <= operands;
         may_load_before <= may_load;
-        primed          <= 1'b1;
+        primed          <= reset_seen;
         toggles         <= toggles + flips;
         if (!may_load_before) begin
           idle_toggles <= idle_toggles + flips;
