@@ -94,6 +94,26 @@ module hx_ftbuf_checker #(
   ));
   assign read_taken = |slot_read;
 
+  // State is random until a reset has been seen at two edges, because the
+  // first edge of the simulation may not reach the design
+  logic reset_seen;
+  logic reset_last;
+  logic inactive;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_last = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign inactive = rst || !reset_seen;
+
   always_ff @(posedge clk) begin
     prev_valid           <= !rst;
     prev_head            <= entry[0];
@@ -179,59 +199,59 @@ module hx_ftbuf_checker #(
   // --------------------------------------------------------------------------
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     a_write_in_fill :
-    assert property (@(posedge clk) disable iff (rst) slot_write[s] |-> state[s] == SLOT_FILL)
+    assert property (@(posedge clk) disable iff (inactive) slot_write[s] |-> state[s] == SLOT_FILL)
     else $error("write to slot %0d outside FILL", s);
 
     a_read_in_compute :
-    assert property (@(posedge clk) disable iff (rst) slot_read[s] |-> state[s] == SLOT_COMPUTE)
+    assert property (@(posedge clk) disable iff (inactive) slot_read[s] |-> state[s] == SLOT_COMPUTE)
     else $error("read of slot %0d outside COMPUTE", s);
 
     a_legal_step :
-    assert property (@(posedge clk) disable iff (rst) prev_valid |-> legal_step[s])
+    assert property (@(posedge clk) disable iff (inactive) prev_valid |-> legal_step[s])
     else $error("slot %0d took an illegal step", s);
 
     a_caused_step :
-    assert property (@(posedge clk) disable iff (rst) prev_valid |-> caused_step[s])
+    assert property (@(posedge clk) disable iff (inactive) prev_valid |-> caused_step[s])
     else $error("slot %0d changed without its request", s);
 
     a_ready_in_order :
-    assert property (@(posedge clk) disable iff (rst) prev_valid |-> from_head[s])
+    assert property (@(posedge clk) disable iff (inactive) prev_valid |-> from_head[s])
     else $error("slot %0d entered COMPUTE out of order", s);
   end
 
   a_no_double_release :
-  assert property (@(posedge clk) disable iff (rst) release_bad |=> access_error)
+  assert property (@(posedge clk) disable iff (inactive) release_bad |=> access_error)
   else $error("release of a slot outside COMPUTE not flagged");
 
   a_acquire_ready :
-  assert property (@(posedge clk) disable iff (rst) acquire_bad |=> access_error)
+  assert property (@(posedge clk) disable iff (inactive) acquire_bad |=> access_error)
   else $error("acquire of a slot that is not the READY head not flagged");
 
   a_queue_sound :
-  assert property (@(posedge clk) disable iff (rst) queue_sound)
+  assert property (@(posedge clk) disable iff (inactive) queue_sound)
   else $error("READY queue disagrees with the slot states");
 
   a_error_flag :
-  assert property (@(posedge clk) disable iff (rst) prev_valid |-> access_error == prev_bad_request)
+  assert property (@(posedge clk) disable iff (inactive) prev_valid |-> access_error == prev_bad_request)
   else $error("access_error disagrees with the requests");
 
   a_read_latency :
-  assert property (@(posedge clk) disable iff (rst) read_taken |-> ##READ_LATENCY rd_data_valid)
+  assert property (@(posedge clk) disable iff (inactive) read_taken |-> ##READ_LATENCY rd_data_valid)
   else $error("read data not returned after HX_FTBUF_RD_LATENCY cycles");
 
   a_read_data_valid :
-  assert property (@(posedge clk) disable iff (rst) rd_data_valid |-> $past(
+  assert property (@(posedge clk) disable iff (inactive) rd_data_valid |-> $past(
       read_taken, READ_LATENCY
   ))
   else $error("read data valid without a read");
 
   // Coverage of every slot step
   c_acquire :
-  cover property (@(posedge clk) disable iff (rst) acquire && !bad_request);
+  cover property (@(posedge clk) disable iff (inactive) acquire && !bad_request);
   c_release :
-  cover property (@(posedge clk) disable iff (rst) release_valid && !bad_request);
+  cover property (@(posedge clk) disable iff (inactive) release_valid && !bad_request);
   c_refused :
-  cover property (@(posedge clk) disable iff (rst) bad_request);
+  cover property (@(posedge clk) disable iff (inactive) bad_request);
 
 `endif
 

@@ -24,43 +24,63 @@ module hx_ingest_checker #(
     input logic [`HX_EV_FRAME_INCOMPLETE:0] events
 );
 
+  // State is random until a reset has been seen at two edges, because the
+  // first edge of the simulation may not reach the design
+  logic reset_seen;
+  logic reset_last;
+  logic inactive;
+
+  initial begin
+    reset_seen = 1'b0;
+    reset_last = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign inactive = rst || !reset_seen;
+
   // Input port ready outside reset only
   a_tready :
-  assert property (@(posedge clk) s_axis_tready == !rst)
+  assert property (@(posedge clk) disable iff (!reset_seen) s_axis_tready == !rst)
   else $error("s_axis_tready is not the inverse of reset");
 
   // The token queue never refuses a token
   a_queue_room :
-  assert property (@(posedge clk) disable iff (rst) push_valid |-> queue_ready)
+  assert property (@(posedge clk) disable iff (inactive) push_valid |-> queue_ready)
   else $error("token pushed into a full queue");
 
   // Frame decisions are never in consecutive cycles
   a_decide_spacing :
-  assert property (@(posedge clk) disable iff (rst) decide |=> !decide)
+  assert property (@(posedge clk) disable iff (inactive) decide |=> !decide)
   else $error("frame decisions in consecutive cycles");
 
   // A frame opens only on a FREE slot
   a_fill_free :
-  assert property (@(posedge clk) disable iff (rst) fill_start |-> slot_free[fill_start_slot])
+  assert property (@(posedge clk) disable iff (inactive) fill_start |-> slot_free[fill_start_slot])
   else $error("frame opened on a slot that is not FREE");
 
   // Two window entries never hold one key
   a_keys_distinct :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (inactive)
       entry_valid == 2'b11 |-> entry_t0 != entry_t1 || entry_group0 != entry_group1)
   else $error("two window entries hold one key");
 
   // At most one packet outcome per cycle
   a_one_outcome :
-  assert property (@(posedge clk) disable iff (rst) $onehot0(events[`HX_EV_STOPPED_PKT:0]))
+  assert property (@(posedge clk) disable iff (inactive) $onehot0(events[`HX_EV_STOPPED_PKT:0]))
   else $error("two packet outcomes in one cycle");
 
   // No window entry while stopped
   a_stopped_empty :
-  assert property (@(posedge clk) disable iff (rst) !running |-> entry_valid == 2'b00)
+  assert property (@(posedge clk) disable iff (inactive) !running |-> entry_valid == 2'b00)
   else $error("window entry while stopped");
 
   c_window_full :
-  cover property (@(posedge clk) disable iff (rst) entry_valid == 2'b11);
+  cover property (@(posedge clk) disable iff (inactive) entry_valid == 2'b11);
 
 endmodule

@@ -8,7 +8,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 
 from ingest_ref import D
 
@@ -71,7 +71,9 @@ class Tb:
         self.errors = []
         self.read_log = []
         self.read_issue = []
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        # Reset from time zero, before any checker samples the random state
+        dut.rst.value = 1
+        cocotb.start_soon(self._clock())
         for name in REQUESTS:
             getattr(dut, name).value = 0
         for name in ("fill_start_slot", "fill_done_slot", "acquire_slot", "release_slot",
@@ -80,6 +82,13 @@ class Tb:
             getattr(dut, name).value = 0
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(watchdog_cycles))
+
+    async def _clock(self):
+        # The first edge comes after reset is driven, so no checker samples
+        # the random power-up state outside reset
+        self.dut.clk.value = 0
+        await Timer(1, unit="ns")
+        await Clock(self.dut.clk, 2, unit="ns").start()
 
     async def _watchdog(self, cycles):
         await ClockCycles(self.dut.clk, cycles)

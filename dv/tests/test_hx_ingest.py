@@ -9,7 +9,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
@@ -90,8 +90,10 @@ class Tb:
         self.model = None
         self.read_checks = 0
 
+        # Reset from time zero, before any checker samples the random state
+        dut.rst.value = 1
         logging.getLogger("cocotb.hx_input_harness.s_axis").setLevel(logging.WARNING)
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        cocotb.start_soon(self._clock())
         self.source = None
         if use_source:
             self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
@@ -132,6 +134,13 @@ class Tb:
         dut.ahead_limit.value = self.model.ahead_limit
         dut.quorum.value = self.model.quorum
         return self.model
+
+    async def _clock(self):
+        # The first edge comes after reset is driven, so no checker samples
+        # the random power-up state outside reset
+        self.dut.clk.value = 0
+        await Timer(1, unit="ns")
+        await Clock(self.dut.clk, 2, unit="ns").start()
 
     async def _watchdog(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
@@ -676,8 +685,8 @@ async def test_short_packets(dut):
     tb.compute_enabled = False
     await tb.start()
     rng = tb.rng
-    for _ in range(300):
-        t = 50 + rng.randrange(12)
+    for index in range(300):
+        t = 50 + index // 25 + rng.randrange(-1, 2)
         group = rng.randrange(4)
         ant = rng.randrange(tb.num_ant)
         kind = rng.random()
