@@ -198,19 +198,21 @@ runner of ``make test``, on both builds.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  16     Complete frames, every header and payload rejection,
-``ingest_small``  16     timeout, timeout under a packet, straggler after timeout,
-                         duplicate behind an open frame, third frame, drops with
-                         tokens or slots held, anchor and quorum, restart with an
-                         earlier t, t across 2^32, reset in mid-packet with a header
-                         in the first cycle after it, random traffic, two-beat
-                         packets at full rate
-``ftbuf_large``   4      Ownership errors, READY order, release and request in one
-``ftbuf_small``   4      cycle, writes and reads every cycle on two slots
+``ingest_large``  17     Complete frames, every header and payload rejection,
+``ingest_small``  17     timeout, timeout and stop under a packet, straggler after
+                         timeout, duplicate behind an open frame, third frame, drops
+                         with tokens or slots held, anchor and quorum, restart with
+                         an earlier t, t across 2^32, reset in mid-packet with a
+                         header in the first cycle after it, random traffic,
+                         two-beat packets at full rate
+``ftbuf_large``   5      Ownership errors, READY order, release and request in one
+``ftbuf_small``   5      cycle, writes and reads every cycle on two slots, reset
+                         under reads and writes
 ================  =====  ===========================================================
 
-All 40 tests pass with the bound checkers (``hx_ftbuf_checker``,
-``hx_ingest_checker`` and the token handshake checker) enabled.
+All 44 tests pass with the bound checkers (``hx_ftbuf_checker``,
+``hx_ingest_checker`` and the token handshake checker) enabled. The ingest
+checker also requires the tokens of one run to leave in key order.
 
 ``dv/formal/hx_ftbuf_own.sby`` proves the ownership properties of
 ``hx_ftbuf_checker`` by k-induction (depth 8) on the small build with one-bit
@@ -218,5 +220,5 @@ words. They state that a write needs FILL and a read COMPUTE, that every slot
 step is legal and caused by its own request, that COMPUTE is entered only from
 the READY head, that a refused request raises ``access_error`` and that the
 READY queue holds exactly the READY slots, each once. ``make formal`` runs it,
-and the proof passes. The same properties run as concurrent assertions in every
-simulation.
+and the proof passes with that command line in about ten seconds. The same
+properties run as concurrent assertions in every simulation.

@@ -21,6 +21,11 @@ module hx_ingest_checker #(
     input logic [          `HX_GROUP_W-1:0] entry_group0,
     input logic [          `HX_GROUP_W-1:0] entry_group1,
     input logic                             running,
+    input logic                             tok_valid,
+    input logic                             tok_ready,
+    input logic                             tok_stop,
+    input logic [              `HX_T_W-1:0] tok_t,
+    input logic [          `HX_GROUP_W-1:0] tok_group,
     input logic [`HX_EV_FRAME_INCOMPLETE:0] events
 );
 
@@ -79,6 +84,32 @@ module hx_ingest_checker #(
   a_stopped_empty :
   assert property (@(posedge clk) disable iff (inactive) !running |-> entry_valid == 2'b00)
   else $error("window entry while stopped");
+
+  // Tokens of one run leave in key order
+  logic                   last_valid;
+  logic [    `HX_T_W-1:0] last_t;
+  logic [`HX_GROUP_W-1:0] last_group;
+  logic [    `HX_T_W-1:0] difference;
+  logic                   key_later;
+
+  assign difference = tok_t - last_t;
+  assign key_later = (tok_t != last_t && !difference[`HX_T_W-1]) ||
+      (tok_t == last_t && tok_group > last_group);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_valid <= 1'b0;
+    end else if (tok_valid && tok_ready) begin
+      last_valid <= !tok_stop;
+      last_t     <= tok_t;
+      last_group <= tok_group;
+    end
+  end
+
+  a_token_order :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && tok_ready && !tok_stop && last_valid |-> key_later)
+  else $error("token key %0d/%0d not later than the previous one", tok_t, tok_group);
 
   c_window_full :
   cover property (@(posedge clk) disable iff (inactive) entry_valid == 2'b11);

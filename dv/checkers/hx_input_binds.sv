@@ -45,6 +45,11 @@ bind hx_ingest hx_ingest_checker #(
     .entry_group0   (u_window.entry_group_reg[0]),
     .entry_group1   (u_window.entry_group_reg[1]),
     .running        (running),
+    .tok_valid      (m_tok_valid),
+    .tok_ready      (m_tok_ready),
+    .tok_stop       (m_tok_stop),
+    .tok_t          (m_tok_t),
+    .tok_group      (m_tok_group),
     .events         (events)
 );
 

@@ -148,6 +148,7 @@ class IngestRef:
         self.events = Counter()
         self.frame_data = {}
         self.outcomes = []
+        self.last_accepted = None
 
     @property
     def enable_mask(self):
@@ -160,7 +161,17 @@ class IngestRef:
         self.anchor = None
         self.candidate = None
 
-    def stop(self):
+    def stop(self, cycle=None):
+        # A stop closes the frames at once, so a packet still arriving is late
+        last = self.last_accepted
+        if cycle is not None and last is not None and cycle < last["end"]:
+            entry = last["entry"]
+            entry.bitmap.discard(last["ant"])
+            del self.frame_data[entry.key][last["ant"]]
+            self.events["PKT_ACCEPTED"] -= 1
+            self.events["LATE"] += 1
+            self.outcomes[-1] = "LATE"
+        self.last_accepted = None
         for entry in self.window:
             entry.closed = True
         self.retire()
@@ -277,6 +288,7 @@ class IngestRef:
                 break
         entry.bitmap.add(ant)
         self.frame_data.setdefault(key, {})[ant] = b"".join(b[0] for b in beats)
+        self.last_accepted = {"entry": entry, "ant": ant, "end": cycle + len(packet.beats)}
         if self.enabled <= entry.bitmap:
             entry.closed = True
         return "PKT_ACCEPTED"

@@ -326,3 +326,38 @@ async def test_full_rate(dut):
     tb.check_reads({4: 6})
     assert tb.errors == []
 
+
+
+@cocotb.test()
+async def test_reset_under_reads(dut):
+    """Reset while a slot is read and another filled: all FREE, no read data after."""
+    tb = Tb(dut)
+    await tb.reset()
+    await tb.expect_ok("fill_start", 1, FILL)
+    await tb.fill(1, salt=3)
+    await tb.expect_ok("fill_done", 1, READY)
+    await tb.expect_ok("acquire", 1, COMPUTE)
+    await tb.expect_ok("fill_start", 3, FILL)
+    for index, step in enumerate(tb.read_steps(1)[:20]):
+        tb.drive_read(*step)
+        tb.drive_write(3, index, 0, 0, salt=4)
+        await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    dut.rd_valid.value = 0
+    dut.wr_valid.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert tb.states() == [FREE] * NUM_SLOTS
+    assert int(dut.rd_data_valid.value) == 0 and int(dut.access_error.value) == 0
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    tb.read_log.clear()
+    tb.read_issue.clear()
+    # A request in the first cycle after reset is served
+    dut.fill_start.value = 1
+    dut.fill_start_slot.value = 1
+    await RisingEdge(dut.clk)
+    dut.fill_start.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert tb.states()[1] == FILL and int(dut.ready_valid.value) == 0
+    assert tb.read_log == []

@@ -451,6 +451,28 @@ async def test_timeout_under_packet(dut):
 
 
 @cocotb.test()
+async def test_stop_under_packet(dut):
+    """A stop closes the frame under a packet, which is late; later packets are stopped."""
+    tb = await setup(dut, quorum=1)
+    await tb.start()
+    await tb.frame(60, ants=range(4), wait=True)
+    await tb.send(tb.good(4, 60))
+    await ClockCycles(dut.clk, 15)
+    dut.run_stop.value = 1
+    await RisingEdge(dut.clk)
+    dut.run_stop.value = 0
+    tb.model.stop(tb.cycle)
+    assert tb.model.outcomes[-1] == "LATE"
+    await tb.source_idle()
+    assert await tb.send(tb.good(5, 60), wait=True) == "STOPPED_PKT"
+    await tb.drain()
+    await ClockCycles(dut.clk, 50)
+    tb.check()
+    assert int(dut.running.value) == 0
+    assert tb.tokens[0]["mask"] == 0xF and tb.tokens[-1] == {"stop": 1}
+
+
+@cocotb.test()
 async def test_straggler_after_timeout(dut):
     """A straggler after its frame timed out is late and gives no token."""
     timeout = 2 * frame_cycles(len(dut.ant_enable))
