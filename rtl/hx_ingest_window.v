@@ -89,6 +89,7 @@ module hx_ingest_window #(
   reg     [ NUM_ANT-1:0] bitmap_reg             [0:1];
   reg     [   CFG_W-1:0] entry_cfg_reg          [0:1];
   reg     [        31:0] timer_reg              [0:1];
+  reg     [         1:0] timer_done_reg;
   reg                    oldest_reg;
 
   reg                    hwm_valid_reg;
@@ -162,13 +163,15 @@ module hx_ingest_window #(
   generate
     for (e = 0; e < 2; e = e + 1) begin : g_close
       assign complete[e]       = &(bitmap_reg[e] | ~enabled);
-      assign timer_done[e]     = (timer_reg[e] == 32'd0);
       assign close_stop_now[e] = open[e] && (run_state_reg == RUN_STOPPING);
     end
   endgenerate
 
   // One timeout per cycle, so that every FRAME_TIMEOUT is a separate pulse
   assign close_complete_now = open & complete;
+  // The zero test of the timer is registered, out of the decision path
+  assign timer_done = timer_done_reg;
+
   assign close_timeout_now[0] = open[0] && timer_done[0] && !complete[0];
   assign close_timeout_now[1] = open[1] && timer_done[1] && !complete[1] && !close_timeout_now[0];
 
@@ -317,13 +320,15 @@ module hx_ingest_window #(
         bitmap_reg[k] <= {NUM_ANT{1'b0}};
         timer_reg[k]  <= 32'd0;
       end
+      timer_done_reg <= 2'b00;
     end else begin
 
       // Closes, timers and completed packets
       closed_reg <= closed_now;
       for (k = 0; k < 2; k = k + 1) begin
         if (open[k] && !timer_done[k]) begin
-          timer_reg[k] <= timer_reg[k] - TIMER_ONE;
+          timer_reg[k]      <= timer_reg[k] - TIMER_ONE;
+          timer_done_reg[k] <= (timer_reg[k] == TIMER_ONE);
         end
         if (set_valid && set_entry == k[0]) begin
           bitmap_reg[k][set_ant] <= 1'b1;
@@ -347,6 +352,7 @@ module hx_ingest_window #(
         entry_cfg_reg[new_entry]   <= cfg;
         bitmap_reg[new_entry]      <= {NUM_ANT{1'b0}};
         timer_reg[new_entry]       <= close_timeout;
+        timer_done_reg[new_entry]  <= (close_timeout == 32'd0);
         oldest_reg                 <= new_oldest ? new_entry : !new_entry;
       end
     end
