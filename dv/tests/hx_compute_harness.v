@@ -7,51 +7,51 @@ module hx_compute_harness #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT,
     parameter NUM_ENG = `HX_BUILD_NUM_ENG
 ) (
-    input  wire                               clk,
-    input  wire                               rst,
+    input  wire                              clk,
+    input  wire                              rst,
     // Frame command
-    input  wire                               s_frm_valid,
-    output wire                               s_frm_ready,
-    input  wire [             `HX_SLOT_W-1:0] s_frm_slot,
-    input  wire [            `HX_GROUP_W-1:0] s_frm_group,
-    input  wire [                NUM_ANT-1:0] s_frm_mask,
-    input  wire [              `HX_CFG_W-1:0] s_frm_cfg,
-    input  wire                               s_frm_region,
-    input  wire                               s_frm_first,
-    // Slot loading: the 16 chunk words of one antenna and channel
-    input  wire                               load_valid,
-    input  wire [             `HX_SLOT_W-1:0] load_slot,
-    input  wire [              `HX_ANT_W-1:0] load_ant,
-    input  wire [               `HX_CH_W-1:0] load_ch,
-    input  wire [CHUNKS*`HX_FTBUF_WORD_W-1:0] load_data,
-    input  wire                               load_ready_slot,
+    input  wire                              s_frm_valid,
+    output wire                              s_frm_ready,
+    input  wire [            `HX_SLOT_W-1:0] s_frm_slot,
+    input  wire [           `HX_GROUP_W-1:0] s_frm_group,
+    input  wire [               NUM_ANT-1:0] s_frm_mask,
+    input  wire [             `HX_CFG_W-1:0] s_frm_cfg,
+    input  wire                              s_frm_region,
+    input  wire                              s_frm_first,
+    // Slot loading through the ingest port of the frame buffer
+    input  wire                              load_start,
+    input  wire                              load_valid,
+    input  wire [            `HX_SLOT_W-1:0] load_slot,
+    input  wire [             `HX_ANT_W-1:0] load_ant,
+    input  wire [              `HX_CH_W-1:0] load_ch,
+    input  wire [           `HX_CHUNK_W-2:0] load_pair,
+    input  wire [    2*`HX_FTBUF_WORD_W-1:0] load_data,
+    input  wire                              load_done,
     // Drains
-    input  wire [                NUM_ENG-1:0] drain_ready,
-    output wire [                NUM_ENG-1:0] drain_valid,
-    output wire [      NUM_ENG*`HX_LTA_W-1:0] drain_re,
-    output wire [      NUM_ENG*`HX_LTA_W-1:0] drain_im,
-    output wire [ NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
-    output wire [     NUM_ENG*`HX_UTAG_W-1:0] drain_tag,
-    output wire [                NUM_ENG-1:0] drain_last,
+    input  wire [               NUM_ENG-1:0] drain_ready,
+    output wire [               NUM_ENG-1:0] drain_valid,
+    output wire [     NUM_ENG*`HX_LTA_W-1:0] drain_re,
+    output wire [     NUM_ENG*`HX_LTA_W-1:0] drain_im,
+    output wire [NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
+    output wire [    NUM_ENG*`HX_UTAG_W-1:0] drain_tag,
+    output wire [               NUM_ENG-1:0] drain_last,
     // Observation
-    output wire                               acquire,
-    output wire [             `HX_SLOT_W-1:0] acquire_slot,
-    output wire                               release_valid,
-    output wire [             `HX_SLOT_W-1:0] release_slot,
-    output wire [ NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
-    output wire [                NUM_ENG-1:0] engine_busy,
-    output wire                               advance,
-    output reg  [                       31:0] cycle_count,
-    output reg  [                       31:0] freeze_count,
-    output reg  [                       31:0] slot_errors,
-    output reg  [                       31:0] read_count
+    output wire                              acquire,
+    output wire [            `HX_SLOT_W-1:0] acquire_slot,
+    output wire                              release_valid,
+    output wire [            `HX_SLOT_W-1:0] release_slot,
+    output wire [NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
+    output wire [               NUM_ENG-1:0] engine_busy,
+    output wire                              advance,
+    output reg  [                      31:0] cycle_count,
+    output reg  [                      31:0] freeze_count,
+    output reg  [                      31:0] slot_errors,
+    output reg  [                      31:0] read_count
 );
 
-  localparam CHUNKS = `HX_CHUNKS_PER_CH;
   localparam SELECT_W = $clog2(2 * NUM_ANT / `HX_SIG_PER_BLOCK);
   localparam LANES_W = `HX_TILE_DIM * `HX_OPERAND_W;
   localparam SLOTS = `HX_NUM_SLOTS;
-  localparam WORDS = SLOTS * NUM_ANT * `HX_CH_PER_FRAME * CHUNKS;
   localparam WORD_W = `HX_FTBUF_WORD_W;
 
   // --------------------------------------------------------------------------
@@ -93,8 +93,8 @@ module hx_compute_harness #(
   wire [            `HX_CH_W-1:0] rd_ch;
   wire [         `HX_CHUNK_W-1:0] rd_chunk;
   wire                            rd_final;
-  reg  [`HX_READ_ANTS*WORD_W-1:0] rd_data;
-  reg                             rd_data_valid;
+  wire [`HX_READ_ANTS*WORD_W-1:0] rd_data;
+  wire                            rd_data_valid;
 
   wire [             NUM_ENG-1:0] lane_sample;
   wire                            lane_last;
@@ -235,67 +235,54 @@ module hx_compute_harness #(
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Frame buffer model
+  // Frame buffer
   // --------------------------------------------------------------------------
-  // Words are kept per slot, antenna, channel and chunk. Slots become READY
-  // in the order the test marks them, and every acquire, read and release is
-  // checked against the slot state.
-  reg [WORD_W-1:0] words[0:WORDS-1];
+  wire                              access_error;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                 SLOTS-1:0] slot_free;
+  wire [SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
+  wire                              ready_valid;
+  wire [            `HX_SLOT_W-1:0] ready_head;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  function integer word_index;
-    input integer slot;
-    input integer ant;
-    input integer ch;
-    input integer chunk;
-    word_index = ((slot * NUM_ANT + ant) * `HX_CH_PER_FRAME + ch) * CHUNKS + chunk;
-  endfunction
+  hx_ftbuf #(
+      .NUM_ANT(NUM_ANT)
+  ) u_ftbuf (
+      .clk            (clk),
+      .rst            (core_rst),
+      .fill_start     (load_start),
+      .fill_start_slot(load_slot),
+      .fill_done      (load_done),
+      .fill_done_slot (load_slot),
+      .wr_valid       (load_valid),
+      .wr_slot        (load_slot),
+      .wr_ant         (load_ant),
+      .wr_ch          (load_ch),
+      .wr_pair        (load_pair),
+      .wr_data        (load_data),
+      .slot_free      (slot_free),
+      .acquire        (acquire),
+      .acquire_slot   (acquire_slot),
+      .rd_valid       (rd_valid),
+      .rd_slot        (rd_slot),
+      .rd_quad        (rd_quad),
+      .rd_ch          (rd_ch),
+      .rd_chunk       (rd_chunk),
+      .rd_data        (rd_data),
+      .rd_data_valid  (rd_data_valid),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .slot_state     (slot_state),
+      .ready_valid    (ready_valid),
+      .ready_head     (ready_head),
+      .access_error   (access_error)
+  );
 
-  integer u;
-  always @(posedge clk) begin
-    if (load_valid) begin
-      for (u = 0; u < CHUNKS; u = u + 1) begin
-        words[word_index(load_slot, load_ant, load_ch, u)] <= load_data[u*WORD_W+:WORD_W];
-      end
-    end
-  end
-
-  // Read pipeline of HX_FTBUF_RD_LATENCY cycles
-  reg     [`HX_READ_ANTS*WORD_W-1:0] read_stage;
-  reg                                read_stage_valid;
-  integer                            i;
-
-  always @(posedge clk) begin
-    if (core_rst) begin
-      read_stage_valid <= 1'b0;
-      rd_data_valid    <= 1'b0;
-    end else begin
-      read_stage_valid <= rd_valid;
-      rd_data_valid    <= read_stage_valid;
-    end
-    if (rd_valid) begin
-      for (i = 0; i < `HX_READ_ANTS; i = i + 1) begin
-        read_stage[i*WORD_W+:WORD_W] <=
-            words[word_index(rd_slot, rd_quad*`HX_READ_ANTS+i, rd_ch, rd_chunk)];
-      end
-    end else begin
-      read_stage <= {`HX_READ_ANTS * WORD_W{1'bx}};
-    end
-    rd_data <= read_stage;
-  end
-
-  // Slot ownership
-  reg     [`HX_SLOT_STATE_W-1:0] slot_state  [0:SLOTS-1];
-  reg     [      `HX_SLOT_W-1:0] ready_queue [0:SLOTS-1];
-  integer                        ready_count;
-  integer                        queue_count;
-  integer                        k;
-
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (core_rst) begin
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        slot_state[k] <= `HX_SLOT_FREE;
-      end
-      ready_count  <= 0;
       slot_errors  <= 32'd0;
       read_count   <= 32'd0;
       cycle_count  <= 32'd0;
@@ -305,38 +292,11 @@ module hx_compute_harness #(
       if (!advance) begin
         freeze_count <= freeze_count + 32'd1;
       end
-      queue_count = ready_count;
-      if (acquire) begin
-        if (queue_count == 0 || ready_queue[0] != acquire_slot ||
-            slot_state[acquire_slot] != `HX_SLOT_READY) begin
-          slot_errors <= slot_errors + 32'd1;
-        end
-        slot_state[acquire_slot] <= `HX_SLOT_COMPUTE;
-        for (k = 0; k < SLOTS - 1; k = k + 1) begin
-          ready_queue[k] <= ready_queue[k+1];
-        end
-        queue_count = queue_count - 1;
+      if (access_error) begin
+        slot_errors <= slot_errors + 32'd1;
       end
-      if (load_ready_slot) begin
-        if (slot_state[load_slot] != `HX_SLOT_FREE) begin
-          slot_errors <= slot_errors + 32'd1;
-        end
-        slot_state[load_slot]    <= `HX_SLOT_READY;
-        ready_queue[queue_count] <= load_slot;
-        queue_count = queue_count + 1;
-      end
-      ready_count <= queue_count;
       if (rd_valid) begin
         read_count <= read_count + 32'd1;
-        if (slot_state[rd_slot] != `HX_SLOT_COMPUTE) begin
-          slot_errors <= slot_errors + 32'd1;
-        end
-      end
-      if (release_valid) begin
-        if (slot_state[release_slot] != `HX_SLOT_COMPUTE) begin
-          slot_errors <= slot_errors + 32'd1;
-        end
-        slot_state[release_slot] <= `HX_SLOT_FREE;
       end
     end
   end

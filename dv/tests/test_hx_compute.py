@@ -3,7 +3,7 @@
 # ============================================================================
 """Subsystem tests of hx_tsched, hx_opnet and hx_tile.
 
-A behavioural frame buffer in the harness holds the frames. Expected cell
+The frames are written into hx_ftbuf through its ingest port. Expected cell
 sums come from NumPy einsum over the unflagged samples of each frame.
 """
 
@@ -27,6 +27,9 @@ def _suite_sources():
     sources = [
         "rtl/hx_clock_gate.v",
         "rtl/hx_fifo.v",
+        "rtl/hx_ram_macro.v",
+        "rtl/hx_ram_sp.v",
+        "rtl/hx_ftbuf.v",
         "rtl/hx_tsched_tiles.v",
         "rtl/hx_tsched.v",
         "rtl/hx_opnet.v",
@@ -44,6 +47,9 @@ def _suite_sources():
             if text:
                 listed.add(text)
     for checker in (
+        "dv/checkers/hx_ftbuf_checker.sv",
+        "dv/checkers/hx_ingest_checker.sv",
+        "dv/checkers/hx_input_binds.sv",
         "dv/checkers/hx_tile_checker.sv",
         "dv/checkers/hx_tile_binds.sv",
         "dv/checkers/hx_compute_checker.sv",
@@ -218,7 +224,8 @@ class ComputeBench:
         dut.rst.value = 1
         dut.s_frm_valid.value = 0
         dut.load_valid.value = 0
-        dut.load_ready_slot.value = 0
+        dut.load_start.value = 0
+        dut.load_done.value = 0
         dut.drain_ready.value = (1 << self.num_eng) - 1
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         for _ in range(5):
@@ -243,16 +250,27 @@ class ComputeBench:
 
     # Frame buffer and frame commands
     async def load_words(self, frame):
+        """Write a frame into its slot, FREE to FILL to READY."""
         dut = self.dut
+        dut.load_slot.value = frame.slot
+        dut.load_start.value = 1
+        await RisingEdge(dut.clk)
+        dut.load_start.value = 0
+        pair_mask = (1 << (2 * WORD_W)) - 1
         for ant in range(self.num_ant):
             for ch in range(CHANNELS):
-                dut.load_valid.value = 1
-                dut.load_slot.value = frame.slot
-                dut.load_ant.value = ant
-                dut.load_ch.value = ch
-                dut.load_data.value = frame.words(ant, ch)
-                await RisingEdge(dut.clk)
+                words = frame.words(ant, ch)
+                for pair in range(CHUNKS // 2):
+                    dut.load_valid.value = 1
+                    dut.load_ant.value = ant
+                    dut.load_ch.value = ch
+                    dut.load_pair.value = pair
+                    dut.load_data.value = (words >> (2 * WORD_W * pair)) & pair_mask
+                    await RisingEdge(dut.clk)
         dut.load_valid.value = 0
+        dut.load_done.value = 1
+        await RisingEdge(dut.clk)
+        dut.load_done.value = 0
 
     async def load(self, frame):
         dut = self.dut
@@ -262,9 +280,6 @@ class ComputeBench:
             await RisingEdge(dut.clk)
         frame.slot = self.free_slots.pop(0)
         await self.load_words(frame)
-        dut.load_ready_slot.value = 1
-        await RisingEdge(dut.clk)
-        dut.load_ready_slot.value = 0
 
     def expect(self, frame):
         for (tile, ch), sums in frame.expected().items():
@@ -552,7 +567,7 @@ async def test_slot_reuse(dut):
 
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
-    """Reset while engines compute and drain, then a frame in the first cycle after."""
+    """Reset while engines compute and drain, then a new frame from the first cycle after."""
     bench = await new_bench(dut, 7)
     num_ant = bench.num_ant
     frames = [Frame(bench.rng, num_ant, group=20), Frame(bench.rng, num_ant, group=21)]
@@ -561,34 +576,22 @@ async def test_reset_mid_traffic(dut):
         await RisingEdge(dut.clk)
     assert bench.units, "no unit finished before the reset"
 
-    # Reset while the next frame is loaded into slot 0
     dut.rst.value = 1
-    await RisingEdge(dut.clk)
-    bench.clear()
-    after = Frame(bench.rng, num_ant, group=22, mask=random_mask(bench.random, num_ant, 1))
-    after.slot = bench.free_slots.pop(0)
-    await bench.load_words(after)
-    for _ in range(3):
+    for _ in range(4):
         await RisingEdge(dut.clk)
-    assert not int(dut.drain_valid.value)
-
-    # Slot ready and frame command in the first cycle after reset
-    bench.expect(after)
-    dut.rst.value = 0
-    dut.load_slot.value = after.slot
-    dut.load_ready_slot.value = 1
-    dut.s_frm_slot.value = after.slot
-    dut.s_frm_group.value = after.group
-    dut.s_frm_mask.value = sum(bit << a for a, bit in enumerate(after.mask))
-    dut.s_frm_cfg.value = after.cfg()
-    dut.s_frm_region.value = after.region
-    dut.s_frm_first.value = after.first
-    dut.s_frm_valid.value = 1
+    bench.clear()
     await ReadOnly()
-    assert int(dut.s_frm_ready.value), "frame command refused in the first cycle after reset"
+    assert not int(dut.drain_valid.value), "drain valid during reset"
     await RisingEdge(dut.clk)
-    dut.load_ready_slot.value = 0
-    dut.s_frm_valid.value = 0
+
+    # The frame buffer takes the slot and the scheduler is ready in the
+    # first cycle after reset
+    after = Frame(bench.rng, num_ant, group=22, mask=random_mask(bench.random, num_ant, 1))
+    dut.rst.value = 0
+    cocotb.start_soon(bench.send_watched([after]))
+    await ReadOnly()
+    assert int(dut.load_start.value), "slot not started in the first cycle after reset"
+    assert int(dut.s_frm_ready.value), "frame command refused in the first cycle after reset"
     await bench.finish([after])
 
 
