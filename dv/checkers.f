@@ -9,3 +9,8 @@ dv/checkers/hx_tile_checker.sv
 dv/checkers/hx_tile_binds.sv
 dv/checkers/hx_output_checker.sv
 dv/checkers/hx_output_binds.sv
+dv/checkers/hx_ftbuf_checker.sv
+dv/checkers/hx_ingest_checker.sv
+dv/checkers/hx_input_binds.sv
+dv/checkers/hx_compute_checker.sv
+dv/checkers/hx_compute_binds.sv

@@ -186,6 +186,11 @@ def build_spec(suite, tests, build_root, rtl_root, make_jobs):
     defines.update(suite.get("defines", {}))
     if suite.get("checkers", True):
         sources.extend(checker_files())
+    # A checker named by a suite and by the common list is compiled once
+    unique = {}
+    for source in sources:
+        unique.setdefault(str((ROOT / source).resolve()), source)
+    sources = list(unique.values())
     seed = suite_seed(suite)
     return {
         "name": suite["name"],
