@@ -6,3 +6,23 @@ rtl/hx_ram_macro.v
 rtl/hx_ram_sp.v
 rtl/hx_fifo.v
 rtl/hx_reg_slice.v
+rtl/hx_csr.v
+rtl/hx_ingest_window.v
+rtl/hx_ingest.v
+rtl/hx_ftbuf.v
+rtl/hx_dump.v
+rtl/hx_wgt.v
+rtl/hx_tsched_tiles.v
+rtl/hx_tsched.v
+rtl/hx_opnet.v
+rtl/hx_tile_cell.v
+rtl/hx_tile_drain.v
+rtl/hx_tile.v
+rtl/hx_lta_ram.v
+rtl/hx_lta_pack.v
+rtl/hx_lta_issue.v
+rtl/hx_lta_datapath.v
+rtl/hx_lta_axi.v
+rtl/hx_lta.v
+rtl/hx_readout.v
+rtl/hx_xeng.v

@@ -1,0 +1,703 @@
+// ============================================================================
+// hx_xeng.v : Holbrook-XENG X-engine top level
+// ============================================================================
+`include "hx_defs.vh"
+
+module hx_xeng #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter NUM_ENG = `HX_BUILD_NUM_ENG
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    output wire                         irq,
+    // Input packets
+    input  wire [       `HX_AXIS_W-1:0] s_axis_tdata,
+    input  wire [  `HX_AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire                         s_axis_tlast,
+    input  wire                         s_axis_tvalid,
+    output wire                         s_axis_tready,
+    // Output packets
+    output wire [       `HX_AXIS_W-1:0] m_axis_tdata,
+    output wire [  `HX_AXIS_KEEP_W-1:0] m_axis_tkeep,
+    output wire                         m_axis_tlast,
+    output wire                         m_axis_tvalid,
+    input  wire                         m_axis_tready,
+    // External memory
+    output wire [     `HX_AXI_ID_W-1:0] m_axi_awid,
+    output wire [   `HX_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                  7:0] m_axi_awlen,
+    output wire [                  2:0] m_axi_awsize,
+    output wire [                  1:0] m_axi_awburst,
+    output wire                         m_axi_awlock,
+    output wire [                  3:0] m_axi_awcache,
+    output wire [                  2:0] m_axi_awprot,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [   `HX_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [   `HX_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                         m_axi_wlast,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    input  wire [     `HX_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                  1:0] m_axi_bresp,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
+    output wire [     `HX_AXI_ID_W-1:0] m_axi_arid,
+    output wire [   `HX_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                  7:0] m_axi_arlen,
+    output wire [                  2:0] m_axi_arsize,
+    output wire [                  1:0] m_axi_arburst,
+    output wire                         m_axi_arlock,
+    output wire [                  3:0] m_axi_arcache,
+    output wire [                  2:0] m_axi_arprot,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    input  wire [     `HX_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [   `HX_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire [                  1:0] m_axi_rresp,
+    input  wire                         m_axi_rlast,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
+    // Registers
+    input  wire [  `HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                  2:0] s_axil_awprot,
+    input  wire                         s_axil_awvalid,
+    output wire                         s_axil_awready,
+    input  wire [  `HX_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [`HX_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  wire                         s_axil_wvalid,
+    output wire                         s_axil_wready,
+    output wire [                  1:0] s_axil_bresp,
+    output wire                         s_axil_bvalid,
+    input  wire                         s_axil_bready,
+    input  wire [  `HX_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                  2:0] s_axil_arprot,
+    input  wire                         s_axil_arvalid,
+    output wire                         s_axil_arready,
+    output wire [  `HX_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                  1:0] s_axil_rresp,
+    output wire                         s_axil_rvalid,
+    input  wire                         s_axil_rready
+);
+
+  // --------------------------------------------------------------------------
+  // Build check
+  // --------------------------------------------------------------------------
+  localparam LARGE = (NUM_ANT == `HX_LARGE_NUM_ANT) && (NUM_ENG == `HX_LARGE_NUM_ENG);
+  localparam SMALL = (NUM_ANT == `HX_SMALL_NUM_ANT) && (NUM_ENG == `HX_SMALL_NUM_ENG);
+  localparam SELECT_W = $clog2(2 * NUM_ANT / `HX_SIG_PER_BLOCK);
+  localparam LANES_W = `HX_TILE_DIM * `HX_OPERAND_W;
+
+  generate
+    if (!LARGE && !SMALL) begin : g_illegal_build
+      // Only the large and small builds exist; any other pair stops elaboration
+      hx_illegal_build_parameters illegal_build ();
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  wire rst;
+
+  hx_reset_sync reset_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rst  (rst)
+  );
+
+  // --------------------------------------------------------------------------
+  // Interconnect
+  // --------------------------------------------------------------------------
+  // Control and static configuration
+  wire                                          run_start;
+  wire                                          run_stop;
+  wire [                         `HX_CFG_W-1:0] cfg_active;
+  wire [                           NUM_ANT-1:0] ant_enable_active;
+  wire [                    `HX_AXI_ADDR_W-1:0] region0_base;
+  wire [                    `HX_AXI_ADDR_W-1:0] region1_base;
+  wire [                                  31:0] close_timeout;
+  wire [                                   7:0] ahead_limit;
+  wire [                                   6:0] quorum;
+  wire                                          stop_done;
+  wire                                          sweep_busy;
+  wire [`HX_NUM_REGIONS*`HX_REGION_STATE_W-1:0] region_state;
+  wire [                    `HX_NUM_EVENTS-1:0] events;
+  wire [                           NUM_ENG-1:0] engine_busy;
+  wire                                          ingest_running;
+
+  // Ingest to frame buffer
+  wire                                          buf_fill_start;
+  wire [                        `HX_SLOT_W-1:0] buf_fill_start_slot;
+  wire                                          buf_fill_done;
+  wire [                        `HX_SLOT_W-1:0] buf_fill_done_slot;
+  wire                                          buf_wr_valid;
+  wire [                        `HX_SLOT_W-1:0] buf_wr_slot;
+  wire [                         `HX_ANT_W-1:0] buf_wr_ant;
+  wire [                          `HX_CH_W-1:0] buf_wr_ch;
+  wire [                       `HX_CHUNK_W-2:0] buf_wr_pair;
+  wire [                        `HX_AXIS_W-1:0] buf_wr_data;
+  wire [                     `HX_NUM_SLOTS-1:0] buf_slot_free;
+  wire [    `HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
+  wire                                          slot_ready_valid;
+  wire [                        `HX_SLOT_W-1:0] slot_ready_head;
+  wire                                          slot_access_error;
+
+  // Frame tokens
+  wire                                          tok_valid;
+  wire                                          tok_ready;
+  wire                                          tok_stop;
+  wire [                           `HX_T_W-1:0] tok_t;
+  wire [                       `HX_GROUP_W-1:0] tok_group;
+  wire [                        `HX_SLOT_W-1:0] tok_slot;
+  wire [                           NUM_ANT-1:0] tok_mask;
+  wire [                         `HX_CFG_W-1:0] tok_cfg;
+
+  // Frame commands
+  wire                                          frm_valid;
+  wire                                          frm_ready;
+  wire [                        `HX_SLOT_W-1:0] frm_slot;
+  wire [                       `HX_GROUP_W-1:0] frm_group;
+  wire [                           NUM_ANT-1:0] frm_mask;
+  wire [                         `HX_CFG_W-1:0] frm_cfg;
+  wire                                          frm_region;
+  wire                                          frm_first;
+
+  // Frame buffer compute port
+  wire                                          acquire;
+  wire [                        `HX_SLOT_W-1:0] acquire_slot;
+  wire                                          release_valid;
+  wire [                        `HX_SLOT_W-1:0] release_slot;
+  wire                                          rd_valid;
+  wire [                        `HX_SLOT_W-1:0] rd_slot;
+  wire [                         `HX_ANT_W-3:0] rd_quad;
+  wire [                          `HX_CH_W-1:0] rd_ch;
+  wire [                       `HX_CHUNK_W-1:0] rd_chunk;
+  wire                                          rd_final;
+  wire [    `HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data;
+  wire                                          rd_data_valid;
+
+  // Scheduler to operand network
+  wire                                          chunk_valid;
+  wire                                          chunk_ready;
+  wire [                        `HX_SLOT_W-1:0] chunk_slot;
+  wire [                          `HX_CH_W-1:0] chunk_ch;
+  wire [                       `HX_CHUNK_W-1:0] chunk_index;
+  wire                                          chunk_first;
+  wire                                          chunk_last;
+  wire                                          chunk_final;
+  wire                                          chunk_mode;
+  wire [                       `HX_SHIFT_W-1:0] chunk_shift;
+  wire [                           NUM_ANT-1:0] chunk_mask;
+  wire [                           NUM_ENG-1:0] chunk_active;
+  wire [                  NUM_ENG*SELECT_W-1:0] chunk_row_select;
+  wire [                  NUM_ENG*SELECT_W-1:0] chunk_col_select;
+  wire [                NUM_ENG*`HX_UTAG_W-1:0] chunk_tag;
+  wire [                           NUM_ENG-1:0] lane_sample;
+  wire                                          lane_last;
+  wire                                          advance;
+
+  // Engine inputs
+  wire [            NUM_ENG*`HX_NUM_STAGES-1:0] stage_en;
+  wire [                   NUM_ENG*LANES_W-1:0] row_re;
+  wire [                   NUM_ENG*LANES_W-1:0] row_im;
+  wire [                   NUM_ENG*LANES_W-1:0] col_re;
+  wire [                   NUM_ENG*LANES_W-1:0] col_im;
+  wire [              NUM_ENG*`HX_TILE_DIM-1:0] row_valid;
+  wire [              NUM_ENG*`HX_TILE_DIM-1:0] col_valid;
+  wire [                NUM_ENG*`HX_UTAG_W-1:0] lane_tag;
+  wire                                          lane_first_pass;
+  wire                                          lane_last_pass;
+  wire [                       `HX_SHIFT_W-1:0] lane_shift;
+  wire [                           NUM_ENG-1:0] shadow_free;
+
+  // Engine drains
+  wire [                           NUM_ENG-1:0] drain_valid;
+  wire [                           NUM_ENG-1:0] drain_ready;
+  wire [                 NUM_ENG*`HX_LTA_W-1:0] drain_re;
+  wire [                 NUM_ENG*`HX_LTA_W-1:0] drain_im;
+  wire [            NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell;
+  wire [                NUM_ENG*`HX_UTAG_W-1:0] drain_tag;
+  wire [                           NUM_ENG-1:0] drain_last;
+
+  // Accumulator to integration control and readout
+  wire                                          frame_done;
+  wire                                          sat_event;
+  wire                                          sat_region;
+  wire [                       `HX_GROUP_W-1:0] sat_group;
+  wire                                          ro_rd_valid;
+  wire                                          ro_rd_ready;
+  wire [                    `HX_AXI_ADDR_W-1:0] ro_rd_addr;
+  wire [                                   7:0] ro_rd_len;
+  wire                                          ro_data_valid;
+  wire [                    `HX_AXI_DATA_W-1:0] ro_data;
+  wire                                          ro_data_last;
+  wire                                          lta_idle;
+
+  // Integration control, weights and readout
+  wire                                          update_valid;
+  wire                                          update_ready;
+  wire                                          update_region;
+  wire [                       `HX_GROUP_W-1:0] update_group;
+  wire [                           NUM_ANT-1:0] update_mask;
+  wire                                          wgt_update_busy;
+  wire                                          wgt_read_busy;
+  wire                                          wgt_sweep_busy;
+  wire                                          region_valid;
+  wire                                          region_id;
+  wire [                           `HX_T_W-1:0] region_index;
+  wire [                         `HX_CFG_W-1:0] region_cfg;
+  wire                                          region_done;
+  wire                                          info_valid;
+  wire                                          info_ready;
+  wire [                       `HX_GROUP_W-1:0] info_group;
+  wire [                 `HX_FRAME_COUNT_W-1:0] info_frames;
+  wire                                          info_saturated;
+  wire                                          weight_read_valid;
+  wire                                          weight_read_ready;
+  wire                                          weight_read_region;
+  wire [                       `HX_GROUP_W-1:0] weight_read_group;
+  wire                                          weight_valid;
+  wire                                          weight_ready;
+  wire [                        `HX_AXIS_W-1:0] weight_data;
+  wire                                          weight_last;
+  wire                                          token_held;
+  wire                                          integration_sent;
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  hx_csr #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) csr (
+      .clk              (clk),
+      .rst              (rst),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .irq              (irq),
+      .run_start        (run_start),
+      .run_stop         (run_stop),
+      .cfg_active       (cfg_active),
+      .ant_enable_active(ant_enable_active),
+      .region0_base     (region0_base),
+      .region1_base     (region1_base),
+      .close_timeout    (close_timeout),
+      .ahead_limit      (ahead_limit),
+      .quorum           (quorum),
+      .stop_done        (stop_done),
+      .sweep_busy       (sweep_busy),
+      .region_state     (region_state),
+      .events           (events),
+      .engine_busy      (engine_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Input path
+  // --------------------------------------------------------------------------
+  hx_ingest #(
+      .NUM_ANT(NUM_ANT)
+  ) ingest (
+      .clk                (clk),
+      .rst                (rst),
+      .s_axis_tdata       (s_axis_tdata),
+      .s_axis_tkeep       (s_axis_tkeep),
+      .s_axis_tlast       (s_axis_tlast),
+      .s_axis_tvalid      (s_axis_tvalid),
+      .s_axis_tready      (s_axis_tready),
+      .run_start          (run_start),
+      .run_stop           (run_stop),
+      .cfg                (cfg_active),
+      .ant_enable         (ant_enable_active),
+      .close_timeout      (close_timeout),
+      .ahead_limit        (ahead_limit),
+      .quorum             (quorum),
+      .running            (ingest_running),
+      .buf_fill_start     (buf_fill_start),
+      .buf_fill_start_slot(buf_fill_start_slot),
+      .buf_fill_done      (buf_fill_done),
+      .buf_fill_done_slot (buf_fill_done_slot),
+      .buf_wr_valid       (buf_wr_valid),
+      .buf_wr_slot        (buf_wr_slot),
+      .buf_wr_ant         (buf_wr_ant),
+      .buf_wr_ch          (buf_wr_ch),
+      .buf_wr_pair        (buf_wr_pair),
+      .buf_wr_data        (buf_wr_data),
+      .buf_slot_free      (buf_slot_free),
+      .m_tok_valid        (tok_valid),
+      .m_tok_ready        (tok_ready),
+      .m_tok_stop         (tok_stop),
+      .m_tok_t            (tok_t),
+      .m_tok_group        (tok_group),
+      .m_tok_slot         (tok_slot),
+      .m_tok_mask         (tok_mask),
+      .m_tok_cfg          (tok_cfg),
+      .events             (events[`HX_EV_FRAME_INCOMPLETE:0])
+  );
+
+  hx_ftbuf #(
+      .NUM_ANT(NUM_ANT)
+  ) ftbuf (
+      .clk            (clk),
+      .rst            (rst),
+      .fill_start     (buf_fill_start),
+      .fill_start_slot(buf_fill_start_slot),
+      .fill_done      (buf_fill_done),
+      .fill_done_slot (buf_fill_done_slot),
+      .wr_valid       (buf_wr_valid),
+      .wr_slot        (buf_wr_slot),
+      .wr_ant         (buf_wr_ant),
+      .wr_ch          (buf_wr_ch),
+      .wr_pair        (buf_wr_pair),
+      .wr_data        (buf_wr_data),
+      .slot_free      (buf_slot_free),
+      .acquire        (acquire),
+      .acquire_slot   (acquire_slot),
+      .rd_valid       (rd_valid),
+      .rd_slot        (rd_slot),
+      .rd_quad        (rd_quad),
+      .rd_ch          (rd_ch),
+      .rd_chunk       (rd_chunk),
+      .rd_data        (rd_data),
+      .rd_data_valid  (rd_data_valid),
+      .release_valid  (release_valid),
+      .release_slot   (release_slot),
+      .slot_state     (slot_state),
+      .ready_valid    (slot_ready_valid),
+      .ready_head     (slot_ready_head),
+      .access_error   (slot_access_error)
+  );
+
+  // --------------------------------------------------------------------------
+  // Integration control
+  // --------------------------------------------------------------------------
+  hx_dump #(
+      .NUM_ANT(NUM_ANT)
+  ) dump (
+      .clk            (clk),
+      .rst            (rst),
+      .s_tok_valid    (tok_valid),
+      .s_tok_ready    (tok_ready),
+      .s_tok_stop     (tok_stop),
+      .s_tok_t        (tok_t),
+      .s_tok_group    (tok_group),
+      .s_tok_slot     (tok_slot),
+      .s_tok_mask     (tok_mask),
+      .s_tok_cfg      (tok_cfg),
+      .m_frm_valid    (frm_valid),
+      .m_frm_ready    (frm_ready),
+      .m_frm_slot     (frm_slot),
+      .m_frm_group    (frm_group),
+      .m_frm_mask     (frm_mask),
+      .m_frm_cfg      (frm_cfg),
+      .m_frm_region   (frm_region),
+      .m_frm_first    (frm_first),
+      .frame_done     (frame_done),
+      .sat_event      (sat_event),
+      .sat_region     (sat_region),
+      .sat_group      (sat_group),
+      .m_update_valid (update_valid),
+      .m_update_ready (update_ready),
+      .m_update_region(update_region),
+      .m_update_group (update_group),
+      .m_update_mask  (update_mask),
+      .wgt_update_busy(wgt_update_busy),
+      .wgt_sweep_busy (wgt_sweep_busy),
+      .m_region_valid (region_valid),
+      .m_region_id    (region_id),
+      .m_region_index (region_index),
+      .m_region_cfg   (region_cfg),
+      .region_done    (region_done),
+      .s_info_valid   (info_valid),
+      .s_info_ready   (info_ready),
+      .s_info_group   (info_group),
+      .info_frames    (info_frames),
+      .info_saturated (info_saturated),
+      .stop_done      (stop_done),
+      .sweep_busy     (sweep_busy),
+      .region_state   (region_state),
+      .token_held     (token_held)
+  );
+
+  hx_wgt #(
+      .NUM_ANT(NUM_ANT)
+  ) wgt (
+      .clk            (clk),
+      .rst            (rst),
+      .s_update_valid (update_valid),
+      .s_update_ready (update_ready),
+      .s_update_region(update_region),
+      .s_update_group (update_group),
+      .s_update_mask  (update_mask),
+      .s_read_valid   (weight_read_valid),
+      .s_read_ready   (weight_read_ready),
+      .s_read_region  (weight_read_region),
+      .s_read_group   (weight_read_group),
+      .m_weight_valid (weight_valid),
+      .m_weight_ready (weight_ready),
+      .m_weight_data  (weight_data),
+      .m_weight_last  (weight_last),
+      .update_busy    (wgt_update_busy),
+      .read_busy      (wgt_read_busy),
+      .sweep_busy     (wgt_sweep_busy)
+  );
+
+  // --------------------------------------------------------------------------
+  // Compute path
+  // --------------------------------------------------------------------------
+  hx_tsched #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) tsched (
+      .clk               (clk),
+      .rst               (rst),
+      .s_frm_valid       (frm_valid),
+      .s_frm_ready       (frm_ready),
+      .s_frm_slot        (frm_slot),
+      .s_frm_group       (frm_group),
+      .s_frm_mask        (frm_mask),
+      .s_frm_cfg         (frm_cfg),
+      .s_frm_region      (frm_region),
+      .s_frm_first       (frm_first),
+      .acquire           (acquire),
+      .acquire_slot      (acquire_slot),
+      .release_valid     (release_valid),
+      .release_slot      (release_slot),
+      .rd_valid          (rd_valid),
+      .rd_slot           (rd_slot),
+      .rd_final          (rd_final),
+      .m_chunk_valid     (chunk_valid),
+      .m_chunk_ready     (chunk_ready),
+      .m_chunk_slot      (chunk_slot),
+      .m_chunk_ch        (chunk_ch),
+      .m_chunk_index     (chunk_index),
+      .m_chunk_first     (chunk_first),
+      .m_chunk_last      (chunk_last),
+      .m_chunk_final     (chunk_final),
+      .m_chunk_mode      (chunk_mode),
+      .m_chunk_shift     (chunk_shift),
+      .m_chunk_mask      (chunk_mask),
+      .m_chunk_active    (chunk_active),
+      .m_chunk_row_select(chunk_row_select),
+      .m_chunk_col_select(chunk_col_select),
+      .m_chunk_tag       (chunk_tag),
+      .lane_sample       (lane_sample),
+      .lane_last         (lane_last),
+      .advance           (advance),
+      .stage_en          (stage_en),
+      .shadow_free       (shadow_free),
+      .engine_busy       (engine_busy)
+  );
+
+  hx_opnet #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) opnet (
+      .clk               (clk),
+      .rst               (rst),
+      .advance           (advance),
+      .s_chunk_valid     (chunk_valid),
+      .s_chunk_ready     (chunk_ready),
+      .s_chunk_slot      (chunk_slot),
+      .s_chunk_ch        (chunk_ch),
+      .s_chunk_index     (chunk_index),
+      .s_chunk_first     (chunk_first),
+      .s_chunk_last      (chunk_last),
+      .s_chunk_final     (chunk_final),
+      .s_chunk_mode      (chunk_mode),
+      .s_chunk_shift     (chunk_shift),
+      .s_chunk_mask      (chunk_mask),
+      .s_chunk_active    (chunk_active),
+      .s_chunk_row_select(chunk_row_select),
+      .s_chunk_col_select(chunk_col_select),
+      .s_chunk_tag       (chunk_tag),
+      .rd_valid          (rd_valid),
+      .rd_slot           (rd_slot),
+      .rd_quad           (rd_quad),
+      .rd_ch             (rd_ch),
+      .rd_chunk          (rd_chunk),
+      .rd_final          (rd_final),
+      .rd_data           (rd_data),
+      .rd_data_valid     (rd_data_valid),
+      .lane_sample       (lane_sample),
+      .lane_last         (lane_last),
+      .row_re            (row_re),
+      .row_im            (row_im),
+      .col_re            (col_re),
+      .col_im            (col_im),
+      .row_valid         (row_valid),
+      .col_valid         (col_valid),
+      .tag               (lane_tag),
+      .first             (lane_first_pass),
+      .last              (lane_last_pass),
+      .shift             (lane_shift)
+  );
+
+  genvar e;
+  generate
+    for (e = 0; e < NUM_ENG; e = e + 1) begin : g_engine
+      hx_tile engine (
+          .clk          (clk),
+          .rst          (rst),
+          .stage_en     (stage_en[e*`HX_NUM_STAGES+:`HX_NUM_STAGES]),
+          .s_row_re     (row_re[e*LANES_W+:LANES_W]),
+          .s_row_im     (row_im[e*LANES_W+:LANES_W]),
+          .s_col_re     (col_re[e*LANES_W+:LANES_W]),
+          .s_col_im     (col_im[e*LANES_W+:LANES_W]),
+          .s_row_valid  (row_valid[e*`HX_TILE_DIM+:`HX_TILE_DIM]),
+          .s_col_valid  (col_valid[e*`HX_TILE_DIM+:`HX_TILE_DIM]),
+          .s_first      (lane_first_pass),
+          .s_last       (lane_last_pass),
+          .s_shift      (lane_shift),
+          .s_tag        (lane_tag[e*`HX_UTAG_W+:`HX_UTAG_W]),
+          .shadow_free  (shadow_free[e]),
+          .m_drain_valid(drain_valid[e]),
+          .m_drain_ready(drain_ready[e]),
+          .m_drain_re   (drain_re[e*`HX_LTA_W+:`HX_LTA_W]),
+          .m_drain_im   (drain_im[e*`HX_LTA_W+:`HX_LTA_W]),
+          .m_drain_cell (drain_cell[e*`HX_CELL_IDX_W+:`HX_CELL_IDX_W]),
+          .m_drain_tag  (drain_tag[e*`HX_UTAG_W+:`HX_UTAG_W]),
+          .m_drain_last (drain_last[e])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Long-term accumulator
+  // --------------------------------------------------------------------------
+  hx_lta #(
+      .NUM_ENG(NUM_ENG)
+  ) lta (
+      .clk          (clk),
+      .rst          (rst),
+      .s_drain_valid(drain_valid),
+      .s_drain_ready(drain_ready),
+      .s_drain_re   (drain_re),
+      .s_drain_im   (drain_im),
+      .s_drain_cell (drain_cell),
+      .s_drain_tag  (drain_tag),
+      .s_drain_last (drain_last),
+      .region0_base (region0_base),
+      .region1_base (region1_base),
+      .frame_done   (frame_done),
+      .sat_event    (sat_event),
+      .sat_region   (sat_region),
+      .sat_group    (sat_group),
+      .s_rd_valid   (ro_rd_valid),
+      .s_rd_ready   (ro_rd_ready),
+      .s_rd_addr    (ro_rd_addr),
+      .s_rd_len     (ro_rd_len),
+      .m_rd_valid   (ro_data_valid),
+      .m_rd_data    (ro_data),
+      .m_rd_last    (ro_data_last),
+      .idle         (lta_idle),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock (m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready)
+  );
+
+  // --------------------------------------------------------------------------
+  // Readout
+  // --------------------------------------------------------------------------
+  hx_readout #(
+      .NUM_ANT(NUM_ANT)
+  ) readout (
+      .clk             (clk),
+      .rst             (rst),
+      .m_axis_tdata    (m_axis_tdata),
+      .m_axis_tkeep    (m_axis_tkeep),
+      .m_axis_tlast    (m_axis_tlast),
+      .m_axis_tvalid   (m_axis_tvalid),
+      .m_axis_tready   (m_axis_tready),
+      .m_rd_valid      (ro_rd_valid),
+      .m_rd_ready      (ro_rd_ready),
+      .m_rd_addr       (ro_rd_addr),
+      .m_rd_len        (ro_rd_len),
+      .s_rd_valid      (ro_data_valid),
+      .s_rd_data       (ro_data),
+      .s_rd_last       (ro_data_last),
+      .region0_base    (region0_base),
+      .region1_base    (region1_base),
+      .s_region_valid  (region_valid),
+      .s_region_id     (region_id),
+      .s_region_index  (region_index),
+      .s_region_cfg    (region_cfg),
+      .region_done     (region_done),
+      .m_info_valid    (info_valid),
+      .m_info_ready    (info_ready),
+      .m_info_group    (info_group),
+      .info_frames     (info_frames),
+      .info_saturated  (info_saturated),
+      .m_read_valid    (weight_read_valid),
+      .m_read_ready    (weight_read_ready),
+      .m_read_region   (weight_read_region),
+      .m_read_group    (weight_read_group),
+      .s_weight_valid  (weight_valid),
+      .s_weight_ready  (weight_ready),
+      .s_weight_data   (weight_data),
+      .s_weight_last   (weight_last),
+      .weight_read_busy(wgt_read_busy),
+      .integration_sent(integration_sent)
+  );
+
+  // --------------------------------------------------------------------------
+  // Events
+  // --------------------------------------------------------------------------
+  assign events[`HX_EV_SATURATION]       = sat_event;
+  assign events[`HX_EV_INTEGRATION_SENT] = integration_sent;
+  assign events[`HX_EV_TOKEN_HELD]       = token_held;
+
+  // Status outputs used only by the bound checkers and the tests
+  wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,
+                         slot_access_error};
+
+endmodule
