@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, mutants, model and formal targets
+# Makefile : lint, test, elab, mutants, model, formal, synth and pnr targets
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -28,7 +28,7 @@ define require_top
 	@test -f $(TOP_RTL) || { echo "$@: $(TOP_RTL) is missing, so the shipped builds cannot be checked"; exit 1; }
 endef
 
-.PHONY: ci lint test elab mutants model formal clean
+.PHONY: ci lint test elab mutants model formal synth pnr clean
 
 # ----------------------------------------------------------------------------
 # CI
@@ -138,6 +138,48 @@ formal:
 	  done; \
 	  if [ $$status -ne 0 ]; then echo "formal: $$name failed, see $(BUILD_DIR)/formal/$$name.log"; exit 1; fi; \
 	done
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout (outside CI)
+# ----------------------------------------------------------------------------
+FLOW_HOME   ?= /opt/orfs/flow
+SYN_DIR     := $(BUILD_DIR)/syn
+DESIGN      ?= hx_tile
+TILE_DIM    ?= 4
+NUM_CORES   ?= 4
+
+# Yosys abc hangs with a long TMPDIR and TERM unset, so both are pinned here.
+ORFS = TMPDIR=/tmp TERM=$${TERM:-dumb} $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(NUM_CORES) \
+  TILE_DIM=$(TILE_DIM)
+
+synth:
+	$(call require,yosys openroad)
+	$(call require_top)
+	@mkdir -p $(SYN_DIR)
+	@for build in $(BUILDS); do \
+	  echo "synth: hx_xeng, $$build build"; \
+	  log=$(SYN_DIR)/hx_xeng_$$build.log; \
+	  $(PYTHON) syn/report.py script synth > $(SYN_DIR)/synth_corners.tcl; \
+	  { $(ORFS) DESIGN=hx_xeng BUILD=$$build synth && \
+	    $(ORFS) DESIGN=hx_xeng BUILD=$$build run RUN_SCRIPT=$(CURDIR)/$(SYN_DIR)/synth_corners.tcl \
+	      RUN_LOG_NAME_STEM=1_corners; } > $$log 2>&1 || \
+	    { tail -20 $$log; echo "synth: $$build failed, see $$log"; exit 1; }; \
+	  $(PYTHON) syn/report.py summary synth $(SYN_DIR) hx_xeng_$$build; \
+	done
+
+pnr:
+	$(call require,yosys openroad klayout)
+	@mkdir -p $(SYN_DIR)
+	@name=$(DESIGN)$(if $(filter hx_tile,$(DESIGN)),_dim$(TILE_DIM)); \
+	echo "pnr: $$name"; \
+	log=$(SYN_DIR)/$$name.log; \
+	$(PYTHON) syn/report.py script finish > $(SYN_DIR)/finish_corners.tcl; \
+	{ $(ORFS) DESIGN=$(DESIGN) finish && \
+	  $(ORFS) DESIGN=$(DESIGN) run RUN_SCRIPT=$(CURDIR)/$(SYN_DIR)/finish_corners.tcl \
+	    RUN_LOG_NAME_STEM=6_corners; } > $$log 2>&1 || \
+	  { tail -20 $$log; echo "pnr: $$name failed, see $$log"; exit 1; }; \
+	$(PYTHON) syn/report.py summary finish $(SYN_DIR) $$name
 
 # ----------------------------------------------------------------------------
 # Clean

@@ -1,0 +1,87 @@
+# ============================================================================
+# config.mk : OpenROAD flow setup for the Holbrook-XENG blocks
+# ============================================================================
+# Passed as DESIGN_CONFIG, with DESIGN set to hx_tile, hx_lta or hx_xeng.
+
+DESIGN       ?= hx_tile
+BUILD        ?= small
+TILE_DIM     ?= 4
+REPO_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+RTL_DIR      := $(REPO_ROOT)/rtl
+MACRO_DIR     = $(PLATFORM_DIR)
+
+export PLATFORM          = asap7
+export DESIGN_NAME       = $(DESIGN)
+
+# ----------------------------------------------------------------------------
+# Sources per block
+# ----------------------------------------------------------------------------
+COMMON_RTL   = $(RTL_DIR)/hx_reset_sync.v \
+               $(RTL_DIR)/hx_clock_gate.v \
+               $(RTL_DIR)/hx_ram_macro.v \
+               $(RTL_DIR)/hx_ram_sp.v \
+               $(RTL_DIR)/hx_fifo.v \
+               $(RTL_DIR)/hx_reg_slice.v
+
+ifeq ($(DESIGN),hx_tile)
+export DESIGN_NICKNAME    = hx_tile_dim$(TILE_DIM)
+export VERILOG_FILES      = $(RTL_DIR)/hx_clock_gate.v \
+                            $(RTL_DIR)/hx_tile_cell.v \
+                            $(RTL_DIR)/hx_tile_drain.v \
+                            $(RTL_DIR)/hx_tile.v
+export VERILOG_TOP_PARAMS = DIM $(TILE_DIM)
+export CORE_UTILIZATION   = 45
+export PLACE_DENSITY      = 0.60
+else ifeq ($(DESIGN),hx_lta)
+export DESIGN_NICKNAME    = hx_lta
+export VERILOG_FILES      = $(COMMON_RTL) $(sort $(wildcard $(RTL_DIR)/hx_lta*.v))
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.60
+else ifeq ($(DESIGN),hx_xeng)
+# The whole block is synthesized and timed only, never placed
+export DESIGN_NICKNAME    = hx_xeng_$(BUILD)
+export VERILOG_FILES      = $(addprefix $(REPO_ROOT)/, \
+                              $(shell grep -E '^[^+/].*\.v$$' $(RTL_DIR)/hx_xeng_$(BUILD).f))
+export CORE_UTILIZATION   = 40
+else
+$(error config.mk: unknown DESIGN $(DESIGN), expected hx_tile, hx_lta or hx_xeng)
+endif
+
+BUILD_DEFINE = $(if $(filter large,$(BUILD)),HX_BUILD_LARGE,HX_BUILD_SMALL)
+
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+export VERILOG_DEFINES      = -D HX_ASAP7 -D HX_USE_MACROS -D $(BUILD_DEFINE)
+export SDC_FILE             = $(REPO_ROOT)/syn/constraints.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ----------------------------------------------------------------------------
+# SRAM macros
+# ----------------------------------------------------------------------------
+MACROS                = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
+                        fakeram7_256x32 fakeram7_256x34 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(MACRO_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+# Setup is closed at the slow corner and hold at both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan and routing
+# ----------------------------------------------------------------------------
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export TNS_END_PERCENT   = 100

@@ -1,0 +1,216 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : synthesis and layout figures from the flow reports
+# ============================================================================
+import json
+import re
+import sys
+from pathlib import Path
+
+USAGE = "usage: report.py script STAGE | report.py summary STAGE WORK_HOME NAME"
+PLATFORM = "asap7"
+CORNERS = ("WC", "BC")
+
+# ----------------------------------------------------------------------------
+# Corner report script
+# ----------------------------------------------------------------------------
+# Before placement the reset nets are still unbuffered, so their slew is
+# meaningless and paths from the reset sources are left out of the synth
+# figures. Placement buffers them and the finish figures time them in full.
+SYNTH_SCRIPT = """\
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+set reset_sources [concat [get_ports -quiet {rst rst_n}] \\
+  [get_cells -quiet -hierarchical *reset_sync*]]
+if {[llength $reset_sources] > 0} {
+  set_false_path -from $reset_sources
+}
+"""
+
+FINISH_SCRIPT = """\
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+"""
+
+REPORT_SCRIPT = """\
+set report_file $::env(REPORTS_DIR)/{stage}_corners.rpt
+set out [open $report_file w]
+foreach corner {{{corners}}} {{
+  foreach {{check min_max}} {{setup max hold min}} {{
+    set slack [sta::format_time [sta::worst_slack_scene $corner $min_max] 1]
+    puts $out "corner $corner $check $slack"
+  }}
+}}
+close $out
+foreach corner {{{corners}}} {{
+  report_checks -path_delay max -scenes $corner -fields {{slew cap fanout}} \\
+    -digits 1 >> $report_file
+  report_checks -path_delay min -scenes $corner -digits 1 >> $report_file
+}}
+"""
+
+
+def corner_script(stage):
+    head = {"synth": SYNTH_SCRIPT, "finish": FINISH_SCRIPT}[stage]
+    return head + REPORT_SCRIPT.format(stage=stage, corners=" ".join(CORNERS))
+
+
+# ----------------------------------------------------------------------------
+# Readers
+# ----------------------------------------------------------------------------
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return path.read_text(errors="replace")
+
+
+def read_metrics(path):
+    try:
+        return json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: not JSON ({error})") from error
+
+
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"{path}: no {key}")
+    return metrics[key]
+
+
+def synth_stat(path):
+    text = read_text(path)
+    cells = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.MULTILINE)
+    area = re.search(r"Chip area for (?:module|top module) '\\?\S+': ([\d.]+)", text)
+    if not cells or not area:
+        raise ReportError(f"{path}: no cell count or chip area")
+    macros = {}
+    for name, count in re.findall(r"^\s*(\d+)\s+\S+\s+(fakeram7_\w+)\s*$", text, re.MULTILINE):
+        macros[count] = int(name)
+    return int(cells.group(1)), float(area.group(1)), macros
+
+
+def corner_slacks(path):
+    text = read_text(path)
+    slacks = {}
+    for corner, check, value in re.findall(r"^corner (\S+) (setup|hold) (\S+)$", text, re.MULTILINE):
+        try:
+            slacks[(corner, check)] = float(value)
+        except ValueError as error:
+            raise ReportError(f"{path}: slack '{value}' of {corner} {check} unreadable") from error
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path}: no {check} slack at {corner}")
+    return slacks
+
+
+def worst_paths(path):
+    """Start point, end point and slack of each path in the corner report."""
+    text = read_text(path)
+    paths = []
+    for block in re.split(r"(?=^Startpoint: )", text, flags=re.MULTILINE)[1:]:
+        start = re.search(r"^Startpoint: (\S+)", block, re.MULTILINE)
+        end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+        kind = re.search(r"^Path Type: (\S+)", block, re.MULTILINE)
+        corner = re.search(r"^Corner: (\S+)", block, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.MULTILINE)
+        if not (start and end and kind and slack):
+            raise ReportError(f"{path}: path report without start, end or slack")
+        paths.append(
+            (
+                corner.group(1) if corner else "?",
+                kind.group(1),
+                start.group(1),
+                end.group(1),
+                float(slack.group(1)),
+            )
+        )
+    if len(paths) != 2 * len(CORNERS):
+        raise ReportError(f"{path}: {len(paths)} path reports, expected {2 * len(CORNERS)}")
+    return paths
+
+
+# ----------------------------------------------------------------------------
+# Summaries
+# ----------------------------------------------------------------------------
+def print_timing(corners_path, judge_hold):
+    slacks = corner_slacks(corners_path)
+    failed = False
+    print(f"  {'corner':<8}{'setup slack (ps)':>18}{'hold slack (ps)':>18}")
+    for corner in CORNERS:
+        setup = slacks[(corner, "setup")]
+        hold = slacks[(corner, "hold")]
+        print(f"  {corner:<8}{setup:>18.1f}{hold:>18.1f}")
+        failed |= setup < 0 or (judge_hold and hold < 0)
+    for corner, kind, start, end, slack in worst_paths(corners_path):
+        print(f"  worst {kind} path at {corner}: {start} -> {end}, slack {slack:.1f} ps")
+    return failed
+
+
+def summary_synth(reports, logs, name):
+    cells, area, macros = synth_stat(reports / "synth_stat.txt")
+    print(f"{name}: synthesis")
+    print(f"  cells     {cells}")
+    print(f"  area      {area:.1f} um^2")
+    for macro, count in sorted(macros.items()):
+        print(f"  macro     {macro} x {count}")
+    # Hold is repaired only after clock tree synthesis, so it is shown here
+    # but does not fail the run.
+    failed = print_timing(reports / "synth_corners.rpt", judge_hold=False)
+    print("  hold slack before clock tree synthesis is not judged")
+    return failed
+
+
+def summary_finish(reports, logs, name):
+    final = logs / "6_report.json"
+    route = logs / "5_2_route.json"
+    final_metrics = read_metrics(final)
+    route_metrics = read_metrics(route)
+    cells = metric(final_metrics, "finish__design__instance__count__stdcell", final)
+    area = metric(final_metrics, "finish__design__instance__area__stdcell", final)
+    utilization = metric(final_metrics, "finish__design__instance__utilization", final)
+    drc = metric(route_metrics, "detailedroute__route__drc_errors", route)
+    unrouted = metric(final_metrics, "finish__timing__drv__floating__nets", final)
+    read_text(reports / "5_route_drc.rpt")
+
+    print(f"{name}: layout")
+    print(f"  cells          {cells}")
+    print(f"  cell area      {area:.1f} um^2")
+    print(f"  utilization    {100 * utilization:.1f} %")
+    print(f"  router DRC     {drc}")
+    print(f"  floating nets  {unrouted}")
+    failed = print_timing(reports / "finish_corners.rpt", judge_hold=True)
+    return failed or drc != 0 or unrouted != 0
+
+
+def main(argv):
+    if len(argv) == 3 and argv[1] == "script" and argv[2] in ("synth", "finish"):
+        sys.stdout.write(corner_script(argv[2]))
+        return 0
+    if len(argv) != 5 or argv[1] != "summary" or argv[2] not in ("synth", "finish"):
+        print(USAGE, file=sys.stderr)
+        return 2
+    stage, work_home, name = argv[2], Path(argv[3]), argv[4]
+    reports = work_home / "reports" / PLATFORM / name / "base"
+    logs = work_home / "logs" / PLATFORM / name / "base"
+    summary = summary_synth if stage == "synth" else summary_finish
+    try:
+        failed = summary(reports, logs, name)
+    except ReportError as error:
+        print(f"report: {error}", file=sys.stderr)
+        return 1
+    if failed:
+        print(f"{name}: {stage} figures miss the closure criteria")
+        return 1
+    print(f"{name}: {stage} figures meet the closure criteria")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
