@@ -7,46 +7,49 @@ module hx_compute_harness #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT,
     parameter NUM_ENG = `HX_BUILD_NUM_ENG
 ) (
-    input  wire                              clk,
-    input  wire                              rst,
+    input  wire                                 clk,
+    input  wire                                 rst,
     // Frame command
-    input  wire                              s_frm_valid,
-    output wire                              s_frm_ready,
-    input  wire [            `HX_SLOT_W-1:0] s_frm_slot,
-    input  wire [           `HX_GROUP_W-1:0] s_frm_group,
-    input  wire [               NUM_ANT-1:0] s_frm_mask,
-    input  wire [             `HX_CFG_W-1:0] s_frm_cfg,
-    input  wire                              s_frm_region,
-    input  wire                              s_frm_first,
+    input  wire                                 s_frm_valid,
+    output wire                                 s_frm_ready,
+    input  wire [               `HX_SLOT_W-1:0] s_frm_slot,
+    input  wire [              `HX_GROUP_W-1:0] s_frm_group,
+    input  wire [                  NUM_ANT-1:0] s_frm_mask,
+    input  wire [                `HX_CFG_W-1:0] s_frm_cfg,
+    input  wire                                 s_frm_region,
+    input  wire                                 s_frm_first,
     // Slot loading through the ingest port of the frame buffer
-    input  wire                              load_start,
-    input  wire                              load_valid,
-    input  wire [            `HX_SLOT_W-1:0] load_slot,
-    input  wire [             `HX_ANT_W-1:0] load_ant,
-    input  wire [              `HX_CH_W-1:0] load_ch,
-    input  wire [           `HX_CHUNK_W-2:0] load_pair,
-    input  wire [    2*`HX_FTBUF_WORD_W-1:0] load_data,
-    input  wire                              load_done,
+    input  wire                                 load_start,
+    input  wire                                 load_valid,
+    input  wire [               `HX_SLOT_W-1:0] load_slot,
+    input  wire [                `HX_ANT_W-1:0] load_ant,
+    input  wire [                 `HX_CH_W-1:0] load_ch,
+    input  wire [              `HX_CHUNK_W-2:0] load_pair,
+    input  wire [       2*`HX_FTBUF_WORD_W-1:0] load_data,
+    input  wire                                 load_done,
     // Drains
-    input  wire [               NUM_ENG-1:0] drain_ready,
-    output wire [               NUM_ENG-1:0] drain_valid,
-    output wire [     NUM_ENG*`HX_LTA_W-1:0] drain_re,
-    output wire [     NUM_ENG*`HX_LTA_W-1:0] drain_im,
-    output wire [NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
-    output wire [    NUM_ENG*`HX_UTAG_W-1:0] drain_tag,
-    output wire [               NUM_ENG-1:0] drain_last,
+    input  wire [                  NUM_ENG-1:0] drain_ready,
+    output wire [                  NUM_ENG-1:0] drain_valid,
+    output wire [        NUM_ENG*`HX_LTA_W-1:0] drain_re,
+    output wire [        NUM_ENG*`HX_LTA_W-1:0] drain_im,
+    output wire [   NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
+    output wire [       NUM_ENG*`HX_UTAG_W-1:0] drain_tag,
+    output wire [                  NUM_ENG-1:0] drain_last,
     // Observation
-    output wire                              acquire,
-    output wire [            `HX_SLOT_W-1:0] acquire_slot,
-    output wire                              release_valid,
-    output wire [            `HX_SLOT_W-1:0] release_slot,
-    output wire [NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
-    output wire [               NUM_ENG-1:0] engine_busy,
-    output wire                              advance,
-    output reg  [                      31:0] cycle_count,
-    output reg  [                      31:0] freeze_count,
-    output reg  [                      31:0] slot_errors,
-    output reg  [                      31:0] read_count
+    output wire                                 acquire,
+    output wire [               `HX_SLOT_W-1:0] acquire_slot,
+    output wire                                 release_valid,
+    output wire [               `HX_SLOT_W-1:0] release_slot,
+    output wire [   NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
+    output wire [                  NUM_ENG-1:0] engine_busy,
+    output wire                                 advance,
+    output reg  [                         31:0] cycle_count,
+    output reg  [                         31:0] freeze_count,
+    output reg  [                         31:0] slot_errors,
+    output reg  [                         31:0] read_count,
+    output reg  [NUM_ENG*`HX_NUM_STAGES*32-1:0] stage_counts,
+    output reg  [               NUM_ENG*32-1:0] busy_first,
+    output reg  [               NUM_ENG*32-1:0] busy_last
 );
 
   localparam SELECT_W = $clog2(2 * NUM_ANT / `HX_SIG_PER_BLOCK);
@@ -281,6 +284,36 @@ module hx_compute_harness #(
   // --------------------------------------------------------------------------
   // Counters
   // --------------------------------------------------------------------------
+  // Enables of every stage, and the first and last busy cycle of each engine
+  reg     [NUM_ENG-1:0] busy_seen;
+  integer               engine;
+  integer               stage;
+
+  always @(posedge clk) begin
+    if (core_rst) begin
+      stage_counts <= {NUM_ENG * `HX_NUM_STAGES * 32{1'b0}};
+      busy_first   <= {NUM_ENG * 32{1'b0}};
+      busy_last    <= {NUM_ENG * 32{1'b0}};
+      busy_seen    <= {NUM_ENG{1'b0}};
+    end else begin
+      for (engine = 0; engine < NUM_ENG; engine = engine + 1) begin
+        for (stage = 0; stage < `HX_NUM_STAGES; stage = stage + 1) begin
+          if (stage_en[engine*`HX_NUM_STAGES+stage]) begin
+            stage_counts[(engine*`HX_NUM_STAGES+stage)*32+:32] <=
+                stage_counts[(engine*`HX_NUM_STAGES+stage)*32+:32] + 32'd1;
+          end
+        end
+        if (engine_busy[engine]) begin
+          busy_seen[engine]        <= 1'b1;
+          busy_last[engine*32+:32] <= cycle_count;
+          if (!busy_seen[engine]) begin
+            busy_first[engine*32+:32] <= cycle_count;
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (core_rst) begin
       slot_errors  <= 32'd0;

@@ -339,18 +339,6 @@ class ComputeBench:
                 dut.drain_ready.value = ready
             await ReadOnly()
 
-            stage_en = int(dut.stage_en.value)
-            if stage_en:
-                for engine in range(self.num_eng):
-                    bits = (stage_en >> (engine * STAGES)) & ((1 << STAGES) - 1)
-                    for stage in range(STAGES):
-                        if bits >> stage & 1:
-                            self.stage_counts[engine][stage] += 1
-                    if bits >> LANE_STAGE & 1:
-                        if self.busy_first[engine] is None:
-                            self.busy_first[engine] = self.cycle
-                        self.busy_last[engine] = self.cycle
-
             if int(dut.acquire.value):
                 self.acquires.append((self.cycle, int(dut.acquire_slot.value)))
             if int(dut.release_valid.value):
@@ -425,6 +413,18 @@ class ComputeBench:
         if not self.pending and self.commanded == self.total_frames:
             self.done.set()
 
+    def read_counters(self):
+        dut = self.dut
+        counts = int(dut.stage_counts.value)
+        first = int(dut.busy_first.value)
+        last = int(dut.busy_last.value)
+        for engine in range(self.num_eng):
+            self.stage_counts[engine] = [
+                (counts >> (32 * (engine * STAGES + stage))) & 0xFFFFFFFF
+                for stage in range(STAGES)]
+            self.busy_first[engine] = (first >> (32 * engine)) & 0xFFFFFFFF
+            self.busy_last[engine] = (last >> (32 * engine)) & 0xFFFFFFFF
+
     def check_diagonal(self, key, got):
         if not np.array_equal(got, np.conj(got.T)):
             self.errors.append(f"diagonal unit {key}: lower half is not the conjugate")
@@ -448,6 +448,7 @@ class ComputeBench:
         assert not self.errors, "\n".join(self.errors[:20])
         assert not self.pending
 
+        self.read_counters()
         busy = sum(self.units_per_engine(f.mode) * TIMES for f in frames)
         for engine in range(self.num_eng):
             counts = self.stage_counts[engine]
