@@ -581,3 +581,63 @@ DT7    Readout interleave. A readout read of 8 beats is issued while RMW reads a
        ``m_rd`` returns exactly the readout beats with ``m_rd_last`` on the last, and the
        RMW sums are exact.
 =====  ==================================================================================
+
+9 Implementation Notes
+======================
+
+The RTL (``rtl/hx_lta.v`` and ``rtl/hx_lta_*.v``) follows sections 3 to 5 with the
+changes below. Each was found by the unit tests of ``dv/tests/test_hx_lta.py``.
+
+9.1 Frame barrier
+-----------------
+
+Rule 2 of 3.2 compares the engine's frame with the slowest engine's frame at the
+port, not with the open frame, and the open frame register is removed. With the
+open frame, all engines stop at the first cell of every frame until the last
+bursts of the previous frame reach the issue queue. test_sustained_throughput
+measured 105 cycles of low ``s_drain_ready`` over 16 frames at 4 engines, so
+0.5 beats per cycle was not sustained.
+
+With the new rule, an engine takes its first cell of frame f+1 only once every
+engine has taken its last cell of frame f. Those cells reach the issue queue
+within 3 register stages and at most ``NUM_ENG`` - 1 cycles of arbitration,
+while the first burst of frame f+1 needs 64 cells, so bursts of one address
+still enter the queue in frame order. The Murphi models do not cover this rule,
+because one transfer is a whole beat there and this margin does not exist.
+DT1 checks it in simulation, and the formal harness of 9.4 assumes it. The
+expected outcome of DT1 becomes: no engine takes a cell of frame 1 before
+engine 0 has taken its last cell of frame 0.
+
+9.2 Idle
+--------
+
+``idle`` is also low while either counter set has a nonzero end count or
+``frame_done`` is pending. Otherwise it rises one or two cycles before the last
+``frame_done``, while the frame is still unreported.
+
+9.3 RAMs and directed tests
+---------------------------
+
+The CB partitions and the RDB use ``hx_lta_ram``, a 1W1R wrapper with a flop
+model, because the common cells have only a single-port RAM wrapper. Its
+mapping to the platform's register file macros is not written.
+
+DT2 and the hazard test use frames of one channel per engine (16 bursts at 4
+engines). A frame larger than the tracker is ordered by in-order retirement
+alone, and a deliberate test bug that ignores the compare result (applied to a
+copy) then passed both tests. In DT4 the first cell of frame 2 may be taken in
+the cycle of frame 0's ``frame_done`` pulse, because the window opens at the
+edge that ends frame 0.
+
+9.4 Formal harness
+------------------
+
+``dv/formal/hx_lta_hazard.sby`` checks ``hx_lta_issue`` alone at 2 engines, 2
+CB slots per engine, 2 tracker entries, an RDB of 2 bursts and 2-bit burst
+addresses. The packer rules (frame barrier, frame window, completions held until
+taken) and the memory (a response only for an issued write, write data only
+after its read) are assumptions. For two chosen pushes I before J on one
+address it asserts that J's RMW read is issued only after I's write response,
+that writes leave in push order, and that ``frame_done`` of I's frame follows
+I's write response. The same properties are concurrent assertions of
+``dv/checkers/hx_lta_checker.sv`` over the whole unit in simulation.

@@ -1,0 +1,154 @@
+// ============================================================================
+// hx_lta_axi.v : read address arbiter and read data routing
+// ============================================================================
+`default_nettype none
+`include "hx_defs.vh"
+
+module hx_lta_axi (
+    input  wire                                                                 clk,
+    input  wire                                                                 rst,
+    // RMW read address register
+    input  wire                                                                 s_rmw_ar_valid,
+    output wire                                                                 s_rmw_ar_ready,
+    input  wire [`HX_AXI_ADDR_W-$clog2(`HX_RMW_BURST_BEATS*`HX_BEAT_BYTES)-1:0] s_rmw_ar_burst,
+    // Readout reads
+    input  wire                                                                 s_rd_valid,
+    output wire                                                                 s_rd_ready,
+    input  wire [                                           `HX_AXI_ADDR_W-1:0] s_rd_addr,
+    input  wire [                                                          7:0] s_rd_len,
+    output wire                                                                 m_rd_valid,
+    output wire [                                           `HX_AXI_DATA_W-1:0] m_rd_data,
+    output wire                                                                 m_rd_last,
+    // Read address channel
+    output wire                                                                 m_axi_arvalid,
+    input  wire                                                                 m_axi_arready,
+    output wire [                                             `HX_AXI_ID_W-1:0] m_axi_arid,
+    output wire [                                           `HX_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                                                          7:0] m_axi_arlen,
+    // Read data channel
+    input  wire                                                                 m_axi_rvalid,
+    input  wire [                                             `HX_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [                                           `HX_AXI_DATA_W-1:0] m_axi_rdata,
+    input  wire                                                                 m_axi_rlast,
+    // Read data buffer write
+    output wire                                                                 rdb_wr_valid,
+    output wire [                                           `HX_AXI_DATA_W-1:0] rdb_wr_data,
+    // Status
+    output wire                                                                 busy
+);
+
+  localparam BURST_LSB = $clog2(`HX_RMW_BURST_BEATS * `HX_BEAT_BYTES);
+  localparam [7:0] RMW_LEN = `HX_RMW_BURST_BEATS - 1;
+  localparam OUTSTANDING_W = 16;
+
+  // --------------------------------------------------------------------------
+  // AR arbiter and output register, round robin
+  // --------------------------------------------------------------------------
+  reg ar_valid_reg;
+  reg [`HX_AXI_ID_W-1:0] ar_id_reg;
+  reg [`HX_AXI_ADDR_W-1:0] ar_addr_reg;
+  reg [7:0] ar_len_reg;
+  reg last_readout_reg;
+
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire grant_readout = ar_free && s_rd_valid && (!s_rmw_ar_valid || !last_readout_reg);
+  wire grant_rmw = ar_free && s_rmw_ar_valid && !grant_readout;
+
+  assign s_rd_ready     = grant_readout && !rst;
+  assign s_rmw_ar_ready = grant_rmw;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_valid_reg     <= 1'b0;
+      last_readout_reg <= 1'b0;
+    end else begin
+      if (grant_readout || grant_rmw) begin
+        ar_valid_reg     <= 1'b1;
+        last_readout_reg <= grant_readout;
+      end else if (m_axi_arready) begin
+        ar_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_readout) begin
+      ar_id_reg   <= `HX_AXI_ID_READOUT;
+      ar_addr_reg <= s_rd_addr;
+      ar_len_reg  <= s_rd_len;
+    end else if (grant_rmw) begin
+      ar_id_reg   <= `HX_AXI_ID_RMW;
+      ar_addr_reg <= {s_rmw_ar_burst, {BURST_LSB{1'b0}}};
+      ar_len_reg  <= RMW_LEN;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid    = ar_id_reg;
+  assign m_axi_araddr  = ar_addr_reg;
+  assign m_axi_arlen   = ar_len_reg;
+
+  // --------------------------------------------------------------------------
+  // R0 register and R1 routing by ID
+  // --------------------------------------------------------------------------
+  reg                       r_valid_reg;
+  reg  [  `HX_AXI_ID_W-1:0] r_id_reg;
+  reg  [`HX_AXI_DATA_W-1:0] r_data_reg;
+  reg                       r_last_reg;
+  reg                       rd_valid_reg;
+  reg  [`HX_AXI_DATA_W-1:0] rd_data_reg;
+  reg                       rd_last_reg;
+
+  wire                      r_readout = r_valid_reg && (r_id_reg == `HX_AXI_ID_READOUT);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      r_valid_reg  <= 1'b0;
+      rd_valid_reg <= 1'b0;
+    end else begin
+      r_valid_reg  <= m_axi_rvalid;
+      rd_valid_reg <= r_readout;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid) begin
+      r_id_reg   <= m_axi_rid;
+      r_data_reg <= m_axi_rdata;
+      r_last_reg <= m_axi_rlast;
+    end
+    if (r_readout) begin
+      rd_data_reg <= r_data_reg;
+      rd_last_reg <= r_last_reg;
+    end
+  end
+
+  assign rdb_wr_valid = r_valid_reg && (r_id_reg == `HX_AXI_ID_RMW);
+  assign rdb_wr_data  = r_data_reg;
+  assign m_rd_valid   = rd_valid_reg;
+  assign m_rd_data    = rd_data_reg;
+  assign m_rd_last    = rd_last_reg;
+
+  // --------------------------------------------------------------------------
+  // Outstanding readout bursts
+  // --------------------------------------------------------------------------
+  reg [OUTSTANDING_W-1:0] readout_outstanding_reg;
+  wire readout_issued = m_axi_arvalid && m_axi_arready && (m_axi_arid == `HX_AXI_ID_READOUT);
+  wire readout_returned = r_readout && r_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      readout_outstanding_reg <= {OUTSTANDING_W{1'b0}};
+    end else if (readout_issued && !readout_returned) begin
+      readout_outstanding_reg <= readout_outstanding_reg + 1'b1;
+    end else if (readout_returned && !readout_issued) begin
+      readout_outstanding_reg <= readout_outstanding_reg - 1'b1;
+    end
+  end
+
+  assign busy = ar_valid_reg || r_valid_reg || rd_valid_reg ||
+      (readout_outstanding_reg != {OUTSTANDING_W{1'b0}});
+
+endmodule
+
+`default_nettype wire
