@@ -178,3 +178,42 @@ Only 4-bit frames are scheduled. The width bit of the frame configuration is
 ignored, so an 8-bit frame is processed as if its words held 4-bit samples. The
 unit boundaries, ``first``, ``last`` and ``shift`` are carried per chunk command,
 so four passes per sample can be added without changing the interfaces.
+
+9 Verification
+==============
+
+The subsystem testbench (``dv/tests/test_hx_compute.py``) connects
+``hx_tsched``, ``hx_opnet``, ``hx_ftbuf`` and ``NUM_ENG`` copies of ``hx_tile``.
+Frames of random 4-bit samples, with -8 in both parts, are written through the
+ingest port of the frame buffer. Every cell of every unit is compared with NumPy
+einsum over the present antennas, and the tag of every unit is checked. The
+bound checkers in ``dv/checkers/hx_compute_checker.sv`` hold the stage enable
+order, the freeze rule, slot ownership and release, and the lane hold rule in
+every test. The tests are listed below. All of them pass on both builds under
+``make test``.
+
+==========================  ==================================================================
+Test                        Checks
+==========================  ==================================================================
+``test_single_frame``       One frame, busy cycles per engine, complete drain after the stream
+``test_flagged_antennas``   Random masks and a frame with one antenna present
+``test_back_to_back``       Three frames with no idle cycle and no freeze between them
+``test_drain_backpressure`` Random drain ready, at least one freeze, exact sums
+``test_parallel_hand``      Both modes mixed, busy cycles of both tile tables
+``test_slot_reuse``         Eight frames through six slots, acquire and release order
+``test_reset_mid_traffic``  Reset while computing and draining, new frame right after
+``test_random_traffic``     Random modes, masks, tags, gaps and drain ready
+==========================  ==================================================================
+
+The deliberate test bugs below were applied to copies of the RTL, outside the
+project, and run on the small build to confirm that the tests can fail. Each one
+was caught.
+
+======================================================  ===========================  ==========================================
+Deliberate test bug                                     Test                         Caught by
+======================================================  ===========================  ==========================================
+Parallel-hand lanes always take polarization X          ``test_parallel_hand``       Cell values against NumPy
+Freeze term tied low                                    ``test_drain_backpressure``  ``hx_tile`` shadow assertion
+Return data popped one advancing cycle early            ``test_single_frame``        ``assert_return_data_due``
+Return data popped in freeze cycles                     ``test_drain_backpressure``  ``assert_return_data_due``
+======================================================  ===========================  ==========================================
