@@ -64,3 +64,38 @@ bind hx_lta hx_lta_checker #(
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready)
 );
+
+bind hx_lta_issue hx_lta_issue_checker #(
+    .TRACK_ENTRIES(TRACK_ENTRIES),
+    .RDB_BEATS    (RDB_BEATS),
+    .COUNT_W      (TRACK_COUNT_W),
+    .RES_W        (RES_W)
+) u_issue_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .issue        (issue),
+    .match        (match),
+    .retire       (retire),
+    .write_take   (write_take),
+    .track_count  (track_count_reg),
+    .track_pending(track_pending_reg),
+    .reserved     (reserved_reg),
+    .rdb_release  (rdb_release)
+);
+
+bind hx_lta_datapath hx_lta_datapath_checker #(
+    .RDB_BEATS  (RDB_BEATS),
+    .WFIFO_DEPTH(WFIFO_DEPTH),
+    .FILL_W     (RDB_COUNT_W),
+    .WCOUNT_W   (WFIFO_COUNT_W)
+) u_datapath_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .rdb_wr_valid(rdb_wr_valid),
+    .rdb_read    (rdb_read),
+    .rdb_filled  (rdb_filled_reg),
+    .wfifo_push  (l1_valid_reg),
+    .wfifo_count (wfifo_count),
+    .select      (select),
+    .start       (start)
+);

@@ -412,6 +412,14 @@ module hx_lta_checker #(
   assert property (@(posedge clk) disable iff (rst) idle |-> write_head_reg == write_tail_reg)
   else $error("idle with a write unacknowledged");
 
+  a_rresp_okay :
+  assert property (@(posedge clk) disable iff (rst) r_fire |-> m_axi_rresp == `HX_AXI_RESP_OKAY)
+  else $error("read response is not OKAY");
+
+  a_bresp_okay :
+  assert property (@(posedge clk) disable iff (rst) b_fire |-> m_axi_bresp == `HX_AXI_RESP_OKAY)
+  else $error("write response is not OKAY");
+
   a_sat_known :
   assert property (@(posedge clk) disable iff (rst) sat_event |-> !$isunknown(
       {sat_region, sat_group}

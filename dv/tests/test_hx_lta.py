@@ -37,6 +37,7 @@ LTA_CHECKERS = [
     "dv/checkers/hx_fifo_checker.sv",
     "dv/checkers/hx_common_binds.sv",
     "dv/checkers/hx_lta_checker.sv",
+    "dv/checkers/hx_lta_internal_checker.sv",
     "dv/checkers/hx_lta_binds.sv",
 ]
 
@@ -1109,9 +1110,9 @@ def seed_of(name):
 @cocotb.test()
 async def test_random_rmw(dut):
     """Random RMW streams over several integrations with memory backpressure."""
-    bench = LtaBench(dut, seed_of("random_rmw"), gap_probability=0.2, max_cycles=120000)
+    bench = LtaBench(dut, seed_of("random_rmw"), gap_probability=0.2, max_cycles=200000)
     await bench.start()
-    frames = integration_frames(bench, groups=[3, 7], interval=1, integrations=3, rounds=1)
+    frames = integration_frames(bench, groups=[3, 7], interval=1, integrations=3, rounds=2)
     await run_integrations(bench, frames)
     await bench.finish()
 

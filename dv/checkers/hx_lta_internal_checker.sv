@@ -1,0 +1,90 @@
+// ============================================================================
+// hx_lta_internal_checker.sv : hx_lta tracker and add path invariants
+// ============================================================================
+
+module hx_lta_issue_checker #(
+    parameter TRACK_ENTRIES = 32,
+    parameter RDB_BEATS     = 192,
+    parameter COUNT_W       = 6,
+    parameter RES_W         = 9
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               issue,
+    input logic               match,
+    input logic               retire,
+    input logic               write_take,
+    input logic [COUNT_W-1:0] track_count,
+    input logic [COUNT_W-1:0] track_pending,
+    input logic [  RES_W-1:0] reserved,
+    input logic               rdb_release
+);
+
+  // Tracker occupancy
+  a_track_count :
+  assert property (@(posedge clk) disable iff (rst) track_count <= TRACK_ENTRIES)
+  else $error("tracker count past its entries");
+
+  a_pending_within :
+  assert property (@(posedge clk) disable iff (rst) track_pending <= track_count)
+  else $error("more entries waiting for the add path than allocated");
+
+  // A response retires a written entry
+  a_retire_written :
+  assert property (@(posedge clk) disable iff (rst) retire |-> track_count > track_pending)
+  else $error("write response with no written tracker entry");
+
+  a_take_pending :
+  assert property (@(posedge clk) disable iff (rst) write_take |-> track_pending != '0)
+  else $error("add path took an entry that was not allocated");
+
+  // A stale compare may only hold a candidate back, never let it past an entry
+  a_issue_no_match :
+  assert property (@(posedge clk) disable iff (rst) issue |-> !match)
+  else $error("burst issued over a tracker entry of its address");
+
+  // Read data reservation
+  a_reserved_within :
+  assert property (@(posedge clk) disable iff (rst) reserved <= RDB_BEATS)
+  else $error("read data buffer reserved past its size");
+
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (rst) rdb_release |-> reserved != '0)
+  else $error("read data released with nothing reserved");
+
+endmodule
+
+module hx_lta_datapath_checker #(
+    parameter RDB_BEATS   = 192,
+    parameter WFIFO_DEPTH = 4,
+    parameter FILL_W      = 8,
+    parameter WCOUNT_W    = 3
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic                rdb_wr_valid,
+    input logic                rdb_read,
+    input logic [  FILL_W-1:0] rdb_filled,
+    input logic                wfifo_push,
+    input logic [WCOUNT_W-1:0] wfifo_count,
+    input logic                select,
+    input logic                start
+);
+
+  a_rdb_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) rdb_wr_valid |-> rdb_filled < RDB_BEATS)
+  else $error("read data buffer overflow");
+
+  a_rdb_no_underflow :
+  assert property (@(posedge clk) disable iff (rst) rdb_read |-> rdb_filled != '0)
+  else $error("add path read an empty read data buffer");
+
+  a_wfifo_room :
+  assert property (@(posedge clk) disable iff (rst) wfifo_push |-> wfifo_count < WFIFO_DEPTH)
+  else $error("W FIFO overflow");
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (rst) start |-> !select)
+  else $error("add path started a burst while selecting another");
+
+endmodule
