@@ -58,6 +58,8 @@ module hx_csr #(
   localparam WORD_ADDR_W = `HX_AXIL_ADDR_W - 2;
   localparam MAX_ENG = 4;
   localparam NUM_COUNTERS = `HX_NUM_EVENTS;
+  localparam COUNT_SEL_W = $clog2(NUM_COUNTERS);
+  localparam BUSY_SEL_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
   localparam RESP_OKAY = 2'b00;
   localparam RESP_SLVERR = 2'b10;
 
@@ -426,7 +428,12 @@ module hx_csr #(
       ({{(DATA_W - 1) {1'b0}}, sweep_busy} << `HX_STATUS_SWEEP_BUSY_LSB) |
       ({{(DATA_W - 2) {1'b0}}, run_state_reg} << `HX_STATUS_RUN_STATE_LSB);
 
-  integer i;
+  wire count_hit = (count_index < NUM_COUNTERS);
+  wire busy_hit = (busy_index < MAX_ENG);
+  wire busy_built = (busy_index < NUM_ENG);
+  wire [DATA_W-1:0] count_value = count_reg[count_index[COUNT_SEL_W-1:0]];
+  wire [DATA_W-1:0] busy_value = busy_count_reg[busy_index[BUSY_SEL_W-1:0]];
+
   always @(*) begin
     read_value = {DATA_W{1'b0}};
     read_hit   = 1'b1;
@@ -449,18 +456,12 @@ module hx_csr #(
       `HX_REG_IRQ_ENABLE:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
       `HX_REG_CYCLES:        read_value = cycles_reg;
       default: begin
-        read_hit = 1'b0;
-        for (i = 0; i < NUM_COUNTERS; i = i + 1) begin
-          if (count_index == i[`HX_AXIL_ADDR_W-3:0]) begin
-            read_value = count_reg[i];
-            read_hit   = 1'b1;
-          end
-        end
-        for (i = 0; i < MAX_ENG; i = i + 1) begin
-          if (busy_index == i[`HX_AXIL_ADDR_W-3:0]) begin
-            read_value = (i < NUM_ENG) ? busy_count_reg[i%NUM_ENG] : {DATA_W{1'b0}};
-            read_hit   = 1'b1;
-          end
+        if (count_hit) begin
+          read_value = count_value;
+        end else if (busy_hit) begin
+          read_value = busy_built ? busy_value : {DATA_W{1'b0}};
+        end else begin
+          read_hit = 1'b0;
         end
       end
     endcase
