@@ -139,12 +139,12 @@ Port                                  Dir  Width  Value or use
 ``m_axi_wlast``                       out  1      Last beat of a burst
 ``m_axi_wvalid/wready``               o/i  1      Write data handshake
 ``m_axi_bid``                         in   1      Write response ID
-``m_axi_bresp``                       in   2      Ignored apart from the assertion checker
+``m_axi_bresp``                       in   2      Treated as OKAY (a checker flags others)
 ``m_axi_bvalid/bready``               i/o  1      ``bready`` high outside reset
 ``m_axi_arvalid/arready``             o/i  1      Read address handshake
 ``m_axi_rid``                         in   1      Read data ID
 ``m_axi_rdata``                       in   512    Read data
-``m_axi_rresp``                       in   2      Ignored apart from the assertion checker
+``m_axi_rresp``                       in   2      Treated as OKAY (a checker flags others)
 ``m_axi_rlast``                       in   1      Last beat of a burst
 ``m_axi_rvalid/rready``               i/o  1      ``rready`` high outside reset
 ====================================  ===  =====  ========================================
@@ -205,7 +205,7 @@ Field         Bits        Value
 ============  ==========  ======================================================
 MAGIC         31:0        ``HX_IN_MAGIC`` = 0x4858_4E47
 VERSION       39:32       ``HX_IN_VERSION`` = 1
-WIDTH         47:40       0 for 4-bit samples, 1 for 8-bit samples
+WIDTH         47:40       0 for 4-bit samples, 1 for 8-bit samples (8 bits compared)
 ANTENNA       55:48       Antenna number, 0 to ``NUM_ANT``-1
 GROUP         79:64       Channel group g
 LENGTH        95:80       Payload length in bytes (2,048 or 4,096)
@@ -238,7 +238,8 @@ checks use the active configuration (section 5.3).
 ========================  ====================================================================
 Outcome                   Condition
 ========================  ====================================================================
-``STOPPED_PKT``           The block is not running (a packet that starts while stopped)
+``STOPPED_PKT``           The block is not running: the header arrives in or after the cycle
+                          of a STOP, or while stopped
 ``BAD_MAGIC``             MAGIC differs from ``HX_IN_MAGIC``
 ``BAD_VERSION``           VERSION differs from 1
 ``BAD_WIDTH``             WIDTH is not the configured sample width code
@@ -267,6 +268,10 @@ arrives. If a payload check then fails, the antenna's bit stays clear and the
 partial data is never used, so the antenna remains flagged in that frame unless
 a later packet for it arrives and succeeds. A packet that starts in the cycle
 after a ``tlast`` beat is a new packet, whatever happened to the one before.
+After an ``OVERLONG`` packet the discarded beats are not checked further. If
+the packet's frame closes (by timeout or stop) while its payload is arriving,
+the packet is counted as ``LATE`` at its next beat, its bit stays clear and its
+remaining beats are not written.
 
 3.4 Frame window
 ----------------
@@ -282,15 +287,17 @@ follows, in this order.
    entry was opened as dropped, ``DUPLICATE`` when the antenna's bit is set,
    ``LATE`` when the entry is closed-waiting, and otherwise accepted.
 3. Otherwise the key names a new frame. The anchor rule (3.5) is applied first.
-   When the window is full and the key is older than both entries, the packet is
-   ``LATE``. When the window is full otherwise, the older entry closes and its
+   When the window is full and the key is not later than the older entry, the
+   packet is ``LATE``. When the window is full otherwise, the older entry closes and its
    token leaves at once (it is the oldest).
 4. The new frame takes a free slot of the frame buffer. If none is free, it is
    opened as dropped: ``FRAME_DROPPED`` is counted, its packets are counted as
    ``DROPPED_PKT`` and it will emit no token.
 
 An entry closes when its bitmap equals the enabled antennas (complete), when it
-has been open for ``CLOSE_TIMEOUT`` cycles (``FRAME_TIMEOUT`` is counted), when
+has been open for ``CLOSE_TIMEOUT`` cycles (``FRAME_TIMEOUT`` is counted; the
+entry closes ``CLOSE_TIMEOUT`` + 1 cycles after the header decision that opened
+it, and a packet decided in that cycle is ``LATE``), when
 a packet for a third frame forces it (step 3), or on a stop. A closed entry
 emits its token as soon as no older entry is in the window, so tokens leave in
 key order. A closed-waiting entry keeps its bitmap and accepts no packet. When a
@@ -352,7 +359,8 @@ for group g, memory tile index k, channel c (0 to 3 within the group) and cell
 ``base + ((((g * T + k) * 4 + c) * 256) + 16 * r + col) * 8``
 
 where T is the tile count of the integration's mode. A region therefore takes
-``G * T * 8`` KB, and one tile-channel is 2 KB, aligned.
+``G * T * 8`` KB, and one tile-channel is 2 KB, aligned. Software must place
+the two regions so that they do not overlap. The block does not check this.
 
 The memory tile index is the position of a tile in its mode's table. In full
 polarization block b holds signals 16b to 16b+15 and the table lists the tiles
