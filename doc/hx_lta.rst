@@ -641,3 +641,29 @@ address it asserts that J's RMW read is issued only after I's write response,
 that writes leave in push order, and that ``frame_done`` of I's frame follows
 I's write response. The same properties are concurrent assertions of
 ``dv/checkers/hx_lta_checker.sv`` over the whole unit in simulation.
+
+Both tasks are bounded. ``make formal`` runs them, and the results are listed
+below. An unbounded proof by PDR at one engine was tried and had proved one of
+its six assertions after 15 minutes, so it was stopped and is not part of the
+file.
+
+===========  =======  =====  ======
+Task         Engines  Depth  Result
+===========  =======  =====  ======
+two_engines  2        17     PASS
+one_engine   1        18     PASS
+===========  =======  =====  ======
+
+The deliberate test bugs below were applied to copies of the RTL only. The
+formal bugs were run with task two_engines at depth 16, and the simulation bugs
+with the named tests of the large build.
+
+==================  ================================================  ==============================================
+Bug                 Change                                            Caught by
+==================  ================================================  ==============================================
+no_compare          Issue ignores the compare result                  Formal (step 8), test_hazard_one_group and
+                                                                      DT2 (read under an unacknowledged write)
+skip_first_compare  A new candidate counts as compared with no match  Formal (step 6)
+early_done          ``frame_done`` without a zero outstanding count   Formal (step 3), DT3 and test_random_rmw
+no_barrier          Rule 2 of 3.2 removed                             DT1 (memory differs from the reference)
+==================  ================================================  ==============================================
