@@ -655,8 +655,8 @@ one_engine   1        18     PASS
 ===========  =======  =====  ======
 
 The deliberate test bugs below were applied to copies of the RTL only. The
-formal bugs were run with task two_engines at depth 16, and the simulation bugs
-with the named tests of the large build.
+formal runs used task two_engines, and the simulation runs the named tests of
+the large build.
 
 ==================  ================================================  ==============================================
 Bug                 Change                                            Caught by
@@ -664,6 +664,6 @@ Bug                 Change                                            Caught by
 no_compare          Issue ignores the compare result                  Formal (step 8), test_hazard_one_group and
                                                                       DT2 (read under an unacknowledged write)
 skip_first_compare  A new candidate counts as compared with no match  Formal (step 6)
-early_done          ``frame_done`` without a zero outstanding count   Formal (step 3), DT3 and test_random_rmw
+early_done          ``frame_done`` without a zero outstanding count   Formal (step 5), DT3 and test_random_rmw
 no_barrier          Rule 2 of 3.2 removed                             DT1 (memory differs from the reference)
 ==================  ================================================  ==============================================
