@@ -10,21 +10,21 @@ module hx_lta_issue_formal #(
     parameter RDB_BEATS     = 16,
     parameter BURST_W       = 2
 ) (
-    input wire                            clk,
-    input wire                            rst,
-    input wire [             NUM_ENG-1:0] s_cmp_valid,
-    input wire [     NUM_ENG*BURST_W-1:0] s_cmp_burst,
-    input wire [             NUM_ENG-1:0] s_cmp_first,
-    input wire [             NUM_ENG-1:0] s_cmp_frame_end,
+    input wire                                clk,
+    input wire                                rst,
+    input wire [                 NUM_ENG-1:0] s_cmp_valid,
+    input wire [         NUM_ENG*BURST_W-1:0] s_cmp_burst,
+    input wire [                 NUM_ENG-1:0] s_cmp_first,
+    input wire [                 NUM_ENG-1:0] s_cmp_frame_end,
     input wire [NUM_ENG*$clog2(CB_SLOTS)-1:0] s_cmp_slot,
-    input wire [             NUM_ENG-1:0] s_cmp_region,
-    input wire [ NUM_ENG*`HX_GROUP_W-1:0] s_cmp_group,
-    input wire                            m_rmw_ar_ready,
-    input wire                            m_write_ready,
-    input wire                            rdb_release,
-    input wire                            b_valid,
-    input wire [                     4:0] pick_i,
-    input wire [                     4:0] pick_j
+    input wire [                 NUM_ENG-1:0] s_cmp_region,
+    input wire [     NUM_ENG*`HX_GROUP_W-1:0] s_cmp_group,
+    input wire                                m_rmw_ar_ready,
+    input wire                                m_write_ready,
+    input wire                                rdb_release,
+    input wire                                b_valid,
+    input wire [                         4:0] pick_i,
+    input wire [                         4:0] pick_j
 );
 
   localparam ENG_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
@@ -87,22 +87,22 @@ module hx_lta_issue_formal #(
   // --------------------------------------------------------------------------
   // Environment counters
   // --------------------------------------------------------------------------
-  reg                 started_reg = 1'b0;
-  reg [  COUNT_W-1:0] push_count_reg;
-  reg [  COUNT_W-1:0] rmw_push_count_reg;
-  reg [  COUNT_W-1:0] ar_count_reg;
-  reg [  COUNT_W-1:0] take_count_reg;
-  reg [  COUNT_W-1:0] rmw_take_count_reg;
-  reg [  COUNT_W-1:0] b_count_reg;
-  reg [  COUNT_W-1:0] done_count_reg;
-  reg [COUNT_W+3-1:0] release_count_reg;
-  reg [  COUNT_W-1:0] engine_frame_reg  [0:NUM_ENG-1];
-  reg [  COUNT_W-1:0] slowest_frame;
+  reg                     started_reg = 1'b0;
+  reg     [  COUNT_W-1:0] push_count_reg;
+  reg     [  COUNT_W-1:0] rmw_push_count_reg;
+  reg     [  COUNT_W-1:0] ar_count_reg;
+  reg     [  COUNT_W-1:0] take_count_reg;
+  reg     [  COUNT_W-1:0] rmw_take_count_reg;
+  reg     [  COUNT_W-1:0] b_count_reg;
+  reg     [  COUNT_W-1:0] done_count_reg;
+  reg     [COUNT_W+3-1:0] release_count_reg;
+  reg     [  COUNT_W-1:0] engine_frame_reg                           [0:NUM_ENG-1];
+  reg     [  COUNT_W-1:0] slowest_frame;
 
-  wire                ar_fire = m_rmw_ar_valid && m_rmw_ar_ready;
-  wire                take = m_write_valid && m_write_ready;
-  wire [NUM_ENG-1:0]  push = s_cmp_valid & s_cmp_ready;
-  integer             e;
+  wire                    ar_fire = m_rmw_ar_valid && m_rmw_ar_ready;
+  wire                    take = m_write_valid && m_write_ready;
+  wire    [  NUM_ENG-1:0] push = s_cmp_valid & s_cmp_ready;
+  integer                 e;
 
   always @(*) begin
     slowest_frame = engine_frame_reg[0];
