@@ -791,7 +791,10 @@ class LtaBench:
             self.cycle += 1
             if self.cycle > self.max_cycles:
                 self.fail(f"watchdog: test ran past {self.max_cycles} cycles")
+            was_in_reset = self.in_reset
             self.in_reset = bool(self.signal("rst"))
+            if was_in_reset and not self.in_reset:
+                self.reset_release_cycle = self.cycle
             if self.in_reset:
                 self._check_reset_quiet()
                 continue
@@ -1309,6 +1312,11 @@ async def test_reset_mid_traffic(dut):
     await bench.release_reset(prime=True)
     bench.add_frame(build_frame(rng, bench.num_eng, 2, 0, False, MODE_FULL, tiles))
     await bench.finish()
+
+    # The cells driven in the first cycle after reset are taken in that cycle
+    for engine in range(bench.num_eng):
+        if bench.accept_cycles[(engine, 0)][0] != bench.reset_release_cycle:
+            bench.fail(f"engine {engine}: first cell after reset not taken in the first cycle")
 
 
 @cocotb.test()
