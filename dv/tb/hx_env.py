@@ -20,6 +20,7 @@ CLOCK_NS = 2
 MEMORY_BYTES = 1 << 22
 REGION_BASES = (0x0000_0000, 0x0020_0000)
 SYNC_EDGES = 2
+PAUSE_STRIDE = 4
 
 QUIET_IN_RESET = (
     "s_axis_tready", "m_axis_tvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid",
@@ -100,6 +101,10 @@ class HxEnv:
                     self._error(f"m_axi rready or bready low at cycle {self.cycle}")
                 if int(dut.irq.value):
                     self.irq_high_cycles += 1
+
+            if not self.cycle % PAUSE_STRIDE:
+                self.memory.draw()
+                self.sink.draw()
 
             if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
                 raise WatchdogExpired(f"watchdog: cycle {self.cycle} reached")

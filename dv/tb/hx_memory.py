@@ -18,11 +18,6 @@ STRB_ALL = (1 << DEFS["HX_AXI_STRB_W"]) - 1
 CACHE_VALUE = 0b0011
 
 
-def random_pauses(rng, fraction):
-    while True:
-        yield rng.random() < fraction
-
-
 class Traffic:
     """Byte counts per (direction, ID, range name) and rule violations."""
 
@@ -182,6 +177,7 @@ class HxMemory(Memory):
         self.latency_range = (4, 64)
         self.delay_range = (2, 32)
         self.hold_responses = False
+        self.fraction = 0.0
         self.responses_sent = 0
         bus = AxiBus.from_prefix(dut, "m_axi")
         self.write_if = _WritePort(self, bus.write, dut.clk, dut.rst_n, False, mem=self.mem)
@@ -194,14 +190,20 @@ class HxMemory(Memory):
         return self.rng.randint(*self.delay_range)
 
     def set_backpressure(self, fraction):
-        """Random ready low on AR, AW and W, and valid gaps on R and B."""
-        channels = (self.read_if.ar_channel, self.read_if.r_channel, self.write_if.aw_channel,
-                    self.write_if.w_channel, self.write_if.b_channel)
-        for index, channel in enumerate(channels):
-            if fraction:
-                channel.set_pause_generator(random_pauses(random.Random(self.rng.random() + index), fraction))
-            else:
-                channel.clear_pause_generator()
+        """Random ready low on AR, AW and W, and valid gaps on R and B, redrawn by the env."""
+        self.fraction = fraction
+        if not fraction:
+            for channel in self.channels():
+                channel.pause = False
+
+    def channels(self):
+        return (self.read_if.ar_channel, self.read_if.r_channel, self.write_if.aw_channel,
+                self.write_if.w_channel, self.write_if.b_channel)
+
+    def draw(self):
+        if self.fraction:
+            for channel in self.channels():
+                channel.pause = self.rng.random() < self.fraction
 
     def fill_random(self, rng):
         self.mem[0:self.size] = rng.bytes(self.size)

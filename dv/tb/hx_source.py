@@ -46,6 +46,7 @@ class PacketSource:
         self.queue.clear()
         self.current = None
         self.index = 0
+        self.dut_valid = False
         self.idle()
 
     @property
@@ -80,7 +81,7 @@ class PacketSource:
             self.dut.s_axis_tlast.value = last
             self.dut.s_axis_tvalid.value = 1
             self.dut_valid = True
-        else:
+        elif self.dut_valid:
             self.dut.s_axis_tvalid.value = 0
             self.dut_valid = False
 

@@ -1,0 +1,203 @@
+.. ============================================================================
+.. verification.rst : top-level test plan of hx_xeng
+.. ============================================================================
+
+=====================================
+Holbrook-XENG Top-Level Test Plan
+=====================================
+
+1 Testbench
+===========
+
+The top-level tests drive ``hx_xeng`` through its four ports only, and every
+expected value comes from a Python transaction model written from the
+Interface Specification. The testbench is cocotb 2.1 with cocotbext-axi, built
+with Verilator through ``dv/run_tests.py`` (``make test``). Both builds run the
+same tests, as the suites ``top_large`` and ``top_small`` of
+``dv/tests/test_top.py``. Flops start random (Verilator ``--x-initial unique``)
+and the memory model is filled with random bytes before every test, so the
+first reset of a run leaves genuinely random state behind it.
+
+The components are listed below.
+
+=================  =============================  ==============================================
+Component          File                           Job
+=================  =============================  ==============================================
+Packet source      ``dv/tb/hx_source.py``         Drives ``s_axis`` one beat per cycle from a
+                                                  start cycle per packet, and stamps the cycle
+                                                  of each packet's first and last beat
+Memory             ``dv/tb/hx_memory.py``         AxiRam read and write halves on ``m_axi``
+                                                  with random read latency, random write
+                                                  response delay, random gaps on all five
+                                                  channels and byte counts per direction, ID
+                                                  and region. It checks burst size, length,
+                                                  type, cache, strobes and 4 KB boundaries.
+Register master    ``dv/tb/hx_regs.py``           AxiLiteMaster with helpers named after the
+                                                  register map
+Output sink        ``dv/tb/hx_sink.py``           AxiStreamSink with a random or held
+                                                  ``m_axis_tready``, and the packet parser
+Environment        ``dv/tb/hx_env.py``            Clock, reset, cycle watchdog, port rules and
+                                                  the comparison of packets and counters
+Model              ``dv/model/hx_model.py``       Ingest, integration, accumulation, readout
+                                                  and counters
+Packets            ``dv/model/hx_packets.py``     Input packet builder and output packet
+                                                  parser, using the names of ``hx_defs.vh``
+=================  =============================  ==============================================
+
+The environment also checks the port rules of the Interface Specification in
+every cycle. While ``rst_n`` is low, from the second edge on, no ready or valid
+of the block and no ``irq`` may be high. ``s_axis_tready`` must be low for two
+edges after ``rst_n`` rises and high in every later cycle, and
+``m_axi_rready`` and ``m_axi_bready`` must be high outside reset.
+
+2 Reference Model
+=================
+
+The model takes the packets as they were sent, with their cycle stamps, and the
+cycles at which START and STOP were written. Its ingest part applies the header
+checks, the frame window, the anchor and the close rules in the order of the
+specification and produces the frame tokens and the event counts. Its
+integration part applies the boundaries, the region alternation, first frames,
+saturating accumulation per frame and the weights, and produces every output
+packet, header beat included.
+
+The products are computed with NumPy ``einsum`` over the whole signal matrix of
+each frame, with the signals of absent antennas zeroed, and are then cut into
+tiles by the tile table. Accumulation is per frame and per component, with
+-2^31 sticky. ``dv/tests/test_model.py`` checks the model against plain complex
+arithmetic per cell, the payload layout against a decoder written from the byte
+table, the diagonal-tile symmetry, and hand-worked window and saturation cases.
+It runs as the first test of each suite and also as a plain script.
+
+2.1 Outcomes that depend on timing
+----------------------------------
+
+The specification leaves some outcomes to the design's own pipeline. The tests
+are built so that none of them matters, and the model refuses to guess.
+
+* A timeout is decided from the packet stamps. Any packet event, START or STOP
+  closer than 64 cycles to a frame's timeout makes the model raise
+  ``Undetermined``, which fails the test as a testbench fault. The tests place
+  timeouts several thousand cycles away from any packet.
+* Whether a frame finds a free slot depends on compute and readout timing. Only
+  ``test_output_held`` drops frames. It runs at interval 0 with one group, so
+  every accepted frame is its own integration, and the set of dropped frames is
+  read from the INDEX fields of the data packets. The model is then run with
+  that set, and every other count must match exactly.
+* ``TOKEN_HELD`` depends on readout speed. It is not compared except in
+  ``test_output_held``, where it must be at least one.
+* Frames are sent at one per 12,288 cycles (one per group), the full rate of
+  target 1, so that no other test can drop a frame.
+
+3 Tests
+=======
+
+Every test starts with a reset, fills the memory with random bytes, and runs
+under a cycle watchdog of 600,000 cycles. Unless stated otherwise, the memory
+has 10% random gaps on every channel and read latencies of 4 to 64 cycles, and
+the output sink pauses in 10% of cycles. Each test compares every output
+packet (header beat, payload words and weights), all event counters, the port
+rules and, for diagonal tiles, the conjugate symmetry and the zero imaginary
+part of real autocorrelations read from the output packets.
+
+The tests are listed below in the order in which they run.
+
+===============================  ==========================================================  ==========================
+Test                             Stimulus and checks                                         Covers
+===============================  ==========================================================  ==========================
+``test_model_selfcheck``         Model self-check (section 2)                                Model
+``test_random_initial_state``    First reset from random flops and memory; every register    Reset values, review 3
+                                 reset value, counters zero, SLVERR on an unlisted address,
+                                 RO write ignored, RWS write refused while running; one
+                                 integration of two groups
+``test_random_g1_n0``            Random 4-bit data with -8, 1 group, n = 0, 4 integrations   Target 4
+``test_random_g2_n1``            2 groups, n = 1, partial first and last integrations         Target 4, PARTIAL
+``test_random_g3_n2``            3 groups, n = 2, two partial integrations                    Target 4
+``test_missing_late_duplicate``  Antenna missing in group 1 only (timeout), its packet        Corner case 1, review 2,
+                                 after the timeout (LATE), duplicates in an open frame and    weights per group
+                                 in a complete frame waiting behind an open one, a late
+                                 packet for a timed-out open frame
+``test_third_frame_forces``      An open frame with a missing antenna is closed by the        Section 3.4 step 3
+                                 first packet of a third frame, well before its timeout;
+                                 the straggler after that is LATE
+``test_bad_packets``             Every header reason, payload BAD_KEEP, TRUNCATED and         Section 3.3
+                                 OVERLONG followed by a good packet of the same antenna,
+                                 a truncated payload with no retry, a packet while stopped
+``test_one_frame_stop``          One frame then STOP: full readout, STOPPED and               Review 1
+                                 INTEGRATION_SENT causes, ``irq`` level and W1C
+``test_output_held``             ``m_axis_tready`` held for 11 frame periods at n = 0:         Corner case 4, review 7
+                                 drops counted, accepted frames exact, input never stalled
+``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat, a       Reset under traffic
+                                 register read and a fresh memory model in the first cycle
+                                 after reset; then a clean integration
+``test_reset_in_readout``        Reset after the first data packet (during the weight         Corner case 5, review 3
+                                 packet), then an integration with the same keys
+``test_time_wrap``               t from 2^32 - 3 across the wrap at n = 1                     Review 5
+``test_anchor_far_ahead``        QUORUM 2: first frame opened by the second antenna, a        Review (anchor rule)
+                                 packet at t + 2^20 in mid-frame is UNANCHORED
+``test_restart_earlier_t``       Stop, then start with a much earlier t                       Review (restart)
+``test_saturation``              Near-limit words written into memory after the first        Corner case 3, review 9
+                                 frame: overflow and exact limit at both signs, a real
+                                 autocorrelation, stickiness in a later frame
+``test_target1_throughput``      10 frames at one per 12,288 cycles, packets spread over     Target 1, review 11
+                                 the period, read latency 32 to 256 cycles; engine busy
+                                 over 8 frame periods after the first frame closes
+``test_target2_traffic``         Complete integrations at n = 0 (one group without frames)   Target 2, review 8
+                                 and n = 2, each stopped and read out; bytes per region
+``test_write_responses_held``    Write responses held for more than one frame period, one     Hazard ordering
+                                 group, n = 2, two frames one period apart
+``test_cover_points``            Every cover point of section 4 was hit                       Section 4
+===============================  ==========================================================  ==========================
+
+3.1 Target measurements
+-----------------------
+
+Target 1 reads ``CYCLES`` and ``ENGINE_BUSY[k]`` once the first frame has
+closed and again 8 frame periods later. The busy figure of each engine is the
+ratio of the two differences, and it must lie within 3 points of the computed
+load, rounds x 4 channels x 256 samples per 12,288 cycles (75.0% large, 83.3%
+small). The test also requires zero dropped and late frames and no cycle with
+``s_axis_tready`` low. The measured figures are written to the test log.
+
+Target 2 credits every read and write burst to a region by its address. For
+each region the expected bytes are, summed over the integrations placed in it
+and over their groups with FRAMES above zero:
+
+* RMW reads (ID 0): (FRAMES - 1) x T x 4 x 256 x 8,
+* readout reads (ID 1): T x 4 x 256 x 8,
+* writes (ID 0): FRAMES x T x 4 x 256 x 8.
+
+Reads of both IDs together must equal the writes, and no burst may fall outside
+the regions.
+
+4 Cover Points
+==============
+
+The cover points are collected from the model's view of each test that passed
+its comparison, and ``test_cover_points`` fails if any was missed. They are:
+
+* every packet outcome of section 3.3 of the Interface Specification,
+* every way a frame closes (complete, timeout, forced by a third frame, stop),
+* intervals 0, 1 and 2, and 1, 2 and 3 active groups,
+* full and partial integrations, a group without frames, a saturated group,
+* both regions, an integration index across the 2^32 wrap,
+* a held token and a dropped frame (from the counters),
+* reset in traffic, reset in readout, write responses held.
+
+5 Not Tested
+============
+
+The items below are not covered by these tests.
+
+* Parallel-hand mode, 8-bit samples, COMMIT and shadow configuration changes
+  under traffic. The model supports both modes and widths, but no test drives
+  them yet.
+* Target 3 (clock enables and multiplier operand toggles) is not visible at the
+  ports and is left to the unit tests of the compute path.
+* The test-pattern source (hx_tpg) has no register in the register map and is
+  not tested here.
+* CLEAR_COUNTERS, START and STOP in one write, and a register read and write
+  meeting in one cycle are not driven at the top level.
+* A completion and a third frame meeting in one cycle are not driven, because
+  the outcome of section 7.2 needs the two in the same cycle, which the single
+  input stream cannot produce at the top level.

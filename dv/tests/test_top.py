@@ -1,0 +1,773 @@
+# ============================================================================
+# test_top.py : top-level tests of hx_xeng
+# ============================================================================
+
+import json
+import math
+import os
+import sys
+import warnings
+from pathlib import Path
+
+import cocotb
+
+DV = Path(__file__).resolve().parents[1]
+for folder in ("model", "tb", "tests"):
+    if str(DV / folder) not in sys.path:
+        sys.path.insert(0, str(DV / folder))
+
+import test_model  # noqa: E402
+from hx_env import HxEnv  # noqa: E402
+from hx_model import (  # noqa: E402
+    CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, frame_products, later, run_model,
+)
+from hx_packets import DEFS, KEEP_ALL  # noqa: E402
+from hx_regs import IRQ_BITS, RESP_OKAY, RESP_SLVERR, RUN_RUNNING  # noqa: E402
+
+SUITES = [
+    {"name": "top_large", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
+     "checkers": True, "timeout_s": 1500, "units": ["hx_xeng"]},
+    {"name": "top_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
+     "checkers": True, "timeout_s": 1500, "units": ["hx_xeng"]},
+]
+
+warnings.filterwarnings("ignore", category=DeprecationWarning)
+
+FRAME_PERIOD = 12_288
+SHORT_TIMEOUT = 6_000
+WATCHDOG = 600_000
+
+
+# ----------------------------------------------------------------------------
+# Cover points
+# ----------------------------------------------------------------------------
+OUTCOMES = [
+    "PKT_ACCEPTED", "BAD_MAGIC", "BAD_VERSION", "BAD_WIDTH", "BAD_ANTENNA", "BAD_GROUP",
+    "BAD_LENGTH", "BAD_KEEP", "TRUNCATED", "OVERLONG", "LATE", "DUPLICATE", "UNANCHORED",
+    "DROPPED_PKT", "STOPPED_PKT",
+]
+COVER_POINTS = (
+    [f"outcome {name}" for name in OUTCOMES]
+    + [f"close {reason}" for reason in ("complete", "timeout", "forced", "stop")]
+    + [f"interval {n}" for n in (0, 1, 2)] + [f"groups {g}" for g in (1, 2, 3)]
+    + ["integration full", "integration partial", "group without frames", "group saturated",
+       "region 0", "region 1", "index wrap", "token held", "frame dropped",
+       "reset in traffic", "reset in readout", "write responses held"]
+)
+COVER = {}
+
+
+def cover(name):
+    COVER[name] = COVER.get(name, 0) + 1
+
+
+def cover_session(session, ingest, integration, seen):
+    for packet in session.packets:
+        if packet.outcome:
+            cover(f"outcome {packet.outcome}")
+    for reason, count in ingest.closes.items():
+        if count:
+            cover(f"close {reason}")
+    starts = []
+    for item in integration.integrations():
+        config = item.config
+        cover(f"interval {config.interval}")
+        cover(f"groups {config.groups}")
+        cover(f"region {item.region}")
+        starts.append(item.start_t)
+        for state in item.groups:
+            cover("integration full" if state.frames == 1 << config.interval else "integration partial")
+            if state.frames == 0:
+                cover("group without frames")
+            if state.saturated:
+                cover("group saturated")
+    for earlier, following in zip(starts, starts[1:]):
+        if following < earlier and later(following, earlier):
+            cover("index wrap")
+    if seen["TOKEN_HELD"]:
+        cover("token held")
+    if seen["FRAME_DROPPED"]:
+        cover("frame dropped")
+
+
+# ----------------------------------------------------------------------------
+# Session helpers
+# ----------------------------------------------------------------------------
+def build_name():
+    defines = json.loads(os.environ.get("HX_DEFINES", "{}"))
+    if "HX_BUILD_SMALL" in defines:
+        return "small"
+    if "HX_BUILD_LARGE" in defines:
+        return "large"
+    return "small" if "small" in os.environ.get("HX_SUITE", "") else "large"
+
+
+def base_seed():
+    return int(os.environ.get("HX_SEED", "1"))
+
+
+async def new_env(dut, offset, memory_pause=0.1, sink_pause=0.1, reset=True):
+    env = HxEnv(dut, build_name(), base_seed() + offset)
+    env.memory.fill_random(env.rng)
+    env.memory.set_backpressure(memory_pause)
+    env.sink.set_backpressure(sink_pause)
+    env.watchdog(WATCHDOG)
+    if reset:
+        await env.reset()
+    return env
+
+
+class Session:
+    """One run of the block: stimulus with cycle stamps, then the model."""
+
+    def __init__(self, env, config, close_timeout=24_576, quorum=1, ahead_limit=4, first_region=0):
+        self.env = env
+        self.first_region = first_region
+        self.config = config
+        self.close_timeout = close_timeout
+        self.quorum = quorum
+        self.ahead_limit = ahead_limit
+        self.packets = []
+        self.controls = []
+        self.frames = {}
+
+    async def configure(self):
+        await self.env.configure(self.config, self.close_timeout, self.ahead_limit, self.quorum)
+
+    async def start(self, config=None):
+        if config is not None:
+            self.config = config
+        cycle = await self.env.start()
+        self.controls.append((cycle, "start", self.config))
+        return cycle
+
+    async def stop(self):
+        cycle = await self.env.stop()
+        self.controls.append((cycle, "stop", None))
+        return cycle
+
+    def send(self, packet, at=0):
+        self.env.source.send(packet, at)
+        self.packets.append(packet)
+
+    def frame(self, t, group, at, antennas=None, spacing=0, data=None, insert=None):
+        """Queue one frame's packets in random antenna order from cycle at.
+
+        insert is (position, packet): a packet sent after that many of the frame's own.
+        """
+        env = self.env
+        samples = env.random_frame() if data is None else data
+        self.frames[(t, group)] = samples
+        if antennas is None:
+            antennas = [a for a in range(env.build.num_ant) if (self.config.enable >> a) & 1]
+        order = list(env.rng.permutation(antennas))
+        for index, antenna in enumerate(order):
+            if insert is not None and index == insert[0]:
+                self.send(insert[1], at + index * spacing)
+            self.send(InPacket(int(antenna), group, t, samples[antenna]), at + index * spacing)
+        return samples
+
+    def model(self, dropped_keys=(), pokes=()):
+        return run_model(self.env.build, self.packets, self.controls, self.close_timeout,
+                         self.ahead_limit, self.quorum, dropped_keys, pokes, self.env.cycle,
+                         first_region=self.first_region)
+
+    async def finish(self, stop=True):
+        """Stop after the last packet and wait for the whole readout."""
+        env = self.env
+        await env.wait_source()
+        await env.cycles(200)
+        if stop:
+            await self.stop()
+        await env.wait_stopped()
+        await env.cycles(200)
+
+
+async def check_all(session, dropped_keys=(), pokes=(), loose=("TOKEN_HELD",), at_least=None,
+                    diagonal=True):
+    env = session.env
+    ingest, integration = session.model(dropped_keys, pokes)
+    errors = env.check_outputs(integration, diagonal=diagonal)
+    count_errors, seen = await env.check_counts(ingest, integration, loose, at_least)
+    errors += count_errors + env.check_port_rules()
+    for text in errors[:40]:
+        env.log.error(text)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+    cover_session(session, ingest, integration, seen)
+    return ingest, integration, seen
+
+
+def frame_keys(first_t, count_t, groups):
+    return [((first_t + i) & 0xFFFF_FFFF, g) for i in range(count_t) for g in range(groups)]
+
+
+async def run_keys(session, keys, begin, period=FRAME_PERIOD, spacing=0):
+    for index, (t, group) in enumerate(keys):
+        session.frame(t, group, begin + index * period, spacing=spacing)
+
+
+# ----------------------------------------------------------------------------
+# Model and registers
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_model_selfcheck(dut):
+    """Model against direct complex arithmetic, packet round trips."""
+    assert test_model.run_all(base_seed())
+
+
+@cocotb.test()
+async def test_random_initial_state(dut):
+    """First reset from random flops and garbage memory, register defaults, one integration."""
+    env = await new_env(dut, 1)
+    build = env.build
+    regs = env.regs
+    defaults = {
+        "ID": 0x4858_0100,
+        "CONFIG": 0x0001_0000,
+        "ACTIVE_CONFIG": 0x0001_0000,
+        "ANT_ENABLE_LO": 0xFFFF_FFFF,
+        "ANT_ENABLE_HI": 0xFFFF_FFFF if build.num_ant > 32 else 0,
+        "ACTIVE_ANT_LO": 0xFFFF_FFFF,
+        "ACTIVE_ANT_HI": 0xFFFF_FFFF if build.num_ant > 32 else 0,
+        "REGION0_BASE": 0,
+        "REGION1_BASE": 0x0800_0000,
+        "CLOSE_TIMEOUT": 24_576,
+        "WINDOW": 0x0000_0204,
+        "IRQ_STATUS": 0,
+        "IRQ_ENABLE": 0,
+        "STATUS": 0,
+        "CYCLES": 0,
+    }
+    modes = build.tiles
+    defaults["BUILD"] = (build.num_ant | (build.num_eng << 8) | (DEFS["HX_NUM_SLOTS"] << 12)
+                         | (modes[DEFS["HX_MODE_FULL"]] << 16) | (modes[DEFS["HX_MODE_PARALLEL"]] << 24))
+    errors = []
+    for name, value in defaults.items():
+        seen = await regs.read(name)
+        if seen != value:
+            errors.append(f"{name} reads 0x{seen:x}, reset value 0x{value:x}")
+    for index in range(DEFS["HX_NUM_EVENTS"]):
+        if await regs.read(f"COUNT[{index}]"):
+            errors.append(f"COUNT[{index}] not zero after reset")
+    for engine in range(4):
+        if await regs.read(f"ENGINE_BUSY[{engine}]"):
+            errors.append(f"ENGINE_BUSY[{engine}] not zero after reset")
+
+    _, response = await regs.read_resp("ID")
+    if response != RESP_OKAY:
+        errors.append("ID read not OKAY")
+    response = await regs.master.read(0x800, 4)
+    if int(response.resp) != RESP_SLVERR or int.from_bytes(response.data, "little"):
+        errors.append("unlisted address must read zero with SLVERR")
+    if await regs.write_resp("ID", 0x1234) != RESP_OKAY or await regs.read("ID") != 0x4858_0100:
+        errors.append("write to RO ID must be ignored with OKAY")
+    assert not errors, "; ".join(errors)
+
+    session = Session(env, env.full_config(groups=2, interval=0))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(3, 1, 2), begin)
+    await env.cycles(100)
+    status = await regs.status()
+    assert status.run == RUN_RUNNING, f"run state {status.run} after START"
+    if await regs.write_resp("CLOSE_TIMEOUT", 1000) != RESP_SLVERR:
+        errors.append("RWS write while running must answer SLVERR")
+    if await regs.read("CLOSE_TIMEOUT") != session.close_timeout:
+        errors.append("RWS register changed while running")
+    await session.finish()
+    await check_all(session)
+    assert not errors, "; ".join(errors)
+
+
+# ----------------------------------------------------------------------------
+# Random data
+# ----------------------------------------------------------------------------
+async def random_data(dut, groups, interval, first_t, count_t, offset):
+    env = await new_env(dut, offset)
+    session = Session(env, env.full_config(groups=groups, interval=interval))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(first_t, count_t, groups), begin)
+    await session.finish()
+    _, integration, _ = await check_all(session)
+    env.log.info(f"{len(integration.integrations())} integrations, {len(env.sink.packets)} packets exact")
+
+
+@cocotb.test()
+async def test_random_g1_n0(dut):
+    """One group, interval 0, four integrations of random data."""
+    await random_data(dut, 1, 0, 5, 4, 10)
+
+
+@cocotb.test()
+async def test_random_g2_n1(dut):
+    """Two groups, interval 1, partial first and last integrations."""
+    await random_data(dut, 2, 1, 11, 4, 11)
+
+
+@cocotb.test()
+async def test_random_g3_n2(dut):
+    """Three groups, interval 2, two partial integrations."""
+    await random_data(dut, 3, 2, 6, 4, 12)
+
+
+# ----------------------------------------------------------------------------
+# Flags, late and duplicate packets
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_missing_late_duplicate(dut):
+    """Missing antenna in one group, late straggler, duplicates in open and waiting frames."""
+    env = await new_env(dut, 20)
+    build = env.build
+    session = Session(env, env.full_config(groups=2, interval=1), close_timeout=SHORT_TIMEOUT)
+    await session.configure()
+    begin = await session.start() + 200
+    everyone = list(range(build.num_ant))
+    missing = 7
+    absent_b = 11
+    repeat = 3
+    frame_cycles = build.num_ant * (DEFS["HX_PAYLOAD4_BEATS"] + 1)
+    period = 2 * FRAME_PERIOD
+
+    # t0: group 1 misses one antenna, its packet comes after the timeout
+    t0 = 40
+    session.frame(t0, 0, begin)
+    data = session.frame(t0, 1, begin + frame_cycles, [a for a in everyone if a != missing])
+    session.send(InPacket(missing, 1, t0, data[missing]), begin + frame_cycles + SHORT_TIMEOUT + 2000)
+
+    # t0+1: group 0 open with a gap, group 1 complete and waiting behind it
+    second = begin + period
+    data0 = session.frame(t0 + 1, 0, second, [a for a in everyone if a != absent_b])
+    session.send(InPacket(repeat, 0, t0 + 1, data0[repeat]), second + frame_cycles)
+    data1 = session.frame(t0 + 1, 1, second + frame_cycles + 100)
+    session.send(InPacket(repeat, 1, t0 + 1, env.random_frame()[repeat]), second + 2 * frame_cycles + 200)
+    session.send(InPacket(absent_b, 1, t0 + 1, data1[absent_b]), second + 2 * frame_cycles + 300)
+    session.send(InPacket(absent_b, 0, t0 + 1, data0[absent_b]), second + SHORT_TIMEOUT + 2000)
+
+    # t0+2, t0+3: clean integration
+    await run_keys(session, frame_keys(t0 + 2, 2, 2), begin + 2 * period)
+    await session.finish()
+    ingest, integration, seen = await check_all(session)
+    outcomes = [p.outcome for p in session.packets]
+    assert outcomes.count("LATE") == 2 and outcomes.count("DUPLICATE") == 3, outcomes
+    assert seen["FRAME_TIMEOUT"] == 2 and seen["FRAME_INCOMPLETE"] == 2
+    first = integration.integrations()[0]
+    pair = build.num_ant * missing - missing * (missing - 1) // 2
+    assert first.groups[0].weights[pair] != first.groups[1].weights[pair]
+
+
+@cocotb.test()
+async def test_third_frame_forces(dut):
+    """A packet for a third frame closes the oldest open frame before its timeout."""
+    env = await new_env(dut, 25)
+    build = env.build
+    session = Session(env, env.full_config(groups=1, interval=1), close_timeout=30_000)
+    await session.configure()
+    begin = await session.start() + 200
+    missing = 13
+    data = session.frame(60, 0, begin, [a for a in range(build.num_ant) if a != missing])
+    session.frame(61, 0, begin + FRAME_PERIOD)
+    session.frame(62, 0, begin + 2 * FRAME_PERIOD)
+    straggler = InPacket(missing, 0, 60, data[missing])
+    session.send(straggler, begin + 2 * FRAME_PERIOD + 100)
+    session.frame(63, 0, begin + 3 * FRAME_PERIOD)
+    await session.finish()
+    ingest, _, seen = await check_all(session)
+    assert ingest.closes["forced"] == 1 and seen["FRAME_TIMEOUT"] == 0
+    assert straggler.outcome == "LATE"
+
+
+# ----------------------------------------------------------------------------
+# Bad packets
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_bad_packets(dut):
+    """Every header and payload reason, retried antennas and a stopped packet."""
+    env = await new_env(dut, 30)
+    build = env.build
+    disabled = 9
+    config = env.full_config(groups=2, interval=0, enable=build.all_antennas & ~(1 << disabled))
+    session = Session(env, config, close_timeout=SHORT_TIMEOUT)
+    await session.configure()
+
+    junk = env.random_frame()
+    early = InPacket(1, 0, 100, junk[1])
+    session.send(early, env.cycle + 10)
+    await env.wait_source()
+    await env.cycles(100)
+    begin = await session.start() + 200
+
+    eight_bit = DEFS["HX_WIDTH_8BIT"]
+    bad_headers = [
+        dict(magic=DEFS["HX_IN_MAGIC"] ^ 1),
+        dict(version=DEFS["HX_IN_VERSION"] + 1),
+        dict(width=eight_bit),
+        dict(length=DEFS["HX_PAYLOAD8_BYTES"]),
+        dict(header_keep=KEEP_ALL >> 1),
+        dict(header_last=True),
+    ]
+    keys = frame_keys(100, 2, 2)
+    for index, (t, group) in enumerate(keys):
+        at = begin + index * FRAME_PERIOD
+        cursor = at
+        for number, change in enumerate(bad_headers):
+            session.send(InPacket(number, group, t, junk[number], **change), cursor)
+        session.send(InPacket(build.num_ant, group, t, junk[0]), cursor)
+        session.send(InPacket(disabled, group, t, junk[disabled]), cursor)
+        session.send(InPacket(2, config.groups, t, junk[2]), cursor)
+        if index == 0:
+            session.send(InPacket(4, group, t, junk[4], payload_keep=(5, KEEP_ALL ^ 0xF0)), cursor)
+            session.send(InPacket(5, group, t, junk[5], payload_beats=20), cursor)
+            session.send(InPacket(6, group, t, junk[6], extra_beats=3), cursor)
+        if index == 3:
+            antennas = [a for a in range(build.num_ant) if (config.enable >> a) & 1 and a != 8]
+            data = session.frame(t, group, cursor + 50, antennas)
+            session.send(InPacket(8, group, t, data[8], payload_beats=31), cursor + 60)
+        else:
+            session.frame(t, group, cursor + 50)
+    await session.finish()
+    await check_all(session)
+    outcomes = [p.outcome for p in session.packets]
+    assert early.outcome == "STOPPED_PKT"
+    for name in ("BAD_MAGIC", "BAD_VERSION", "BAD_WIDTH", "BAD_LENGTH"):
+        assert outcomes.count(name) == 4, (name, outcomes.count(name))
+    assert outcomes.count("BAD_ANTENNA") == 8 and outcomes.count("BAD_GROUP") == 4
+    assert outcomes.count("OVERLONG") == 1 and outcomes.count("TRUNCATED") == 6
+    irq = await env.regs.read("IRQ_STATUS")
+    assert irq & (1 << IRQ_BITS["BAD_PACKET"]), "BAD_PACKET interrupt cause not set"
+
+
+# ----------------------------------------------------------------------------
+# Stop, backpressure
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_one_frame_stop(dut):
+    """One frame then STOP: the integration is read out and STOPPED is raised."""
+    env = await new_env(dut, 40)
+    regs = env.regs
+    session = Session(env, env.full_config(groups=1, interval=2))
+    await session.configure()
+    enables = (1 << IRQ_BITS["STOPPED"]) | (1 << IRQ_BITS["INTEGRATION_SENT"])
+    await regs.write("IRQ_ENABLE", enables)
+    begin = await session.start() + 200
+    session.frame(8, 0, begin)
+    await session.finish()
+    await check_all(session)
+    irq = await regs.read("IRQ_STATUS")
+    assert irq & enables == enables, f"IRQ_STATUS 0x{irq:x}"
+    assert int(dut.irq.value) == 1, "irq low with enabled causes set"
+    await regs.write("IRQ_STATUS", enables)
+    await env.cycles(4)
+    assert await regs.read("IRQ_STATUS") & enables == 0
+    assert int(dut.irq.value) == 0, "irq still high after the causes were cleared"
+    header = env.sink.packets[0].header
+    assert header["frames"] == 1 and header["partial"] == 1
+
+
+@cocotb.test()
+async def test_output_held(dut):
+    """Output held for many frame periods at n = 0: drops counted, nothing corrupted."""
+    env = await new_env(dut, 50, sink_pause=0.0)
+    build = env.build
+    session = Session(env, env.full_config(groups=1, interval=0), close_timeout=30_000)
+    await session.configure()
+    env.sink.hold(True)
+    begin = await session.start() + 200
+    count = 14
+    keys = frame_keys(200, count, 1)
+    await run_keys(session, keys, begin)
+    await env.until(begin + 11 * FRAME_PERIOD)
+    env.sink.hold(False)
+    await session.finish()
+
+    indices = [p.header["index"] for p in env.sink.packets if p.is_data]
+    dropped = {key for key in keys if key[0] not in indices}
+    env.log.info(f"frames dropped while held: {sorted(k[0] for k in dropped)}")
+    assert dropped, "holding the output dropped no frame"
+    _, _, seen = await check_all(session, dropped_keys=dropped, loose=(), at_least={"TOKEN_HELD": 1})
+    assert seen["DROPPED_PKT"] == len(dropped) * build.num_ant
+    assert await env.regs.read("IRQ_STATUS") & (1 << IRQ_BITS["FRAME_DROPPED"])
+
+
+# ----------------------------------------------------------------------------
+# Reset and time wrap
+# ----------------------------------------------------------------------------
+async def first_cycle_access(env):
+    """Drive a packet, a register read and an idle memory in the first cycle out of reset."""
+    env.source.send(InPacket(0, 0, 5, env.random_frame()[0]), env.cycle + 1)
+    read = cocotb.start_soon(env.regs.read_resp("ID"))
+    await env.release_reset()
+    await env.cycles(40)
+    value, response = await read
+    packet = env.source.sent[-1]
+    assert packet.start == env.release_edge + 3, (
+        f"first beat taken {packet.start - env.release_edge} edges after reset release")
+    assert value == 0x4858_0100 and response == RESP_OKAY, "ID read in the first cycle after reset"
+    await env.wait_sweep()
+    counts = await env.read_counts()
+    assert counts["STOPPED_PKT"] == 1, counts
+
+
+async def run_after_reset(env, offset_t):
+    session = Session(env, env.full_config(groups=1, interval=1))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(offset_t, 2, 1), begin)
+    await session.finish()
+    _, _, seen = await check_all(session, loose=("TOKEN_HELD", "STOPPED_PKT"))
+    assert seen["STOPPED_PKT"] == 1
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """Reset in the middle of a packet and of RMW traffic, then a clean integration."""
+    env = await new_env(dut, 60)
+    session = Session(env, env.full_config(groups=2, interval=2))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(30, 2, 2), begin)
+    await env.until(begin + FRAME_PERIOD + 1000)
+    await env.assert_reset()
+    await env.cycles(5)
+    await first_cycle_access(env)
+    assert not env.check_port_rules(), env.check_port_rules()
+    await run_after_reset(env, 60)
+    cover("reset in traffic")
+
+
+@cocotb.test()
+async def test_reset_in_readout(dut):
+    """Reset during the weight packet, then an integration that must not see stale weights."""
+    env = await new_env(dut, 70, sink_pause=0.5)
+    session = Session(env, env.full_config(groups=2, interval=1))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(20, 2, 2), begin)
+    await env.wait_source()
+    await env.cycles(200)
+    await session.stop()
+    await env.wait_output(1)
+    await env.assert_reset()
+    await env.cycles(3)
+    await first_cycle_access(env)
+    await run_after_reset(env, 20)
+    cover("reset in readout")
+
+
+@cocotb.test()
+async def test_time_wrap(dut):
+    """t runs across 2^32 at interval 1."""
+    env = await new_env(dut, 80)
+    session = Session(env, env.full_config(groups=1, interval=1))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(0xFFFF_FFFD, 5, 1), begin)
+    await session.finish()
+    _, integration, seen = await check_all(session)
+    assert [i.index for i in integration.integrations()] == [0x7FFF_FFFE, 0x7FFF_FFFF, 0]
+    assert seen["LATE"] == 0
+
+
+# ----------------------------------------------------------------------------
+# Review cases
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_anchor_far_ahead(dut):
+    """Quorum 2: the first frame opens on the second antenna, a stray t + 2^20 is discarded."""
+    env = await new_env(dut, 90)
+    build = env.build
+    session = Session(env, env.full_config(groups=1, interval=1), close_timeout=SHORT_TIMEOUT, quorum=2)
+    await session.configure()
+    begin = await session.start() + 200
+    stray = InPacket(5, 0, 51 + (1 << 20), env.random_frame()[5])
+    session.frame(50, 0, begin)
+    session.frame(51, 0, begin + FRAME_PERIOD, insert=(build.num_ant // 2, stray))
+    session.frame(52, 0, begin + 2 * FRAME_PERIOD)
+    await session.finish()
+    _, _, seen = await check_all(session)
+    assert stray.outcome == "UNANCHORED" and seen["UNANCHORED"] == 2
+    assert seen["FRAME_ACCEPTED"] == 3 and seen["LATE"] == 0
+
+
+@cocotb.test()
+async def test_restart_earlier_t(dut):
+    """A restart with an earlier t after a stop is not late."""
+    env = await new_env(dut, 100)
+    session = Session(env, env.full_config(groups=1, interval=0))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(1000, 2, 1), begin)
+    await session.finish()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(10, 2, 1), begin)
+    await session.finish()
+    _, _, seen = await check_all(session)
+    assert seen["LATE"] == 0 and seen["FRAME_ACCEPTED"] == 4
+
+
+# ----------------------------------------------------------------------------
+# Saturation
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_saturation(dut):
+    """Near-limit words written after the first frame: both signs, boundary and autocorrelation."""
+    env = await new_env(dut, 110)
+    build = env.build
+    config = env.full_config(groups=1, interval=2)
+    mode = config.mode
+    tiles = build.tiles[mode]
+    session = Session(env, config)
+    await session.configure()
+    await env.regs.write("IRQ_ENABLE", 1 << IRQ_BITS["SATURATION"])
+    begin = await session.start() + 200
+    first_key = (8, 0)
+    session.frame(*first_key, begin)
+    await env.wait_source()
+    size = build.group_bytes(mode)
+    waited = 0
+    while env.memory.traffic.total("write", name=0) < size or env.memory.responses_sent < size // 512:
+        waited += 256
+        assert waited < 4 * FRAME_PERIOD, "first frame not written to memory"
+        await env.cycles(256)
+    await env.cycles(500)
+
+    second = env.random_frame()
+    contribution = frame_products(build, mode, second, build.all_antennas)
+    flat = contribution.reshape(-1, 2)
+    cross_tile = 1
+    choices = []
+    positive = [i for i in range(CELLS * CHANNELS) if flat[cross_tile * CELLS * CHANNELS + i, 0] > 0]
+    negative = [i for i in range(CELLS * CHANNELS) if flat[cross_tile * CELLS * CHANNELS + i, 1] < 0]
+    for word, component, over in ((positive[0], 0, True), (positive[1], 0, False),
+                                  (negative[0], 1, True), (negative[1], 1, False)):
+        channel, cell = divmod(word, CELLS)
+        value = int(contribution[cross_tile, channel, cell, component])
+        if value > 0:
+            poke = LTA_MAX - value + (1 if over else 0)
+        else:
+            poke = LTA_MIN - value - (1 if over else 0)
+        choices.append((cross_tile, channel, cell, component, poke))
+    diagonal = build.diagonal_tiles(mode)[0]
+    auto_cell = 5 * DEFS["HX_TILE_DIM"] + 5
+    value = int(contribution[diagonal, 0, auto_cell, 0])
+    choices.append((diagonal, 0, auto_cell, 0, LTA_MAX - value + 1))
+
+    pokes = []
+    for tile, channel, cell, component, poke in choices:
+        row, col = divmod(cell, DEFS["HX_TILE_DIM"])
+        address = build.word_address(env.bases[0], tiles, 0, tile, channel, row, col) + 4 * component
+        env.memory.write(address, (poke & 0xFFFF_FFFF).to_bytes(4, "little"))
+        pokes.append((first_key, tile, channel, cell, poke if component == 0 else None,
+                       poke if component == 1 else None))
+
+    second_at = env.cycle + 200
+    session.frame(9, 0, second_at, data=second)
+    session.frame(10, 0, second_at + FRAME_PERIOD)
+    await session.finish()
+    _, integration, seen = await check_all(session, pokes=pokes, diagonal=False)
+    assert seen["SATURATION"] >= 2, seen["SATURATION"]
+    header = env.sink.packets[0].header
+    assert header["saturated"] == 1
+    assert await env.regs.read("IRQ_STATUS") & (1 << IRQ_BITS["SATURATION"])
+
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_target1_throughput(dut):
+    """Target 1: full rate over 8 frame periods, busy within 3 points of the computed load."""
+    env = await new_env(dut, 120, memory_pause=0.05, sink_pause=0.05)
+    build = env.build
+    regs = env.regs
+    env.memory.latency_range = (32, 256)
+    session = Session(env, env.full_config(groups=1, interval=2))
+    await session.configure()
+    begin = await session.start() + 200
+    spacing = FRAME_PERIOD // build.num_ant
+    count = 10
+    await run_keys(session, frame_keys(400, count, 1), begin, spacing=spacing)
+
+    first_close = begin + FRAME_PERIOD - spacing + DEFS["HX_PAYLOAD4_BEATS"] + 64
+    await env.until(first_close)
+    cycles0 = await regs.read("CYCLES")
+    busy0 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
+    await env.until(first_close + 8 * FRAME_PERIOD)
+    cycles1 = await regs.read("CYCLES")
+    busy1 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
+    await session.finish()
+    await check_all(session)
+
+    rounds = math.ceil(build.tiles[DEFS["HX_MODE_FULL"]] / build.num_eng)
+    target = 100.0 * rounds * CHANNELS * DEFS["HX_TIMES_PER_FRAME"] / FRAME_PERIOD
+    window = cycles1 - cycles0
+    figures = [100.0 * (b1 - b0) / window for b0, b1 in zip(busy0, busy1)]
+    env.log.info(f"target 1 ({build.name}): engine busy {', '.join(f'{f:.2f}%' for f in figures)} "
+                 f"over {window} cycles, computed load {target:.1f}%")
+    counts = await env.read_counts()
+    assert counts["FRAME_DROPPED"] == 0 and counts["LATE"] == 0
+    assert env.tready_low == 0
+    for engine, figure in enumerate(figures):
+        assert abs(figure - target) <= 3.0, f"engine {engine} busy {figure:.2f}%, load {target:.1f}%"
+
+
+@cocotb.test()
+async def test_target2_traffic(dut):
+    """Target 2: 8 bytes each way per cell, channel and accepted frame, credited by region."""
+    env = await new_env(dut, 130)
+    build = env.build
+    runs = ((2, 0, 0, 2, (1, 1)), (1, 2, 4, 4, None))
+    session = None
+    for groups, interval, first_t, count_t, skip in runs:
+        config = env.full_config(groups=groups, interval=interval)
+        if session is None:
+            session = Session(env, config)
+        session.config = config
+        await session.configure()
+        begin = await session.start(config) + 200
+        keys = [k for k in frame_keys(first_t, count_t, groups) if k != skip]
+        await run_keys(session, keys, begin)
+        await session.finish()
+    _, integration, _ = await check_all(session)
+
+    expected = integration.memory_traffic(build, env.bases)
+    traffic = env.memory.traffic
+    for region in (0, 1):
+        rmw, readout, written = expected[region]
+        seen = (traffic.total("read", 0, region), traffic.total("read", 1, region),
+                traffic.total("write", 0, region))
+        env.log.info(f"target 2 ({build.name}) region {region}: RMW reads {seen[0]}, readout reads {seen[1]}, "
+                     f"writes {seen[2]} bytes")
+        assert seen == (rmw, readout, written), (
+            f"region {region}: (RMW reads, readout reads, writes) {seen}, expected {(rmw, readout, written)}")
+        assert seen[0] + seen[1] == seen[2]
+    assert traffic.total("write", 1) == 0, "writes with ID 1"
+    assert traffic.total("read", None, "outside") == 0 and traffic.total("write", None, "outside") == 0
+
+
+# ----------------------------------------------------------------------------
+# Hazards and cover points
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_write_responses_held(dut):
+    """Write responses held past the revisit time of one group: RMW order kept."""
+    env = await new_env(dut, 140)
+    held = FRAME_PERIOD + 1_000
+    env.memory.delay_range = (held, held + 200)
+    session = Session(env, env.full_config(groups=1, interval=2))
+    await session.configure()
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(4, 2, 1), begin)
+    await session.finish()
+    _, _, seen = await check_all(session)
+    assert seen["FRAME_DROPPED"] == 0
+    cover("write responses held")
+
+
+@cocotb.test()
+async def test_cover_points(dut):
+    """Every cover point of the test plan was hit by the tests before this one."""
+    for name in COVER_POINTS:
+        dut._log.info(f"cover {name:24s} {COVER.get(name, 0)}")
+    missed = [name for name in COVER_POINTS if not COVER.get(name)]
+    assert not missed, f"cover points not hit: {missed}"
