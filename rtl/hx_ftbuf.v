@@ -100,6 +100,7 @@ module hx_ftbuf #(
 
   // Transitions
   integer slot;
+  integer queue_slot;
   always @(*) begin
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
       state_next[slot] = state_reg[slot];
@@ -134,15 +135,15 @@ module hx_ftbuf #(
 
   always @(posedge clk) begin
     if (rst) begin
-      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-        state_reg[slot] <= `HX_SLOT_FREE;
+      for (queue_slot = 0; queue_slot < NUM_SLOTS; queue_slot = queue_slot + 1) begin
+        state_reg[queue_slot] <= `HX_SLOT_FREE;
       end
       queue_reg       <= {(NUM_SLOTS * SLOT_W) {1'b0}};
       queue_count_reg <= {COUNT_W{1'b0}};
       error_reg       <= 1'b0;
     end else begin
-      for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-        state_reg[slot] <= state_next[slot];
+      for (queue_slot = 0; queue_slot < NUM_SLOTS; queue_slot = queue_slot + 1) begin
+        state_reg[queue_slot] <= state_next[queue_slot];
       end
       queue_reg <= queue_next;
       queue_count_reg <= queue_count_next;

@@ -73,6 +73,7 @@ module hx_ingest_window #(
   localparam [31:0] TIMER_ONE = 1;
 
   integer                k;
+  integer                entry;
 
   // --------------------------------------------------------------------------
   // State
@@ -316,22 +317,22 @@ module hx_ingest_window #(
       closed_reg  <= 2'b00;
       dropped_reg <= 2'b00;
       oldest_reg  <= 1'b0;
-      for (k = 0; k < 2; k = k + 1) begin
-        bitmap_reg[k] <= {NUM_ANT{1'b0}};
-        timer_reg[k]  <= 32'd0;
+      for (entry = 0; entry < 2; entry = entry + 1) begin
+        bitmap_reg[entry] <= {NUM_ANT{1'b0}};
+        timer_reg[entry]  <= 32'd0;
       end
       timer_done_reg <= 2'b00;
     end else begin
 
       // Closes, timers and completed packets
       closed_reg <= closed_now;
-      for (k = 0; k < 2; k = k + 1) begin
-        if (open[k] && !timer_done[k]) begin
-          timer_reg[k]      <= timer_reg[k] - TIMER_ONE;
-          timer_done_reg[k] <= (timer_reg[k] == TIMER_ONE);
+      for (entry = 0; entry < 2; entry = entry + 1) begin
+        if (open[entry] && !timer_done[entry]) begin
+          timer_reg[entry]      <= timer_reg[entry] - TIMER_ONE;
+          timer_done_reg[entry] <= (timer_reg[entry] == TIMER_ONE);
         end
-        if (set_valid && set_entry == k[0]) begin
-          bitmap_reg[k][set_ant] <= 1'b1;
+        if (set_valid && set_entry == entry[0]) begin
+          bitmap_reg[entry][set_ant] <= 1'b1;
         end
       end
 

@@ -90,7 +90,7 @@ module hx_wgt #(
     end
   endfunction
 
-  function [ADDR_W-1:0] group_base;
+  function automatic [ADDR_W-1:0] group_base;
     input [`HX_GROUP_W-1:0] group;
     begin
       group_base = {{(ADDR_W - `HX_GROUP_W) {1'b0}}, group} * WORDS_PER_GROUP;
