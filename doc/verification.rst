@@ -113,6 +113,7 @@ Test                             Stimulus and checks                            
 ``test_random_g1_n0``            Random 4-bit data with -8, 1 group, n = 0, 4 integrations   Target 4
 ``test_random_g2_n1``            2 groups, n = 1, partial first and last integrations         Target 4, PARTIAL
 ``test_random_g3_n2``            3 groups, n = 2, two partial integrations                    Target 4
+``test_parallel_hand``           Parallel-hand mode, 2 groups, n = 1, two integrations        Parallel hand, target 4
 ``test_missing_late_duplicate``  Antenna missing in group 1 only (timeout), its packet        Corner case 1, review 2,
                                  after the timeout (LATE), duplicates in an open frame and    weights per group
                                  in a complete frame waiting behind an open one, a late
@@ -189,9 +190,9 @@ its comparison, and ``test_cover_points`` fails if any was missed. They are:
 
 The items below are not covered by these tests.
 
-* Parallel-hand mode, 8-bit samples, COMMIT and shadow configuration changes
-  under traffic. The model supports both modes and widths, but no test drives
-  them yet.
+* 8-bit samples, COMMIT and shadow configuration changes under traffic. The
+  model supports both widths, but no test drives them yet. Both features are on
+  the known-issues list of this release.
 * Target 3 (clock enables and multiplier operand toggles) is not visible at the
   ports and is left to the unit tests of the compute path.
 * The test-pattern source (hx_tpg) has no register in the register map and is

@@ -295,8 +295,6 @@ class HxEnv:
     def diagonal_errors(self, words, header):
         """Diagonal tiles read back: conjugate halves and real autocorrelations."""
         mode = header["mode"]
-        if mode != DEFS["HX_MODE_FULL"]:
-            return []
         dim = DEFS["HX_TILE_DIM"]
         cells = words.reshape(-1, CHANNELS, dim, dim, 2)
         errors = []

@@ -83,6 +83,22 @@ def check_products(rng, build):
         assert np.array_equal(cells[..., 1], -cells[..., 1].transpose(0, 2, 1))
         assert not np.diagonal(cells[..., 1], axis1=1, axis2=2).any()
 
+    parallel = DEFS["HX_MODE_PARALLEL"]
+    words = frame_products(build, parallel, samples, mask)
+    blocks = build.num_ant // DEFS["HX_TILE_DIM"]
+    halves = [(pol, rb, cb) for pol in range(POLS) for rb in range(blocks) for cb in range(rb, blocks)]
+    assert len(halves) == build.tiles[parallel]
+    for _ in range(40):
+        tile = int(rng.integers(len(halves)))
+        channel = int(rng.integers(CHANNELS))
+        cell = int(rng.integers(CELLS))
+        pol, rb, cb = halves[tile]
+        row = (rb * DEFS["HX_TILE_DIM"] + cell // DEFS["HX_TILE_DIM"]) * POLS + pol
+        col = (cb * DEFS["HX_TILE_DIM"] + cell % DEFS["HX_TILE_DIM"]) * POLS + pol
+        value = direct_cell(samples, mask, row, col, channel)
+        assert words[tile, channel, cell, 0] == value.real, ("parallel", tile, channel, cell)
+        assert words[tile, channel, cell, 1] == value.imag, ("parallel", tile, channel, cell)
+
     weights = pair_weights(build, mask)
     assert weights.shape == (build.pairs,)
     assert weights[0] == DEFS["HX_WEIGHT_PER_FRAME"]

@@ -311,6 +311,23 @@ async def test_random_g3_n2(dut):
     await random_data(dut, 3, 2, 6, 4, 12)
 
 
+@cocotb.test()
+async def test_parallel_hand(dut):
+    """Parallel-hand mode, two groups, interval 1."""
+    env = await new_env(dut, 13)
+    config = env.full_config(groups=2, interval=1)
+    config.mode = DEFS["HX_MODE_PARALLEL"]
+    session = Session(env, config)
+    await session.configure()
+    begin = await session.start() + 200
+    await env.cycles(50)
+    status = await env.regs.status()
+    assert not status.config_error, "START with parallel-hand mode refused (CONFIG_ERROR)"
+    await run_keys(session, frame_keys(21, 2, 2), begin)
+    await session.finish()
+    await check_all(session)
+
+
 # ----------------------------------------------------------------------------
 # Flags, late and duplicate packets
 # ----------------------------------------------------------------------------
