@@ -124,8 +124,9 @@ Test                             Stimulus and checks                            
 ``test_bad_packets``             Every header reason, payload BAD_KEEP, TRUNCATED and         Section 3.3
                                  OVERLONG followed by a good packet of the same antenna,
                                  a truncated payload with no retry, a packet while stopped
-``test_one_frame_stop``          One frame then STOP: full readout, STOPPED and               Review 1
-                                 INTEGRATION_SENT causes, ``irq`` level and W1C
+``test_one_frame_stop``          One frame then STOP: full readout, STOPPED and               Review 1, section 5.2
+                                 INTEGRATION_SENT causes, ``irq`` level and W1C; then
+                                 START with STOP while stopped, and CLEAR_COUNTERS
 ``test_output_held``             ``m_axis_tready`` held for 11 frame periods at n = 0:         Corner case 4, review 7
                                  drops counted, accepted frames exact, input never stalled
 ``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat, a       Reset under traffic
@@ -197,8 +198,8 @@ The items below are not covered by these tests.
   ports and is left to the unit tests of the compute path.
 * The test-pattern source (hx_tpg) has no register in the register map and is
   not tested here.
-* CLEAR_COUNTERS, START and STOP in one write, and a register read and write
-  meeting in one cycle are not driven at the top level.
+* A register read and write meeting in one cycle, and START with STOP written
+  while running, are not driven at the top level.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.

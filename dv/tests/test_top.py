@@ -22,7 +22,10 @@ from hx_model import (  # noqa: E402
     CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, frame_products, later, run_model,
 )
 from hx_packets import DEFS, KEEP_ALL  # noqa: E402
-from hx_regs import IRQ_BITS, RESP_OKAY, RESP_SLVERR, RUN_RUNNING  # noqa: E402
+from hx_regs import (  # noqa: E402
+    CTRL_CLEAR_COUNTERS, CTRL_START, CTRL_STOP, IRQ_BITS, RESP_OKAY, RESP_SLVERR, RUN_RUNNING,
+    RUN_STOPPED,
+)
 
 SUITES = [
     {"name": "top_large", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
@@ -479,6 +482,15 @@ async def test_one_frame_stop(dut):
     assert int(dut.irq.value) == 0, "irq still high after the causes were cleared"
     header = env.sink.packets[0].header
     assert header["frames"] == 1 and header["partial"] == 1
+
+    # START and STOP together, then CLEAR_COUNTERS
+    await regs.write("CTRL", CTRL_START | CTRL_STOP)
+    await env.cycles(20)
+    assert (await regs.status()).run == RUN_STOPPED, "START with STOP must leave the block stopped"
+    assert any((await env.read_counts()).values())
+    await regs.write("CTRL", CTRL_CLEAR_COUNTERS)
+    counts = await env.read_counts()
+    assert not any(counts.values()), f"counters after CLEAR_COUNTERS: {counts}"
 
 
 @cocotb.test()
