@@ -14,3 +14,6 @@ dv/checkers/hx_ingest_checker.sv
 dv/checkers/hx_input_binds.sv
 dv/checkers/hx_compute_checker.sv
 dv/checkers/hx_compute_binds.sv
+dv/checkers/hx_lta_checker.sv
+dv/checkers/hx_lta_internal_checker.sv
+dv/checkers/hx_lta_binds.sv
