@@ -471,8 +471,8 @@ The block leaves reset stopped. Writing START while stopped, with no sweep in
 progress and a legal shadow configuration, copies ``CONFIG`` and the antenna
 enables into the active configuration, invalidates the high-water mark, the
 anchor and the candidate set, and starts the block. A START with an illegal
-shadow configuration (GROUPS 0 or above 256, INTERVAL above 10, or a MODE or
-WIDTH that this release does not support, see the known-issues list) is refused
+shadow configuration (GROUPS 0 or above 256, INTERVAL above 10, or 8-bit
+WIDTH, which this release does not support) is refused
 and sets CONFIG_ERROR, which the next accepted START clears. START while
 running, stopping or sweeping is ignored.
 

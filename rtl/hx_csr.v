@@ -81,7 +81,7 @@ module hx_csr #(
       (NUM_ENG << `HX_BUILD_ENGINES_LSB) | (NUM_ANT << `HX_BUILD_ANTENNAS_LSB);
 
   // Modes and widths built in this release; a start with any other is refused
-  localparam SUPPORT_PARALLEL = 0;
+  localparam SUPPORT_PARALLEL = 1;
   localparam SUPPORT_8BIT = 0;
 
   localparam [`HX_AXIL_ADDR_W-1:0] COUNT_BASE = `HX_REG_COUNT_PKT_ACCEPTED;

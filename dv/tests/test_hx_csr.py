@@ -210,7 +210,7 @@ async def start_stop(dut):
     await env.reset()
     await env.write("IRQ_ENABLE", 0x1F)
     # Illegal configurations are refused with CONFIG_ERROR
-    for bad in (0 << 16, 257 << 16, (1 << 16) | (11 << 4), (1 << 16) | 0x2, (1 << 16) | 0x1):
+    for bad in (0 << 16, 257 << 16, (1 << 16) | (11 << 4), (1 << 16) | 0x2):
         await env.write("CONFIG", bad)
         await env.write("CTRL", 0x1)
         status = await env.read("STATUS")
