@@ -313,3 +313,42 @@ async def counters_and_interrupt(dut):
     # Region states show in STATUS
     dut.region_state.value = 0b1101
     assert (await env.read("STATUS")) >> 4 & 0xF == 0b1101
+
+
+def field_bits(register):
+    """Bit position of each field of a register, from its regmap entry."""
+    for line in (ROOT / "sw" / "regmap.tsv").read_text().splitlines():
+        if line.startswith(register + "\t"):
+            fields = line.split("\t")[4]
+            return {name: int(place.split("+")[0]) for name, place in
+                    (field.split("@") for field in fields.split(","))}
+    raise KeyError(register)
+
+
+@cocotb.test()
+async def irq_cause_per_event(dut):
+    """Each event alone sets only its own interrupt cause, and irq follows it."""
+    env = Env(dut)
+    await env.reset()
+    cause_bit = field_bits("IRQ_STATUS")
+    counters = sorted((name for name in REGS if name.startswith("COUNT_")), key=addr)
+    event = {name[len("COUNT_"):]: index for index, name in enumerate(counters)}
+
+    # Events 1 to 9 share BAD_PACKET
+    expected = [0] * EVENTS
+    for index in range(event["BAD_MAGIC"], event["OVERLONG"] + 1):
+        expected[index] = 1 << cause_bit["BAD_PACKET"]
+    for name in ("FRAME_DROPPED", "SATURATION", "INTEGRATION_SENT"):
+        expected[event[name]] = 1 << cause_bit[name]
+
+    await env.write("IRQ_ENABLE", sum(1 << bit for bit in cause_bit.values()))
+    for index in range(EVENTS):
+        await env.event(index)
+        status = await env.read("IRQ_STATUS")
+        assert status == expected[index], f"event {index}: IRQ_STATUS {status:#x}"
+        await ReadOnly()
+        assert dut.irq.value == int(status != 0), f"event {index}: irq"
+        await RisingEdge(dut.clk)
+        if status:
+            await env.write("IRQ_STATUS", status)
+            assert await env.read("IRQ_STATUS") == 0, f"event {index}: cause not cleared"
