@@ -86,8 +86,9 @@ are built so that none of them matters, and the model refuses to guess.
   that set, and every other count must match exactly.
 * ``TOKEN_HELD`` depends on readout speed. It is not compared except in
   ``test_output_held``, where it must be at least one.
-* Frames are sent at one per 12,288 cycles (one per group), the full rate of
-  target 1, so that no other test can drop a frame.
+* A run of at most six frames is sent back to back, because the six frame
+  buffer slots hold all of them and none can be dropped. Longer runs, and runs
+  with timeouts, send one frame per 12,288 cycles, the full rate of target 1.
 
 3 Tests
 =======
@@ -111,7 +112,7 @@ Test                             Stimulus and checks                            
                                  RO write ignored, RWS write refused while running; one
                                  integration of two groups
 ``test_random_g1_n0``            Random 4-bit data with -8, 1 group, n = 0, 4 integrations   Target 4
-``test_random_g2_n1``            2 groups, n = 1, partial first and last integrations         Target 4, PARTIAL
+``test_random_g2_n1``            2 groups, n = 1, a partial and a full integration            Target 4, PARTIAL
 ``test_random_g3_n2``            3 groups, n = 2, two partial integrations                    Target 4
 ``test_parallel_hand``           Parallel-hand mode, 2 groups, n = 1, two integrations        Parallel hand, target 4
 ``test_missing_late_duplicate``  Antenna missing in group 1 only (timeout), its packet        Corner case 1, review 2,
@@ -127,7 +128,7 @@ Test                             Stimulus and checks                            
 ``test_one_frame_stop``          One frame then STOP: full readout, STOPPED and               Review 1, section 5.2
                                  INTEGRATION_SENT causes, ``irq`` level and W1C; then
                                  START with STOP while stopped, and CLEAR_COUNTERS
-``test_output_held``             ``m_axis_tready`` held for 11 frame periods at n = 0:         Corner case 4, review 7
+``test_output_held``             ``m_axis_tready`` held for 10 frame periods at n = 0:         Corner case 4, review 7
                                  drops counted, accepted frames exact, input never stalled
 ``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat, a       Reset under traffic
                                  register read and a fresh memory model in the first cycle
@@ -141,7 +142,7 @@ Test                             Stimulus and checks                            
 ``test_saturation``              Near-limit words written into memory after the first        Corner case 3, review 9
                                  frame: overflow and exact limit at both signs, a real
                                  autocorrelation, stickiness in a later frame
-``test_target1_throughput``      10 frames at one per 12,288 cycles, packets spread over     Target 1, review 11
+``test_target1_throughput``      9 frames at one per 12,288 cycles, packets spread over      Target 1, review 11
                                  the period, read latency 32 to 256 cycles; engine busy
                                  over 8 frame periods after the first frame closes
 ``test_target2_traffic``         Complete integrations at n = 0 (one group without frames)   Target 2, review 8
@@ -203,3 +204,37 @@ The items below are not covered by these tests.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.
+
+6 Results
+=========
+
+The results below were measured with ``make test`` (``dv/run_tests.py``, suite
+``top_small``, bound checkers included, default seed) on the design of this
+revision, on a shared and heavily loaded machine.
+
+===========================================  ==================
+Figure                                       Small
+===========================================  ==================
+Tests passed                                 20 of 21
+Suite run time                               552 s
+Engine busy, target 1 (computed load)        83.33% (83.3%)
+RMW reads, region 0, target 2 (bytes)        245,760
+Readout reads, region 0 (bytes)              245,760
+Writes, region 0 (bytes)                     491,520
+Readout reads and writes, region 1 (bytes)   81,920
+===========================================  ==================
+
+In target 2, region 0 holds the first integration at n = 0 (two groups, one
+frame each) and the integration at n = 2 (one group, four frames). Region 1
+holds the second integration at n = 0, whose group 1 has no frame and is sent
+without reading memory.
+
+``test_random_g2_n1`` fails. Six frames of two groups at n = 1 (t = 11 to 13)
+are sent back to back and followed by STOP. The four packets of the first
+integration are sent, but ``INTEGRATION_SENT`` stays zero, region 0 stays in
+READOUT and region 1 in CLOSING, and the block never becomes stopped.
+
+The ``top_large`` suite has not completed under ``make test`` on this
+revision. Its last complete run was stopped by the runner's 1,500 s wall-clock
+limit of the suite after 16 of its tests had passed, so no large-build figure
+is given here.

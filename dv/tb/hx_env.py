@@ -206,11 +206,17 @@ class HxEnv:
         await self.regs.write("CTRL", CTRL_STOP)
         return self.cycle
 
-    async def wait_stopped(self, limit=2_000_000, poll=512):
+    async def wait_stopped(self, limit=300_000, poll=512):
         begin = self.cycle
-        while (await self.regs.status()).run != RUN_STOPPED:
+        while True:
+            status = await self.regs.status()
+            if status.run == RUN_STOPPED:
+                return
             if self.cycle - begin > limit:
-                raise AssertionError(f"block not stopped {limit} cycles after STOP")
+                counts = {k: v for k, v in (await self.read_counts()).items() if v}
+                raise AssertionError(
+                    f"block not stopped {limit} cycles after STOP: STATUS 0x{status.value:x}, "
+                    f"{len(self.sink.packets)} output packets, counters {counts}")
             await self.cycles(poll)
 
     async def wait_source(self, poll=64):
