@@ -235,6 +235,6 @@ integration are sent, but ``INTEGRATION_SENT`` stays zero, region 0 stays in
 READOUT and region 1 in CLOSING, and the block never becomes stopped.
 
 The ``top_large`` suite has not completed under ``make test`` on this
-revision. Its last complete run was stopped by the runner's 1,500 s wall-clock
-limit of the suite after 16 of its tests had passed, so no large-build figure
+revision. Its last run was stopped by the runner's 1,500 s wall-clock
+limit of the suite after 15 of its 20 tests had passed, so no large-build figure
 is given here.
