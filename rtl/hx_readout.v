@@ -350,6 +350,7 @@ module hx_readout #(
   localparam [SEQ_W-1:0] SEQ_WEIGHT_HEADER = 3'd3;
   localparam [SEQ_W-1:0] SEQ_WEIGHT = 3'd4;
   localparam [SEQ_W-1:0] SEQ_END = 3'd5;
+  localparam [SEQ_W-1:0] SEQ_WAIT = 3'd6;
 
   reg [SEQ_W-1:0] seq_state_reg;
   reg [SEQ_W-1:0] seq_state_next;
@@ -372,7 +373,7 @@ module hx_readout #(
   wire weight_accept = (seq_state_reg == SEQ_WEIGHT) && out_accept;
   wire weight_done = weight_accept && s_weight_last;
   wire                    next_group = (seq_state_reg == SEQ_IDLE) ? (ready_reg && info_valid) :
-      (weight_done && !last_seq_group && info_valid);
+      (seq_state_reg == SEQ_WAIT) ? info_valid : (weight_done && !last_seq_group && info_valid);
   wire [ `HX_GROUP_W-1:0] next_group_index = (seq_state_reg == SEQ_IDLE) ? {`HX_GROUP_W{1'b0}} :
       seq_group_reg + 1'b1;
   wire output_empty = !m_axis_tvalid;
@@ -411,8 +412,15 @@ module hx_readout #(
           end else if (info_valid) begin
             seq_state_next = SEQ_DATA_HEADER;
           end else begin
-            seq_state_next = SEQ_IDLE;
+            seq_state_next = SEQ_WAIT;
           end
+        end
+      end
+      // The next group's information is late, so the group index carries on
+      // from here rather than from zero.
+      SEQ_WAIT: begin
+        if (next_group) begin
+          seq_state_next = SEQ_DATA_HEADER;
         end
       end
       SEQ_END: begin

@@ -30,6 +30,17 @@ module hx_tsched_checker #(
     input logic [               NUM_ENG-1:0] engine_busy
 );
 
+  // Checks wait until a reset has been seen at two edges, because state is
+  // random before it.
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
   localparam int STAGES = `HX_NUM_STAGES;
   localparam int ACCUMULATE = `HX_STAGE_ACCUMULATE;
   localparam int SLOTS = `HX_NUM_SLOTS;
@@ -86,30 +97,30 @@ module hx_tsched_checker #(
   wire freeze_expected = (|waiting[ACCUMULATE]) & last_waiting[ACCUMULATE] & ~(&shadow_free);
 
   assert_freeze_rule :
-  assert property (@(posedge clk) disable iff (rst) advance == !freeze_expected);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) advance == !freeze_expected);
 
   assert_frozen_engines_idle :
-  assert property (@(posedge clk) disable iff (rst) !advance |-> stage_en == '0);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !advance |-> stage_en == '0);
 
   for (genvar s = 0; s < STAGES; s++) begin : gen_stage
     assert_enable_follows_sample :
-    assert property (@(posedge clk) disable iff (rst) advance |-> enabled[s] == waiting[s]);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) advance |-> enabled[s] == waiting[s]);
 
     if (s > 0) begin : gen_order
       assert_single_sample_per_stage :
-      assert property (@(posedge clk) disable iff (rst)
+      assert property (@(posedge clk) disable iff (rst || !reset_seen)
           (waiting[s] & enabled[s-1] & ~enabled[s]) == '0);
     end
   end
 
   assert_busy_is_lane_enable :
-  assert property (@(posedge clk) disable iff (rst) engine_busy == enabled[`HX_STAGE_LANE]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) engine_busy == enabled[`HX_STAGE_LANE]);
 
   // --------------------------------------------------------------------------
   // Chunk command handshake
   // --------------------------------------------------------------------------
   assert_chunk_held :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       m_chunk_valid && !m_chunk_ready |=> m_chunk_valid);
 
   // --------------------------------------------------------------------------
@@ -148,23 +159,23 @@ module hx_tsched_checker #(
       COUNT_W'(READS_PARALLEL) : COUNT_W'(READS_FULL);
 
   assert_acquire_free_slot :
-  assert property (@(posedge clk) disable iff (rst) acquire |-> !owned[acquire_slot]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) acquire |-> !owned[acquire_slot]);
 
   assert_read_owned_slot :
-  assert property (@(posedge clk) disable iff (rst) rd_valid |-> owned[rd_slot]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rd_valid |-> owned[rd_slot]);
 
   assert_release_owned_slot :
-  assert property (@(posedge clk) disable iff (rst) release_valid |-> owned[release_slot]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) release_valid |-> owned[release_slot]);
 
   assert_release_after_final_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       release_valid |-> final_read_seen && final_read_slot == release_slot);
 
   assert_final_read_released :
-  assert property (@(posedge clk) disable iff (rst) final_read_seen |-> release_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) final_read_seen |-> release_valid);
 
   assert_release_after_every_read :
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
       release_valid |-> reads[release_slot] == expected_reads);
 
 endmodule
@@ -193,6 +204,17 @@ module hx_opnet_checker #(
     input logic [              NUM_ENG*`HX_TILE_DIM-1:0] col_valid
 );
 
+  // Checks wait until a reset has been seen at two edges, because state is
+  // random before it.
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
   localparam int DIM = `HX_TILE_DIM;
   localparam int W = `HX_OPERAND_W;
 
@@ -200,31 +222,31 @@ module hx_opnet_checker #(
   assert property (@(posedge clk) rst |=> !rd_valid);
 
   assert_return_has_room :
-  assert property (@(posedge clk) disable iff (rst) rd_data_valid |-> return_ready);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rd_data_valid |-> return_ready);
 
   assert_return_data_due :
-  assert property (@(posedge clk) disable iff (rst) pop |-> return_valid);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) pop |-> return_valid);
 
   assert_outputs_hold_in_freeze :
-  assert property (@(posedge clk) disable iff (rst) !advance |=> $stable(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !advance |=> $stable(
       {row_re, row_im, col_re, col_im, row_valid, col_valid, lane_sample}
   ));
 
   for (genvar e = 0; e < NUM_ENG; e++) begin : gen_engine
     assert_idle_engine_lanes_invalid :
-    assert property (@(posedge clk) disable iff (rst)
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
         !lane_sample[e] |-> row_valid[e*DIM+:DIM] == '0 && col_valid[e*DIM+:DIM] == '0);
 
     for (genvar l = 0; l < DIM; l++) begin : gen_lane
       localparam int LANE = e * DIM + l;
 
       assert_row_operand_holds :
-      assert property (@(posedge clk) disable iff (rst) !row_valid[LANE] |-> $stable(
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) !row_valid[LANE] |-> $stable(
           {row_re[LANE*W+:W], row_im[LANE*W+:W]}
       ));
 
       assert_col_operand_holds :
-      assert property (@(posedge clk) disable iff (rst) !col_valid[LANE] |-> $stable(
+      assert property (@(posedge clk) disable iff (rst || !reset_seen) !col_valid[LANE] |-> $stable(
           {col_re[LANE*W+:W], col_im[LANE*W+:W]}
       ));
     end

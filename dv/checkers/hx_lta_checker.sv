@@ -69,6 +69,17 @@ module hx_lta_checker #(
     input logic                              m_axi_rready
 );
 
+  // Checks wait until a reset has been seen at two edges, because state is
+  // random before it.
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
   localparam int ADDR_W = `HX_AXI_ADDR_W;
   localparam int BURST_BYTES = `HX_RMW_BURST_BEATS * `HX_BEAT_BYTES;
   localparam int BURST_LSB = $clog2(BURST_BYTES);
@@ -183,7 +194,7 @@ module hx_lta_checker #(
   // Fixed AXI fields
   // --------------------------------------------------------------------------
   a_aw_fields :
-  assert property (@(posedge clk) disable iff (rst) m_axi_awvalid |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_axi_awvalid |->
       m_axi_awid == `HX_AXI_ID_RMW && m_axi_awlen == `HX_RMW_BURST_BEATS - 1 &&
       m_axi_awsize == `HX_AXI_SIZE_64B && m_axi_awburst == `HX_AXI_BURST_INCR &&
       !m_axi_awlock && m_axi_awcache == AXI_CACHE && m_axi_awprot == 3'd0 &&
@@ -191,11 +202,11 @@ module hx_lta_checker #(
   else $error("AW fields break the RMW burst rules");
 
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid |-> &m_axi_wstrb)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_axi_wvalid |-> &m_axi_wstrb)
   else $error("WSTRB not all ones");
 
   a_ar_fields :
-  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_axi_arvalid |->
       m_axi_arsize == `HX_AXI_SIZE_64B && m_axi_arburst == `HX_AXI_BURST_INCR &&
       !m_axi_arlock && m_axi_arcache == AXI_CACHE && m_axi_arprot == 3'd0 &&
       m_axi_araddr[5:0] == 6'd0 &&
@@ -203,7 +214,7 @@ module hx_lta_checker #(
   else $error("AR fields break the burst rules");
 
   a_ar_rmw_burst :
-  assert property (@(posedge clk) disable iff (rst) m_axi_arvalid && m_axi_arid == `HX_AXI_ID_RMW |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_axi_arvalid && m_axi_arid == `HX_AXI_ID_RMW |->
       m_axi_arlen == `HX_RMW_BURST_BEATS - 1 && m_axi_araddr[BURST_LSB-1:0] == '0)
   else $error("RMW read is not one aligned burst");
 
@@ -235,12 +246,12 @@ module hx_lta_checker #(
   end
 
   a_w_lead :
-  assert property (@(posedge clk) disable iff (rst) w_fire |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) w_fire |->
       w_count_reg < (aw_count_reg + (aw_fire ? 1 : 0) + 1) * `HX_RMW_BURST_BEATS)
   else $error("write data leads its address by more than one burst");
 
   a_w_last :
-  assert property (@(posedge clk) disable iff (rst) m_axi_wvalid |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_axi_wvalid |->
       m_axi_wlast == (w_beat_reg == `HX_RMW_BURST_BEATS - 1))
   else $error("WLAST not on the last beat of a burst");
 
@@ -345,11 +356,11 @@ module hx_lta_checker #(
   end
 
   a_write_drained :
-  assert property (@(posedge clk) disable iff (rst) aw_fire |-> !aw_unmatched)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) aw_fire |-> !aw_unmatched)
   else $error("write of a burst that was never drained");
 
   a_response_outstanding :
-  assert property (@(posedge clk) disable iff (rst) b_fire |-> write_head_reg != write_tail_reg)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) b_fire |-> write_head_reg != write_tail_reg)
   else $error("write response without an outstanding write");
 
   // --------------------------------------------------------------------------
@@ -371,7 +382,7 @@ module hx_lta_checker #(
   end
 
   a_no_read_under_write :
-  assert property (@(posedge clk) disable iff (rst) ar_fire |-> !read_hazard)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) ar_fire |-> !read_hazard)
   else $error("read issued to an address with an unacknowledged write");
 
   // --------------------------------------------------------------------------
@@ -393,35 +404,35 @@ module hx_lta_checker #(
   end
 
   a_frame_done_inputs :
-  assert property (@(posedge clk) disable iff (rst) frame_done |-> frame_inputs_complete)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) frame_done |-> frame_inputs_complete)
   else $error("frame_done before every engine drained the frame");
 
   a_frame_done_acknowledged :
-  assert property (@(posedge clk) disable iff (rst) frame_done |-> frame_open_now == 0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) frame_done |-> frame_open_now == 0)
   else $error("frame_done before every write of the frame was acknowledged");
 
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (rst) idle |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) idle |->
       !(m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_rd_valid))
   else $error("idle while a request or data is pending");
 
   a_idle_no_writes :
-  assert property (@(posedge clk) disable iff (rst) idle |-> write_head_reg == write_tail_reg)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) idle |-> write_head_reg == write_tail_reg)
   else $error("idle with a write unacknowledged");
 
   a_rresp_okay :
-  assert property (@(posedge clk) disable iff (rst) r_fire |-> m_axi_rresp == `HX_AXI_RESP_OKAY)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) r_fire |-> m_axi_rresp == `HX_AXI_RESP_OKAY)
   else $error("read response is not OKAY");
 
   a_bresp_okay :
-  assert property (@(posedge clk) disable iff (rst) b_fire |-> m_axi_bresp == `HX_AXI_RESP_OKAY)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) b_fire |-> m_axi_bresp == `HX_AXI_RESP_OKAY)
   else $error("write response is not OKAY");
 
   a_sat_known :
-  assert property (@(posedge clk) disable iff (rst) sat_event |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) sat_event |-> !$isunknown(
       {sat_region, sat_group}
   ))
   else $error("saturation event fields unknown");

@@ -20,36 +20,47 @@ module hx_lta_issue_checker #(
     input logic               rdb_release
 );
 
+  // Checks wait until a reset has been seen at two edges, because state is
+  // random before it.
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
   // Tracker occupancy
   a_track_count :
-  assert property (@(posedge clk) disable iff (rst) track_count <= TRACK_ENTRIES)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_count <= TRACK_ENTRIES)
   else $error("tracker count past its entries");
 
   a_pending_within :
-  assert property (@(posedge clk) disable iff (rst) track_pending <= track_count)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) track_pending <= track_count)
   else $error("more entries waiting for the add path than allocated");
 
   // A response retires a written entry
   a_retire_written :
-  assert property (@(posedge clk) disable iff (rst) retire |-> track_count > track_pending)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) retire |-> track_count > track_pending)
   else $error("write response with no written tracker entry");
 
   a_take_pending :
-  assert property (@(posedge clk) disable iff (rst) write_take |-> track_pending != '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) write_take |-> track_pending != '0)
   else $error("add path took an entry that was not allocated");
 
   // A stale compare may only hold a candidate back, never let it past an entry
   a_issue_no_match :
-  assert property (@(posedge clk) disable iff (rst) issue |-> !match)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) issue |-> !match)
   else $error("burst issued over a tracker entry of its address");
 
   // Read data reservation
   a_reserved_within :
-  assert property (@(posedge clk) disable iff (rst) reserved <= RDB_BEATS)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) reserved <= RDB_BEATS)
   else $error("read data buffer reserved past its size");
 
   a_release_reserved :
-  assert property (@(posedge clk) disable iff (rst) rdb_release |-> reserved != '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_release |-> reserved != '0)
   else $error("read data released with nothing reserved");
 
 endmodule
@@ -71,20 +82,31 @@ module hx_lta_datapath_checker #(
     input logic                start
 );
 
+  // Checks wait until a reset has been seen at two edges, because state is
+  // random before it.
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
   a_rdb_no_overflow :
-  assert property (@(posedge clk) disable iff (rst) rdb_wr_valid |-> rdb_filled < RDB_BEATS)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_wr_valid |-> rdb_filled < RDB_BEATS)
   else $error("read data buffer overflow");
 
   a_rdb_no_underflow :
-  assert property (@(posedge clk) disable iff (rst) rdb_read |-> rdb_filled != '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_read |-> rdb_filled != '0)
   else $error("add path read an empty read data buffer");
 
   a_wfifo_room :
-  assert property (@(posedge clk) disable iff (rst) wfifo_push |-> wfifo_count < WFIFO_DEPTH)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) wfifo_push |-> wfifo_count < WFIFO_DEPTH)
   else $error("W FIFO overflow");
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (rst) start |-> !select)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) start |-> !select)
   else $error("add path started a burst while selecting another");
 
 endmodule

@@ -27,11 +27,27 @@ from hx_regs import (  # noqa: E402
     RUN_STOPPED,
 )
 
+# The large build simulates about a thousand cycles a second, so its tests
+# are split over four suites that run side by side. The cover points need
+# every test in one process, so they are checked on the small build only.
+LARGE_SHARES = [
+    ["test_model_selfcheck", "test_random_initial_state", "test_random_g1_n0",
+     "test_random_g2_n1", "test_random_g3_n2"],
+    ["test_parallel_hand", "test_missing_late_duplicate", "test_third_frame_forces",
+     "test_bad_packets", "test_one_frame_stop"],
+    ["test_output_held", "test_reset_in_traffic", "test_reset_in_readout", "test_time_wrap",
+     "test_anchor_far_ahead", "test_restart_earlier_t"],
+    ["test_saturation", "test_target1_throughput", "test_target2_traffic",
+     "test_write_responses_held"],
+]
+
 SUITES = [
-    {"name": "top_large", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
-     "checkers": True, "timeout_s": 1500, "units": ["hx_xeng"]},
+    {"name": f"top_large_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
+     "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"], "tests": tests}
+    for share, tests in zip("abcd", LARGE_SHARES)
+] + [
     {"name": "top_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
-     "checkers": True, "timeout_s": 1500, "units": ["hx_xeng"]},
+     "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"]},
 ]
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
