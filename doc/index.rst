@@ -1,0 +1,36 @@
+.. ============================================================================
+.. index.rst : Holbrook-XENG datasheet contents
+.. ============================================================================
+
+=======================
+Holbrook-XENG Datasheet
+=======================
+
+Holbrook-XENG is the X-engine of an FX correlator for an array receiver ASIC.
+It forms every full-polarization visibility product of up to 64
+dual-polarization antennas for up to 1,024 channels from 4-bit complex
+samples, integrates them in external memory, and streams each finished
+integration with per-baseline, per-group weights. It is written in
+Verilog-2005 for ASAP7 at one 480 MHz clock, in a large build (64 antennas,
+four tile engines) and a small build (32 antennas, one engine).
+
+The datasheet is made of the files below. The interface specification is
+normative for everything seen at the ports and registers. The unit sections
+describe how each unit meets it.
+
+=====================  ==============================================
+File                   Section
+=====================  ==============================================
+``interface.rst``      Interface specification (ports, formats,
+                       registers, behaviour, unit interfaces)
+``hx_ingest.rst``      Input path: hx_ingest and hx_ftbuf
+``hx_compute.rst``     Compute front end: hx_tsched and hx_opnet
+``hx_tile.rst``        Tile engine: hx_tile
+``hx_lta.rst``         Long-term accumulator: hx_lta and its models
+``hx_output.rst``      Integration and readout: hx_dump, hx_wgt and
+                       hx_readout
+``verification.rst``   Top-level test plan
+``design_review.rst``  Findings of the plan reviews and their coverage
+``known_issues.rst``   Failing tests, missed targets, features not built
+``build.rst``          Make targets, lint, tests, mutants, flow
+=====================  ==============================================

@@ -1,0 +1,101 @@
+.. ============================================================================
+.. known_issues.rst : failing tests, missed targets and features not built
+.. ============================================================================
+
+============
+Known Issues
+============
+
+This list holds every failing test, every missed or unmeasured target and
+every feature of the requirements that this release does not have. Each line
+gives the reason. A test listed here that fails is also listed in
+``dv/known_failures.txt`` so that it does not fail CI.
+
+1 Features Not Built
+====================
+
+The features below are not in this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State and reason
+   * - 8-bit samples
+     - The tile engine computes the four 8-bit passes (unit tests pass), but
+       ingest writes only 4-bit payloads, the two-slot frame layout is not
+       specified, and hx_tsched and hx_opnet issue one pass per sample. A
+       START with WIDTH 1 is refused with CONFIG_ERROR.
+   * - Commit at integration boundaries
+     - COMMIT while running has no effect and ``STATUS.COMMIT_PENDING`` reads
+       zero. hx_ingest has no port for a pending configuration. The shadow
+       registers take effect at the next START. Design review finding 6 and
+       second-review case 2 wait for this.
+   * - hx_tpg test-pattern sources
+     - Not written. Because this unit does not run at the top level, CI still
+       runs lint, test, elab and mutants only, without coverage and formal.
+   * - Coverage target
+     - No ``make coverage`` target. The 90% line and branch figure is not
+       measured.
+   * - Target 3 (parallel-hand clock enables and operand toggles)
+     - Parallel-hand mode runs end to end and is bit-exact at the top level,
+       and the tile unit tests count zero operand toggles on cells with a
+       flagged lane, but the enable fraction and toggle count at the top
+       level in parallel-hand mode at full rate are not measured.
+   * - Release layout and synthesis
+     - ``make pnr`` and ``make synth`` exist (section 4) but the release
+       criteria (every block routed with no negative slack at both corners,
+       the netlist test from X in Icarus) are not met or not run.
+
+2 Failing Tests
+===============
+
+No test in ``dv/known_failures.txt`` fails at present.
+
+3 Missed or Unmeasured Figures
+==============================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Figure
+     - State
+   * - CI time
+     - The requirements aim at ten minutes. ``make ci`` takes longer, mostly
+       in the top-level large-build suites, which simulate about a thousand
+       cycles a second.
+   * - Formal proofs of hx_lta
+     - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
+       two engines, 18 at one, reduced sizes). An unbounded attempt did not
+       finish.
+
+4 Weaknesses Found
+==================
+
+The weaknesses below were found by the designers or by reasoning, and have
+no failing test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Area
+     - Weakness
+   * - Freeze path
+     - The stall decision in hx_tsched depends combinationally on every
+       engine's ``shadow_free``, which depends on the accumulator's drain
+       ready, and fans out to about 3,000 flop enables and 33 clock-gate
+       enables. It has not been timed.
+   * - hx_lta buffers
+     - The contribution and read-data buffers use a one-write one-read RAM
+       wrapper (``hx_lta_ram``) that is a flop model and is not mapped to the
+       platform's register-file macros.
+   * - hx_wgt selects
+     - The 48 pair-mask selects of 64:1 and the 512:1 saturation-flag select
+       in hx_dump are the likeliest long paths of the output path and have
+       not been timed.
+   * - Mutant classification
+     - The control or data class of a drawn line is decided from signal
+       names by the draw script.
