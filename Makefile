@@ -145,6 +145,7 @@ formal:
 FLOW_HOME   ?= /opt/orfs/flow
 SYN_DIR     := $(BUILD_DIR)/syn
 DESIGN      ?= hx_tile
+UNIT        ?=
 TILE_DIM    ?= 4
 NUM_CORES   ?= 4
 
@@ -157,15 +158,17 @@ synth:
 	$(call require,yosys openroad)
 	$(call require_top)
 	@mkdir -p $(SYN_DIR)
-	@for build in $(BUILDS); do \
-	  echo "synth: hx_xeng, $$build build"; \
-	  log=$(SYN_DIR)/hx_xeng_$$build.log; \
-	  $(PYTHON) syn/report.py script synth > $(SYN_DIR)/synth_corners.tcl; \
-	  { $(ORFS) DESIGN=hx_xeng BUILD=$$build synth && \
-	    $(ORFS) DESIGN=hx_xeng BUILD=$$build run RUN_SCRIPT=$(CURDIR)/$(SYN_DIR)/synth_corners.tcl \
+	@$(PYTHON) syn/report.py script synth > $(SYN_DIR)/synth_corners.tcl
+	@for target in $(if $(UNIT),$(UNIT):$(firstword $(BUILDS)),$(addprefix hx_xeng:,$(BUILDS))); do \
+	  design=$${target%:*}; build=$${target#*:}; \
+	  case $$design in hx_xeng) name=$${design}_$$build ;; *) name=$$design ;; esac; \
+	  echo "synth: $$name"; \
+	  log=$(SYN_DIR)/$$name.log; \
+	  { $(ORFS) DESIGN=$$design BUILD=$$build synth && \
+	    $(ORFS) DESIGN=$$design BUILD=$$build run RUN_SCRIPT=$(CURDIR)/$(SYN_DIR)/synth_corners.tcl \
 	      RUN_LOG_NAME_STEM=1_corners; } > $$log 2>&1 || \
-	    { tail -20 $$log; echo "synth: $$build failed, see $$log"; exit 1; }; \
-	  $(PYTHON) syn/report.py summary synth $(SYN_DIR) hx_xeng_$$build; \
+	    { tail -20 $$log; echo "synth: $$name failed, see $$log"; exit 1; }; \
+	  $(PYTHON) syn/report.py summary synth $(SYN_DIR) $$name; \
 	done
 
 pnr:

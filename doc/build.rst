@@ -204,3 +204,163 @@ every ``dv/formal/*.sby`` with ``sby -f`` under ``build/formal/<name>/`` and
 fails unless every task reports ``PASS``. sby runs from the repository root,
 so the ``[files]`` section of a job names its files relative to the root. Both fail when their folder holds no
 input.
+
+8 Synthesis and Layout
+======================
+
+The blocks are synthesized, placed and routed with the OpenROAD flow scripts
+on the ASAP7 PDK at one 480 MHz clock. One flow configuration
+(``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve
+every block, and ``syn/report.py`` turns the flow reports into the figures
+below. Both targets run outside CI and write under ``build/syn/``. They need
+Yosys, OpenROAD and KLayout on ``PATH`` and the flow scripts in
+``FLOW_HOME``.
+
+8.1 Blocks
+----------
+
+A block past 40,000 cells is laid out at a reduced size. The blocks and the
+way each is built are given in the following table.
+
+===========  ===============================  =================================
+``DESIGN``   Size                             Flow
+===========  ===============================  =================================
+``hx_tile``  ``DIM`` = ``TILE_DIM`` (4),      synthesis, layout (``make pnr``)
+             16 MAC cells
+``hx_lta``   whole                            synthesis (``make synth
+                                              UNIT=hx_lta``), layout when
+                                              under about 30,000 cells
+``hx_xeng``  whole, small and large builds    synthesis and timing only
+                                              (``make synth``)
+===========  ===============================  =================================
+
+``hx_tile`` takes its reduced size from the ``DIM`` parameter, so no
+wrapper is needed. ``make synth`` runs the builds named in ``BUILDS`` (both
+by default), and ``make pnr`` runs ``DESIGN`` (``hx_tile`` by default).
+``NUM_CORES`` (default 4) sets the OpenROAD threads.
+
+8.2 Constraints
+---------------
+
+Every block is constrained by the values in the following table. ASAP7 time
+is in picoseconds.
+
+========================  =========  ======================================
+Constraint                Value      Applies to
+========================  =========  ======================================
+Clock period              2,083 ps   ``clk`` (480 MHz)
+Clock uncertainty         50 ps      setup and hold
+Clock transition          20 ps      ``clk``
+Input delay, maximum      625 ps     every input except ``clk``
+Input delay, minimum      40 ps      every input except ``clk``
+Output delay, maximum     625 ps     every output
+Output delay, minimum     -20 ps     every output (hold of the receiver)
+Driving cell              BUFx2      every input except ``clk``
+Output load               2 fF       every output
+========================  =========  ======================================
+
+The constraint file holds no timing exception. The synthesis figures leave
+out paths that start at a reset source (``rst``, ``rst_n`` or
+``hx_reset_sync``), because the reset nets are unbuffered before placement.
+The layout figures time them in full.
+
+8.3 Flow Settings
+-----------------
+
+The settings of ``syn/config.mk`` that differ from the flow defaults are
+listed below.
+
+========================  =================================  ==============================
+Setting                   Value                              Reason
+========================  =================================  ==============================
+``SYNTH_HDL_FRONTEND``    ``slang``                          Verilog-2005 through slang
+``SYNTH_ARGS``            ``-noabc``                         gates mapped once by the flow
+``ADDER_MAP_FILE``        empty                              no adder cell mapping
+``CORNER``, ``CORNERS``   ``WC``, ``WC BC``                  setup at slow, hold at both
+``VERILOG_DEFINES``       ``HX_ASAP7``, ``HX_USE_MACROS``    ICG cell, SRAM macros
+``ADDITIONAL_LEFS/LIBS``  six ``fakeram7`` macros            sizes of ``hx_ram_macro``
+``MACRO_PLACE_HALO``      2 2                                platform macros
+``GDS_ALLOW_EMPTY``       ``fake.*``                         macros have no layout
+``HOLD_SLACK_MARGIN``     30 ps                              see below
+========================  =================================  ==============================
+
+Hold is repaired with 30 ps to spare. Without the margin, the first
+``hx_tile`` layout met hold after global routing but missed it by 11.3 ps at
+BC once the routed nets were extracted. The flow is started with
+``TMPDIR=/tmp``, because Yosys abc can hang with a long temporary path and
+``TERM`` unset.
+
+8.4 Pass Criteria
+-----------------
+
+``syn/report.py`` prints the figures of a run and fails when a report it
+reads is missing or cannot be parsed. A layout passes when every criterion
+of the following table holds.
+
+==========================  ===========================================
+Figure                      Pass
+==========================  ===========================================
+Unrouted nets               0 (nets of two or more pins without wires)
+Router DRC violations       0
+Setup slack at WC and BC    not negative, extracted parasitics
+Hold slack at WC and BC     not negative, extracted parasitics
+==========================  ===========================================
+
+After synthesis only the setup slack is judged, with ideal clocks and no
+wires. Hold before clock tree synthesis is printed but not judged.
+
+8.5 Results
+-----------
+
+The figures measured in this release are given in the following table. Slack is the
+worst at the corner, in picoseconds, and each row names the target that
+produced it. The ``hx_xeng`` and ``hx_lta`` rows were taken with
+``SYNTH_MOCK_LARGE_MEMORIES=1``, which cuts every inferred array above
+4,096 bits to one row, so they leave out the arrays listed in 8.6.
+
+==========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+Target                                      Cells     Area (um²)  WC setup  WC hold   BC setup  BC hold   DRC    Result
+==========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+``make pnr DESIGN=hx_tile``                 35,029    4,414.1     193.6     82.2      519.0     20.2      0      pass
+``make pnr DESIGN=hx_tile``, no margin      31,478    4,155.3     251.0     37.4      545.1     -11.3     0      fail
+``make synth BUILDS=small`` (mocked)        607,874   355,144.7   -4,161.6  n/j       -573.6    n/j       n/a    fail
+``make synth UNIT=hx_lta`` (mocked)         71,554    10,507.3    537.3     n/j       664.9     n/j       n/a    pass
+==========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+
+In the table, n/j marks hold before clock tree synthesis, which is not
+judged. The second row is the same layout before ``HOLD_SLACK_MARGIN`` was
+set. The layout area is standard-cell area, and the synthesis area includes
+the SRAM macros (406 in the small build). Both layout runs routed every net.
+
+8.6 Open Findings
+-----------------
+
+The following findings stand against the RTL and are not yet fixed.
+
+* ``hx_wgt`` drives the address of each region RAM (176 ``fakeram7_256x34``
+  macros per region in the small build) from one gate. After synthesis the
+  worst WC path runs from ``wgt.read_clear_reg`` through 507 ps of address
+  logic to ``addr_in[0]`` of every macro of ``g_region[1]``, at -4,161.6 ps
+  before buffering, and all 3,168 failing endpoints at WC are ``hx_wgt``
+  macro pins. A buffer tree over that many macros leaves little of the
+  period, so the address and enables should be registered and copied next
+  to each group of macros.
+* ``hx_lta`` holds its read-data buffer (``u_datapath.u_rdb``, 192 x 512
+  bits) and each pack buffer (``u_pack.u_cb``, 64 x 512 bits) in
+  ``hx_lta_ram``, a two-port flop array that bypasses ``hx_ram_sp``. Both are
+  above 4,096 bits, so ``make synth`` and ``make synth UNIT=hx_lta`` stop at
+  the flow memory check. Even with the arrays cut, ``hx_lta`` is 71,554
+  cells, above the size for a whole-unit layout.
+* ``m_drain_valid`` and ``shadow_free`` of ``hx_tile`` are gated by ``rst``
+  without a register. The worst setup path of the tile layout runs from
+  port ``rst`` through the reset buffer tree to ``m_drain_valid``. It meets
+  timing at ``DIM`` = 4, but the tree grows with the 16 times larger flop
+  count at full size.
+
+8.7 Not Run
+-----------
+
+The following checks were not run in this release and count as not passed:
+``make synth`` of the large build, a layout of ``hx_lta``, and the
+gate-level netlist test (one top-level test on the synthesized netlist, and
+a reset from X in Icarus with every control output known).

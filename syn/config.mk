@@ -85,3 +85,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export TNS_END_PERCENT   = 100
+
+# Hold is repaired with 30 ps to spare, because the extracted parasitics after
+# detailed routing come out below the global-route estimate.
+export HOLD_SLACK_MARGIN = 30

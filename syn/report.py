@@ -32,6 +32,17 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {![$net isSpecial] && $pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set routing_file $::env(REPORTS_DIR)/finish_routing.rpt
+set out [open $routing_file w]
+puts $out "unrouted nets $unrouted"
+close $out
 """
 
 REPORT_SCRIPT = """\
@@ -176,15 +187,18 @@ def summary_finish(reports, logs, name):
     area = metric(final_metrics, "finish__design__instance__area__stdcell", final)
     utilization = metric(final_metrics, "finish__design__instance__utilization", final)
     drc = metric(route_metrics, "detailedroute__route__drc_errors", route)
-    unrouted = metric(final_metrics, "finish__timing__drv__floating__nets", final)
-    read_text(reports / "5_route_drc.rpt")
+    routing = reports / "finish_routing.rpt"
+    unrouted = re.search(r"^unrouted nets (\d+)$", read_text(routing), re.MULTILINE)
+    if not unrouted:
+        raise ReportError(f"{routing}: no unrouted net count")
+    unrouted = int(unrouted.group(1))
 
     print(f"{name}: layout")
     print(f"  cells          {cells}")
     print(f"  cell area      {area:.1f} um^2")
     print(f"  utilization    {100 * utilization:.1f} %")
     print(f"  router DRC     {drc}")
-    print(f"  floating nets  {unrouted}")
+    print(f"  unrouted nets  {unrouted}")
     failed = print_timing(reports / "finish_corners.rpt", judge_hold=True)
     return failed or drc != 0 or unrouted != 0
 
