@@ -44,9 +44,9 @@ The features below are not in this release.
        flagged lane, but the enable fraction and toggle count at the top
        level in parallel-hand mode at full rate are not measured.
    * - Release layout and synthesis
-     - ``make pnr`` and ``make synth`` exist (section 4) but the release
-       criteria (every block routed with no negative slack at both corners,
-       the netlist test from X in Icarus) are not met or not run.
+     - ``make pnr DESIGN=hx_tile`` passes at ``DIM`` = 4. ``make synth``
+       fails on both builds (section 3), no layout of hx_lta was run, and the
+       gate-level top-level test and the Icarus reset from X were not run.
 
 2 Failing Tests
 ===============
@@ -66,6 +66,17 @@ No test in ``dv/known_failures.txt`` fails at present.
      - The requirements aim at ten minutes. ``make ci`` takes longer, mostly
        in the top-level large-build suites, which simulate about a thousand
        cycles a second.
+   * - Synthesis of the small build at 480 MHz
+     - ``make synth BUILDS=small`` stops because the hx_lta buffers are flop
+       arrays above the flow's 4,096-bit limit. With those arrays cut to one
+       row, setup fails by 4,161.6 ps at the slow corner on the hx_wgt
+       macro address and enables, which one gate drives into 176 macros. The
+       address and enables must be registered and replicated next to each
+       group of macros.
+   * - Weight storage size
+     - Weights per baseline and per group take 176 macros of 256x34 per
+       region in the small build and about 11.9 Mbit in the large build.
+       The storage needs an architecture review.
    * - Formal proofs of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). An unbounded attempt did not
@@ -96,6 +107,10 @@ no failing test.
      - The 48 pair-mask selects of 64:1 and the 512:1 saturation-flag select
        in hx_dump are the likeliest long paths of the output path and have
        not been timed.
+   * - hx_tile reset gating
+     - ``m_drain_valid`` and ``shadow_free`` are gated by reset without a
+       register. This meets timing at ``DIM`` = 4, but the reset tree grows
+       about sixteen times at full size.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.
