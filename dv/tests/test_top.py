@@ -28,7 +28,7 @@ from hx_regs import (  # noqa: E402
 )
 
 # The large build simulates about a thousand cycles a second, so its tests
-# are split over four suites that run side by side. The cover points need
+# are split over five suites that run side by side. The cover points need
 # every test in one process, so they are checked on the small build only.
 LARGE_SHARES = [
     ["test_model_selfcheck", "test_random_initial_state", "test_random_g1_n0",
@@ -37,14 +37,14 @@ LARGE_SHARES = [
      "test_bad_packets", "test_one_frame_stop"],
     ["test_output_held", "test_reset_in_traffic", "test_reset_in_readout", "test_time_wrap",
      "test_anchor_far_ahead", "test_restart_earlier_t"],
-    ["test_saturation", "test_target1_throughput", "test_target2_traffic",
-     "test_write_responses_held"],
+    ["test_saturation", "test_target1_throughput", "test_target2_traffic"],
+    ["test_write_responses_held"],
 ]
 
 SUITES = [
     {"name": f"top_large_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
      "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"], "tests": tests}
-    for share, tests in zip("abcd", LARGE_SHARES)
+    for share, tests in zip("abcde", LARGE_SHARES)
 ] + [
     {"name": "top_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
      "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"]},
@@ -56,6 +56,8 @@ FRAME_PERIOD = 12_288
 BACK_TO_BACK = 0
 SHORT_TIMEOUT = 6_000
 WATCHDOG = 600_000
+HELD_WATCHDOG = 2_000_000
+HELD_STOP_LIMIT = 1_500_000
 
 
 # ----------------------------------------------------------------------------
@@ -126,12 +128,12 @@ def base_seed():
     return int(os.environ.get("HX_SEED", "1"))
 
 
-async def new_env(dut, offset, memory_pause=0.1, sink_pause=0.1, reset=True):
+async def new_env(dut, offset, memory_pause=0.1, sink_pause=0.1, reset=True, watchdog=WATCHDOG):
     env = HxEnv(dut, build_name(), base_seed() + offset)
     env.memory.fill_random(env.rng)
     env.memory.set_backpressure(memory_pause)
     env.sink.set_backpressure(sink_pause)
-    env.watchdog(WATCHDOG)
+    env.watchdog(watchdog)
     if reset:
         await env.reset()
     return env
@@ -192,14 +194,14 @@ class Session:
                          self.ahead_limit, self.quorum, dropped_keys, pokes, self.env.cycle,
                          first_region=self.first_region)
 
-    async def finish(self, stop=True):
+    async def finish(self, stop=True, limit=300_000):
         """Stop after the last packet and wait for the whole readout."""
         env = self.env
         await env.wait_source()
         await env.cycles(200)
         if stop:
             await self.stop()
-        await env.wait_stopped()
+        await env.wait_stopped(limit=limit)
         await env.cycles(200)
 
 
@@ -795,14 +797,18 @@ async def test_target2_traffic(dut):
 @cocotb.test()
 async def test_write_responses_held(dut):
     """Write responses held past the revisit time of one group: RMW order kept."""
-    env = await new_env(dut, 140)
+    # Every write response waits more than a frame period, and responses of
+    # one ID return in order, so the accumulator works through only as many
+    # bursts per hold as it keeps in flight. Two large-build frames take
+    # about half a million cycles, hence the longer limits.
+    env = await new_env(dut, 140, watchdog=HELD_WATCHDOG)
     held = FRAME_PERIOD + 1_000
     env.memory.delay_range = (held, held + 200)
     session = Session(env, env.full_config(groups=1, interval=2))
     await session.configure()
     begin = await session.start() + 200
     await run_keys(session, frame_keys(4, 2, 1), begin)
-    await session.finish()
+    await session.finish(limit=HELD_STOP_LIMIT)
     _, _, seen = await check_all(session)
     assert seen["FRAME_DROPPED"] == 0
     cover("write responses held")
