@@ -13,8 +13,11 @@ The top-level tests drive ``hx_xeng`` through its four ports only, and every
 expected value comes from a Python transaction model written from the
 Interface Specification. The testbench is cocotb 2.1 with cocotbext-axi, built
 with Verilator through ``dv/run_tests.py`` (``make test``). Both builds run the
-same tests, as the suites ``top_large`` and ``top_small`` of
-``dv/tests/test_top.py``. Flops start random (Verilator ``--x-initial unique``)
+same tests, as the suites ``top_small`` and ``top_large_a`` to ``top_large_e``
+of ``dv/tests/test_top.py``. The large build simulates about a thousand cycles
+a second, so its tests are split over five suites that run side by side, and
+the cover points, which need every test in one process, are checked on the
+small build. Flops start random (Verilator ``--x-initial unique``)
 and the memory model is filled with random bytes before every test, so the
 first reset of a run leaves genuinely random state behind it.
 
@@ -208,33 +211,33 @@ The items below are not covered by these tests.
 6 Results
 =========
 
-The results below were measured with ``make test`` (``dv/run_tests.py``, suite
-``top_small``, bound checkers included, default seed) on the design of this
-revision, on a shared and heavily loaded machine.
+The results below were measured with ``make test`` (``dv/run_tests.py``, bound
+checkers included, default seeds) on a shared and heavily loaded machine. The
+run times are wall-clock times of that run.
 
-===========================================  ==================
-Figure                                       Small
-===========================================  ==================
-Tests passed                                 20 of 21
-Suite run time                               552 s
-Engine busy, target 1 (computed load)        83.33% (83.3%)
-RMW reads, region 0, target 2 (bytes)        245,760
-Readout reads, region 0 (bytes)              245,760
-Writes, region 0 (bytes)                     491,520
-Readout reads and writes, region 1 (bytes)   81,920
-===========================================  ==================
+===========================================  ==============  ==============
+Figure                                       Large           Small
+===========================================  ==============  ==============
+Tests passed                                 20 of 20        21 of 21
+Slowest suite run time                       1,332 s         540 s
+Engine busy, target 1 (computed load)        75.00% on each  83.33% (83.3%)
+                                             engine (75.0%)
+RMW reads, region 0, target 2 (bytes)        884,736         245,760
+Readout reads, region 0 (bytes)              884,736         245,760
+Writes, region 0 (bytes)                     1,769,472       491,520
+Readout reads and writes, region 1 (bytes)   294,912         81,920
+===========================================  ==============  ==============
 
 In target 2, region 0 holds the first integration at n = 0 (two groups, one
 frame each) and the integration at n = 2 (one group, four frames). Region 1
 holds the second integration at n = 0, whose group 1 has no frame and is sent
 without reading memory.
 
-``test_random_g2_n1`` fails. Six frames of two groups at n = 1 (t = 11 to 13)
-are sent back to back and followed by STOP. The four packets of the first
-integration are sent, but ``INTEGRATION_SENT`` stays zero, region 0 stays in
-READOUT and region 1 in CLOSING, and the block never becomes stopped.
-
-The ``top_large`` suite has not completed under ``make test`` on this
-revision. Its last run was stopped by the runner's 1,500 s wall-clock
-limit of the suite after 15 of its 20 tests had passed, so no large-build figure
-is given here.
+Two failures were found and fixed during the run. ``test_random_g2_n1`` hung
+the block when the next group's information reached the readout after a weight
+packet ended: the readout restarted its group index from zero. In the large
+build, ``test_write_responses_held`` ran out of its stop limit, because with
+every write response held for more than a frame period the accumulator
+works through only as many bursts per hold as it keeps in flight, and two
+large-build frames then take about half a million cycles. The test now has
+its own suite (``top_large_e``, 460 s) and limits that fit this.
