@@ -63,9 +63,11 @@ No test in ``dv/known_failures.txt`` fails at present.
    * - Figure
      - State
    * - CI time
-     - The requirements aim at ten minutes. ``make ci`` takes longer, mostly
-       in the top-level large-build suites, which simulate about a thousand
-       cycles a second.
+     - The requirements aim at ten minutes. ``.ci/run`` on a clean clone
+       with an empty compiler cache took about 36 minutes on this 8-core
+       machine, mostly in the five top-level large-build suites (17 to 22
+       minutes each, side by side), which simulate about a thousand cycles
+       a second.
    * - Synthesis of the small build at 480 MHz
      - ``make synth BUILDS=small`` stops because the hx_lta buffers are flop
        arrays above the flow's 4,096-bit limit. With those arrays cut to one
@@ -111,6 +113,10 @@ no failing test.
      - ``m_drain_valid`` and ``shadow_free`` are gated by reset without a
        register. This meets timing at ``DIM`` = 4, but the reset tree grows
        about sixteen times at full size.
+   * - Mutant rows on moved lines
+     - ``dv/mutants/run.py`` reports a row whose old text has moved to
+       another line as gone. A later RTL edit above a drawn line needs the
+       row's line number brought along by hand, as was done for m27.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.
