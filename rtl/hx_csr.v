@@ -80,8 +80,7 @@ module hx_csr #(
       (TILES_FULL << `HX_BUILD_TILES_FULL_LSB) | (`HX_NUM_SLOTS << `HX_BUILD_SLOTS_LSB) |
       (NUM_ENG << `HX_BUILD_ENGINES_LSB) | (NUM_ANT << `HX_BUILD_ANTENNAS_LSB);
 
-  // Modes and widths built in this release; a start with any other is refused
-  localparam SUPPORT_PARALLEL = 1;
+  // Sample widths built in this release; a start with any other is refused
   localparam SUPPORT_8BIT = 0;
 
   localparam [`HX_AXIL_ADDR_W-1:0] COUNT_BASE = `HX_REG_COUNT_PKT_ACCEPTED;
@@ -248,10 +247,9 @@ module hx_csr #(
       config_reg[`HX_CONFIG_GROUPS_LSB+:`HX_CONFIG_GROUPS_W];
   wire [`HX_CONFIG_INTERVAL_W-1:0] shadow_interval =
       config_reg[`HX_CONFIG_INTERVAL_LSB+:`HX_CONFIG_INTERVAL_W];
-  wire shadow_mode = config_reg[`HX_CONFIG_MODE_LSB];
   wire shadow_width = config_reg[`HX_CONFIG_WIDTH_LSB];
   wire shadow_legal = (shadow_groups != 0) && (shadow_groups <= `HX_MAX_GROUPS) &&
-      (shadow_interval <= `HX_MAX_INTERVAL) && (SUPPORT_PARALLEL || !shadow_mode) &&
+      (shadow_interval <= `HX_MAX_INTERVAL) &&
       (SUPPORT_8BIT || !shadow_width);
 
   wire start_accept = stopped && ctrl_start && !ctrl_stop && !sweep_busy && shadow_legal;
