@@ -290,9 +290,9 @@ follows, in this order.
    When the window is full and the key is not later than the older entry, the
    packet is ``LATE``. When the window is full otherwise, the older entry closes and its
    token leaves at once (it is the oldest).
-4. The new frame takes a free slot of the frame buffer. If none is free, it is
-   opened as dropped: ``FRAME_DROPPED`` is counted, its packets are counted as
-   ``DROPPED_PKT`` and it will emit no token.
+4. The new frame takes a free slot of the frame buffer, or two at 8 bits. If
+   not enough are free, it is opened as dropped: ``FRAME_DROPPED`` is counted,
+   its packets are counted as ``DROPPED_PKT`` and it will emit no token.
 
 An entry closes when its bitmap equals the enabled antennas (complete), when it
 has been open for ``CLOSE_TIMEOUT`` cycles (``FRAME_TIMEOUT`` is counted; the
@@ -337,7 +337,8 @@ The frame buffer holds six slots of one 4-bit frame each. A slot is FREE, FILL
 compute path). A slot goes from FREE to FILL when a frame opens, from FILL to
 READY when its token leaves, from READY to COMPUTE when the compute path starts
 that frame, and back to FREE after the last read of its last round. Slots reach
-COMPUTE in token order. An 8-bit frame takes two slots.
+COMPUTE in token order. An 8-bit frame takes any two FREE slots, which change
+state together (8.3).
 
 Six slots, rather than four, let four 4-bit frames wait behind an 8-bit frame
 in compute, which is what a switch from 8-bit to 4-bit samples at full rate
@@ -443,7 +444,7 @@ Address     Name                Access  Reset               Fields
 0x00C       ``STATUS``          RO      0                   1:0 run state (0 stopped, 1 running,
                                                             2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
                                                             5:4 region 0 state, 7:6 region 1 state,
-                                                            8 CONFIG_ERROR
+                                                            8 CONFIG_ERROR, 9 COMMIT_REFUSED
 0x010       ``CONFIG``          RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
 0x014       ``ANT_ENABLE_LO``   RW      all ones            Enables of antennas 31:0
 0x018       ``ANT_ENABLE_HI``   RW      all ones (large)    Enables of antennas 63:32 (zero, small)
@@ -456,7 +457,14 @@ Address     Name                Access  Reset               Fields
 0x03C       ``WINDOW``          RWS     0x0000_0204         7:0 AHEAD_LIMIT, 14:8 QUORUM
 0x040       ``IRQ_STATUS``      RW1C    0                   Interrupt causes (5.5)
 0x044       ``IRQ_ENABLE``      RW      0                   Enables, bits as ``IRQ_STATUS``
-0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 21 (5.4)
+0x050       ``TPG_CTRL``        RWS     0x0001_0000         0 ENABLE, 1 PATTERN (0 common, 1 independent),
+                                                            2 WIDTH, 24:16 GROUPS (5.6)
+0x054       ``TPG_PERIOD``      RWS     12,288              Cycles from one pattern frame to the next
+0x058       ``TPG_SEED``        RWS     0x1234_5678         Pattern seed
+0x05C       ``TPG_T0``          RWS     0                   t of the first pattern frame after a start
+0x060       ``TPG_ANT_LO``      RWS     all ones            Pattern antennas 31:0 that send
+0x064       ``TPG_ANT_HI``      RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
+0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 22 (5.4)
 0x180       ``CYCLES``          RO      0                   Cycles spent running or stopping
 0x184+4k    ``ENGINE_BUSY[k]``  RO      0                   Cycles in which engine k takes a sample,
                                                             k = 0 to 3 (zero beyond ``NUM_ENG``)
@@ -471,32 +479,75 @@ The block leaves reset stopped. Writing START while stopped, with no sweep in
 progress and a legal shadow configuration, copies ``CONFIG`` and the antenna
 enables into the active configuration, invalidates the high-water mark, the
 anchor and the candidate set, and starts the block. A START with an illegal
-shadow configuration (GROUPS 0 or above 256, INTERVAL above 10, or 8-bit
-WIDTH, which this release does not support) is refused
-and sets CONFIG_ERROR, which the next accepted START clears. START while
+shadow configuration (GROUPS 0 or above 256, or INTERVAL above 10) is refused
+and sets CONFIG_ERROR, which the next accepted START or COMMIT clears. A START
+also cancels a pending commit and clears COMMIT_REFUSED. START while
 running, stopping or sweeping is ignored.
 
 Writing STOP while running makes the block stopping. Ingest closes its open
 frames, their tokens leave in order, and packets are then discarded as
 ``STOPPED_PKT``. The integration in progress ends with its last frame, is read
 out in full, and when every region is FREE the block is stopped and the STOPPED
-interrupt cause is set. STOP while stopped or stopping is ignored. When START
-and STOP are written together, STOP wins.
+interrupt cause is set. A STOP cancels a pending commit. STOP while stopped or
+stopping is ignored. When START and STOP are written together, STOP wins.
 
 5.3 Configuration
 -----------------
 
-Mode, sample width, group count, interval and antenna enables are shadowed. A
-start applies them at once. A COMMIT while running marks them pending
-(COMMIT_PENDING). Ingest applies pending values to the first frame it opens
-whose t is a multiple of 2^max(n_old, n_new), so that every integration is
-exactly 2^n frames long and aligned. The old configuration applies until then.
-Every frame token carries its own configuration, and every region records the
-configuration of its integration for the readout. COMMIT while stopped has no
-effect beyond the shadow registers, which the next start applies.
+Mode, sample width, group count, interval and antenna enables are shadowed and
+always change together. A START applies the shadow values at once. A COMMIT
+applies them while running, at a commit time t_c that hx_ingest chooses so that
+every integration stays exactly 2^n frames long and aligned.
 
-The static registers (region bases, close timeout, window) change only while the
-block is stopped.
+A COMMIT is accepted when the block is running, no commit is pending and the
+shadow configuration is legal (5.2). hx_csr then passes a copy of the shadow
+values to hx_ingest, and later writes to the shadow registers do not change the
+pending commit. Let t_new be the newest t of any frame opened since the start
+(a frame opened as dropped counts, an unanchored packet does not), and let m =
+max(n_old, n_new). The commit time t_c is the first multiple of 2^m that is
+later than t_new, in serial order. Every frame whose t is before t_c keeps the
+old configuration and every frame at or after t_c takes the new one, in
+whatever order the frames open and close. The header checks of a packet
+(WIDTH, ANTENNA, GROUP, LENGTH) and the completeness of its frame use the
+configuration of the packet's own t, so the two frames of the window can carry
+different configurations.
+
+If no frame has opened since the start, the commit takes effect at once, as a
+start would, and COMMIT_PENDING is not set. Otherwise COMMIT_PENDING is set
+from the cycle after the COMMIT until the cycle after the first token at or
+after t_c leaves hx_ingest. In that cycle ``ACTIVE_CONFIG`` and the
+``ACTIVE_ANT`` registers take the new values and the COMMIT_DONE interrupt
+cause is set. ``ACTIVE_CONFIG`` always shows the configuration of the newest
+token that has left hx_ingest, or of the start before the first one.
+
+Every token carries a configuration epoch bit, which toggles at every start and
+at every commit that takes effect (at the first frame at or after t_c, or at
+once). A token whose epoch differs from the current integration's starts a new
+integration (6.1).
+
+The cases in which a COMMIT meets another event are listed below.
+
+==============================================  =============================================================
+Case                                            Outcome
+==============================================  =============================================================
+COMMIT while a commit is pending                Refused: no effect on the pending commit, COMMIT_REFUSED
+                                                (sticky, cleared by the next accepted COMMIT or START) and
+                                                the COMMIT_REFUSED interrupt cause are set
+COMMIT in the cycle in which the pending        Refused, because COMMIT_PENDING is still set in that cycle
+commit's first token leaves
+COMMIT with an illegal shadow configuration     Refused, CONFIG_ERROR set; the configuration in force stays
+COMMIT while stopped or stopping                Ignored; the next START applies the shadow registers
+COMMIT written with START                       START applies the shadow registers, the COMMIT is ignored
+COMMIT written with STOP                        STOP wins, the COMMIT is ignored
+COMMIT before any frame has opened              Takes effect at once (see above)
+Token at a boundary in the COMMIT's cycle       t_c is computed from the frames opened up to and including
+                                                that cycle; the token keeps the configuration of its own t
+STOP, START or reset while a commit is pending  The pending commit is cancelled; the frames already open
+                                                keep their configuration
+==============================================  =============================================================
+
+The static registers (region bases, close timeout, window and test pattern
+settings) change only while the block is stopped.
 
 5.4 Event counters
 ------------------
@@ -531,6 +582,8 @@ e     Name                      Counts
 19    ``SATURATION``            Memory writes of a beat in which a component newly saturated
 20    ``INTEGRATION_SENT``      Integrations whose last weight packet was sent
 21    ``TOKEN_HELD``            Tokens held because their integration's region was not FREE
+22    ``EXT_DISCARDED``         Packets on ``s_axis`` discarded because the test pattern source
+                                is enabled, counted at their ``tlast`` beat
 ====  ========================  ==============================================================
 
 5.5 Interrupt
@@ -549,7 +602,52 @@ Bit  Name                  Set by
 2    ``BAD_PACKET``        Any of events 1 to 9
 3    ``SATURATION``        ``SATURATION`` event
 4    ``STOPPED``           The block became stopped after a STOP
+5    ``COMMIT_DONE``       A pending commit took effect, or a COMMIT took effect at once
+6    ``COMMIT_REFUSED``    A COMMIT was refused (5.3)
 ===  ====================  ====================================================
+
+5.6 Test patterns
+-----------------
+
+The test pattern source (hx_tpg) sends packets in the input format (section 3)
+in place of ``s_axis``. It is selected by ``TPG_CTRL.ENABLE``, which is static.
+While it is set, ``s_axis_tready`` stays high, every packet that arrives on
+``s_axis`` is discarded and counted as ``EXT_DISCARDED`` at its ``tlast`` beat,
+and ingest sees only the pattern packets. While it is clear the source is idle
+and ``s_axis`` reaches ingest unchanged.
+
+The source runs while the block is running. Pattern frame f (f = 0, 1, ...
+after each START) has t = ``TPG_T0`` + f. Its packets start ``TPG_PERIOD``
+cycles after those of frame f-1, or in the cycle after frame f-1's last beat if
+that is later. Frame 0 starts in the fourth cycle after the START write takes
+effect. A frame is sent as one packet per group g = 0 to GROUPS-1 and, within a
+group, per antenna a in ascending order whose ``TPG_ANT`` bit is set, each
+packet back to back with no idle cycle. The header carries WIDTH from
+``TPG_CTRL.WIDTH`` and LENGTH to match, and bits not listed in 3.1 are zero.
+After a STOP the packet in progress is completed and no further packet starts.
+A pattern antenna that is disabled in ``TPG_ANT`` is absent from every pattern
+frame, so it is flagged in each one.
+
+The payload of the packet (t, g, a) is drawn from 16 lanes of 32-bit xorshift
+generators. Lane j (0 to 15) starts the packet with
+
+``x_j = (TPG_SEED ^ t ^ (g << 16) ^ (P ? a << 8 : 0) ^ K_j) | 1``
+
+where P is ``TPG_CTRL.PATTERN`` and ``K_j = ((j + 1) * 0x9E37_79B9) mod 2^32``.
+Payload beat b carries x_j in bits 32j+31:32j, and every lane then steps once
+(``x ^= x << 13; x ^= x >> 17; x ^= x << 5``, on 32 bits) before beat b+1. The
+beat is read as samples in the order of 3.2. A 4-bit sample takes the real part
+from bits 7:4 and the imaginary part from bits 3:0 of its byte, an 8-bit sample
+takes them from its two bytes, and a component at the negative limit (-8 or
+-128) is replaced by one more (-7 or -127), so every component lies in -7 to 7
+(or -127 to 127).
+
+With the common pattern (P = 0) the lanes do not depend on the antenna, so every
+antenna carries the same source samples s, and antenna a then sends s times
+j^(a mod 4): the pair (re, im) becomes (re, im), (-im, re), (-re, -im) or (im,
+-re) for a mod 4 = 0, 1, 2 or 3. The visibility of signals (a, p) and (b, q) is
+then j^((a - b) mod 4) times the common correlation of polarizations p and q,
+exactly. With the independent pattern (P = 1) no rotation is applied.
 
 6 Integration and Readout
 =========================
@@ -629,8 +727,8 @@ RMW reads (ID 0) and readout reads (ID 1)      Both issue; they never touch the 
 Token of a new integration, region not FREE    The token is held until the region is FREE
 Stop and a token in flight                     Tokens already issued are integrated; the stop ends the
                                                integration after them
-Commit and a boundary                          The commit applies to the first frame that opens after
-                                               it whose t is a multiple of 2^max(n_old, n_new)
+Commit and a boundary                          Frames before t_c keep the old configuration, frames at
+                                               or after it take the new one (5.3)
 Register read and write in one cycle           The read returns the old value
 W1C and a new event on one bit                 The bit stays set
 START and STOP in one write                    STOP wins
@@ -654,64 +752,131 @@ Signal                     Width          Meaning
                                           a stop
 ``tok_t``                  32             t
 ``tok_group``              8              g
-``tok_slot``               3              Frame buffer slot (READY)
+``tok_slot``               3              Frame buffer slot (READY), times 0 to 127 at 8 bits
+``tok_slot2``              3              Second slot of an 8-bit frame (times 128 to 255);
+                                          equal to ``tok_slot`` at 4 bits
 ``tok_mask``               ``NUM_ANT``    Antennas present
 ``tok_cfg``                ``HX_CFG_W``   Frame configuration {groups, interval, width, mode}
+``tok_epoch``              1              Configuration epoch of the frame (5.3)
 =========================  =============  ====================================================
 
 8.2 Frame command (hx_dump to hx_tsched)
 ----------------------------------------
 
-The frame token fields (without ``tok_stop``), renamed ``frm_*``, plus
-``frm_region`` (1 bit) and ``frm_first`` (1 bit, the frame is the first of its
-group in its integration), with handshake ``frm_valid/frm_ready``. hx_tsched
-acquires the slot when it starts the frame.
+The frame token fields (without ``tok_stop`` and ``tok_epoch``), renamed
+``frm_*``, plus ``frm_region`` (1 bit) and ``frm_first`` (1 bit, the frame is
+the first of its group in its integration), with handshake
+``frm_valid/frm_ready``. hx_tsched acquires the frame's slots when it starts
+the frame. Mode, width and tile table are taken from ``frm_cfg`` of each frame.
 
-8.3 Frame buffer compute port (hx_tsched and hx_opnet to hx_ftbuf)
+8.3 Frame buffer ownership and fill port (hx_ingest to hx_ftbuf)
+----------------------------------------------------------------
+
+A 4-bit frame owns one slot and an 8-bit frame owns two. Every ownership event
+names the frame's slots together, with ``*_pair`` high for an 8-bit frame, and
+the two slots of a pair change state in the same cycle. The signals are listed
+below.
+
+=========================================================  =========  ==============================================
+Signal                                                     Width      Meaning
+=========================================================  =========  ==============================================
+``fill_start``, ``fill_start_slot``                        1, 3       FREE to FILL (a frame opens)
+``fill_start_pair``, ``fill_start_slot2``                  1, 3       Second slot of an 8-bit frame, FREE to FILL
+``fill_done``, ``fill_done_slot``                          1, 3       FILL to READY (its token leaves)
+``fill_done_pair``, ``fill_done_slot2``                    1, 3       Second slot, FILL to READY
+``wr_valid``                                               1          Write two words
+``wr_slot``, ``wr_ant``, ``wr_ch``, ``wr_pair``            3, 6, 2, 3 Slot (FILL), antenna, channel, word pair
+``wr_data``                                                512        Word 2 * ``wr_pair`` in bits 255:0, word
+                                                                      2 * ``wr_pair`` + 1 in bits 511:256
+``slot_free``                                              6          Slots in FREE
+=========================================================  =========  ==============================================
+
+A 256-bit frame buffer word holds one antenna, one channel and one chunk. At 4
+bits a chunk is 16 times, and byte 2m+p holds time m, polarization p. At 8 bits
+a chunk is 8 times, and bytes 4m to 4m+3 hold time m as X real, X imaginary,
+Y real, Y imaginary. A slot holds 16 chunks per antenna and channel. 4-bit
+chunk u (times 16u to 16u+15) is chunk u of the slot. 8-bit chunk k (times 8k
+to 8k+7, k = 0 to 31) is chunk k mod 16 of ``tok_slot`` for k < 16 and of
+``tok_slot2`` otherwise. An input beat therefore fills one word pair: at 4 bits
+payload beat b writes pair b mod 8 of channel b / 8, and at 8 bits payload beat
+b writes pair (b mod 16) mod 8 of channel b / 16 in ``tok_slot`` when b mod 16
+is below 8 and in ``tok_slot2`` otherwise.
+
+8.4 Frame buffer compute port (hx_tsched and hx_opnet to hx_ftbuf)
 -------------------------------------------------------------------
 
-===================================  =====  ======================================================
-Signal                               Width  Meaning
-===================================  =====  ======================================================
-``acquire``, ``acquire_slot``        1, 3   READY to COMPUTE; must be the oldest READY slot
-``rd_valid``                         1      Read four words
-``rd_slot``                          3      Slot (COMPUTE)
-``rd_quad``                          4      Antennas 4q to 4q+3
-``rd_ch``                            2      Channel
-``rd_chunk``                         4      Times 16u to 16u+15
-``rd_data``                          1024   Word of antenna 4q+i in bits 256i+255:256i,
-                                            ``HX_FTBUF_RD_LATENCY`` (2) cycles after ``rd_valid``
-``rd_data_valid``                    1      ``rd_valid`` delayed by the latency
-``release_valid``, ``release_slot``  1, 3   COMPUTE to FREE
-===================================  =====  ======================================================
+===================================================  =====  ======================================================
+Signal                                               Width  Meaning
+===================================================  =====  ======================================================
+``acquire``, ``acquire_slot``                        1, 3   READY to COMPUTE; must be the oldest READY frame
+``acquire_pair``, ``acquire_slot2``                  1, 3   Second slot of an 8-bit frame, acquired together
+``rd_valid``                                         1      Read four words
+``rd_slot``                                          3      Slot (COMPUTE)
+``rd_quad``                                          4      Antennas 4q to 4q+3
+``rd_ch``                                            2      Channel
+``rd_chunk``                                         4      Chunk of the slot (8.3)
+``rd_data``                                          1024   Word of antenna 4q+i in bits 256i+255:256i,
+                                                            ``HX_FTBUF_RD_LATENCY`` (2) cycles after ``rd_valid``
+``rd_data_valid``                                    1      ``rd_valid`` delayed by the latency
+``release_valid``, ``release_slot``                  1, 3   COMPUTE to FREE
+``release_pair``, ``release_slot2``                  1, 3   Second slot, released together
+===================================================  =====  ======================================================
 
-A 256-bit frame buffer word holds one antenna, one channel and 16 times at 4
-bits: byte 2m+p holds time m, polarization p.
+hx_ftbuf flags an access error (a checker fails) when an event names a slot that
+is not in the expected state, when only one slot of an 8-bit frame is named, or
+when an acquire does not name the oldest READY frame.
 
-8.4 Engine inputs (hx_tsched and hx_opnet to hx_tile)
------------------------------------------------------
+8.5 Engine inputs and flow control (hx_tsched and hx_opnet to hx_tile)
+----------------------------------------------------------------------
 
 Per engine e: ``stage_en`` (``HX_NUM_STAGES`` bits), the lane operands
 ``row_re``, ``row_im``, ``col_re``, ``col_im`` (16 lanes of 5-bit signed, lane l
 in bits 5l+4:5l), ``row_valid`` and ``col_valid`` (16 bits), and the unit tag
 (``HX_UTAG_W``). Shared by all engines: ``first``, ``last`` and ``shift``
-(``HX_SHIFT_W``). hx_tile returns ``shadow_free`` per engine. A sample pass
-moves one stage per enabled clock. hx_tsched freezes every engine (all stage
-enables low) in a cycle in which a last pass would reach the accumulate stage
-while any engine's ``shadow_free`` is low.
+(``HX_SHIFT_W``). A sample pass moves one stage per enabled clock. Stage
+enables are the registered sample valid delayed per stage, so every stage is
+clocked exactly once per sample pass and nothing downstream of the head ever
+holds a pass back.
+
+At 8 bits each sample takes four passes, high by high, high by low, low by high
+and low by low, with shifts ``HX_SHIFT_8``, ``HX_SHIFT_4``, ``HX_SHIFT_4`` and
+``HX_SHIFT_0``. A high part is the signed upper nibble of the 8-bit component,
+sign-extended to 5 bits. A low part is the unsigned lower nibble, zero-extended
+to 5 bits (0 to 15). A unit then takes 1,024 cycles.
+
+Flow control acts only at the head (hx_tsched), from registered state. hx_tile
+returns ``drain_tail`` per engine, a registered flag that is high when the
+engine's shadow bank holds at most ``HX_DRAIN_TAIL`` (24) cells that have not
+yet left on the drain. hx_lta returns ``drain_room`` per engine, a registered
+flag that is high when a reservation of ``HX_DRAIN_TAIL`` cells can be granted.
+hx_tsched issues the last pass of a unit's last sample only in a cycle in which,
+for every engine active in that unit, ``drain_tail`` and ``drain_room`` are
+high, and in that cycle it pulses ``drain_reserve`` for each such engine. Until
+then the head holds (a bubble) and hx_opnet's reads stop by their own local
+handshake. ``HX_DRAIN_TAIL`` covers the cycles from that issue to the shadow
+load plus the registered flags' own delay, so the shadow bank is empty when the
+last pass reaches it.
 
 The unit tag fields are channel (1:0), memory tile index (7:2), group (15:8),
 region (16), first (17), frame_last (18, the final unit of its frame on that
 engine) and mode (19).
 
-8.5 Drain (hx_tile to hx_lta)
------------------------------
+8.6 Drain and drain credits (hx_tile to hx_lta)
+-----------------------------------------------
 
 Per engine: ``drain_valid/drain_ready``, ``drain_re`` and ``drain_im`` (32-bit,
 sign-extended sums), ``drain_cell`` (8 bits, row * 16 + col, in order 0 to 255),
-``drain_tag`` and ``drain_last`` (cell 255).
+``drain_tag`` and ``drain_last`` (cell 255). ``drain_ready`` is driven from a
+flop in hx_lta. Per engine, ``drain_reserve`` (hx_tsched to hx_lta) and
+``drain_room`` (hx_lta to hx_tsched) carry the reservation of 8.5. A
+reservation covers the cells of the engine's drain in progress that hx_lta has
+not yet accepted, which are at most ``HX_DRAIN_TAIL`` because ``drain_tail`` was
+high, and hx_lta holds ``drain_ready`` high for each of them until the drain's
+``drain_last`` cell is accepted. A reservation made while no drain is in
+progress covers nothing. hx_tsched makes at most one reservation per engine and
+unit, and ``drain_room`` may still read high in the cycle after a reservation.
 
-8.6 Integration control and readout
+8.7 Integration control and readout
 -----------------------------------
 
 =========================  ============================  =======================================
@@ -726,6 +891,40 @@ Signal                     From, to                      Meaning
                                                          data, last); no data ready
 ``stop_done``              hx_dump to hx_csr             Stop finished: every region FREE
 =========================  ============================  =======================================
+
+8.8 Configuration and commit (hx_csr to hx_ingest)
+--------------------------------------------------
+
+hx_ingest keeps the configuration in force and resolves commits (5.3). The
+signals are listed below.
+
+=============================  ================  ===========================  ================================================
+Signal                         Width             From, to                     Meaning
+=============================  ================  ===========================  ================================================
+``run_start``                  1                 hx_csr to hx_ingest          START accepted; apply ``cfg_shadow`` at once
+``run_stop``                   1                 hx_csr to hx_ingest          STOP accepted
+``commit``                     1                 hx_csr to hx_ingest          COMMIT accepted (running, none pending, legal)
+``cfg_shadow``                 ``HX_CFG_W``      hx_csr to hx_ingest          Values a start or commit applies, held from
+``ant_enable_shadow``          ``NUM_ANT``                                    the COMMIT until the next START or COMMIT
+``commit_pending``             1                 hx_ingest to hx_csr          A commit waits for its first token at or
+                                                                              after t_c
+``commit_done``                1                 hx_ingest to hx_csr          Pulse: a commit took effect
+``cfg_active``                 ``HX_CFG_W``      hx_ingest to hx_csr          Configuration of the newest token, or of
+``ant_enable_active``          ``NUM_ANT``                                    the start before the first token
+=============================  ================  ===========================  ================================================
+
+hx_csr refuses a COMMIT while ``commit_pending`` is high. ``run_start``,
+``run_stop`` and ``commit`` are never high together.
+
+8.9 Test pattern source (hx_tpg)
+--------------------------------
+
+hx_tpg sits between ``s_axis`` and hx_ingest. It passes ``s_axis`` through when
+``tpg_enable`` is low and drives its own packets otherwise (5.6). hx_csr gives
+it ``tpg_enable``, ``tpg_pattern``, ``tpg_width``, ``tpg_groups``,
+``tpg_period``, ``tpg_seed``, ``tpg_t0`` and ``tpg_ant`` from the static
+registers, and ``running`` (high from an accepted START until a STOP). hx_tpg
+returns the ``EXT_DISCARDED`` event pulse.
 
 The interfaces between hx_dump, hx_wgt and hx_readout, and between hx_tsched
 and hx_opnet, are internal to those unit pairs and are described in their own

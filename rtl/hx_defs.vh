@@ -187,6 +187,9 @@
 `define HX_CHUNK_W             4
 `define HX_READ_ANTS           4
 `define HX_FTBUF_RD_LATENCY    2
+`define HX_CHUNK8_TIMES        8
+`define HX_CHUNKS8_PER_CH      32
+`define HX_CHUNK8_W            5
 
 // Slot states
 `define HX_SLOT_STATE_W        2
@@ -238,6 +241,10 @@
 `define HX_STAGE_ACCUMULATE    4
 `define HX_NUM_STAGES          5
 
+// Drain tail covered by a reservation at the last pass of a unit
+`define HX_DRAIN_TAIL          24
+`define HX_DRAIN_TAIL_BEATS    3
+
 // ----------------------------------------------------------------------------
 // Event pulses counted by hx_csr
 // ----------------------------------------------------------------------------
@@ -263,6 +270,7 @@
 `define HX_EV_SATURATION       19
 `define HX_EV_INTEGRATION_SENT 20
 `define HX_EV_TOKEN_HELD       21
-`define HX_NUM_EVENTS          22
+`define HX_EV_EXT_DISCARDED    22
+`define HX_NUM_EVENTS          23
 
 `endif
