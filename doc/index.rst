@@ -29,6 +29,7 @@ File                   Section
 ``hx_lta.rst``         Long-term accumulator: hx_lta and its models
 ``hx_output.rst``      Integration and readout: hx_dump, hx_wgt and
                        hx_readout
+``hx_regs.rst``        Registers and test patterns: hx_csr and hx_tpg
 ``verification.rst``   Top-level test plan
 ``design_review.rst``  Findings of the plan reviews and their coverage
 ``known_issues.rst``   Failing tests, missed targets, features not built

@@ -535,7 +535,10 @@ COMMIT while a commit is pending                Refused: no effect on the pendin
                                                 the COMMIT_REFUSED interrupt cause are set
 COMMIT in the cycle in which the pending        Refused, because COMMIT_PENDING is still set in that cycle
 commit's first token leaves
-COMMIT with an illegal shadow configuration     Refused, CONFIG_ERROR set; the configuration in force stays
+COMMIT with an illegal shadow configuration     Refused with CONFIG_ERROR only (no COMMIT_REFUSED, no
+                                                interrupt cause); the configuration in force stays. If a
+                                                commit is also pending, both CONFIG_ERROR and
+                                                COMMIT_REFUSED are set
 COMMIT while stopped or stopping                Ignored; the next START applies the shadow registers
 COMMIT written with START                       START applies the shadow registers, the COMMIT is ignored
 COMMIT written with STOP                        STOP wins, the COMMIT is ignored
@@ -614,19 +617,37 @@ in place of ``s_axis``. It is selected by ``TPG_CTRL.ENABLE``, which is static.
 While it is set, ``s_axis_tready`` stays high, every packet that arrives on
 ``s_axis`` is discarded and counted as ``EXT_DISCARDED`` at its ``tlast`` beat,
 and ingest sees only the pattern packets. While it is clear the source is idle
-and ``s_axis`` reaches ingest unchanged.
+and ``s_axis`` reaches ingest unchanged. A change of ENABLE takes effect in the
+second cycle after the cycle in which its write takes effect, and never inside
+a pattern packet. ENABLE should be changed only while no packet is in progress
+on ``s_axis``, because ingest would otherwise see a packet cut at the switch.
+Reset clears ENABLE.
 
 The source runs while the block is running. Pattern frame f (f = 0, 1, ...
-after each START) has t = ``TPG_T0`` + f. Its packets start ``TPG_PERIOD``
-cycles after those of frame f-1, or in the cycle after frame f-1's last beat if
-that is later. Frame 0 starts in the fourth cycle after the START write takes
-effect. A frame is sent as one packet per group g = 0 to GROUPS-1 and, within a
-group, per antenna a in ascending order whose ``TPG_ANT`` bit is set, each
-packet back to back with no idle cycle. The header carries WIDTH from
-``TPG_CTRL.WIDTH`` and LENGTH to match, and bits not listed in 3.1 are zero.
-After a STOP the packet in progress is completed and no further packet starts.
-A pattern antenna that is disabled in ``TPG_ANT`` is absent from every pattern
+after each START) has t = ``TPG_T0`` + f (mod 2^32). The first header of frame
+0 reaches ingest in the fourth cycle after the cycle in which the START write
+takes effect, or in the cycle after the last beat of a packet still being
+completed from before that START, if that is later. The packets of frame f
+start ``TPG_PERIOD`` cycles after those of frame f-1, or in the cycle after
+frame f-1's last beat if that is later, and a ``TPG_PERIOD`` of 0 acts as 1.
+A frame is sent as one packet per group g = 0 to GROUPS-1 and, within a group,
+per antenna a in ascending order whose ``TPG_ANT`` bit is set, each packet back
+to back with no idle cycle. GROUPS is used as written (0 to 511), so groups at
+or above the configured G reach ingest and are rejected there as
+``BAD_GROUP``. With GROUPS of 0 or no ``TPG_ANT`` bit set, no packet is sent. A
+pattern antenna that is disabled in ``TPG_ANT`` is absent from every pattern
 frame, so it is flagged in each one.
+
+The header carries MAGIC, VERSION 1, WIDTH from ``TPG_CTRL.WIDTH``, ANTENNA a,
+GROUP g, LENGTH to match the width (2,048 or 4,096) and T t. Bits not listed in
+3.1 are zero, and ``tkeep`` is all ones on every beat. The source does not wait
+for ingest, which is ready in every cycle outside reset (2.2).
+
+A header is sent only while the block is running, that is up to and including
+the cycle in which the STOP write takes effect. A packet whose header has been
+sent is completed after a STOP, and no further packet starts. The next START
+begins again at frame 0. A reset ends the packet in progress at once, and the
+source then stays idle until ENABLE is set and a START is accepted.
 
 The payload of the packet (t, g, a) is drawn from 16 lanes of 32-bit xorshift
 generators. Lane j (0 to 15) starts the packet with
@@ -637,10 +658,10 @@ where P is ``TPG_CTRL.PATTERN`` and ``K_j = ((j + 1) * 0x9E37_79B9) mod 2^32``.
 Payload beat b carries x_j in bits 32j+31:32j, and every lane then steps once
 (``x ^= x << 13; x ^= x >> 17; x ^= x << 5``, on 32 bits) before beat b+1. The
 beat is read as samples in the order of 3.2. A 4-bit sample takes the real part
-from bits 7:4 and the imaginary part from bits 3:0 of its byte, an 8-bit sample
-takes them from its two bytes, and a component at the negative limit (-8 or
--128) is replaced by one more (-7 or -127), so every component lies in -7 to 7
-(or -127 to 127).
+from bits 7:4 and the imaginary part from bits 3:0 of its byte. An 8-bit sample
+at bytes 2k and 2k+1 takes the real part from byte 2k and the imaginary part
+from byte 2k+1. A component at the negative limit (-8 or -128) is replaced by
+one more (-7 or -127), so every component lies in -7 to 7 (or -127 to 127).
 
 With the common pattern (P = 0) the lanes do not depend on the antenna, so every
 antenna carries the same source samples s, and antenna a then sends s times
@@ -777,19 +798,19 @@ names the frame's slots together, with ``*_pair`` high for an 8-bit frame, and
 the two slots of a pair change state in the same cycle. The signals are listed
 below.
 
-=========================================================  =========  ==============================================
-Signal                                                     Width      Meaning
-=========================================================  =========  ==============================================
-``fill_start``, ``fill_start_slot``                        1, 3       FREE to FILL (a frame opens)
-``fill_start_pair``, ``fill_start_slot2``                  1, 3       Second slot of an 8-bit frame, FREE to FILL
-``fill_done``, ``fill_done_slot``                          1, 3       FILL to READY (its token leaves)
-``fill_done_pair``, ``fill_done_slot2``                    1, 3       Second slot, FILL to READY
-``wr_valid``                                               1          Write two words
-``wr_slot``, ``wr_ant``, ``wr_ch``, ``wr_pair``            3, 6, 2, 3 Slot (FILL), antenna, channel, word pair
-``wr_data``                                                512        Word 2 * ``wr_pair`` in bits 255:0, word
-                                                                      2 * ``wr_pair`` + 1 in bits 511:256
-``slot_free``                                              6          Slots in FREE
-=========================================================  =========  ==============================================
+=========================================================  ==========  ==============================================
+Signal                                                     Width       Meaning
+=========================================================  ==========  ==============================================
+``fill_start``, ``fill_start_slot``                        1, 3        FREE to FILL (a frame opens)
+``fill_start_pair``, ``fill_start_slot2``                  1, 3        Second slot of an 8-bit frame, FREE to FILL
+``fill_done``, ``fill_done_slot``                          1, 3        FILL to READY (its token leaves)
+``fill_done_pair``, ``fill_done_slot2``                    1, 3        Second slot, FILL to READY
+``wr_valid``                                               1           Write two words
+``wr_slot``, ``wr_ant``, ``wr_ch``, ``wr_pair``            3, 6, 2, 3  Slot (FILL), antenna, channel, word pair
+``wr_data``                                                512         Word 2 * ``wr_pair`` in bits 255:0, word
+                                                                       2 * ``wr_pair`` + 1 in bits 511:256
+``slot_free``                                              6           Slots in FREE
+=========================================================  ==========  ==============================================
 
 A 256-bit frame buffer word holds one antenna, one channel and one chunk. At 4
 bits a chunk is 16 times, and byte 2m+p holds time m, polarization p. At 8 bits

@@ -31,17 +31,32 @@ module hx_csr #(
     output wire                                          s_axil_rvalid,
     input  wire                                          s_axil_rready,
     output wire                                          irq,
-    // run control
+    // run control and commit
     output wire                                          run_start,
     output wire                                          run_stop,
-    output wire [                         `HX_CFG_W-1:0] cfg_active,
-    output wire [                           NUM_ANT-1:0] ant_enable_active,
+    output wire                                          running,
+    output wire                                          commit,
+    output wire [                         `HX_CFG_W-1:0] cfg_shadow,
+    output wire [                           NUM_ANT-1:0] ant_enable_shadow,
+    input  wire                                          commit_pending,
+    input  wire                                          commit_done,
+    input  wire [                         `HX_CFG_W-1:0] cfg_active,
+    input  wire [                           NUM_ANT-1:0] ant_enable_active,
     // static configuration
     output wire [                    `HX_AXI_ADDR_W-1:0] region0_base,
     output wire [                    `HX_AXI_ADDR_W-1:0] region1_base,
     output wire [                                  31:0] close_timeout,
     output wire [          `HX_WINDOW_AHEAD_LIMIT_W-1:0] ahead_limit,
     output wire [               `HX_WINDOW_QUORUM_W-1:0] quorum,
+    // test pattern source
+    output wire                                          tpg_enable,
+    output wire                                          tpg_pattern,
+    output wire                                          tpg_width,
+    output wire [                 `HX_GROUP_COUNT_W-1:0] tpg_groups,
+    output wire [                                  31:0] tpg_period,
+    output wire [                                  31:0] tpg_seed,
+    output wire [                           `HX_T_W-1:0] tpg_t0,
+    output wire [                           NUM_ANT-1:0] tpg_ant,
     // status from the units
     input  wire                                          stop_done,
     input  wire                                          sweep_busy,
@@ -72,6 +87,9 @@ module hx_csr #(
   localparam [DATA_W-1:0] REGION1_RESET = 32'h0800_0000;
   localparam [DATA_W-1:0] TIMEOUT_RESET = 32'd24576;
   localparam [DATA_W-1:0] WINDOW_RESET = 32'h0000_0204;
+  localparam [DATA_W-1:0] TPG_CTRL_RESET = 32'h0001_0000;
+  localparam [DATA_W-1:0] TPG_PERIOD_RESET = 32'd12288;
+  localparam [DATA_W-1:0] TPG_SEED_RESET = 32'h1234_5678;
   localparam ANT_LO_W = (NUM_ANT > 32) ? 32 : NUM_ANT;
   localparam ANT_HI_W = (NUM_ANT > 32) ? NUM_ANT - 32 : 1;
   localparam TILES_FULL = (NUM_ANT == `HX_LARGE_NUM_ANT) ? `HX_LARGE_TILES_FULL : `HX_SMALL_TILES_FULL;
@@ -79,9 +97,6 @@ module hx_csr #(
   localparam [DATA_W-1:0] BUILD_VALUE = (TILES_PAR << `HX_BUILD_TILES_PARALLEL_LSB) |
       (TILES_FULL << `HX_BUILD_TILES_FULL_LSB) | (`HX_NUM_SLOTS << `HX_BUILD_SLOTS_LSB) |
       (NUM_ENG << `HX_BUILD_ENGINES_LSB) | (NUM_ANT << `HX_BUILD_ANTENNAS_LSB);
-
-  // Sample widths built in this release; a start with any other is refused
-  localparam SUPPORT_8BIT = 0;
 
   localparam [`HX_AXIL_ADDR_W-1:0] COUNT_BASE = `HX_REG_COUNT_PKT_ACCEPTED;
   localparam [`HX_AXIL_ADDR_W-1:0] BUSY_BASE = `HX_REG_ENGINE_BUSY0;
@@ -125,7 +140,10 @@ module hx_csr #(
   wire wr_irq_status = write_fire && (wr_addr == `HX_REG_IRQ_STATUS);
   wire wr_irq_enable = write_fire && (wr_addr == `HX_REG_IRQ_ENABLE);
   wire wr_static_addr = (wr_addr == `HX_REG_REGION0_BASE) || (wr_addr == `HX_REG_REGION1_BASE) ||
-      (wr_addr == `HX_REG_CLOSE_TIMEOUT) || (wr_addr == `HX_REG_WINDOW);
+      (wr_addr == `HX_REG_CLOSE_TIMEOUT) || (wr_addr == `HX_REG_WINDOW) ||
+      (wr_addr == `HX_REG_TPG_CTRL) || (wr_addr == `HX_REG_TPG_PERIOD) ||
+      (wr_addr == `HX_REG_TPG_SEED) || (wr_addr == `HX_REG_TPG_T0) ||
+      (wr_addr == `HX_REG_TPG_ANT_LO) || (wr_addr == `HX_REG_TPG_ANT_HI);
   wire wr_ro_addr = (wr_addr == `HX_REG_ID) || (wr_addr == `HX_REG_BUILD) ||
       (wr_addr == `HX_REG_STATUS) || (wr_addr == `HX_REG_ACTIVE_CONFIG) ||
       (wr_addr == `HX_REG_ACTIVE_ANT_LO) || (wr_addr == `HX_REG_ACTIVE_ANT_HI) ||
@@ -177,6 +195,7 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   wire ctrl_start = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_START_LSB];
   wire ctrl_stop = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_STOP_LSB];
+  wire ctrl_commit = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_COMMIT_LSB];
   wire ctrl_clear = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_CLEAR_COUNTERS_LSB];
 
   // --------------------------------------------------------------------------
@@ -189,9 +208,12 @@ module hx_csr #(
   reg [DATA_W-1:0] region1_reg;
   reg [DATA_W-1:0] timeout_reg;
   reg [DATA_W-1:0] window_reg;
-  reg [DATA_W-1:0] active_config_reg;
-  reg [DATA_W-1:0] active_ant_lo_reg;
-  reg [DATA_W-1:0] active_ant_hi_reg;
+  reg [DATA_W-1:0] tpg_ctrl_reg;
+  reg [DATA_W-1:0] tpg_period_reg;
+  reg [DATA_W-1:0] tpg_seed_reg;
+  reg [DATA_W-1:0] tpg_t0_reg;
+  reg [DATA_W-1:0] tpg_ant_lo_reg;
+  reg [DATA_W-1:0] tpg_ant_hi_reg;
 
   localparam [DATA_W-1:0] CONFIG_MASK = (((1 << `HX_CONFIG_GROUPS_W) - 1) << `HX_CONFIG_GROUPS_LSB) |
       (((1 << `HX_CONFIG_INTERVAL_W) - 1) << `HX_CONFIG_INTERVAL_LSB) |
@@ -206,6 +228,16 @@ module hx_csr #(
   localparam [DATA_W-1:0] WINDOW_MASK =
       (((1 << `HX_WINDOW_QUORUM_W) - 1) << `HX_WINDOW_QUORUM_LSB) |
       (((1 << `HX_WINDOW_AHEAD_LIMIT_W) - 1) << `HX_WINDOW_AHEAD_LIMIT_LSB);
+  localparam [`HX_CFG_W-1:0] CFG_RESET = {
+    CONFIG_RESET[`HX_CONFIG_GROUPS_LSB+:`HX_GROUP_COUNT_W],
+    CONFIG_RESET[`HX_CONFIG_INTERVAL_LSB+:`HX_INTERVAL_W],
+    CONFIG_RESET[`HX_CONFIG_WIDTH_LSB],
+    CONFIG_RESET[`HX_CONFIG_MODE_LSB]
+  };
+  localparam [DATA_W-1:0] TPG_CTRL_MASK =
+      (((1 << `HX_TPG_CTRL_GROUPS_W) - 1) << `HX_TPG_CTRL_GROUPS_LSB) |
+      (1 << `HX_TPG_CTRL_WIDTH_LSB) | (1 << `HX_TPG_CTRL_PATTERN_LSB) |
+      (1 << `HX_TPG_CTRL_ENABLE_LSB);
 
   wire [DATA_W-1:0] write_value = w_data_reg & byte_mask;
 
@@ -219,13 +251,19 @@ module hx_csr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      config_reg  <= CONFIG_RESET;
-      ant_lo_reg  <= ANT_LO_MASK;
-      ant_hi_reg  <= ANT_HI_MASK;
+      config_reg <= CONFIG_RESET;
+      ant_lo_reg <= ANT_LO_MASK;
+      ant_hi_reg <= ANT_HI_MASK;
       region0_reg <= {DATA_W{1'b0}};
       region1_reg <= REGION1_RESET;
       timeout_reg <= TIMEOUT_RESET;
-      window_reg  <= WINDOW_RESET;
+      window_reg <= WINDOW_RESET;
+      tpg_ctrl_reg <= TPG_CTRL_RESET;
+      tpg_period_reg <= TPG_PERIOD_RESET;
+      tpg_seed_reg <= TPG_SEED_RESET;
+      tpg_t0_reg <= {DATA_W{1'b0}};
+      tpg_ant_lo_reg <= ANT_LO_MASK;
+      tpg_ant_hi_reg <= ANT_HI_MASK;
     end else begin
       if (wr_config) config_reg <= merge(config_reg, CONFIG_MASK);
       if (wr_ant_lo) ant_lo_reg <= merge(ant_lo_reg, ANT_LO_MASK);
@@ -237,6 +275,17 @@ module hx_csr #(
       if (wr_static && (wr_addr == `HX_REG_CLOSE_TIMEOUT))
         timeout_reg <= merge(timeout_reg, {DATA_W{1'b1}});
       if (wr_static && (wr_addr == `HX_REG_WINDOW)) window_reg <= merge(window_reg, WINDOW_MASK);
+      if (wr_static && (wr_addr == `HX_REG_TPG_CTRL))
+        tpg_ctrl_reg <= merge(tpg_ctrl_reg, TPG_CTRL_MASK);
+      if (wr_static && (wr_addr == `HX_REG_TPG_PERIOD))
+        tpg_period_reg <= merge(tpg_period_reg, {DATA_W{1'b1}});
+      if (wr_static && (wr_addr == `HX_REG_TPG_SEED))
+        tpg_seed_reg <= merge(tpg_seed_reg, {DATA_W{1'b1}});
+      if (wr_static && (wr_addr == `HX_REG_TPG_T0)) tpg_t0_reg <= merge(tpg_t0_reg, {DATA_W{1'b1}});
+      if (wr_static && (wr_addr == `HX_REG_TPG_ANT_LO))
+        tpg_ant_lo_reg <= merge(tpg_ant_lo_reg, ANT_LO_MASK);
+      if (wr_static && (wr_addr == `HX_REG_TPG_ANT_HI))
+        tpg_ant_hi_reg <= merge(tpg_ant_hi_reg, ANT_HI_MASK);
     end
   end
 
@@ -247,41 +296,64 @@ module hx_csr #(
       config_reg[`HX_CONFIG_GROUPS_LSB+:`HX_CONFIG_GROUPS_W];
   wire [`HX_CONFIG_INTERVAL_W-1:0] shadow_interval =
       config_reg[`HX_CONFIG_INTERVAL_LSB+:`HX_CONFIG_INTERVAL_W];
-  wire shadow_width = config_reg[`HX_CONFIG_WIDTH_LSB];
   wire shadow_legal = (shadow_groups != 0) && (shadow_groups <= `HX_MAX_GROUPS) &&
-      (shadow_interval <= `HX_MAX_INTERVAL) &&
-      (SUPPORT_8BIT || !shadow_width);
+      (shadow_interval <= `HX_MAX_INTERVAL);
+  wire is_running = (run_state_reg == RUN_RUNNING);
 
   wire start_accept = stopped && ctrl_start && !ctrl_stop && !sweep_busy && shadow_legal;
   wire start_refuse = stopped && ctrl_start && !ctrl_stop && !sweep_busy && !shadow_legal;
-  wire stop_accept = (run_state_reg == RUN_RUNNING) && ctrl_stop;
+  wire stop_accept = is_running && ctrl_stop;
   wire stop_finish = (run_state_reg == RUN_STOPPING) && stop_done;
+
+  // Commit requests
+  wire commit_try = is_running && ctrl_commit && !ctrl_start && !ctrl_stop;
+  wire commit_accept = commit_try && !commit_pending && shadow_legal;
+  wire commit_refuse = commit_try && commit_pending;
+  wire commit_illegal = commit_try && !shadow_legal;
 
   reg run_start_reg;
   reg run_stop_reg;
+  reg commit_reg;
   reg config_error_reg;
+  reg commit_refused_reg;
+  reg [`HX_CFG_W-1:0] cfg_shadow_reg;
+  reg [NUM_ANT-1:0] ant_shadow_reg;
+  wire [NUM_ANT-1:0] ant_enable_value;
+
+  wire [`HX_CFG_W-1:0] config_as_cfg;
+  assign config_as_cfg[`HX_CFG_MODE_LSB] = config_reg[`HX_CONFIG_MODE_LSB];
+  assign config_as_cfg[`HX_CFG_WIDTH_LSB] = config_reg[`HX_CONFIG_WIDTH_LSB];
+  assign config_as_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W] = shadow_interval;
+  assign config_as_cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W] = shadow_groups;
 
   always @(posedge clk) begin
     if (rst) begin
-      run_state_reg     <= RUN_STOPPED;
-      run_start_reg     <= 1'b0;
-      run_stop_reg      <= 1'b0;
-      config_error_reg  <= 1'b0;
-      active_config_reg <= CONFIG_RESET;
-      active_ant_lo_reg <= ANT_LO_MASK;
-      active_ant_hi_reg <= ANT_HI_MASK;
+      run_state_reg      <= RUN_STOPPED;
+      run_start_reg      <= 1'b0;
+      run_stop_reg       <= 1'b0;
+      commit_reg         <= 1'b0;
+      config_error_reg   <= 1'b0;
+      commit_refused_reg <= 1'b0;
+      cfg_shadow_reg     <= CFG_RESET;
+      ant_shadow_reg     <= {NUM_ANT{1'b1}};
     end else begin
       run_start_reg <= start_accept;
       run_stop_reg  <= stop_accept;
-      if (start_accept) begin
-        run_state_reg     <= RUN_RUNNING;
-        config_error_reg  <= 1'b0;
-        active_config_reg <= config_reg;
-        active_ant_lo_reg <= ant_lo_reg;
-        active_ant_hi_reg <= ant_hi_reg;
-      end else if (start_refuse) begin
-        config_error_reg <= 1'b1;
+      commit_reg    <= commit_accept;
+
+      // The copy is what a start or commit applies, so later shadow writes
+      // cannot reach a pending commit.
+      if (start_accept || commit_accept) begin
+        config_error_reg   <= 1'b0;
+        commit_refused_reg <= 1'b0;
+        cfg_shadow_reg     <= config_as_cfg;
+        ant_shadow_reg     <= ant_enable_value;
+      end else begin
+        if (start_refuse || commit_illegal) config_error_reg <= 1'b1;
+        if (commit_refuse) commit_refused_reg <= 1'b1;
       end
+
+      if (start_accept) run_state_reg <= RUN_RUNNING;
       if (stop_accept) run_state_reg <= RUN_STOPPING;
       if (stop_finish) run_state_reg <= RUN_STOPPED;
     end
@@ -289,18 +361,36 @@ module hx_csr #(
 
   assign run_start = run_start_reg;
   assign run_stop = run_stop_reg;
-  assign cfg_active[`HX_CFG_MODE_LSB] = active_config_reg[`HX_CONFIG_MODE_LSB];
-  assign cfg_active[`HX_CFG_WIDTH_LSB] = active_config_reg[`HX_CONFIG_WIDTH_LSB];
-  assign cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W] =
-      active_config_reg[`HX_CONFIG_INTERVAL_LSB+:`HX_CONFIG_INTERVAL_W];
-  assign cfg_active[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W] =
-      active_config_reg[`HX_CONFIG_GROUPS_LSB+:`HX_CONFIG_GROUPS_W];
+  assign running = is_running;
+  assign commit = commit_reg;
+  assign cfg_shadow = cfg_shadow_reg;
+  assign ant_enable_shadow = ant_shadow_reg;
 
+  // Active configuration as the CONFIG register lays it out
+  wire [DATA_W-1:0] active_config_value =
+      ({{(DATA_W - `HX_GROUP_COUNT_W) {1'b0}}, cfg_active[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W]}
+       << `HX_CONFIG_GROUPS_LSB) |
+      ({{(DATA_W - `HX_INTERVAL_W) {1'b0}}, cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]}
+       << `HX_CONFIG_INTERVAL_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, cfg_active[`HX_CFG_WIDTH_LSB]} << `HX_CONFIG_WIDTH_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, cfg_active[`HX_CFG_MODE_LSB]} << `HX_CONFIG_MODE_LSB);
+  wire [DATA_W-1:0] active_ant_lo_value;
+  wire [DATA_W-1:0] active_ant_hi_value;
+
+  // Antenna masks split over two registers
   generate
     if (NUM_ANT > 32) begin : g_ant_wide
-      assign ant_enable_active = {active_ant_hi_reg[ANT_HI_W-1:0], active_ant_lo_reg};
+      assign ant_enable_value = {ant_hi_reg[ANT_HI_W-1:0], ant_lo_reg};
+      assign tpg_ant = {tpg_ant_hi_reg[ANT_HI_W-1:0], tpg_ant_lo_reg};
+      assign active_ant_lo_value = ant_enable_active[DATA_W-1:0];
+      assign active_ant_hi_value = {
+        {(2 * DATA_W - NUM_ANT) {1'b0}}, ant_enable_active[NUM_ANT-1:DATA_W]
+      };
     end else begin : g_ant_narrow
-      assign ant_enable_active = active_ant_lo_reg[ANT_LO_W-1:0];
+      assign ant_enable_value = ant_lo_reg[ANT_LO_W-1:0];
+      assign tpg_ant = tpg_ant_lo_reg[ANT_LO_W-1:0];
+      assign active_ant_lo_value = {{(DATA_W - NUM_ANT) {1'b0}}, ant_enable_active};
+      assign active_ant_hi_value = {DATA_W{1'b0}};
     end
   endgenerate
 
@@ -309,6 +399,13 @@ module hx_csr #(
   assign close_timeout = timeout_reg;
   assign ahead_limit = window_reg[`HX_WINDOW_AHEAD_LIMIT_LSB+:`HX_WINDOW_AHEAD_LIMIT_W];
   assign quorum = window_reg[`HX_WINDOW_QUORUM_LSB+:`HX_WINDOW_QUORUM_W];
+  assign tpg_enable = tpg_ctrl_reg[`HX_TPG_CTRL_ENABLE_LSB];
+  assign tpg_pattern = tpg_ctrl_reg[`HX_TPG_CTRL_PATTERN_LSB];
+  assign tpg_width = tpg_ctrl_reg[`HX_TPG_CTRL_WIDTH_LSB];
+  assign tpg_groups = tpg_ctrl_reg[`HX_TPG_CTRL_GROUPS_LSB+:`HX_TPG_CTRL_GROUPS_W];
+  assign tpg_period = tpg_period_reg;
+  assign tpg_seed = tpg_seed_reg;
+  assign tpg_t0 = tpg_t0_reg;
 
   // --------------------------------------------------------------------------
   // Event counters
@@ -367,12 +464,14 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   // Interrupt
   // --------------------------------------------------------------------------
-  localparam IRQ_W = `HX_IRQ_STATUS_STOPPED_LSB + 1;
+  localparam IRQ_W = `HX_IRQ_STATUS_COMMIT_REFUSED_LSB + 1;
 
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
   reg stopped_event_reg;
+  reg commit_done_reg;
+  reg commit_refuse_reg;
   wire [IRQ_W-1:0] irq_set;
   wire [IRQ_W-1:0] irq_clear = wr_irq_status ? write_value[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire [DATA_W-1:0] irq_enable_next = merge(
@@ -384,6 +483,8 @@ module hx_csr #(
   assign irq_set[`HX_IRQ_STATUS_BAD_PACKET_LSB] = |events_reg[`HX_EV_OVERLONG:`HX_EV_BAD_MAGIC];
   assign irq_set[`HX_IRQ_STATUS_SATURATION_LSB] = events_reg[`HX_EV_SATURATION];
   assign irq_set[`HX_IRQ_STATUS_STOPPED_LSB] = stopped_event_reg;
+  assign irq_set[`HX_IRQ_STATUS_COMMIT_DONE_LSB] = commit_done_reg;
+  assign irq_set[`HX_IRQ_STATUS_COMMIT_REFUSED_LSB] = commit_refuse_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -391,8 +492,12 @@ module hx_csr #(
       irq_enable_reg    <= {IRQ_W{1'b0}};
       irq_reg           <= 1'b0;
       stopped_event_reg <= 1'b0;
+      commit_done_reg   <= 1'b0;
+      commit_refuse_reg <= 1'b0;
     end else begin
       stopped_event_reg <= stop_finish;
+      commit_done_reg   <= commit_done;
+      commit_refuse_reg <= commit_refuse;
       irq_status_reg    <= (irq_status_reg & ~irq_clear) | irq_set;
       if (wr_irq_enable) irq_enable_reg <= irq_enable_next[IRQ_W-1:0];
       irq_reg <= |(irq_status_reg & irq_enable_reg);
@@ -418,11 +523,14 @@ module hx_csr #(
   wire [`HX_AXIL_ADDR_W-3:0] busy_index = busy_offset[`HX_AXIL_ADDR_W-1:2];
   wire [         DATA_W-1:0] status_value;
 
-  assign status_value = ({{(DATA_W - 1) {1'b0}}, config_error_reg} << `HX_STATUS_CONFIG_ERROR_LSB) |
+  assign status_value =
+      ({{(DATA_W - 1) {1'b0}}, commit_refused_reg} << `HX_STATUS_COMMIT_REFUSED_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, config_error_reg} << `HX_STATUS_CONFIG_ERROR_LSB) |
       ({{(DATA_W - 2) {1'b0}}, region_state[`HX_REGION_STATE_W+:`HX_REGION_STATE_W]}
        << `HX_STATUS_REGION1_STATE_LSB) |
       ({{(DATA_W - 2) {1'b0}}, region_state[0+:`HX_REGION_STATE_W]}
        << `HX_STATUS_REGION0_STATE_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, commit_pending} << `HX_STATUS_COMMIT_PENDING_LSB) |
       ({{(DATA_W - 1) {1'b0}}, sweep_busy} << `HX_STATUS_SWEEP_BUSY_LSB) |
       ({{(DATA_W - 2) {1'b0}}, run_state_reg} << `HX_STATUS_RUN_STATE_LSB);
 
@@ -443,13 +551,19 @@ module hx_csr #(
       `HX_REG_CONFIG:        read_value = config_reg;
       `HX_REG_ANT_ENABLE_LO: read_value = ant_lo_reg;
       `HX_REG_ANT_ENABLE_HI: read_value = ant_hi_reg;
-      `HX_REG_ACTIVE_CONFIG: read_value = active_config_reg;
-      `HX_REG_ACTIVE_ANT_LO: read_value = active_ant_lo_reg;
-      `HX_REG_ACTIVE_ANT_HI: read_value = active_ant_hi_reg;
+      `HX_REG_ACTIVE_CONFIG: read_value = active_config_value;
+      `HX_REG_ACTIVE_ANT_LO: read_value = active_ant_lo_value;
+      `HX_REG_ACTIVE_ANT_HI: read_value = active_ant_hi_value;
       `HX_REG_REGION0_BASE:  read_value = region0_reg;
       `HX_REG_REGION1_BASE:  read_value = region1_reg;
       `HX_REG_CLOSE_TIMEOUT: read_value = timeout_reg;
       `HX_REG_WINDOW:        read_value = window_reg;
+      `HX_REG_TPG_CTRL:      read_value = tpg_ctrl_reg;
+      `HX_REG_TPG_PERIOD:    read_value = tpg_period_reg;
+      `HX_REG_TPG_SEED:      read_value = tpg_seed_reg;
+      `HX_REG_TPG_T0:        read_value = tpg_t0_reg;
+      `HX_REG_TPG_ANT_LO:    read_value = tpg_ant_lo_reg;
+      `HX_REG_TPG_ANT_HI:    read_value = tpg_ant_hi_reg;
       `HX_REG_IRQ_STATUS:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_reg};
       `HX_REG_IRQ_ENABLE:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
       `HX_REG_CYCLES:        read_value = cycles_reg;

@@ -34,7 +34,7 @@
 #define HX_CTRL_CLEAR_COUNTERS_SHIFT    3u
 #define HX_CTRL_CLEAR_COUNTERS_MASK     0x00000008u
 
-/* Run state and region states (RO) */
+/* Run state, commit and region states (RO) */
 #define HX_STATUS                       0x00Cu
 #define HX_STATUS_RESET                 0x00000000u
 #define HX_STATUS_RUN_STATE_SHIFT       0u
@@ -49,6 +49,8 @@
 #define HX_STATUS_REGION1_STATE_MASK    0x000000C0u
 #define HX_STATUS_CONFIG_ERROR_SHIFT    8u
 #define HX_STATUS_CONFIG_ERROR_MASK     0x00000100u
+#define HX_STATUS_COMMIT_REFUSED_SHIFT  9u
+#define HX_STATUS_COMMIT_REFUSED_MASK   0x00000200u
 
 /* Shadow configuration (RW) */
 #define HX_CONFIG                       0x010u
@@ -121,6 +123,10 @@
 #define HX_IRQ_STATUS_SATURATION_MASK   0x00000008u
 #define HX_IRQ_STATUS_STOPPED_SHIFT     4u
 #define HX_IRQ_STATUS_STOPPED_MASK      0x00000010u
+#define HX_IRQ_STATUS_COMMIT_DONE_SHIFT 5u
+#define HX_IRQ_STATUS_COMMIT_DONE_MASK  0x00000020u
+#define HX_IRQ_STATUS_COMMIT_REFUSED_SHIFT 6u
+#define HX_IRQ_STATUS_COMMIT_REFUSED_MASK 0x00000040u
 
 /* Interrupt enables (RW) */
 #define HX_IRQ_ENABLE                   0x044u
@@ -135,6 +141,41 @@
 #define HX_IRQ_ENABLE_SATURATION_MASK   0x00000008u
 #define HX_IRQ_ENABLE_STOPPED_SHIFT     4u
 #define HX_IRQ_ENABLE_STOPPED_MASK      0x00000010u
+#define HX_IRQ_ENABLE_COMMIT_DONE_SHIFT 5u
+#define HX_IRQ_ENABLE_COMMIT_DONE_MASK  0x00000020u
+#define HX_IRQ_ENABLE_COMMIT_REFUSED_SHIFT 6u
+#define HX_IRQ_ENABLE_COMMIT_REFUSED_MASK 0x00000040u
+
+/* Test pattern source control (RWS) */
+#define HX_TPG_CTRL                     0x050u
+#define HX_TPG_CTRL_RESET               0x00010000u
+#define HX_TPG_CTRL_ENABLE_SHIFT        0u
+#define HX_TPG_CTRL_ENABLE_MASK         0x00000001u
+#define HX_TPG_CTRL_PATTERN_SHIFT       1u
+#define HX_TPG_CTRL_PATTERN_MASK        0x00000002u
+#define HX_TPG_CTRL_WIDTH_SHIFT         2u
+#define HX_TPG_CTRL_WIDTH_MASK          0x00000004u
+#define HX_TPG_CTRL_GROUPS_SHIFT        16u
+#define HX_TPG_CTRL_GROUPS_MASK         0x01FF0000u
+
+/* Cycles from one pattern frame to the next (RWS) */
+#define HX_TPG_PERIOD                   0x054u
+#define HX_TPG_PERIOD_RESET             0x00003000u
+
+/* Test pattern seed (RWS) */
+#define HX_TPG_SEED                     0x058u
+#define HX_TPG_SEED_RESET               0x12345678u
+
+/* t of the first pattern frame after a start (RWS) */
+#define HX_TPG_T0                       0x05Cu
+#define HX_TPG_T0_RESET                 0x00000000u
+
+/* Pattern antennas 31:0 that send (RWS) */
+#define HX_TPG_ANT_LO                   0x060u
+#define HX_TPG_ANT_LO_RESET             0xFFFFFFFFu
+
+/* Pattern antennas 63:32 that send (RWS) */
+#define HX_TPG_ANT_HI                   0x064u
 
 /* Packets whose antenna bit was set (RO) */
 #define HX_COUNT_PKT_ACCEPTED           0x100u
@@ -223,6 +264,10 @@
 /* Tokens held at a region handover (RO) */
 #define HX_COUNT_TOKEN_HELD             0x154u
 #define HX_COUNT_TOKEN_HELD_RESET       0x00000000u
+
+/* Input packets discarded while the test pattern source runs (RO) */
+#define HX_COUNT_EXT_DISCARDED          0x158u
+#define HX_COUNT_EXT_DISCARDED_RESET    0x00000000u
 
 /* Cycles spent running or stopping (RO) */
 #define HX_CYCLES                       0x180u

@@ -32,7 +32,7 @@ SUITES = [
     for build in ("large", "small")
 ]
 
-EVENTS = 22
+EVENTS = 23
 WATCHDOG_CYCLES = 200_000
 
 
@@ -61,9 +61,16 @@ class Env:
         self.axil = None
         if master:
             self.attach_master()
-        self.pulses = {"run_start": 0, "run_stop": 0}
-        for name in ("stop_done", "sweep_busy", "region_state", "events", "engine_busy"):
+        self.pulses = {"run_start": 0, "run_stop": 0, "commit": 0}
+        self.commit_values = []
+        self.cycle = 0
+        self.write_effects = []
+        for name in ("stop_done", "sweep_busy", "region_state", "events", "engine_busy",
+                     "commit_pending", "commit_done"):
             getattr(dut, name).value = 0
+        # hx_ingest's configuration in force leaves reset at the CONFIG reset values
+        dut.cfg_active.value = cfg_bits(int(REGS["CONFIG"][2], 16))
+        dut.ant_enable_active.value = (1 << self.num_ant) - 1
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         cocotb.start_soon(self._count_pulses())
         cocotb.start_soon(self._watchdog())
@@ -76,12 +83,35 @@ class Env:
         raise AssertionError("cycle watchdog expired")
 
     async def _count_pulses(self):
+        """Counts the control pulses, records write effect cycles and stands in
+        for hx_ingest at a start (section 8.8: the shadow copy applies at once)."""
+        dut = self.dut
+        aw_cycle = w_cycle = None
+        apply = None
         while True:
-            await RisingEdge(self.dut.clk)
+            await RisingEdge(dut.clk)
+            if apply is not None:
+                dut.cfg_active.value, dut.ant_enable_active.value = apply
+                apply = None
             await ReadOnly()
+            self.cycle += 1
+            if dut.rst.value == 1:
+                aw_cycle = w_cycle = None
+                continue
             for name in self.pulses:
-                if getattr(self.dut, name).value == 1:
+                if getattr(dut, name).value == 1:
                     self.pulses[name] += 1
+            if dut.commit.value == 1:
+                self.commit_values.append((int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value)))
+            if dut.s_axil_awvalid.value == 1 and dut.s_axil_awready.value == 1:
+                aw_cycle = self.cycle
+            if dut.s_axil_wvalid.value == 1 and dut.s_axil_wready.value == 1:
+                w_cycle = self.cycle
+            if aw_cycle is not None and w_cycle is not None:
+                self.write_effects.append(max(aw_cycle, w_cycle) + 1)
+                aw_cycle = w_cycle = None
+            if dut.run_start.value == 1:
+                apply = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value))
 
     async def reset(self, cycles=5):
         self.dut.rst.value = 1
@@ -115,18 +145,31 @@ class Env:
         await ClockCycles(self.dut.clk, 3)
 
 
+def cfg_bits(config):
+    """CONFIG register value as a frame configuration {groups, interval, width, mode}."""
+    mode = config & 1
+    width = (config >> 1) & 1
+    interval = (config >> 4) & 0xF
+    groups = (config >> 16) & 0x1FF
+    return (groups << 6) | (interval << 2) | (width << 1) | mode
+
+
+def config_value(cfg):
+    return ((cfg >> 6) << 16) | (((cfg >> 2) & 0xF) << 4) | (((cfg >> 1) & 1) << 1) | (cfg & 1)
+
+
 def expected_reset(env, name):
     _off, _access, reset = REGS[name]
     if reset != "build":
         value = int(reset, 16)
-        if name in ("ANT_ENABLE_LO", "ACTIVE_ANT_LO"):
+        if name in ("ANT_ENABLE_LO", "ACTIVE_ANT_LO", "TPG_ANT_LO"):
             value &= (1 << min(env.num_ant, 32)) - 1
         return value
     if name == "BUILD":
         large = env.num_ant == 64
         full, par = (36, 20) if large else (10, 6)
         return env.num_ant | (env.num_eng << 8) | (6 << 12) | (full << 16) | (par << 24)
-    if name in ("ANT_ENABLE_HI", "ACTIVE_ANT_HI"):
+    if name in ("ANT_ENABLE_HI", "ACTIVE_ANT_HI", "TPG_ANT_HI"):
         return (1 << (env.num_ant - 32)) - 1 if env.num_ant > 32 else 0
     raise KeyError(name)
 
@@ -197,7 +240,7 @@ async def read_write_masks(dut):
     assert await env.write("ID", 0) == AxiResp.OKAY
     assert await env.read("ID") == 0x48580100
     # Unmapped addresses answer SLVERR and read zero
-    for a in (0x01C, 0x04C, 0x158, 0x194, 0xFFC):
+    for a in (0x01C, 0x04C, 0x068, 0x15C, 0x194, 0xFFC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
         value, resp = await env.read_resp(a)
         assert resp == AxiResp.SLVERR and value == 0, f"address {a:#x}"
@@ -210,7 +253,7 @@ async def start_stop(dut):
     await env.reset()
     await env.write("IRQ_ENABLE", 0x1F)
     # Illegal configurations are refused with CONFIG_ERROR
-    for bad in (0 << 16, 257 << 16, (1 << 16) | (11 << 4), (1 << 16) | 0x2):
+    for bad in (0 << 16, 257 << 16, (1 << 16) | (11 << 4)):
         await env.write("CONFIG", bad)
         await env.write("CTRL", 0x1)
         status = await env.read("STATUS")
@@ -229,7 +272,10 @@ async def start_stop(dut):
     assert env.pulses["run_start"] == 1
     assert await env.read("ACTIVE_CONFIG") == (3 << 16) | (2 << 4)
     assert await env.read("ACTIVE_ANT_LO") == 0x0000FFFF
-    assert int(dut.cfg_active.value) == (3 << 6) | (2 << 2)
+    assert int(dut.cfg_shadow.value) == (3 << 6) | (2 << 2)
+    hi_mask = (1 << (env.num_ant - 32)) - 1 if env.num_ant > 32 else 0
+    assert int(dut.ant_enable_shadow.value) == 0x0000FFFF | (hi_mask << 32)
+    assert dut.running.value == 1
     # Shadow writes while running leave the active configuration alone
     await env.write("CONFIG", (5 << 16))
     assert await env.read("ACTIVE_CONFIG") == (3 << 16) | (2 << 4)
@@ -245,6 +291,7 @@ async def start_stop(dut):
     assert env.pulses["run_stop"] == 1
     status = await env.read("STATUS")
     assert status & 0x3 == 2
+    assert dut.running.value == 0
     cycles_a = await env.read("CYCLES")
     cycles_b = await env.read("CYCLES")
     assert cycles_b > cycles_a
@@ -267,6 +314,13 @@ async def start_stop(dut):
     # Stop while stopped is ignored
     await env.write("CTRL", 0x2)
     assert env.pulses["run_stop"] == 1
+    # 8-bit samples are a legal configuration
+    await env.write("CONFIG", (4 << 16) | 0x2 | 0x1)
+    await env.write("CTRL", 0x1)
+    status = await env.read("STATUS")
+    assert status & 0x3 == 1 and not status & 0x100, f"8-bit start refused, status {status:#x}"
+    assert env.pulses["run_start"] == 2
+    assert await env.read("ACTIVE_CONFIG") == (4 << 16) | 0x3
 
 
 @cocotb.test()
@@ -352,3 +406,224 @@ async def irq_cause_per_event(dut):
         if status:
             await env.write("IRQ_STATUS", status)
             assert await env.read("IRQ_STATUS") == 0, f"event {index}: cause not cleared"
+
+
+# ----------------------------------------------------------------------------
+# Commit (sections 5.2, 5.3, 5.5 and 8.8)
+# ----------------------------------------------------------------------------
+STATUS_PENDING = 1 << 3
+STATUS_CONFIG_ERROR = 1 << 8
+STATUS_REFUSED = 1 << 9
+IRQ_COMMIT_DONE = 1 << 5
+IRQ_COMMIT_REFUSED = 1 << 6
+
+
+async def running_env(dut, config=(2 << 16) | (1 << 4), ants=0xF0F0):
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0x7F)
+    await env.write("CONFIG", config)
+    await env.write("ANT_ENABLE_LO", ants)
+    await env.write("CTRL", 0x1)
+    assert (await env.read("STATUS")) & 0x3 == 1
+    return env
+
+
+@cocotb.test()
+async def commit_accepted(dut):
+    """An accepted COMMIT pulses commit once with a copy of the shadow that later writes leave alone."""
+    env = await running_env(dut)
+    new_config = (7 << 16) | (3 << 4) | 0x3
+    await env.write("CONFIG", new_config)
+    await env.write("ANT_ENABLE_LO", 0x00FF_00FF)
+    await env.write("CTRL", 0x4)
+    await ClockCycles(dut.clk, 2)
+    mask = (1 << env.num_ant) - 1
+    expected = (cfg_bits(new_config), (0x00FF_00FF | (mask >> 32 << 32)) & mask)
+    assert env.pulses["commit"] == 1
+    assert env.commit_values == [expected], f"commit carried {env.commit_values}"
+    # Later shadow writes do not reach the copy
+    await env.write("CONFIG", (9 << 16))
+    await env.write("ANT_ENABLE_LO", 0x1)
+    await env.write("CONFIG", (10 << 16) | 0x1)
+    await env.write("ANT_ENABLE_LO", 0x3)
+    assert (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value)) == expected
+    assert env.pulses["run_start"] == 1 and env.pulses["run_stop"] == 0
+    # commit_done from hx_ingest sets its cause
+    assert not (await env.read("IRQ_STATUS")) & IRQ_COMMIT_DONE
+    dut.commit_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit_done.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert await env.read("IRQ_STATUS") == IRQ_COMMIT_DONE
+    await ReadOnly()
+    assert dut.irq.value == 1
+    await RisingEdge(dut.clk)
+    # ACTIVE registers read what hx_ingest reports
+    rng = random.Random(21)
+    for _ in range(4):
+        cfg = rng.getrandbits(15)
+        ants = rng.getrandbits(env.num_ant)
+        dut.cfg_active.value = cfg
+        dut.ant_enable_active.value = ants
+        assert await env.read("ACTIVE_CONFIG") == config_value(cfg)
+        assert await env.read("ACTIVE_ANT_LO") == ants & 0xFFFF_FFFF
+        assert await env.read("ACTIVE_ANT_HI") == ants >> 32
+
+
+@cocotb.test()
+async def commit_refused_while_pending(dut):
+    """COMMIT while pending is refused, sticky until the next accepted COMMIT or START."""
+    env = await running_env(dut)
+    dut.commit_pending.value = 1
+    assert (await env.read("STATUS")) & STATUS_PENDING
+    before = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value))
+    await env.write("CONFIG", (5 << 16))
+    await env.write("CTRL", 0x4)
+    status = await env.read("STATUS")
+    assert status & STATUS_REFUSED and not status & STATUS_CONFIG_ERROR, f"status {status:#x}"
+    assert env.pulses["commit"] == 0
+    assert (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value)) == before
+    assert await env.read("IRQ_STATUS") == IRQ_COMMIT_REFUSED
+    # Sticky after the pending commit completes
+    await env.write("IRQ_STATUS", IRQ_COMMIT_REFUSED)
+    dut.commit_pending.value = 0
+    assert (await env.read("STATUS")) & (STATUS_REFUSED | STATUS_PENDING) == STATUS_REFUSED
+    assert await env.read("IRQ_STATUS") == 0
+    # Cleared by the next accepted COMMIT
+    await env.write("CTRL", 0x4)
+    assert env.pulses["commit"] == 1
+    assert not (await env.read("STATUS")) & STATUS_REFUSED
+    # Refused again, then cleared by STOP and START
+    dut.commit_pending.value = 1
+    await env.write("CTRL", 0x4)
+    assert (await env.read("STATUS")) & STATUS_REFUSED
+    await env.write("CTRL", 0x2)
+    dut.commit_pending.value = 0
+    assert (await env.read("STATUS")) & STATUS_REFUSED, "STOP cleared COMMIT_REFUSED"
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    await env.write("CTRL", 0x1)
+    status = await env.read("STATUS")
+    assert status & 0x3 == 1 and not status & STATUS_REFUSED, f"status {status:#x}"
+    assert env.pulses["commit"] == 1
+
+
+@cocotb.test()
+async def commit_illegal_and_ignored(dut):
+    """Illegal shadow, stopped, stopping, with START and with STOP (table of section 5.3)."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0x7F)
+    # Stopped: ignored, no flag
+    await env.write("CTRL", 0x4)
+    assert env.pulses["commit"] == 0
+    assert (await env.read("STATUS")) & (STATUS_REFUSED | STATUS_CONFIG_ERROR) == 0
+    # START with COMMIT while stopped: the start applies, the commit is ignored
+    await env.write("CONFIG", (6 << 16))
+    await env.write("CTRL", 0x5)
+    assert env.pulses["run_start"] == 1 and env.pulses["commit"] == 0
+    assert int(dut.cfg_shadow.value) == cfg_bits(6 << 16)
+    # START with COMMIT while running: both ignored
+    await env.write("CONFIG", (8 << 16))
+    await env.write("CTRL", 0x5)
+    assert env.pulses["run_start"] == 1 and env.pulses["commit"] == 0
+    assert int(dut.cfg_shadow.value) == cfg_bits(6 << 16)
+    # Illegal shadow: refused with CONFIG_ERROR, not COMMIT_REFUSED
+    for bad in (0, 257 << 16, (1 << 16) | (11 << 4)):
+        await env.write("CONFIG", bad)
+        await env.write("CTRL", 0x4)
+        status = await env.read("STATUS")
+        assert status & STATUS_CONFIG_ERROR and not status & STATUS_REFUSED, f"{bad:#x}: {status:#x}"
+        assert env.pulses["commit"] == 0
+        assert int(dut.cfg_shadow.value) == cfg_bits(6 << 16)
+    assert await env.read("IRQ_STATUS") == 0
+    # Illegal while pending: both refusals are flagged
+    dut.commit_pending.value = 1
+    await env.write("CTRL", 0x4)
+    status = await env.read("STATUS")
+    assert status & STATUS_CONFIG_ERROR and status & STATUS_REFUSED, f"status {status:#x}"
+    dut.commit_pending.value = 0
+    # The next accepted COMMIT clears CONFIG_ERROR and COMMIT_REFUSED
+    await env.write("CONFIG", (3 << 16) | (10 << 4))
+    await env.write("CTRL", 0x4)
+    status = await env.read("STATUS")
+    assert not status & (STATUS_CONFIG_ERROR | STATUS_REFUSED), f"status {status:#x}"
+    assert env.pulses["commit"] == 1
+    assert int(dut.cfg_shadow.value) == cfg_bits((3 << 16) | (10 << 4))
+    # COMMIT with STOP: the stop wins
+    await env.write("CONFIG", (2 << 16))
+    await env.write("CTRL", 0x6)
+    assert env.pulses["run_stop"] == 1 and env.pulses["commit"] == 1
+    assert (await env.read("STATUS")) & 0x3 == 2
+    # Stopping: ignored
+    await env.write("CTRL", 0x4)
+    assert env.pulses["commit"] == 1
+    assert (await env.read("STATUS")) & (STATUS_REFUSED | STATUS_CONFIG_ERROR) == 0
+    assert int(dut.cfg_shadow.value) == cfg_bits((3 << 16) | (10 << 4))
+
+
+async def commit_at_token(dut, env, pending_in_effect_cycle):
+    """COMMIT whose write takes effect in the cycle in which commit_pending is
+    last high (the pending commit's first token leaves) or first low."""
+    count = len(env.write_effects)
+    dut.commit_pending.value = 1
+
+    async def follow():
+        while len(env.write_effects) <= count:
+            await RisingEdge(dut.clk)
+        # The monitor counts a cycle at its end, so the cycle now running is
+        # env.cycle + 1, and the entry appears at the start of the effect cycle.
+        effect = env.write_effects[count]
+        assert env.cycle + 1 == effect, f"effect cycle {effect} seen in cycle {env.cycle + 1}"
+        if pending_in_effect_cycle:
+            await RisingEdge(dut.clk)
+        dut.commit_pending.value = 0
+        return effect
+
+    task = cocotb.start_soon(follow())
+    await env.write("CTRL", 0x4)
+    await task
+    await ClockCycles(dut.clk, 2)
+
+
+@cocotb.test()
+async def commit_meets_token(dut):
+    """A COMMIT in the cycle in which the pending commit's token leaves is refused."""
+    env = await running_env(dut)
+    await commit_at_token(dut, env, pending_in_effect_cycle=True)
+    assert env.pulses["commit"] == 0
+    assert (await env.read("STATUS")) & STATUS_REFUSED
+    assert (await env.read("IRQ_STATUS")) & IRQ_COMMIT_REFUSED
+    # One cycle later, commit_pending is low and the COMMIT is accepted
+    await commit_at_token(dut, env, pending_in_effect_cycle=False)
+    assert env.pulses["commit"] == 1
+    assert not (await env.read("STATUS")) & STATUS_REFUSED
+
+
+
+@cocotb.test()
+async def irq_clear_meets_commit_done(dut):
+    """A write-one-to-clear of COMMIT_DONE in the cycle in which the cause is set leaves it set."""
+    env = await running_env(dut)
+    await env.write("IRQ_STATUS", 0x7F)
+    count = len(env.write_effects)
+
+    async def drop_at_effect():
+        # commit_done stays high up to the cycle before the clear takes effect,
+        # so the registered set and the clear meet in the effect cycle
+        while len(env.write_effects) <= count:
+            await RisingEdge(dut.clk)
+        assert env.cycle + 1 == env.write_effects[count]
+        dut.commit_done.value = 0
+
+    dut.commit_done.value = 1
+    task = cocotb.start_soon(drop_at_effect())
+    await env.write("IRQ_STATUS", IRQ_COMMIT_DONE)
+    await task
+    await ClockCycles(dut.clk, 3)
+    assert await env.read("IRQ_STATUS") == IRQ_COMMIT_DONE, "clear won over the set in one cycle"
+    # A clear alone then clears it
+    await env.write("IRQ_STATUS", IRQ_COMMIT_DONE)
+    assert await env.read("IRQ_STATUS") == 0

@@ -1,0 +1,327 @@
+.. ============================================================================
+.. hx_regs.rst : register block and test pattern source datasheet
+.. ============================================================================
+
+===============================================
+Registers and Test Patterns (hx_csr, hx_tpg)
+===============================================
+
+1 Design
+========
+
+``hx_csr`` is the AXI4-Lite slave of the block. It holds the shadow and static
+registers of interface section 5.1, runs the start, stop and commit controls,
+counts the events of section 5.4 and raises the interrupt of section 5.5. The
+configuration in force is kept by hx_ingest, which resolves commits, so
+``hx_csr`` passes a copy of the shadow registers to it and reads the active
+configuration back for ``ACTIVE_CONFIG`` and the ``ACTIVE_ANT`` registers.
+
+``hx_tpg`` sits between ``s_axis`` and hx_ingest. With ``TPG_CTRL.ENABLE``
+clear it is a wire. With ENABLE set it discards the external stream, counts
+each discarded packet and sends its own packets in the input format, paced at
+``TPG_PERIOD`` (interface section 5.6).
+
+The register addresses and fields come from one table, ``sw/regmap.tsv``.
+``sw/gen_regs.py`` writes the C header ``sw/hx_xeng_regs.h`` and the Verilog
+include ``rtl/hx_regs.vh`` from it, and both outputs are committed with the
+generator. ``python3 sw/gen_regs.py --check`` fails when either is stale.
+
+2 Ports
+=======
+
+2.1 hx_csr
+----------
+
+The ports of ``hx_csr`` beyond ``clk``, ``rst`` and the ``s_axil`` slave of
+interface section 2.5 are listed below. Every output is driven from a flop or a
+two-bit state compare.
+
+=========================  =================  ===  ===============================================
+Port                       Width              Dir  Meaning
+=========================  =================  ===  ===============================================
+``irq``                    1                  out  Interrupt (5.5)
+``run_start``              1                  out  Pulse: START accepted
+``run_stop``               1                  out  Pulse: STOP accepted
+``running``                1                  out  High from the cycle after an accepted START to
+                                                   the cycle of an accepted STOP
+``commit``                 1                  out  Pulse: COMMIT accepted
+``cfg_shadow``             ``HX_CFG_W``       out  Copy of ``CONFIG`` taken at an accepted START
+``ant_enable_shadow``      ``NUM_ANT``        out  or COMMIT, valid with ``run_start``/``commit``
+``commit_pending``         1                  in   From hx_ingest, shown in ``STATUS``
+``commit_done``            1                  in   Pulse from hx_ingest, sets cause 5
+``cfg_active``             ``HX_CFG_W``       in   From hx_ingest, read as ``ACTIVE_CONFIG``
+``ant_enable_active``      ``NUM_ANT``        in   From hx_ingest, read as ``ACTIVE_ANT_LO/HI``
+``region0_base``,          32                 out  Static registers
+``region1_base``
+``close_timeout``          32                 out  Static register
+``ahead_limit``            8                  out  ``WINDOW.AHEAD_LIMIT``
+``quorum``                 7                  out  ``WINDOW.QUORUM``
+``tpg_enable``             1                  out  ``TPG_CTRL.ENABLE``
+``tpg_pattern``            1                  out  ``TPG_CTRL.PATTERN``
+``tpg_width``              1                  out  ``TPG_CTRL.WIDTH``
+``tpg_groups``             9                  out  ``TPG_CTRL.GROUPS``
+``tpg_period``             32                 out  ``TPG_PERIOD``
+``tpg_seed``               32                 out  ``TPG_SEED``
+``tpg_t0``                 32                 out  ``TPG_T0``
+``tpg_ant``                ``NUM_ANT``        out  ``TPG_ANT_HI``, ``TPG_ANT_LO``
+``stop_done``              1                  in   From hx_dump
+``sweep_busy``             1                  in   From hx_dump and hx_wgt
+``region_state``           4                  in   Region states for ``STATUS``
+``events``                 ``HX_NUM_EVENTS``  in   Event pulses, bit e is counter e
+``engine_busy``            ``NUM_ENG``        in   Engine sample cycles
+=========================  =================  ===  ===============================================
+
+2.2 hx_tpg
+----------
+
+The ports of ``hx_tpg`` are listed below, besides ``clk`` and ``rst``.
+
+=============================  ======  ===  ==================================================
+Port                           Width   Dir  Meaning
+=============================  ======  ===  ==================================================
+``s_axis_tdata/tkeep/tlast``   512/64  in   External input stream
+``s_axis_tvalid``              1       in
+``s_axis_tready``              1       out  ``m_axis_tready`` when disabled, high when
+                                            enabled, low in reset
+``m_axis_tdata/tkeep/tlast``   512/64  out  Stream to hx_ingest
+``m_axis_tvalid``              1       out  Low in reset
+``m_axis_tready``              1       in   From hx_ingest
+``tpg_*`` (eight ports)        as 2.1  in   Static settings from hx_csr (table above)
+``running``                    1       in   From hx_csr
+``ext_discarded``              1       out  Event pulse, one cycle after the ``tlast`` beat
+=============================  ======  ===  ==================================================
+
+3 Register Block
+================
+
+3.1 Register access
+-------------------
+
+The write channel holds the address and the data in their own registers, and
+the write takes effect in the cycle in which both are held, with its response
+in the next cycle. Neither ready is raised again until the response has been
+taken. The read channel decodes the address in the cycle it is accepted and
+registers the value and response, so a read and a write of one register in one
+cycle return the old value. Field masks are applied at the write, so a read
+returns only defined bits. RWS registers answer SLVERR and keep their value
+unless the run state is stopped.
+
+3.2 Run control and commit
+--------------------------
+
+A START is accepted when stopped, with no sweep in progress and a legal
+``CONFIG`` (GROUPS 1 to 256, INTERVAL 0 to 10). Both sample widths are legal.
+A COMMIT is taken into account only while running and only when neither START
+nor STOP is set in the same write. It is accepted when ``commit_pending`` is
+low and ``CONFIG`` is legal. An accepted START or COMMIT copies ``CONFIG`` and
+the antenna enables into ``cfg_shadow`` and ``ant_enable_shadow`` at the same
+edge that raises ``run_start`` or ``commit``, and clears CONFIG_ERROR and
+COMMIT_REFUSED. The copy holds until the next accepted START or COMMIT.
+
+The decisions of ``hx_csr`` for a COMMIT are listed below. The cases of
+interface section 5.3 that depend on frames and tokens are decided by
+hx_ingest.
+
+==========================================  ===========================================================
+COMMIT written                              Decision of ``hx_csr``
+==========================================  ===========================================================
+Running, not pending, legal ``CONFIG``      ``commit`` pulse with the new copy
+Running, ``commit_pending`` high            Refused: STATUS.COMMIT_REFUSED (sticky) and cause 6 set
+(including its last high cycle)
+Running, illegal ``CONFIG``                 Refused: CONFIG_ERROR set, no cause, copy unchanged
+Running, pending and illegal                Both refusals are flagged
+Stopped or stopping                         Ignored, no flag
+With START (CTRL bits 0 and 2)              The START is decided alone
+With STOP (CTRL bits 1 and 2)               The STOP is decided alone
+==========================================  ===========================================================
+
+``STATUS.COMMIT_PENDING`` shows ``commit_pending`` directly. Two writes to
+``CTRL`` take effect at least three cycles apart, so a ``commit_pending`` that
+rises within two cycles of the ``commit`` pulse is always seen by the next
+COMMIT. ``COMMIT_DONE`` (cause 5) is set one cycle after each ``commit_done``
+pulse. ``ACTIVE_CONFIG`` is ``cfg_active`` laid out as ``CONFIG``.
+
+3.3 Counters and interrupt
+--------------------------
+
+The event inputs, ``engine_busy``, ``commit_done`` and the refusal are
+registered once before they reach a 32-bit increment or an interrupt bit, so no
+unit output drives an adder directly. CLEAR_COUNTERS clears every counter one
+cycle after its write. ``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
+
+4 Test Pattern Source
+=====================
+
+4.1 Pipeline
+------------
+
+The source decides one beat per cycle from its sequence registers and puts it
+into one output register. The stages are listed below.
+
+=====  ==============================  ==========================================================
+Stage  Registers                       Work
+=====  ==============================  ==========================================================
+0      ``t_reg``, ``group_reg``,       Next packet and beat. A header decision builds the header
+       ``ant_reg``, ``beat_reg``,      and the 16 lane seeds from ``t_reg``, ``group_reg`` and
+       ``wait_reg``                    ``ant_reg``
+1      ``lanes_reg``, ``turn_reg``     Lane state of the next payload beat, quarter turn and
+                                       width of the packet
+2      ``out_data_reg``,               Beat towards hx_ingest. A payload beat is the limited and
+       ``out_valid_reg``               turned ``lanes_reg``, and ``lanes_reg`` steps at the same
+                                       edge
+=====  ==============================  ==========================================================
+
+The next enabled antenna above ``ant_reg`` is searched in a register stage of
+its own (``next_ant_reg``), which is correct because ``ant_reg`` holds for at
+least 33 cycles. ``TPG_PERIOD - 1``, ``GROUPS - 1`` and a flag that any packet
+is sent are also registered from the static settings. The longest stage paths are
+the 32-bit decrement of ``wait_reg`` and the 32-bit increment of ``t_reg``,
+about 1.1 ns each at the slow corner. The lane seed is four XOR levels, and the
+limit and turn of a sample are a compare, an 8-bit negate and a 4:1 select.
+Timing has not been measured by ``make synth`` for this unit.
+
+4.2 Sequence and pacing
+-----------------------
+
+``running`` delayed by two flops allows frame 0, so its first header reaches the
+output in the fourth cycle after the START write takes effect. Each header
+decision of a frame's first packet loads ``wait_reg`` with ``TPG_PERIOD - 1``
+(0 for a period of 0), and the next frame may start when it has counted down to
+zero and the previous packet has ended. Within a frame the next header follows
+the last payload beat in the next cycle. While the source is off (not running
+or not selected), ``t_reg`` is loaded with ``TPG_T0`` and the group and antenna
+with their first values, so every START begins at frame 0.
+
+The source never looks at ``m_axis_tready`` while selected, because hx_ingest
+is ready in every cycle outside reset. The bound checker fails a test if a
+pattern beat meets a low ready.
+
+4.3 Stop, select and reset
+--------------------------
+
+A header decided in the cycle of a STOP's write would reach hx_ingest in the
+cycle of ``run_stop`` and be counted ``STOPPED_PKT``. The output therefore
+withdraws a header in any cycle in which ``running`` is low, and the sequence
+drops that packet before its first payload beat. A packet whose header went out
+runs to its end. ``select_reg`` follows ENABLE only while no pattern beat is in
+flight, so a write to ``TPG_CTRL`` after a quick stop cannot cut a pattern
+packet. The width and the quarter turn are also taken per packet.
+
+In reset ``m_axis_tvalid`` and ``s_axis_tready`` are low. Reset clears
+``select_reg`` and hx_csr clears ENABLE, so after reset the unit passes
+``s_axis`` through from the first cycle until software sets ENABLE and starts
+the block.
+
+5 Verification
+==============
+
+5.1 Testbenches
+---------------
+
+``test_hx_csr.py`` drives ``hx_csr`` alone with the cocotbext-axi AXI4-Lite
+master. A monitor counts the control pulses, records the cycle in which each
+write takes effect from the port handshakes, and stands in for hx_ingest at a
+start (``cfg_active`` takes ``cfg_shadow`` in the cycle after ``run_start``).
+The meeting of a COMMIT with the last pending cycle is placed exactly by
+lowering ``commit_pending`` in or after the write's effect cycle.
+
+``test_hx_tpg.py`` drives ``hx_tpg_harness`` (``hx_csr`` and ``hx_tpg``), sets
+the source up through the registers and checks every beat on ``m_axis``
+against a reference written from interface sections 3.1, 3.2 and 5.6 in the
+test module. The common pattern is also checked against the visibility rule of
+5.6 with NumPy einsum. Pacing is checked cycle by cycle from the write effect
+cycle of the START. ``hx_tpg_checker`` is bound to every ``hx_tpg`` instance.
+It requires quiet ports in reset, ``s_axis_tready`` high while selected, every
+pattern beat taken, all ``tkeep`` bits, headers only while running, no gap in a
+packet and the packet length of the width.
+
+The tests are listed below.
+
+==================================  ==================================================================
+Test                                Checks
+==================================  ==================================================================
+``reset_values``                    Every register after reset, a read in the first cycle after reset
+``read_write_masks``                Field masks, byte enables, bases, unmapped addresses
+``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
+                                    running, START with STOP, stop on ``stop_done``, ``running``
+``counters_and_interrupt``          All 23 counters, simultaneous events, clear, busy counters
+``irq_cause_per_event``             Each event sets only its own cause
+``commit_accepted``                 Commit pulse and copy, later shadow writes, cause 5, ``ACTIVE_*``
+``commit_refused_while_pending``    Refusal, sticky bit, cause 6, cleared by COMMIT and by START
+``commit_illegal_and_ignored``      CONFIG_ERROR, stopped, stopping, with START, with STOP, pending
+                                    and illegal together
+``commit_meets_token``              COMMIT in the last pending cycle refused, one cycle later accepted
+``irq_clear_meets_commit_done``     A clear of cause 5 in the cycle it is set leaves it set
+``patterns_bit_exact``              Both patterns at both widths, two groups, seven antennas with
+                                    every a mod 4, t across 2^32, visibility rule
+``pacing``                          Periods 0, 1, frame length -1, 0, +1, +57, 8-bit frames
+``antenna_enables``                 Single antennas, random sets, upper antennas, no antenna, GROUPS 0
+``external_discarded``              Pass-through, discard while stopped and running, counting
+``stop_completes_packet``           STOP at 37 offsets (including the cycle before a header and a
+                                    header's own cycle), restart at frame 0
+``restart_during_packet``           START while the last packet of the stopped run is still sent
+``reset_mid_run``                   Reset inside an 8-bit packet, quiet ports, external beat and
+                                    register read in the first cycle after reset, idle until START
+``registers``                       TPG reset values, masks, static refusal while running
+==================================  ==================================================================
+
+5.2 Results
+-----------
+
+The suites were run with ``python3 dv/run_tests.py``, the runner of
+``make test``, on both builds with the bound checkers enabled. The results are
+listed below.
+
+================  =====  ======
+Suite             Tests  Passed
+================  =====  ======
+``hx_csr_large``  10     10
+``hx_csr_small``  10     10
+``tpg_large``     8      8
+``tpg_small``     8      8
+================  =====  ======
+
+The test reference and the transaction model's pattern source
+(``dv/model/hx_tpg_model.py``), written separately from section 5.6, give the
+same samples for both patterns and widths on the packets compared. The
+top-level suites were not run, because the top level does not yet connect the
+new ports. ``make lint`` was not run for the same reason. Verilator
+``-Wall`` and slang pass on ``hx_csr`` and ``hx_tpg`` alone, and both files
+pass ``verible-verilog-format --verify``. ``make synth`` and ``make pnr`` were
+not run.
+
+5.3 Deliberate test bugs
+------------------------
+
+Each of the deliberate test bugs below was applied to a copy of ``rtl/`` outside
+the repository and run with ``--rtl-root`` against the named test on the small
+build. They are not part of the product.
+
+=====  ============================================================  ========================================================
+Bug    Change                                                        Caught by
+=====  ============================================================  ========================================================
+t1     Quarter turn of a mod 4 = 1 and 3 swapped (4-bit)             ``patterns_bit_exact``
+t2     8-bit real part not raised from -128                          ``patterns_bit_exact``
+t3     Antenna term left out of the independent lane seed            ``patterns_bit_exact``
+t4     ``wait_reg`` loaded with ``TPG_PERIOD`` instead of minus one  ``pacing``
+t5     Antenna search includes the current antenna                   ``antenna_enables``
+t6     Header at the STOP not withdrawn                              ``stop_completes_packet`` (checker ``a_header_running``)
+t7     ``ext_discarded`` on every beat instead of ``tlast``          ``external_discarded``
+t8     ``s_axis_tready`` not held low in reset                       ``reset_mid_run`` (checker ``a_reset_quiet``)
+t9     Frame 0 one cycle early (one delay flop)                      ``pacing``
+t10    ``t_reg`` not reloaded with ``TPG_T0`` while off              ``stop_completes_packet``
+t11    Select follows ENABLE only while running                      ``external_discarded``
+t12    Packet in progress dropped when the source turns off          ``restart_during_packet`` (checker ``a_no_gap``)
+c1     COMMIT accepted while pending                                 ``commit_refused_while_pending``
+c2     COMMIT written with START not ignored                         ``commit_illegal_and_ignored``
+c3     Shadow copy also taken at every ``CONFIG`` write              ``commit_accepted``
+c4     Cause 5 set by the refusal instead of ``commit_done``         ``commit_accepted``
+c5     COMMIT_REFUSED not cleared by an accepted COMMIT              ``commit_refused_while_pending``
+c6     Illegal COMMIT does not set CONFIG_ERROR                      ``commit_illegal_and_ignored``
+c7     ``ACTIVE_CONFIG.INTERVAL`` placed one bit high                ``commit_accepted``
+c8     Refusal while pending not flagged for an illegal shadow       ``commit_illegal_and_ignored``
+=====  ============================================================  ========================================================
+
+Every one of them made its test fail. Bug c3 first survived, because with one
+shadow write after the commit the wrong copy still held the committed value.
+``commit_accepted`` now writes the shadow registers twice.

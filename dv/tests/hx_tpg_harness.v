@@ -1,0 +1,172 @@
+// ============================================================================
+// hx_tpg_harness.v : hx_csr and hx_tpg for the unit tests
+// ============================================================================
+`include "hx_defs.vh"
+`include "hx_regs.vh"
+
+module hx_tpg_harness #(
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter NUM_ENG = `HX_BUILD_NUM_ENG
+) (
+    input  wire                       clk,
+    input  wire                       rst,
+    input  wire [`HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                2:0] s_axil_awprot,
+    input  wire                       s_axil_awvalid,
+    output wire                       s_axil_awready,
+    input  wire [`HX_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [                3:0] s_axil_wstrb,
+    input  wire                       s_axil_wvalid,
+    output wire                       s_axil_wready,
+    output wire [                1:0] s_axil_bresp,
+    output wire                       s_axil_bvalid,
+    input  wire                       s_axil_bready,
+    input  wire [`HX_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                2:0] s_axil_arprot,
+    input  wire                       s_axil_arvalid,
+    output wire                       s_axil_arready,
+    output wire [`HX_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                1:0] s_axil_rresp,
+    output wire                       s_axil_rvalid,
+    input  wire                       s_axil_rready,
+    input  wire [     `HX_AXIS_W-1:0] s_axis_tdata,
+    input  wire [`HX_AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire                       s_axis_tlast,
+    input  wire                       s_axis_tvalid,
+    output wire                       s_axis_tready,
+    output wire [     `HX_AXIS_W-1:0] m_axis_tdata,
+    output wire [`HX_AXIS_KEEP_W-1:0] m_axis_tkeep,
+    output wire                       m_axis_tlast,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
+    input  wire                       stop_done,
+    output wire                       running,
+    output wire                       ext_discarded
+);
+
+  // --------------------------------------------------------------------------
+  // Register block
+  // --------------------------------------------------------------------------
+  wire                         tpg_enable;
+  wire                         tpg_pattern;
+  wire                         tpg_width;
+  wire [`HX_GROUP_COUNT_W-1:0] tpg_groups;
+  wire [                 31:0] tpg_period;
+  wire [                 31:0] tpg_seed;
+  wire [          `HX_T_W-1:0] tpg_t0;
+  wire [          NUM_ANT-1:0] tpg_ant;
+  wire [        `HX_CFG_W-1:0] cfg_shadow;
+  wire [          NUM_ANT-1:0] ant_enable_shadow;
+  wire                         run_start;
+  wire                         run_stop;
+  wire                         commit;
+  wire [   `HX_AXI_ADDR_W-1:0] region0_base;
+  wire [   `HX_AXI_ADDR_W-1:0] region1_base;
+  wire [                 31:0] close_timeout;
+  wire [                  7:0] ahead_limit;
+  wire [                  6:0] quorum;
+  wire                         irq;
+  wire [   `HX_NUM_EVENTS-1:0] events;
+
+  assign events = {ext_discarded, {(`HX_NUM_EVENTS - 1) {1'b0}}};
+
+  hx_csr #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) csr (
+      .clk              (clk),
+      .rst              (rst),
+      .s_axil_awaddr    (s_axil_awaddr),
+      .s_axil_awprot    (s_axil_awprot),
+      .s_axil_awvalid   (s_axil_awvalid),
+      .s_axil_awready   (s_axil_awready),
+      .s_axil_wdata     (s_axil_wdata),
+      .s_axil_wstrb     (s_axil_wstrb),
+      .s_axil_wvalid    (s_axil_wvalid),
+      .s_axil_wready    (s_axil_wready),
+      .s_axil_bresp     (s_axil_bresp),
+      .s_axil_bvalid    (s_axil_bvalid),
+      .s_axil_bready    (s_axil_bready),
+      .s_axil_araddr    (s_axil_araddr),
+      .s_axil_arprot    (s_axil_arprot),
+      .s_axil_arvalid   (s_axil_arvalid),
+      .s_axil_arready   (s_axil_arready),
+      .s_axil_rdata     (s_axil_rdata),
+      .s_axil_rresp     (s_axil_rresp),
+      .s_axil_rvalid    (s_axil_rvalid),
+      .s_axil_rready    (s_axil_rready),
+      .irq              (irq),
+      .run_start        (run_start),
+      .run_stop         (run_stop),
+      .running          (running),
+      .commit           (commit),
+      .cfg_shadow       (cfg_shadow),
+      .ant_enable_shadow(ant_enable_shadow),
+      .commit_pending   (1'b0),
+      .commit_done      (1'b0),
+      .cfg_active       (cfg_shadow),
+      .ant_enable_active(ant_enable_shadow),
+      .region0_base     (region0_base),
+      .region1_base     (region1_base),
+      .close_timeout    (close_timeout),
+      .ahead_limit      (ahead_limit),
+      .quorum           (quorum),
+      .tpg_enable       (tpg_enable),
+      .tpg_pattern      (tpg_pattern),
+      .tpg_width        (tpg_width),
+      .tpg_groups       (tpg_groups),
+      .tpg_period       (tpg_period),
+      .tpg_seed         (tpg_seed),
+      .tpg_t0           (tpg_t0),
+      .tpg_ant          (tpg_ant),
+      .stop_done        (stop_done),
+      .sweep_busy       (1'b0),
+      .region_state     ({(`HX_NUM_REGIONS * `HX_REGION_STATE_W) {1'b0}}),
+      .events           (events),
+      .engine_busy      ({NUM_ENG{1'b0}})
+  );
+
+  // --------------------------------------------------------------------------
+  // Pattern source
+  // --------------------------------------------------------------------------
+  hx_tpg #(
+      .NUM_ANT(NUM_ANT)
+  ) tpg (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .tpg_enable   (tpg_enable),
+      .tpg_pattern  (tpg_pattern),
+      .tpg_width    (tpg_width),
+      .tpg_groups   (tpg_groups),
+      .tpg_period   (tpg_period),
+      .tpg_seed     (tpg_seed),
+      .tpg_t0       (tpg_t0),
+      .tpg_ant      (tpg_ant),
+      .running      (running),
+      .ext_discarded(ext_discarded)
+  );
+
+  // Outputs the harness does not use
+  wire unused_outputs = ^{
+    irq,
+    run_start,
+    run_stop,
+    commit,
+    region0_base,
+    region1_base,
+    close_timeout,
+    ahead_limit,
+    quorum
+  };
+
+endmodule
