@@ -11,10 +11,15 @@ Input Path (hx_ingest, hx_ftbuf)
 
 ``hx_ingest`` takes one 512-bit beat per cycle from ``s_axis``, checks each
 packet header, finds or opens the packet's frame and writes the payload into
-that frame's slot of ``hx_ftbuf`` as it arrives. When a frame closes, a token
-with its key, slot, antenna mask and configuration enters a token queue towards
-hx_dump. ``hx_ftbuf`` holds six slots of one 4-bit frame each, tracks the owner
-of every slot and serves the compute port.
+that frame's slots of ``hx_ftbuf`` as it arrives. When a frame closes, a token
+with its key, slots, antenna mask, configuration and epoch enters a token
+queue towards hx_dump. ``hx_ftbuf`` holds six slots, tracks the owner of every
+slot and serves the compute port. A 4-bit frame fills one slot and an 8-bit
+frame fills two, which always change owner together.
+
+``hx_ingest`` also keeps the configuration in force. A start applies the
+shadow values from hx_csr at once, and a commit applies them from a commit
+time t_c onwards, so that frames before t_c keep the old configuration.
 
 ``s_axis_tready`` is the inverse of reset, so the port never stalls. Packets
 that cannot be used are discarded and counted. The header checks, the window
@@ -23,10 +28,36 @@ move through the same stages, so the beat that follows a header always meets
 the decision for that header.
 
 The unit is split into ``hx_ingest`` (input stages, header checks, payload
-checks, slot writes, token queue and events) and ``hx_ingest_window`` (frame
-window, high-water mark, anchor, candidate set, timers, stop sequence).
+checks, slot writes, token queue and events), ``hx_ingest_window`` (frame
+window, high-water mark, anchor, candidate set, timers, stop sequence) and
+``hx_ingest_config`` (configurations on both sides of t_c, commit time,
+epochs and the configuration in force).
 
-2 Pipeline
+2 Ports
+=======
+
+The data, window and frame buffer ports follow the specification. The
+configuration ports are listed below. ``commit_time`` is a debug output for
+the unit tests and is left open at the top level.
+
+=======================  ==============  =========  ==========================================
+Port                     Width           Direction  Meaning
+=======================  ==============  =========  ==========================================
+``run_start``            1               in         Start, applies the shadow values at once
+``run_stop``             1               in         Stop, cancels a pending commit
+``commit``               1               in         Commit accepted by hx_csr
+``cfg_shadow``           ``HX_CFG_W``    in         Shadow configuration
+``ant_enable_shadow``    ``NUM_ANT``     in         Shadow antenna enables
+``commit_pending``       1               out        A commit waits for its first token
+``commit_done``          1               out        Pulse, a commit took effect
+``cfg_active``           ``HX_CFG_W``    out        Configuration of the newest token
+``ant_enable_active``    ``NUM_ANT``     out        Antenna enables of the newest token
+``commit_time``          32              out        t_c of the newest commit (debug)
+``m_tok_slot2``          ``HX_SLOT_W``   out        Second slot, equal to ``m_tok_slot`` at 4 bits
+``m_tok_epoch``          1               out        Configuration epoch of the frame
+=======================  ==============  =========  ==========================================
+
+3 Pipeline
 ==========
 
 The stages of the input path are listed below. A header and its payload beats
@@ -36,9 +67,10 @@ pass through them in order, one beat per cycle.
 Stage  Register                  Work
 =====  ========================  ============================================================
 0      ``in_*_reg``              Input beat, header framing (first beat after reset or tlast)
-1      ``beat_*_reg``            Header checks in outcome order, 32-bit serial differences of
-                                 t against both window entries, the high-water mark and the
-                                 anchor, equality with the candidate t
+1      ``beat_*_reg``            t against t_c, header checks against both configurations
+                                 and the pick of one, serial differences of t against both
+                                 window entries, the high-water mark and the anchor,
+                                 equality with the candidate t
 2      ``packet_*_reg``          Frame decision for a header, payload checks for other beats,
                                  window and slot state update
 3      ``write_*_reg``           Frame buffer write of two 256-bit words
@@ -52,19 +84,23 @@ then takes the mark from that entry's own comparison. Background retires wait
 in a cycle with a decision, so at most one token enters the queue per cycle.
 
 The per-entry close timer is a 32-bit down counter, and the candidate set keeps
-an incremental count of distinct antennas instead of a popcount.
+an incremental count of distinct antennas instead of a popcount. The stage 1
+comparison with t_c is one 32-bit add, because t - t_c equals t + ~(t_c - 1)
+and t_c - 1 is the anchor with the interval bits set.
 
-3 Frame Window
+4 Frame Window
 ==============
 
 The window has two physical entries and a bit that names the older one. A new
 frame takes the free entry, or the place of the older entry when that one is
-forced out by the third-frame rule, and is ordered by its key.
+forced out by the third-frame rule, and is ordered by its key. Every entry
+holds its own configuration, antenna enables and epoch, taken from the
+packet that opened it, and completes against its own enables.
 
 An entry is open until it is complete, times out, is forced out or is closed by a
 stop. A closed entry leaves the window when no older entry remains, which pushes
 its token (unless it was opened as dropped), moves the high-water mark to its
-key and takes its slot from FILL to READY. A closed entry with no open entry
+key and takes its slots from FILL to READY. A closed entry with no open entry
 ahead of it is treated as gone in the decision of its cycle, so a packet for
 that key, or for an older one, is ``LATE`` exactly as if the token had already
 left.
@@ -73,7 +109,47 @@ An entry times out ``CLOSE_TIMEOUT`` + 1 cycles after the decision that opened
 it. A packet whose decision falls in the cycle of the timeout is ``LATE``. Only
 one entry times out per cycle, so every ``FRAME_TIMEOUT`` is its own pulse.
 
-4 Ingest to Frame Buffer Interface
+A new 4-bit frame takes the lowest FREE slot. A new 8-bit frame takes the two
+lowest FREE slots and is opened as dropped when fewer than two are FREE.
+
+5 Configuration and Commit
+==========================
+
+``hx_ingest_config`` holds a low and a high configuration (mode, width,
+interval, groups, antenna enables and epoch) and the commit time. A packet
+whose t is at or after t_c, in serial order, takes the high configuration,
+and every other packet the low one. Without a commit time both are the same.
+The header checks (WIDTH, ANTENNA, GROUP, LENGTH), the payload length, the
+slot count and the completeness of a frame all follow that pick.
+
+The events that change the configuration are listed below. The anchor is the
+newest t of any frame opened since the start, so it is the t_new of the
+specification.
+
+===========================  ==================================================================
+Event                        Effect
+===========================  ==================================================================
+Start                        Low and high become the shadow, epoch toggles, t_c cleared,
+                             pending commit cancelled, ``cfg_active`` becomes the shadow
+Commit, no frame opened      As a start, and ``commit_done`` pulses without
+                             ``commit_pending``
+Commit, frames opened        Low becomes the old high, high becomes the shadow with the
+                             other epoch, t_c is the first multiple of 2^max(n_old, n_new)
+                             later than the anchor, ``commit_pending`` rises
+First token at or after t_c  ``commit_pending`` falls and ``commit_done`` pulses in the cycle
+leaves                       after the handshake
+Token leaves                 ``cfg_active`` and ``ant_enable_active`` take its values
+Stop                         Pending commit cancelled, open frames keep their configuration
+Commit while pending         Ignored
+===========================  ==================================================================
+
+A commit in the cycle of a frame decision resolves one cycle later, so that
+t_c counts the frame that the decision opens. The first token at or after t_c
+is found by its epoch when it enters the queue and is then counted down to the
+queue head, so a token left in the queue from an earlier run cannot end a
+commit.
+
+6 Ingest to Frame Buffer Interface
 ==================================
 
 The signals between the two units are listed below. All are driven from
@@ -83,25 +159,32 @@ states of ``hx_ftbuf``.
 =======================  ======================  ===================================================
 Signal                   Width                   Meaning
 =======================  ======================  ===================================================
-``fill_start``           1                       A frame opens on a slot, FREE to FILL
+``fill_start``           1                       A frame opens, FREE to FILL
 ``fill_start_slot``      ``HX_SLOT_W``           Lowest FREE slot
+``fill_start_pair``      1                       The frame is 8-bit and takes a second slot
+``fill_start_slot2``     ``HX_SLOT_W``           Second lowest FREE slot
 ``fill_done``            1                       The frame's token enters the queue, FILL to READY
-``fill_done_slot``       ``HX_SLOT_W``           Slot of that frame
+``fill_done_slot``       ``HX_SLOT_W``           First slot of that frame
+``fill_done_pair``       1                       The frame is 8-bit
+``fill_done_slot2``      ``HX_SLOT_W``           Second slot of that frame
 ``wr_valid``             1                       Write one payload beat
-``wr_slot``              ``HX_SLOT_W``           Slot of the packet's frame (FILL)
+``wr_slot``              ``HX_SLOT_W``           Slot of the beat (FILL)
 ``wr_ant``               ``HX_ANT_W``            Antenna
-``wr_ch``                ``HX_CH_W``             Channel, beat b / 8
-``wr_pair``              ``HX_CHUNK_W`` - 1      Chunk pair, chunks 2(b mod 8) and 2(b mod 8)+1
-``wr_data``              ``HX_AXIS_W``           Beat, low half the even chunk, high half the odd one
+``wr_ch``                ``HX_CH_W``             Channel, b / 8 at 4 bits and b / 16 at 8 bits
+``wr_pair``              ``HX_CHUNK_W`` - 1      Word pair, b mod 8 at 4 bits and (b mod 16) mod 8
+                                                 at 8 bits
+``wr_data``              ``HX_AXIS_W``           Beat, low half the even word, high half the odd one
 ``slot_free``            ``HX_NUM_SLOTS``        Slot is FREE
 =======================  ======================  ===================================================
 
-A frame decision sees ``slot_free`` of its own cycle, so a release in the same
-cycle is seen one cycle later. A payload beat reaches its macro at the fourth
-clock edge after the port takes it. A write is issued only while the packet's frame is open, and
-only for beats with ``tkeep`` all ones.
+At 8 bits, payload beat b goes to the first slot when b mod 16 is below 8 and
+to the second slot otherwise. A frame decision sees ``slot_free`` of its own
+cycle, so a release in the same cycle is seen one cycle later. A payload beat
+reaches its macro at the fourth clock edge after the port takes it. A write is
+issued only while the packet's frame is open, and only for beats with
+``tkeep`` all ones.
 
-5 Frame Buffer
+7 Frame Buffer
 ==============
 
 Each slot has its own macros, 16 in the large build and 8 in the small build,
@@ -121,20 +204,26 @@ read differ in a[1:0], so each access touches distinct macros of one slot.
 Ingest writes only a FILL slot and compute reads only a COMPUTE slot, so the two
 ports never meet in a macro.
 
-The compute port follows the specification. A read is registered in the macro
-and once more at the output, so ``rd_data`` and ``rd_data_valid`` follow
-``rd_valid`` by ``HX_FTBUF_RD_LATENCY`` cycles. READY slots wait in a queue in
-the order of their ``fill_done``, and ``acquire_slot`` must name its head
-(``ready_head``, valid while ``ready_valid`` is high).
+Every slot records whether it belongs to an 8-bit frame and, if so, its
+partner slot, both set by ``fill_start``. ``fill_done``, ``acquire`` and
+``release`` must name the frame exactly: the pair flag must match, and at 8
+bits the second slot must be the partner. The READY queue holds frames by
+their first slot in the order of their ``fill_done``, and ``acquire_slot``
+must name its head (``ready_head``, valid while ``ready_valid`` is high, with
+``ready_pair`` and ``ready_head2`` describing the head frame).
+
+A read is registered in the macro and once more at the output, so ``rd_data``
+and ``rd_data_valid`` follow ``rd_valid`` by ``HX_FTBUF_RD_LATENCY`` cycles.
 
 A request against the wrong owner is dropped and raises ``access_error`` one
 cycle later. This covers a write outside FILL, a read outside COMPUTE (no
-``rd_data_valid`` follows), ``fill_start`` outside FREE, ``fill_done`` outside
-FILL, an acquire that is not the READY head and a release outside COMPUTE.
-Slot numbers from ``HX_NUM_SLOTS`` up are refused the same way. ``slot_state``
-gives the state of slot s in bits 2s+1:2s.
+``rd_data_valid`` follows), ``fill_start`` without enough distinct FREE slots,
+``fill_done`` outside FILL, an acquire that is not the READY head, a release
+outside COMPUTE, and every event that names one slot of an 8-bit frame alone
+or a wrong partner. Slot numbers from ``HX_NUM_SLOTS`` up are refused the
+same way. ``slot_state`` gives the state of slot s in bits 2s+1:2s.
 
-6 Stop and Reset
+8 Stop and Reset
 ================
 
 ``run_stop`` makes the unit stop accepting packets at once. Packets whose header
@@ -144,11 +233,13 @@ queued behind them once the window is empty and no decision is pending.
 ``running`` stays high from ``run_start`` until the marker is queued.
 ``run_start`` invalidates the high-water mark, the anchor and the candidate set.
 
-Reset clears all control state, empties the token queue and returns every slot
-to FREE. Slot contents are not cleared. A packet in progress at reset is lost,
-and the first beat after reset is a header.
+Reset clears all control state, empties the token queue, cancels a pending
+commit, returns the configuration in force to the reset values of the
+registers and returns every slot to FREE. Slot contents are not cleared. A
+packet in progress at reset is lost, and the first beat after reset is a
+header.
 
-7 Rules Chosen Here
+9 Rules Chosen Here
 ===================
 
 The specification leaves the following open, and the unit behaves as stated.
@@ -163,12 +254,16 @@ The specification leaves the following open, and the unit behaves as stated.
   queue, not when hx_dump takes it.
 * The token queue has eight entries, which holds six frame tokens and the stop
   marker.
-* Only 4-bit frames are written. The header and length checks follow the
-  configured width, but an 8-bit frame is not stored, because the one-slot
-  layout of this release has no room for it.
+* Only the newest commit time is kept. A packet older than the commit time
+  before it is checked against the configuration that followed that older
+  commit. Such a packet is always behind the high-water mark, so its outcome
+  differs only when a header check fails first.
+* A commit is ignored unless the unit is running, and while another commit is
+  pending. Packets before the first start are checked against the reset
+  configuration and are ``STOPPED_PKT`` in any case.
 
-8 Resources
-===========
+10 Resources
+============
 
 The storage of the input path is listed below. The figures follow from the
 design. Flop counts and stage timing are not yet measured by a make target.
@@ -179,46 +274,86 @@ Item                                 Large      Small
 Frame buffer macros (256 x 256)      96         48
 Frame buffer capacity                768 KB     384 KB
 Token queue entries                  8          8
+Token queue width (bits)             191        127
 Window entries                       2          2
 ===================================  =========  =========
 
-9 Verification
-==============
+11 Verification
+===============
 
 The unit tests drive ``hx_input_harness`` (both units, with a compute-side read
-port) with cocotbext-axi ``AxiStreamSource`` and compare tokens, event pulses
-and every slot word of every token with ``dv/tests/ingest_ref.py``, a model of
-the ingest rules of the specification. ``hx_ftbuf`` is also tested alone. Every
-test has a cycle watchdog, and the monitor fails a test if ``s_axis_tready``
-differs from the inverse of reset in any cycle or ``access_error`` rises.
+port) with cocotbext-axi ``AxiStreamSource`` and compare tokens, event pulses,
+commit completions, the configuration in force and every slot word of every
+token with ``dv/tests/ingest_ref.py``, a model of the ingest and commit rules
+of the specification. The compute side acquires and releases both slots of an
+8-bit frame and reads both. ``hx_ftbuf`` is also tested alone, including a
+random sequence of single and paired requests against an ownership model.
+Every test has a cycle watchdog, and the monitor fails a test if
+``s_axis_tready`` differs from the inverse of reset in any cycle or
+``access_error`` rises.
 
 The suites are listed below with their result from ``dv/run_tests.py``, the
-runner of ``make test``, on both builds.
+runner of ``make test``.
 
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  17     Complete frames, every header and payload rejection,
-``ingest_small``  17     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  30     Complete frames, every header and payload rejection,
+``ingest_small``  30     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
                          header in the first cycle after it, random traffic,
-                         two-beat packets at full rate
-``ftbuf_large``   5      Ownership errors, READY order, release and request in one
-``ftbuf_small``   5      cycle, writes and reads every cycle on two slots, reset
-                         under reads and writes
+                         two-beat packets at full rate, 8-bit frames and their
+                         payload errors, an 8-bit frame with one FREE slot, t_c
+                         with frames opened out of order, interval raised and
+                         lowered, enable mask and width across t_c, commit while
+                         pending, stop and reset cancelling, commit with a token
+                         leaving, commit in a decision cycle, commit before any
+                         frame, a stuck counter 2^30 ahead at the start
+``ftbuf_large``   7      Ownership errors, READY order, release and request in one
+``ftbuf_small``   7      cycle, writes and reads every cycle on two slots, reset
+                         under reads and writes, paired ownership, random requests
 ================  =====  ===========================================================
 
-All 44 tests pass with the bound checkers (``hx_ftbuf_checker``,
-``hx_ingest_checker`` and the token handshake checker) enabled. The ingest
-checker also requires the tokens of one run to leave in key order.
+All 74 tests pass with the bound checkers (``hx_ftbuf_checker``,
+``hx_ingest_checker`` and the token handshake checker) enabled, run with
+``dv/run_tests.py --suite 'ftbuf_*' --suite 'ingest_*'``. The ingest checker
+also requires the tokens of one run to leave in key order, tokens of one epoch
+to carry one configuration, an 8-bit frame to open on two distinct FREE slots
+and ``commit_done`` never to pulse while ``commit_pending`` is high. The top
+level was not run, because its wiring of the new ports is not yet in place.
 
 ``dv/formal/hx_ftbuf_own.sby`` proves the ownership properties of
-``hx_ftbuf_checker`` by k-induction (depth 8) on the small build with one-bit
-words. They state that a write needs FILL and a read COMPUTE, that every slot
-step is legal and caused by its own request, that COMPUTE is entered only from
-the READY head, that a refused request raises ``access_error`` and that the
-READY queue holds exactly the READY slots, each once. ``make formal`` runs it,
-and the proof passes with that command line in about ten seconds. The same
-properties run as concurrent assertions in every simulation.
+``hx_ftbuf_checker`` by k-induction (depth 3, bitwuzla) on the small build
+with one-bit words. They state that a write needs FILL and a read COMPUTE,
+that every slot step is legal and caused by a request naming its whole frame,
+that COMPUTE is entered only from the READY head, that both slots of an 8-bit
+frame are always in the same state, that the design's pairs agree with the
+pairs the checker records from the fill starts, that a refused request raises
+``access_error``, and that the READY queue holds exactly the READY frames,
+each once by its first slot. The checker records the pairs itself, so an event
+that names one slot of a pair is a refused request. ``sby`` with the command
+line of ``make formal`` proves it in 28 s. The same properties run as
+concurrent assertions in every simulation.
+
+The deliberate test bugs below were each applied to a copy of ``rtl/`` outside
+the repository, never to the shipped RTL, and run with ``--rtl-root``.
+
+====  ====================  =========================================  ==============================================
+Bug   File                  Change                                     Caught by
+====  ====================  =========================================  ==============================================
+B1    ``hx_ftbuf.v``        A release need not name the whole frame    ``ftbuf_small::test_pair_ownership``
+B2    ``hx_ingest.v``       8-bit beats swap first and second slot     ``ingest_small::test_wide_frames``
+B3    ``hx_ingest_config``  t_c from the new interval only             ``ingest_small::test_commit_interval``
+B4    ``hx_ingest_config``  A commit in a decision cycle resolves at   ``ingest_small::test_commit_decision_cycle``
+                            once, without that frame
+B5    ``hx_ingest_window``  Completeness against the packet's enables  ``ingest_small::test_commit_enable_mask``
+                            instead of the entry's own
+====  ====================  =========================================  ==============================================
+
+B1 is caught in simulation by the bound assertion ``a_pair_together``, which
+ends the test. On the same copy ``hx_ftbuf_own.sby`` fails induction, and the
+same job in bounded mode (depth 8) finds a trace from reset in which one slot
+of a pair goes FREE alone. The other bugs fail the named test on its own
+expected values.

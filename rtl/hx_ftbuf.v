@@ -12,8 +12,12 @@ module hx_ftbuf #(
     // Ingest side
     input  wire                                      fill_start,
     input  wire [                    `HX_SLOT_W-1:0] fill_start_slot,
+    input  wire                                      fill_start_pair,
+    input  wire [                    `HX_SLOT_W-1:0] fill_start_slot2,
     input  wire                                      fill_done,
     input  wire [                    `HX_SLOT_W-1:0] fill_done_slot,
+    input  wire                                      fill_done_pair,
+    input  wire [                    `HX_SLOT_W-1:0] fill_done_slot2,
     input  wire                                      wr_valid,
     input  wire [                    `HX_SLOT_W-1:0] wr_slot,
     // The top antenna bit and quad bit are used in the large build only
@@ -27,6 +31,8 @@ module hx_ftbuf #(
     // Compute side
     input  wire                                      acquire,
     input  wire [                    `HX_SLOT_W-1:0] acquire_slot,
+    input  wire                                      acquire_pair,
+    input  wire [                    `HX_SLOT_W-1:0] acquire_slot2,
     input  wire                                      rd_valid,
     input  wire [                    `HX_SLOT_W-1:0] rd_slot,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -38,10 +44,14 @@ module hx_ftbuf #(
     output wire                                      rd_data_valid,
     input  wire                                      release_valid,
     input  wire [                    `HX_SLOT_W-1:0] release_slot,
+    input  wire                                      release_pair,
+    input  wire [                    `HX_SLOT_W-1:0] release_slot2,
     // Status
     output wire [`HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state,
     output wire                                      ready_valid,
     output wire [                    `HX_SLOT_W-1:0] ready_head,
+    output wire                                      ready_pair,
+    output wire [                    `HX_SLOT_W-1:0] ready_head2,
     output wire                                      access_error
 );
 
@@ -64,17 +74,24 @@ module hx_ftbuf #(
   // --------------------------------------------------------------------------
   // Slot states
   // --------------------------------------------------------------------------
-  reg  [         STATE_W-1:0] state_reg        [0:NUM_SLOTS-1];
-  reg  [         STATE_W-1:0] state_next       [0:NUM_SLOTS-1];
+  reg  [         STATE_W-1:0] state_reg         [0:NUM_SLOTS-1];
+  reg  [         STATE_W-1:0] state_next        [0:NUM_SLOTS-1];
 
+  // Frame of each slot: paired with the partner slot at 8 bits
+  reg  [       NUM_SLOTS-1:0] paired_reg;
+  reg  [       NUM_SLOTS-1:0] paired_next;
+  reg  [          SLOT_W-1:0] partner_reg       [0:NUM_SLOTS-1];
+  reg  [          SLOT_W-1:0] partner_next      [0:NUM_SLOTS-1];
 
-  // READY queue in token order, head in entry 0
+  // READY queue of frames by first slot, in token order, head in entry 0
   reg  [NUM_SLOTS*SLOT_W-1:0] queue_reg;
   reg  [NUM_SLOTS*SLOT_W-1:0] queue_next;
   reg  [         COUNT_W-1:0] queue_count_reg;
   reg  [         COUNT_W-1:0] queue_count_next;
   wire [          SLOT_W-1:0] queue_head;
 
+  wire                        start_first_free;
+  wire                        start_second_free;
   wire                        start_ok;
   wire                        done_ok;
   wire                        acquire_ok;
@@ -83,37 +100,73 @@ module hx_ftbuf #(
   wire                        read_ok;
   wire [       NUM_SLOTS-1:0] slot_write;
   wire [       NUM_SLOTS-1:0] slot_read;
+  wire [NUM_SLOTS*SLOT_W-1:0] partner_flat;
   reg                         error_reg;
 
+  // Frame naming: the pair flag and second slot must match the slot's frame
+  function frame_named;
+    input [SLOT_W-1:0] first;
+    input pair;
+    input [SLOT_W-1:0] second;
+    begin
+      frame_named = (paired_reg[first] == pair) && (!pair || partner_reg[first] == second);
+    end
+  endfunction
+
   assign queue_head = queue_reg[0+:SLOT_W];
+
   // Slot numbers past the last slot match no state and are refused
-  assign start_ok   = fill_start && (fill_start_slot < SLOT_LIMIT) &&
+  assign start_first_free = (fill_start_slot < SLOT_LIMIT) &&
       (state_reg[fill_start_slot] == `HX_SLOT_FREE);
-  assign done_ok    = fill_done && (fill_done_slot < SLOT_LIMIT) &&
-      (state_reg[fill_done_slot] == `HX_SLOT_FILL);
+  assign start_second_free = (fill_start_slot2 < SLOT_LIMIT) &&
+      (fill_start_slot2 != fill_start_slot) && (state_reg[fill_start_slot2] == `HX_SLOT_FREE);
+  assign start_ok = fill_start && start_first_free && (!fill_start_pair || start_second_free);
+  assign done_ok = fill_done && (fill_done_slot < SLOT_LIMIT) &&
+      (state_reg[fill_done_slot] == `HX_SLOT_FILL) &&
+      frame_named(
+      fill_done_slot, fill_done_pair, fill_done_slot2
+  );
   assign acquire_ok = acquire && (queue_count_reg != {COUNT_W{1'b0}}) &&
-      (queue_head == acquire_slot) && (state_reg[acquire_slot] == `HX_SLOT_READY);
+      (queue_head == acquire_slot) && (state_reg[acquire_slot] == `HX_SLOT_READY) &&
+      frame_named(
+      acquire_slot, acquire_pair, acquire_slot2
+  );
   assign release_ok = release_valid && (release_slot < SLOT_LIMIT) &&
-      (state_reg[release_slot] == `HX_SLOT_COMPUTE);
+      (state_reg[release_slot] == `HX_SLOT_COMPUTE) &&
+      frame_named(
+      release_slot, release_pair, release_slot2
+  );
   assign write_ok = wr_valid && (wr_slot < SLOT_LIMIT) && (state_reg[wr_slot] == `HX_SLOT_FILL);
   assign read_ok = rd_valid && (rd_slot < SLOT_LIMIT) && (state_reg[rd_slot] == `HX_SLOT_COMPUTE);
 
-  // Transitions
+  // Transitions, both slots of a pair together
   integer slot;
   integer queue_slot;
   always @(*) begin
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
-      state_next[slot] = state_reg[slot];
+      state_next[slot]   = state_reg[slot];
+      paired_next[slot]  = paired_reg[slot];
+      partner_next[slot] = partner_reg[slot];
       if (start_ok && fill_start_slot == slot[SLOT_W-1:0]) begin
-        state_next[slot] = `HX_SLOT_FILL;
+        state_next[slot]   = `HX_SLOT_FILL;
+        paired_next[slot]  = fill_start_pair;
+        partner_next[slot] = fill_start_pair ? fill_start_slot2 : fill_start_slot;
       end
-      if (done_ok && fill_done_slot == slot[SLOT_W-1:0]) begin
+      if (start_ok && fill_start_pair && fill_start_slot2 == slot[SLOT_W-1:0]) begin
+        state_next[slot]   = `HX_SLOT_FILL;
+        paired_next[slot]  = 1'b1;
+        partner_next[slot] = fill_start_slot;
+      end
+      if (done_ok && (fill_done_slot == slot[SLOT_W-1:0] ||
+                      (fill_done_pair && fill_done_slot2 == slot[SLOT_W-1:0]))) begin
         state_next[slot] = `HX_SLOT_READY;
       end
-      if (acquire_ok && acquire_slot == slot[SLOT_W-1:0]) begin
+      if (acquire_ok && (acquire_slot == slot[SLOT_W-1:0] ||
+                         (acquire_pair && acquire_slot2 == slot[SLOT_W-1:0]))) begin
         state_next[slot] = `HX_SLOT_COMPUTE;
       end
-      if (release_ok && release_slot == slot[SLOT_W-1:0]) begin
+      if (release_ok && (release_slot == slot[SLOT_W-1:0] ||
+                         (release_pair && release_slot2 == slot[SLOT_W-1:0]))) begin
         state_next[slot] = `HX_SLOT_FREE;
       end
     end
@@ -136,15 +189,19 @@ module hx_ftbuf #(
   always @(posedge clk) begin
     if (rst) begin
       for (queue_slot = 0; queue_slot < NUM_SLOTS; queue_slot = queue_slot + 1) begin
-        state_reg[queue_slot] <= `HX_SLOT_FREE;
+        state_reg[queue_slot]   <= `HX_SLOT_FREE;
+        partner_reg[queue_slot] <= queue_slot[SLOT_W-1:0];
       end
+      paired_reg      <= {NUM_SLOTS{1'b0}};
       queue_reg       <= {(NUM_SLOTS * SLOT_W) {1'b0}};
       queue_count_reg <= {COUNT_W{1'b0}};
       error_reg       <= 1'b0;
     end else begin
       for (queue_slot = 0; queue_slot < NUM_SLOTS; queue_slot = queue_slot + 1) begin
-        state_reg[queue_slot] <= state_next[queue_slot];
+        state_reg[queue_slot]   <= state_next[queue_slot];
+        partner_reg[queue_slot] <= partner_next[queue_slot];
       end
+      paired_reg <= paired_next;
       queue_reg <= queue_next;
       queue_count_reg <= queue_count_next;
       error_reg <= (fill_start && !start_ok) || (fill_done && !done_ok) ||
@@ -160,11 +217,14 @@ module hx_ftbuf #(
       assign slot_free[state_index] = (state_reg[state_index] == `HX_SLOT_FREE);
       assign slot_write[state_index] = write_ok && (wr_slot == state_index);
       assign slot_read[state_index] = read_ok && (rd_slot == state_index);
+      assign partner_flat[state_index*SLOT_W+:SLOT_W] = partner_reg[state_index];
     end
   endgenerate
 
   assign ready_valid  = (queue_count_reg != {COUNT_W{1'b0}});
   assign ready_head   = queue_head;
+  assign ready_pair   = paired_reg[queue_head];
+  assign ready_head2  = partner_flat[queue_head*SLOT_W+:SLOT_W];
   assign access_error = error_reg;
 
   // --------------------------------------------------------------------------

@@ -16,17 +16,27 @@ module hx_ingest #(
     // Control
     input  wire                             run_start,
     input  wire                             run_stop,
-    input  wire [            `HX_CFG_W-1:0] cfg,
-    input  wire [              NUM_ANT-1:0] ant_enable,
+    input  wire                             commit,
+    input  wire [            `HX_CFG_W-1:0] cfg_shadow,
+    input  wire [              NUM_ANT-1:0] ant_enable_shadow,
     input  wire [                     31:0] close_timeout,
     input  wire [                      7:0] ahead_limit,
     input  wire [                      6:0] quorum,
     output wire                             running,
+    output wire                             commit_pending,
+    output wire                             commit_done,
+    output wire [            `HX_CFG_W-1:0] cfg_active,
+    output wire [              NUM_ANT-1:0] ant_enable_active,
+    output wire [              `HX_T_W-1:0] commit_time,
     // Frame buffer
     output wire                             buf_fill_start,
     output wire [           `HX_SLOT_W-1:0] buf_fill_start_slot,
+    output wire                             buf_fill_start_pair,
+    output wire [           `HX_SLOT_W-1:0] buf_fill_start_slot2,
     output wire                             buf_fill_done,
     output wire [           `HX_SLOT_W-1:0] buf_fill_done_slot,
+    output wire                             buf_fill_done_pair,
+    output wire [           `HX_SLOT_W-1:0] buf_fill_done_slot2,
     output wire                             buf_wr_valid,
     output wire [           `HX_SLOT_W-1:0] buf_wr_slot,
     output wire [            `HX_ANT_W-1:0] buf_wr_ant,
@@ -41,8 +51,10 @@ module hx_ingest #(
     output wire [              `HX_T_W-1:0] m_tok_t,
     output wire [          `HX_GROUP_W-1:0] m_tok_group,
     output wire [           `HX_SLOT_W-1:0] m_tok_slot,
+    output wire [           `HX_SLOT_W-1:0] m_tok_slot2,
     output wire [              NUM_ANT-1:0] m_tok_mask,
     output wire [            `HX_CFG_W-1:0] m_tok_cfg,
+    output wire                             m_tok_epoch,
     // Event pulses
     output wire [`HX_EV_FRAME_INCOMPLETE:0] events
 );
@@ -53,7 +65,8 @@ module hx_ingest #(
   localparam EVENTS = `HX_EV_FRAME_INCOMPLETE + 1;
   localparam EVENT_W = 5;
   localparam BEAT_W = 6;
-  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + `HX_SLOT_W + NUM_ANT + `HX_CFG_W;
+  localparam CFG_W = `HX_CFG_W;
+  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + CFG_W + 1 + NUM_ANT;
   localparam TOKEN_DEPTH = 8;
 
   localparam integer LAST4_INDEX = `HX_PAYLOAD4_BEATS - 1;
@@ -101,19 +114,34 @@ module hx_ingest #(
   // --------------------------------------------------------------------------
   // Header checks
   // --------------------------------------------------------------------------
-  wire                         accepting;
-  wire [   `HX_IN_MAGIC_W-1:0] field_magic;
-  wire [ `HX_IN_VERSION_W-1:0] field_version;
-  wire [   `HX_IN_WIDTH_W-1:0] field_width;
-  wire [     `HX_IN_ANT_W-1:0] field_ant;
-  wire [   `HX_IN_GROUP_W-1:0] field_group;
-  wire [  `HX_IN_LENGTH_W-1:0] field_length;
-  wire                         cfg_wide;
-  wire [`HX_GROUP_COUNT_W-1:0] cfg_groups;
-  wire                         keep_ok;
-  wire                         ant_ok;
-  reg                          reject;
-  reg  [          EVENT_W-1:0] reject_event;
+  // The checks run against the configurations on both sides of the commit
+  // time, and the packet's t picks one.
+  wire                        accepting;
+  wire [  `HX_IN_MAGIC_W-1:0] field_magic;
+  wire [`HX_IN_VERSION_W-1:0] field_version;
+  wire [  `HX_IN_WIDTH_W-1:0] field_width;
+  wire [    `HX_IN_ANT_W-1:0] field_ant;
+  wire [  `HX_IN_GROUP_W-1:0] field_group;
+  wire [ `HX_IN_LENGTH_W-1:0] field_length;
+  wire [         `HX_T_W-1:0] field_t;
+  wire                        header_after;
+  wire [           CFG_W-1:0] low_cfg;
+  wire [         NUM_ANT-1:0] low_enable;
+  wire                        low_epoch;
+  wire [           CFG_W-1:0] high_cfg;
+  wire [         NUM_ANT-1:0] high_enable;
+  wire                        high_epoch;
+  wire [                 1:0] width_bad;
+  wire [                 1:0] ant_bad;
+  wire [                 1:0] group_bad;
+  wire [                 1:0] length_bad;
+  wire                        keep_ok;
+  wire                        side;
+  wire [           CFG_W-1:0] header_cfg;
+  wire [         NUM_ANT-1:0] header_enable;
+  wire                        header_epoch;
+  reg                         reject;
+  reg  [         EVENT_W-1:0] reject_event;
 
   assign field_magic   = in_data_reg[`HX_IN_MAGIC_LSB+:`HX_IN_MAGIC_W];
   assign field_version = in_data_reg[`HX_IN_VERSION_LSB+:`HX_IN_VERSION_W];
@@ -121,10 +149,37 @@ module hx_ingest #(
   assign field_ant     = in_data_reg[`HX_IN_ANT_LSB+:`HX_IN_ANT_W];
   assign field_group   = in_data_reg[`HX_IN_GROUP_LSB+:`HX_IN_GROUP_W];
   assign field_length  = in_data_reg[`HX_IN_LENGTH_LSB+:`HX_IN_LENGTH_W];
-  assign cfg_wide      = cfg[`HX_CFG_WIDTH_LSB];
-  assign cfg_groups    = cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W];
+  assign field_t       = in_data_reg[`HX_IN_T_LSB+:`HX_T_W];
   assign keep_ok       = &in_keep_reg;
-  assign ant_ok        = (field_ant < ANT_LIMIT) && ant_enable[field_ant[ANT_INDEX_W-1:0]];
+
+  // Checks of one configuration, index 0 low and 1 high
+  wire                         low_wide;
+  wire                         high_wide;
+  wire [`HX_GROUP_COUNT_W-1:0] low_groups;
+  wire [`HX_GROUP_COUNT_W-1:0] high_groups;
+  wire [   `HX_IN_GROUP_W-1:0] low_group_limit;
+  wire [   `HX_IN_GROUP_W-1:0] high_group_limit;
+
+  assign low_wide         = low_cfg[`HX_CFG_WIDTH_LSB];
+  assign high_wide        = high_cfg[`HX_CFG_WIDTH_LSB];
+  assign low_groups       = low_cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W];
+  assign high_groups      = high_cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W];
+  assign low_group_limit  = {{(`HX_IN_GROUP_W - `HX_GROUP_COUNT_W) {1'b0}}, low_groups};
+  assign high_group_limit = {{(`HX_IN_GROUP_W - `HX_GROUP_COUNT_W) {1'b0}}, high_groups};
+
+  assign width_bad[0]     = (field_width != {{(`HX_IN_WIDTH_W - 1) {1'b0}}, low_wide});
+  assign width_bad[1]     = (field_width != {{(`HX_IN_WIDTH_W - 1) {1'b0}}, high_wide});
+  assign ant_bad[0]       = !(field_ant < ANT_LIMIT) || !low_enable[field_ant[ANT_INDEX_W-1:0]];
+  assign ant_bad[1]       = !(field_ant < ANT_LIMIT) || !high_enable[field_ant[ANT_INDEX_W-1:0]];
+  assign group_bad[0]     = (field_group >= low_group_limit);
+  assign group_bad[1]     = (field_group >= high_group_limit);
+  assign length_bad[0]    = (field_length != (low_wide ? LENGTH8 : LENGTH4));
+  assign length_bad[1]    = (field_length != (high_wide ? LENGTH8 : LENGTH4));
+
+  assign side             = header_after;
+  assign header_cfg       = side ? high_cfg : low_cfg;
+  assign header_enable    = side ? high_enable : low_enable;
+  assign header_epoch     = side ? high_epoch : low_epoch;
 
   always @(*) begin
     reject       = 1'b1;
@@ -135,13 +190,13 @@ module hx_ingest #(
       reject_event = `HX_EV_BAD_MAGIC;
     end else if (field_version != `HX_IN_VERSION) begin
       reject_event = `HX_EV_BAD_VERSION;
-    end else if (field_width != {{(`HX_IN_WIDTH_W - 1) {1'b0}}, cfg_wide}) begin
+    end else if (width_bad[side]) begin
       reject_event = `HX_EV_BAD_WIDTH;
-    end else if (!ant_ok) begin
+    end else if (ant_bad[side]) begin
       reject_event = `HX_EV_BAD_ANTENNA;
-    end else if (field_group >= {{(`HX_IN_GROUP_W - `HX_GROUP_COUNT_W) {1'b0}}, cfg_groups}) begin
+    end else if (group_bad[side]) begin
       reject_event = `HX_EV_BAD_GROUP;
-    end else if (field_length != (cfg_wide ? LENGTH8 : LENGTH4)) begin
+    end else if (length_bad[side]) begin
       reject_event = `HX_EV_BAD_LENGTH;
     end else if (!keep_ok) begin
       reject_event = `HX_EV_BAD_KEEP;
@@ -163,6 +218,9 @@ module hx_ingest #(
   reg               beat_reject_reg;
   reg [EVENT_W-1:0] beat_event_reg;
   reg [  ANT_W-1:0] beat_ant_reg;
+  reg [  CFG_W-1:0] beat_cfg_reg;
+  reg [NUM_ANT-1:0] beat_enable_reg;
+  reg               beat_epoch_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -181,6 +239,9 @@ module hx_ingest #(
     beat_reject_reg  <= reject;
     beat_event_reg   <= reject_event;
     beat_ant_reg     <= field_ant[ANT_W-1:0];
+    beat_cfg_reg     <= header_cfg;
+    beat_enable_reg  <= header_enable;
+    beat_epoch_reg   <= header_epoch;
   end
 
   // --------------------------------------------------------------------------
@@ -194,6 +255,7 @@ module hx_ingest #(
   wire                   decide_unanchored;
   wire                   decide_entry;
   wire [ `HX_SLOT_W-1:0] decide_slot;
+  wire [ `HX_SLOT_W-1:0] decide_slot2;
   wire                   set_valid;
   wire [            1:0] entry_open;
   wire                   push_valid;
@@ -201,8 +263,13 @@ module hx_ingest #(
   wire [    `HX_T_W-1:0] push_t;
   wire [`HX_GROUP_W-1:0] push_group;
   wire [ `HX_SLOT_W-1:0] push_slot;
+  wire [ `HX_SLOT_W-1:0] push_slot2;
   wire [    NUM_ANT-1:0] push_mask;
   wire [  `HX_CFG_W-1:0] push_cfg;
+  wire [    NUM_ANT-1:0] push_enable;
+  wire                   push_epoch;
+  wire                   anchor_valid;
+  wire [    `HX_T_W-1:0] anchor_t;
   wire                   frame_accepted;
   wire                   frame_dropped;
   wire                   frame_timeout;
@@ -211,13 +278,19 @@ module hx_ingest #(
   reg                    packet_live_reg;
   reg                    packet_entry_reg;
   reg  [ `HX_SLOT_W-1:0] packet_slot_reg;
+  reg  [ `HX_SLOT_W-1:0] packet_slot2_reg;
+  reg                    packet_wide_reg;
   reg  [      ANT_W-1:0] packet_ant_reg;
   reg  [     BEAT_W-1:0] packet_beat_reg;
 
   wire                   fill_start;
   wire [ `HX_SLOT_W-1:0] fill_start_slot;
+  wire                   fill_start_pair;
+  wire [ `HX_SLOT_W-1:0] fill_start_slot2;
   wire                   fill_done;
   wire [ `HX_SLOT_W-1:0] fill_done_slot;
+  wire                   fill_done_pair;
+  wire [ `HX_SLOT_W-1:0] fill_done_slot2;
 
   assign decide = beat_valid_reg && beat_header_reg && !beat_reject_reg;
 
@@ -228,17 +301,20 @@ module hx_ingest #(
       .rst              (rst),
       .run_start        (run_start),
       .run_stop         (run_stop),
-      .cfg              (cfg),
-      .ant_enable       (ant_enable),
       .close_timeout    (close_timeout),
       .ahead_limit      (ahead_limit),
       .quorum           (quorum),
       .accepting        (accepting),
       .running          (running),
-      .lookup_t         (in_data_reg[`HX_IN_T_LSB+:`HX_T_W]),
+      .anchor_valid     (anchor_valid),
+      .anchor_t         (anchor_t),
+      .lookup_t         (field_t),
       .lookup_group     (field_group[`HX_GROUP_W-1:0]),
       .decide           (decide),
       .decide_ant       (beat_ant_reg[ANT_INDEX_W-1:0]),
+      .decide_cfg       (beat_cfg_reg),
+      .decide_enable    (beat_enable_reg),
+      .decide_epoch     (beat_epoch_reg),
       .decide_accept    (decide_accept),
       .decide_late      (decide_late),
       .decide_duplicate (decide_duplicate),
@@ -246,6 +322,7 @@ module hx_ingest #(
       .decide_unanchored(decide_unanchored),
       .decide_entry     (decide_entry),
       .decide_slot      (decide_slot),
+      .decide_slot2     (decide_slot2),
       .set_valid        (set_valid),
       .set_entry        (packet_entry_reg),
       .set_ant          (packet_ant_reg[ANT_INDEX_W-1:0]),
@@ -253,15 +330,22 @@ module hx_ingest #(
       .slot_free        (buf_slot_free),
       .fill_start       (fill_start),
       .fill_start_slot  (fill_start_slot),
+      .fill_start_pair  (fill_start_pair),
+      .fill_start_slot2 (fill_start_slot2),
       .fill_done        (fill_done),
       .fill_done_slot   (fill_done_slot),
+      .fill_done_pair   (fill_done_pair),
+      .fill_done_slot2  (fill_done_slot2),
       .push_valid       (push_valid),
       .push_stop        (push_stop),
       .push_t           (push_t),
       .push_group       (push_group),
       .push_slot        (push_slot),
+      .push_slot2       (push_slot2),
       .push_mask        (push_mask),
       .push_cfg         (push_cfg),
+      .push_enable      (push_enable),
+      .push_epoch       (push_epoch),
       .frame_accepted   (frame_accepted),
       .frame_dropped    (frame_dropped),
       .frame_timeout    (frame_timeout),
@@ -277,8 +361,12 @@ module hx_ingest #(
   // slot state.
   reg                  fill_start_reg;
   reg [`HX_SLOT_W-1:0] fill_start_slot_reg;
+  reg                  fill_start_pair_reg;
+  reg [`HX_SLOT_W-1:0] fill_start_slot2_reg;
   reg                  fill_done_reg;
   reg [`HX_SLOT_W-1:0] fill_done_slot_reg;
+  reg                  fill_done_pair_reg;
+  reg [`HX_SLOT_W-1:0] fill_done_slot2_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -291,14 +379,22 @@ module hx_ingest #(
   end
 
   always @(posedge clk) begin
-    fill_start_slot_reg <= fill_start_slot;
-    fill_done_slot_reg  <= fill_done_slot;
+    fill_start_slot_reg  <= fill_start_slot;
+    fill_start_pair_reg  <= fill_start_pair;
+    fill_start_slot2_reg <= fill_start_slot2;
+    fill_done_slot_reg   <= fill_done_slot;
+    fill_done_pair_reg   <= fill_done_pair;
+    fill_done_slot2_reg  <= fill_done_slot2;
   end
 
-  assign buf_fill_start      = fill_start_reg;
-  assign buf_fill_start_slot = fill_start_slot_reg;
-  assign buf_fill_done       = fill_done_reg;
-  assign buf_fill_done_slot  = fill_done_slot_reg;
+  assign buf_fill_start       = fill_start_reg;
+  assign buf_fill_start_slot  = fill_start_slot_reg;
+  assign buf_fill_done        = fill_done_reg;
+  assign buf_fill_done_slot   = fill_done_slot_reg;
+  assign buf_fill_start_pair  = fill_start_pair_reg;
+  assign buf_fill_start_slot2 = fill_start_slot2_reg;
+  assign buf_fill_done_pair   = fill_done_pair_reg;
+  assign buf_fill_done_slot2  = fill_done_slot2_reg;
 
   // --------------------------------------------------------------------------
   // Payload checks
@@ -314,7 +410,7 @@ module hx_ingest #(
 
   assign payload = beat_valid_reg && !beat_header_reg && packet_live_reg;
   assign frame_open = entry_open[packet_entry_reg];
-  assign last_expected = (packet_beat_reg == (cfg_wide ? LAST8 : LAST4));
+  assign last_expected = (packet_beat_reg == (packet_wide_reg ? LAST8 : LAST4));
 
   // A frame that closes under a packet makes the packet late
   assign payload_late = payload && !frame_open;
@@ -341,6 +437,8 @@ module hx_ingest #(
     if (beat_valid_reg && beat_header_reg) begin
       packet_entry_reg <= decide_entry;
       packet_slot_reg  <= decide_slot;
+      packet_slot2_reg <= decide_slot2;
+      packet_wide_reg  <= beat_cfg_reg[`HX_CFG_WIDTH_LSB];
       packet_ant_reg   <= beat_ant_reg;
       packet_beat_reg  <= {BEAT_W{1'b0}};
     end else if (payload) begin
@@ -351,7 +449,8 @@ module hx_ingest #(
   // --------------------------------------------------------------------------
   // Frame buffer writes
   // --------------------------------------------------------------------------
-  // Only 4-bit frames are written, one slot each.
+  // At 8 bits the beats of a channel fill word pairs 0 to 7 of the first
+  // slot and then of the second.
   reg                   write_valid_reg;
   reg [ `HX_SLOT_W-1:0] write_slot_reg;
   reg [      ANT_W-1:0] write_ant_reg;
@@ -363,14 +462,19 @@ module hx_ingest #(
     if (rst) begin
       write_valid_reg <= 1'b0;
     end else begin
-      write_valid_reg <= payload && frame_open && beat_keep_ok_reg && !cfg_wide;
+      write_valid_reg <= payload && frame_open && beat_keep_ok_reg;
     end
   end
 
   always @(posedge clk) begin
-    write_slot_reg <= packet_slot_reg;
+    if (packet_wide_reg) begin
+      write_slot_reg <= packet_beat_reg[`HX_CHUNK_W-1] ? packet_slot2_reg : packet_slot_reg;
+      write_ch_reg   <= packet_beat_reg[`HX_CHUNK_W+:`HX_CH_W];
+    end else begin
+      write_slot_reg <= packet_slot_reg;
+      write_ch_reg   <= packet_beat_reg[`HX_CHUNK_W-1+:`HX_CH_W];
+    end
     write_ant_reg  <= packet_ant_reg;
-    write_ch_reg   <= packet_beat_reg[`HX_CHUNK_W-1+:`HX_CH_W];
     write_pair_reg <= packet_beat_reg[`HX_CHUNK_W-2:0];
     write_data_reg <= beat_data_reg;
   end
@@ -396,7 +500,19 @@ module hx_ingest #(
   wire                         queue_empty;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign push_token = {push_stop, push_t, push_group, push_slot, push_mask, push_cfg};
+  wire [          NUM_ANT-1:0] head_enable;
+
+  assign push_token = {
+    push_stop,
+    push_t,
+    push_group,
+    push_slot,
+    push_slot2,
+    push_mask,
+    push_cfg,
+    push_epoch,
+    push_enable
+  };
 
   hx_fifo #(
       .WIDTH(TOKEN_W),
@@ -415,7 +531,48 @@ module hx_ingest #(
       .empty  (queue_empty)
   );
 
-  assign {m_tok_stop, m_tok_t, m_tok_group, m_tok_slot, m_tok_mask, m_tok_cfg} = head_token;
+  assign {m_tok_stop, m_tok_t, m_tok_group, m_tok_slot, m_tok_slot2, m_tok_mask, m_tok_cfg,
+          m_tok_epoch, head_enable} = head_token;
+
+  // --------------------------------------------------------------------------
+  // Configuration and commit
+  // --------------------------------------------------------------------------
+  hx_ingest_config #(
+      .NUM_ANT(NUM_ANT)
+  ) u_config (
+      .clk              (clk),
+      .rst              (rst),
+      .run_start        (run_start),
+      .run_stop         (run_stop),
+      .accepting        (accepting),
+      .commit           (commit),
+      .cfg_shadow       (cfg_shadow),
+      .ant_enable_shadow(ant_enable_shadow),
+      .decide           (decide),
+      .anchor_valid     (anchor_valid),
+      .anchor_t         (anchor_t),
+      .header_t         (field_t),
+      .header_after     (header_after),
+      .low_cfg          (low_cfg),
+      .low_enable       (low_enable),
+      .low_epoch        (low_epoch),
+      .high_cfg         (high_cfg),
+      .high_enable      (high_enable),
+      .high_epoch       (high_epoch),
+      .push_valid       (push_valid),
+      .push_stop        (push_stop),
+      .push_epoch       (push_epoch),
+      .queue_count      (queue_count),
+      .pop_valid        (m_tok_valid && m_tok_ready),
+      .pop_stop         (m_tok_stop),
+      .pop_cfg          (m_tok_cfg),
+      .pop_enable       (head_enable),
+      .commit_pending   (commit_pending),
+      .commit_done      (commit_done),
+      .cfg_active       (cfg_active),
+      .ant_enable_active(ant_enable_active),
+      .commit_t         (commit_time)
+  );
 
   // --------------------------------------------------------------------------
   // Events

@@ -11,19 +11,22 @@ module hx_ingest_window #(
     // Control
     input  wire                       run_start,
     input  wire                       run_stop,
-    input  wire [      `HX_CFG_W-1:0] cfg,
-    input  wire [        NUM_ANT-1:0] ant_enable,
     input  wire [               31:0] close_timeout,
     input  wire [                7:0] ahead_limit,
     input  wire [                6:0] quorum,
     output wire                       accepting,
     output wire                       running,
+    output wire                       anchor_valid,
+    output wire [        `HX_T_W-1:0] anchor_t,
     // Lookup, one cycle ahead of the decision
     input  wire [        `HX_T_W-1:0] lookup_t,
     input  wire [    `HX_GROUP_W-1:0] lookup_group,
     // Decision
     input  wire                       decide,
     input  wire [$clog2(NUM_ANT)-1:0] decide_ant,
+    input  wire [      `HX_CFG_W-1:0] decide_cfg,
+    input  wire [        NUM_ANT-1:0] decide_enable,
+    input  wire                       decide_epoch,
     output wire                       decide_accept,
     output wire                       decide_late,
     output wire                       decide_duplicate,
@@ -31,6 +34,7 @@ module hx_ingest_window #(
     output wire                       decide_unanchored,
     output wire                       decide_entry,
     output wire [     `HX_SLOT_W-1:0] decide_slot,
+    output wire [     `HX_SLOT_W-1:0] decide_slot2,
     // Packet completion
     input  wire                       set_valid,
     input  wire                       set_entry,
@@ -40,16 +44,23 @@ module hx_ingest_window #(
     input  wire [  `HX_NUM_SLOTS-1:0] slot_free,
     output wire                       fill_start,
     output wire [     `HX_SLOT_W-1:0] fill_start_slot,
+    output wire                       fill_start_pair,
+    output wire [     `HX_SLOT_W-1:0] fill_start_slot2,
     output wire                       fill_done,
     output wire [     `HX_SLOT_W-1:0] fill_done_slot,
+    output wire                       fill_done_pair,
+    output wire [     `HX_SLOT_W-1:0] fill_done_slot2,
     // Token queue
     output wire                       push_valid,
     output wire                       push_stop,
     output wire [        `HX_T_W-1:0] push_t,
     output wire [    `HX_GROUP_W-1:0] push_group,
     output wire [     `HX_SLOT_W-1:0] push_slot,
+    output wire [     `HX_SLOT_W-1:0] push_slot2,
     output wire [        NUM_ANT-1:0] push_mask,
     output wire [      `HX_CFG_W-1:0] push_cfg,
+    output wire [        NUM_ANT-1:0] push_enable,
+    output wire                       push_epoch,
     // Frame events
     output wire                       frame_accepted,
     output wire                       frame_dropped,
@@ -87,8 +98,11 @@ module hx_ingest_window #(
   reg     [     T_W-1:0] entry_t_reg            [0:1];
   reg     [ GROUP_W-1:0] entry_group_reg        [0:1];
   reg     [  SLOT_W-1:0] entry_slot_reg         [0:1];
+  reg     [  SLOT_W-1:0] entry_slot2_reg        [0:1];
   reg     [ NUM_ANT-1:0] bitmap_reg             [0:1];
   reg     [   CFG_W-1:0] entry_cfg_reg          [0:1];
+  reg     [ NUM_ANT-1:0] entry_enable_reg       [0:1];
+  reg     [         1:0] entry_epoch_reg;
   reg     [        31:0] timer_reg              [0:1];
   reg     [         1:0] timer_done_reg;
   reg                    oldest_reg;
@@ -148,22 +162,20 @@ module hx_ingest_window #(
   // --------------------------------------------------------------------------
   // Close conditions
   // --------------------------------------------------------------------------
-  wire [NUM_ANT-1:0] enabled;
-  wire [        1:0] open;
-  wire [        1:0] complete;
-  wire [        1:0] timer_done;
-  wire [        1:0] close_complete_now;
-  wire [        1:0] close_timeout_now;
-  wire [        1:0] close_stop_now;
-  wire [        1:0] closed_now;
+  wire [1:0] open;
+  wire [1:0] complete;
+  wire [1:0] timer_done;
+  wire [1:0] close_complete_now;
+  wire [1:0] close_timeout_now;
+  wire [1:0] close_stop_now;
+  wire [1:0] closed_now;
 
-  assign enabled = ant_enable;
-  assign open    = valid_reg & ~closed_reg;
+  assign open = valid_reg & ~closed_reg;
 
   genvar e;
   generate
     for (e = 0; e < 2; e = e + 1) begin : g_close
-      assign complete[e]       = &(bitmap_reg[e] | ~enabled);
+      assign complete[e]       = &(bitmap_reg[e] | ~entry_enable_reg[e]);
       assign close_stop_now[e] = open[e] && (run_state_reg == RUN_STOPPING);
     end
   endgenerate
@@ -204,8 +216,11 @@ module hx_ingest_window #(
   wire                force_retire;
   wire                new_entry;
   wire                new_oldest;
+  wire                decide_wide;
   wire                slot_found;
   reg  [  SLOT_W-1:0] slot_pick;
+  reg  [  SLOT_W-1:0] slot_pick2;
+  reg                 slot_found2;
   wire                anchor_later;
 
   assign remap = retired_reg;
@@ -249,7 +264,7 @@ module hx_ingest_window #(
   assign new_oldest   = full ? !lookup_later_reg[!oldest_reg] :
       !(valid_reg[!free_entry] && lookup_later_reg[!free_entry]);
 
-  // Lowest free slot
+  // Lowest free slot, and the next one for an 8-bit frame
   integer s;
   always @(*) begin
     slot_pick = {SLOT_W{1'b0}};
@@ -259,7 +274,20 @@ module hx_ingest_window #(
       end
     end
   end
-  assign slot_found = |slot_free;
+
+  always @(*) begin
+    slot_pick2  = {SLOT_W{1'b0}};
+    slot_found2 = 1'b0;
+    for (s = NUM_SLOTS - 1; s >= 0; s = s - 1) begin
+      if (slot_free[s] && s[SLOT_W-1:0] != slot_pick) begin
+        slot_pick2  = s[SLOT_W-1:0];
+        slot_found2 = 1'b1;
+      end
+    end
+  end
+
+  assign decide_wide = decide_cfg[`HX_CFG_WIDTH_LSB];
+  assign slot_found = decide_wide ? slot_found2 : |slot_free;
 
   assign decide_late = decide && (late_mark ||
       ((match != 2'b00) && !dropped_reg[match_entry] && !bit_held[match_entry] &&
@@ -274,6 +302,8 @@ module hx_ingest_window #(
       !closed_now[match_entry]) || (open_frame && slot_found));
   assign decide_entry = (match != 2'b00) ? match_entry : new_entry;
   assign decide_slot = (match != 2'b00) ? entry_slot_reg[match_entry] : slot_pick;
+  assign decide_slot2 = (match != 2'b00) ? entry_slot2_reg[match_entry] :
+      (decide_wide ? slot_pick2 : slot_pick);
 
   // --------------------------------------------------------------------------
   // Retire
@@ -295,16 +325,25 @@ module hx_ingest_window #(
   assign push_t = entry_t_reg[retire_entry];
   assign push_group = entry_group_reg[retire_entry];
   assign push_slot = entry_slot_reg[retire_entry];
+  assign push_slot2 = entry_slot2_reg[retire_entry];
   assign push_mask = bitmap_reg[retire_entry];
   assign push_cfg = entry_cfg_reg[retire_entry];
+  assign push_enable = entry_enable_reg[retire_entry];
+  assign push_epoch = entry_epoch_reg[retire_entry];
 
+  // Both slots of an 8-bit frame are named together
   assign fill_done = retire_token;
   assign fill_done_slot = entry_slot_reg[retire_entry];
+  assign fill_done_pair = entry_cfg_reg[retire_entry][`HX_CFG_WIDTH_LSB];
+  assign fill_done_slot2 = entry_slot2_reg[retire_entry];
   assign fill_start = open_frame && slot_found;
   assign fill_start_slot = slot_pick;
+  assign fill_start_pair = decide_wide;
+  assign fill_start_slot2 = decide_wide ? slot_pick2 : slot_pick;
 
   assign frame_accepted = retire_token;
-  assign frame_incomplete = retire_token && ((~bitmap_reg[retire_entry] & enabled) != {NUM_ANT{1'b0}});
+  assign frame_incomplete = retire_token &&
+      ((~bitmap_reg[retire_entry] & entry_enable_reg[retire_entry]) != {NUM_ANT{1'b0}});
   assign frame_dropped = open_frame && !slot_found;
   assign frame_timeout = |close_timeout_now;
 
@@ -344,17 +383,20 @@ module hx_ingest_window #(
 
       // Open a frame
       if (open_frame) begin
-        valid_reg[new_entry]       <= 1'b1;
-        closed_reg[new_entry]      <= 1'b0;
-        dropped_reg[new_entry]     <= !slot_found;
-        entry_t_reg[new_entry]     <= lookup_t_reg;
-        entry_group_reg[new_entry] <= lookup_group_reg;
-        entry_slot_reg[new_entry]  <= slot_pick;
-        entry_cfg_reg[new_entry]   <= cfg;
-        bitmap_reg[new_entry]      <= {NUM_ANT{1'b0}};
-        timer_reg[new_entry]       <= close_timeout;
-        timer_done_reg[new_entry]  <= (close_timeout == 32'd0);
-        oldest_reg                 <= new_oldest ? new_entry : !new_entry;
+        valid_reg[new_entry]        <= 1'b1;
+        closed_reg[new_entry]       <= 1'b0;
+        dropped_reg[new_entry]      <= !slot_found;
+        entry_t_reg[new_entry]      <= lookup_t_reg;
+        entry_group_reg[new_entry]  <= lookup_group_reg;
+        entry_slot_reg[new_entry]   <= slot_pick;
+        entry_slot2_reg[new_entry]  <= decide_wide ? slot_pick2 : slot_pick;
+        entry_cfg_reg[new_entry]    <= decide_cfg;
+        entry_enable_reg[new_entry] <= decide_enable;
+        entry_epoch_reg[new_entry]  <= decide_epoch;
+        bitmap_reg[new_entry]       <= {NUM_ANT{1'b0}};
+        timer_reg[new_entry]        <= close_timeout;
+        timer_done_reg[new_entry]   <= (close_timeout == 32'd0);
+        oldest_reg                  <= new_oldest ? new_entry : !new_entry;
       end
     end
   end
@@ -433,7 +475,9 @@ module hx_ingest_window #(
     end
   end
 
+  assign anchor_valid = anchor_valid_reg;
+  assign anchor_t = anchor_t_reg;
   assign accepting = (run_state_reg == RUN_RUNNING);
-  assign running   = (run_state_reg != RUN_STOPPED);
+  assign running = (run_state_reg != RUN_STOPPED);
 
 endmodule

@@ -10,12 +10,20 @@ module hx_ftbuf_checker #(
     input logic                                  rst,
     input logic                                  fill_start,
     input logic [                `HX_SLOT_W-1:0] fill_start_slot,
+    input logic                                  fill_start_pair,
+    input logic [                `HX_SLOT_W-1:0] fill_start_slot2,
     input logic                                  fill_done,
     input logic [                `HX_SLOT_W-1:0] fill_done_slot,
+    input logic                                  fill_done_pair,
+    input logic [                `HX_SLOT_W-1:0] fill_done_slot2,
     input logic                                  acquire,
     input logic [                `HX_SLOT_W-1:0] acquire_slot,
+    input logic                                  acquire_pair,
+    input logic [                `HX_SLOT_W-1:0] acquire_slot2,
     input logic                                  release_valid,
     input logic [                `HX_SLOT_W-1:0] release_slot,
+    input logic                                  release_pair,
+    input logic [                `HX_SLOT_W-1:0] release_slot2,
     input logic                                  wr_valid,
     input logic [                `HX_SLOT_W-1:0] wr_slot,
     input logic                                  rd_valid,
@@ -26,6 +34,8 @@ module hx_ftbuf_checker #(
     input logic [NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state,
     input logic [      NUM_SLOTS*`HX_SLOT_W-1:0] queue,
     input logic [                  `HX_SLOT_W:0] queue_count,
+    input logic [                 NUM_SLOTS-1:0] design_paired,
+    input logic [      NUM_SLOTS*`HX_SLOT_W-1:0] design_partner,
     input logic                                  access_error
 );
 
@@ -40,32 +50,43 @@ module hx_ftbuf_checker #(
   // --------------------------------------------------------------------------
   // Observed state
   // --------------------------------------------------------------------------
-  logic [  STATE_W-1:0] state                [NUM_SLOTS];
-  logic [  STATE_W-1:0] prev_state           [NUM_SLOTS];
-  logic [   SLOT_W-1:0] entry                [NUM_SLOTS];
-  logic [   SLOT_W-1:0] prev_head;
-  logic [   SLOT_W-1:0] prev_count;
-  logic                 prev_valid;
-  logic                 prev_fill_start;
-  logic [   SLOT_W-1:0] prev_fill_start_slot;
-  logic                 prev_fill_done;
-  logic [   SLOT_W-1:0] prev_fill_done_slot;
-  logic                 prev_acquire;
-  logic [   SLOT_W-1:0] prev_acquire_slot;
-  logic                 prev_release;
-  logic [   SLOT_W-1:0] prev_release_slot;
-  logic                 prev_bad_request;
-  logic                 prev_release_bad;
-  logic                 prev_acquire_bad;
-  logic                 release_bad;
-  logic                 acquire_bad;
-  logic                 read_taken;
-  logic [     SLOT_W:0] ready_slots;
-  logic                 queue_sound;
-  logic                 bad_request;
-  logic [NUM_SLOTS-1:0] legal_step;
-  logic [NUM_SLOTS-1:0] caused_step;
-  logic [NUM_SLOTS-1:0] from_head;
+  logic [  STATE_W-1:0]             state              [NUM_SLOTS];
+  logic [  STATE_W-1:0]             prev_state         [NUM_SLOTS];
+  logic [   SLOT_W-1:0]             entry              [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0][SLOT_W-1:0] partner;
+  logic [NUM_SLOTS-1:0]             paired;
+  logic [   SLOT_W-1:0]             prev_head;
+  logic [   SLOT_W-1:0]             prev_count;
+  logic                             prev_valid;
+  logic                             prev_start_good;
+  logic [NUM_SLOTS-1:0]             prev_start_slots;
+  logic                             prev_done_good;
+  logic [NUM_SLOTS-1:0]             prev_done_slots;
+  logic                             prev_acquire_good;
+  logic [NUM_SLOTS-1:0]             prev_acquire_slots;
+  logic                             prev_release_good;
+  logic [NUM_SLOTS-1:0]             prev_release_slots;
+  logic                             prev_bad_request;
+  logic                             prev_release_bad;
+  logic                             prev_acquire_bad;
+  logic                             start_good;
+  logic                             done_good;
+  logic                             acquire_good;
+  logic                             release_good;
+  logic                             release_bad;
+  logic                             acquire_bad;
+  logic                             read_taken;
+  logic                             queue_sound;
+  logic                             bad_request;
+  logic [NUM_SLOTS-1:0]             start_slots;
+  logic [NUM_SLOTS-1:0]             done_slots;
+  logic [NUM_SLOTS-1:0]             acquire_slots;
+  logic [NUM_SLOTS-1:0]             release_slots;
+  logic [NUM_SLOTS-1:0]             legal_step;
+  logic [NUM_SLOTS-1:0]             caused_step;
+  logic [NUM_SLOTS-1:0]             from_head;
+  logic [NUM_SLOTS-1:0]             pair_together;
+  logic [NUM_SLOTS-1:0]             pair_agrees;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -79,20 +100,47 @@ module hx_ftbuf_checker #(
     slot_is = (slot < NUM_SLOTS) && (state[slot] == code);
   endfunction
 
-  assign release_bad = release_valid && !slot_is(release_slot, SLOT_COMPUTE);
-  assign acquire_bad = acquire && !(slot_is(
-      acquire_slot, SLOT_READY
-  ) && queue_count != 0 && entry[0] == acquire_slot);
-  assign bad_request = (fill_start && !slot_is(
+  // The request names exactly the slots of one frame in the given state
+  function automatic logic frame_is(input logic [SLOT_W-1:0] slot, input logic pair,
+                                    input logic [SLOT_W-1:0] slot2, input logic [STATE_W-1:0] code);
+    frame_is = slot_is(slot, code) && (paired[slot] == pair) && (!pair || partner[slot] == slot2);
+  endfunction
+
+  function automatic logic [NUM_SLOTS-1:0] named(input logic [SLOT_W-1:0] slot, input logic pair,
+                                                 input logic [SLOT_W-1:0] slot2);
+    named = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      named[s] = (slot == s) || (pair && slot2 == s);
+    end
+  endfunction
+
+  assign start_good = fill_start && slot_is(
       fill_start_slot, SLOT_FREE
-  )) || (fill_done && !slot_is(
-      fill_done_slot, SLOT_FILL
-  )) || acquire_bad || release_bad || (wr_valid && !slot_is(
+  ) && (!fill_start_pair || (slot_is(
+      fill_start_slot2, SLOT_FREE
+  ) && fill_start_slot2 != fill_start_slot));
+  assign done_good = fill_done && frame_is(
+      fill_done_slot, fill_done_pair, fill_done_slot2, SLOT_FILL
+  );
+  assign acquire_good = acquire && queue_count != 0 && entry[0] == acquire_slot && frame_is(
+      acquire_slot, acquire_pair, acquire_slot2, SLOT_READY
+  );
+  assign release_good = release_valid && frame_is(
+      release_slot, release_pair, release_slot2, SLOT_COMPUTE
+  );
+  assign release_bad = release_valid && !release_good;
+  assign acquire_bad = acquire && !acquire_good;
+  assign bad_request = (fill_start && !start_good) || (fill_done && !done_good) ||
+      acquire_bad || release_bad || (wr_valid && !slot_is(
       wr_slot, SLOT_FILL
   )) || (rd_valid && !slot_is(
       rd_slot, SLOT_COMPUTE
   ));
   assign read_taken = |slot_read;
+  assign start_slots = named(fill_start_slot, fill_start_pair, fill_start_slot2);
+  assign done_slots = named(fill_done_slot, fill_done_pair, fill_done_slot2);
+  assign acquire_slots = named(acquire_slot, acquire_pair, acquire_slot2);
+  assign release_slots = named(release_slot, release_pair, release_slot2);
 
   // State is random until a reset has been seen at two edges, because the
   // first edge of the simulation may not reach the design
@@ -114,27 +162,43 @@ module hx_ftbuf_checker #(
 
   assign inactive = rst || !reset_seen;
 
+  // Own record of the pairs, taken from the accepted fill starts
   always_ff @(posedge clk) begin
-    prev_valid           <= !rst;
-    prev_head            <= entry[0];
-    prev_count           <= queue_count[SLOT_W-1:0];
-    prev_fill_start      <= fill_start;
-    prev_fill_start_slot <= fill_start_slot;
-    prev_fill_done       <= fill_done;
-    prev_fill_done_slot  <= fill_done_slot;
-    prev_acquire         <= acquire;
-    prev_acquire_slot    <= acquire_slot;
-    prev_release         <= release_valid;
-    prev_release_slot    <= release_slot;
-    prev_bad_request     <= bad_request;
-    prev_release_bad     <= release_bad;
-    prev_acquire_bad     <= acquire_bad;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (rst) begin
+        paired[s]  <= 1'b0;
+        partner[s] <= SLOT_W'(s);
+      end else if (start_good && fill_start_slot == s) begin
+        paired[s]  <= fill_start_pair;
+        partner[s] <= fill_start_pair ? fill_start_slot2 : fill_start_slot;
+      end else if (start_good && fill_start_pair && fill_start_slot2 == s) begin
+        paired[s]  <= 1'b1;
+        partner[s] <= fill_start_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prev_valid         <= !rst;
+    prev_head          <= entry[0];
+    prev_count         <= queue_count[SLOT_W-1:0];
+    prev_start_good    <= start_good;
+    prev_start_slots   <= start_slots;
+    prev_done_good     <= done_good;
+    prev_done_slots    <= done_slots;
+    prev_acquire_good  <= acquire_good;
+    prev_acquire_slots <= acquire_slots;
+    prev_release_good  <= release_good;
+    prev_release_slots <= release_slots;
+    prev_bad_request   <= bad_request;
+    prev_release_bad   <= release_bad;
+    prev_acquire_bad   <= acquire_bad;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       prev_state[s] <= state[s];
     end
   end
 
-  // Every step of a slot is a legal one, taken for its own request
+  // Every step of a slot is a legal one, taken for its own frame request
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
       legal_step[s] = (state[s] == prev_state[s]) ||
@@ -143,30 +207,66 @@ module hx_ftbuf_checker #(
           (prev_state[s] == SLOT_READY && state[s] == SLOT_COMPUTE) ||
           (prev_state[s] == SLOT_COMPUTE && state[s] == SLOT_FREE);
       caused_step[s] = (state[s] == prev_state[s]) ||
-          (state[s] == SLOT_FILL && prev_fill_start && prev_fill_start_slot == s) ||
-          (state[s] == SLOT_READY && prev_fill_done && prev_fill_done_slot == s) ||
-          (state[s] == SLOT_COMPUTE && prev_acquire && prev_acquire_slot == s &&
-           prev_head == s) ||
-          (state[s] == SLOT_FREE && prev_release && prev_release_slot == s);
+          (state[s] == SLOT_FILL && prev_start_good && prev_start_slots[s]) ||
+          (state[s] == SLOT_READY && prev_done_good && prev_done_slots[s]) ||
+          (state[s] == SLOT_COMPUTE && prev_acquire_good && prev_acquire_slots[s]) ||
+          (state[s] == SLOT_FREE && prev_release_good && prev_release_slots[s]);
       from_head[s] = !(state[s] == SLOT_COMPUTE && prev_state[s] == SLOT_READY) ||
-          (prev_acquire && prev_acquire_slot == s && prev_head == s && prev_count != 0);
+          (prev_acquire_good && prev_acquire_slots[s] && prev_count != 0 &&
+           (prev_head == s || (paired[prev_head] && partner[prev_head] == s)));
     end
   end
 
-  // The queue holds exactly the READY slots, each once, head first
+  // Both slots of a pair in one state, and the design agreeing on the pairs
   always_comb begin
-    ready_slots = '0;
-    queue_sound = (queue_count <= NUM_SLOTS);
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      ready_slots = ready_slots + (state[s] == SLOT_READY);
+      pair_together[s] = 1'b1;
+      for (int p = 0; p < NUM_SLOTS; p++) begin
+        if (state[s] != SLOT_FREE && paired[s] && partner[s] == p) begin
+          pair_together[s] = (p != s) && paired[p] && (partner[p] == s) && (state[p] == state[s]);
+        end
+      end
+      if (state[s] != SLOT_FREE && paired[s] && partner[s] >= NUM_SLOTS) begin
+        pair_together[s] = 1'b0;
+      end
+      pair_agrees[s] = (state[s] == SLOT_FREE) ||
+          (design_paired[s] == paired[s] &&
+           (!paired[s] || design_partner[s*SLOT_W+:SLOT_W] == partner[s]));
+    end
+  end
+
+  // The queue holds exactly the READY frames, each once by its first slot,
+  // head first
+  logic [NUM_SLOTS-1:0] queued;
+  logic [NUM_SLOTS-1:0] partner_queued;
+
+  always_comb begin
+    queue_sound = (queue_count <= NUM_SLOTS);
+    queued = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
       if (s < queue_count) begin
-        queue_sound = queue_sound && (entry[s] < NUM_SLOTS) && (state[entry[s]] == SLOT_READY);
+        queue_sound = queue_sound && (entry[s] < NUM_SLOTS);
+        for (int p = 0; p < NUM_SLOTS; p++) begin
+          if (entry[s] == p) begin
+            queued[p] = 1'b1;
+          end
+        end
         for (int u = 0; u < s; u++) begin
           queue_sound = queue_sound && (entry[u] != entry[s]);
         end
       end
     end
-    queue_sound = queue_sound && (ready_slots == queue_count);
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      partner_queued[s] = 1'b0;
+      for (int p = 0; p < NUM_SLOTS; p++) begin
+        if (state[s] != SLOT_FREE && paired[s] && partner[s] == p && queued[p]) begin
+          partner_queued[s] = 1'b1;
+        end
+      end
+      queue_sound = queue_sound &&
+          ((state[s] == SLOT_READY) == (queued[s] || partner_queued[s])) &&
+          !(queued[s] && partner_queued[s]);
+    end
   end
 
 `ifdef FORMAL
@@ -181,6 +281,8 @@ module hx_ftbuf_checker #(
         assert (!slot_read[s] || state[s] == SLOT_COMPUTE);
       end
       f_queue_sound : assert (queue_sound);
+      f_pair_together : assert (&pair_together);
+      f_pair_agrees : assert (&pair_agrees);
       if (prev_valid) begin
         f_legal_step : assert (&legal_step);
         f_caused_step : assert (&caused_step);
@@ -219,9 +321,17 @@ module hx_ftbuf_checker #(
     else $error("slot %0d entered COMPUTE out of order", s);
   end
 
+  a_pair_together :
+  assert property (@(posedge clk) disable iff (inactive) &pair_together)
+  else $error("slots of one frame in different states");
+
+  a_pair_agrees :
+  assert property (@(posedge clk) disable iff (inactive) &pair_agrees)
+  else $error("slot pairs of the design disagree with the fill starts");
+
   a_no_double_release :
   assert property (@(posedge clk) disable iff (inactive) release_bad |=> access_error)
-  else $error("release of a slot outside COMPUTE not flagged");
+  else $error("release that is not one whole COMPUTE frame not flagged");
 
   a_acquire_ready :
   assert property (@(posedge clk) disable iff (inactive) acquire_bad |=> access_error)
@@ -250,6 +360,10 @@ module hx_ftbuf_checker #(
   cover property (@(posedge clk) disable iff (inactive) acquire && !bad_request);
   c_release :
   cover property (@(posedge clk) disable iff (inactive) release_valid && !bad_request);
+  c_release_pair :
+  cover property (@(posedge clk) disable iff (inactive) release_good && release_pair);
+  c_acquire_pair :
+  cover property (@(posedge clk) disable iff (inactive) acquire_good && acquire_pair);
   c_refused :
   cover property (@(posedge clk) disable iff (inactive) bad_request);
 

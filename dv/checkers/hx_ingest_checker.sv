@@ -14,6 +14,8 @@ module hx_ingest_checker #(
     input logic                             decide,
     input logic                             fill_start,
     input logic [           `HX_SLOT_W-1:0] fill_start_slot,
+    input logic                             fill_start_pair,
+    input logic [           `HX_SLOT_W-1:0] fill_start_slot2,
     input logic [        `HX_NUM_SLOTS-1:0] slot_free,
     input logic [                      1:0] entry_valid,
     input logic [              `HX_T_W-1:0] entry_t0,
@@ -26,6 +28,10 @@ module hx_ingest_checker #(
     input logic                             tok_stop,
     input logic [              `HX_T_W-1:0] tok_t,
     input logic [          `HX_GROUP_W-1:0] tok_group,
+    input logic [            `HX_CFG_W-1:0] tok_cfg,
+    input logic                             tok_epoch,
+    input logic                             commit_pending,
+    input logic                             commit_done,
     input logic [`HX_EV_FRAME_INCOMPLETE:0] events
 );
 
@@ -69,6 +75,18 @@ module hx_ingest_checker #(
   assert property (@(posedge clk) disable iff (inactive) fill_start |-> slot_free[fill_start_slot])
   else $error("frame opened on a slot that is not FREE");
 
+  // An 8-bit frame opens on two distinct FREE slots
+  a_fill_pair_free :
+  assert property (@(posedge clk) disable iff (inactive)
+      fill_start && fill_start_pair |-> slot_free[fill_start_slot2] &&
+      fill_start_slot2 != fill_start_slot)
+  else $error("8-bit frame opened without two FREE slots");
+
+  // A commit ends in the cycle after its first token leaves
+  a_done_not_pending :
+  assert property (@(posedge clk) disable iff (inactive) commit_done |-> !commit_pending)
+  else $error("commit done while still pending");
+
   // Two window entries never hold one key
   a_keys_distinct :
   assert property (@(posedge clk) disable iff (inactive)
@@ -89,6 +107,8 @@ module hx_ingest_checker #(
   logic                   last_valid;
   logic [    `HX_T_W-1:0] last_t;
   logic [`HX_GROUP_W-1:0] last_group;
+  logic [  `HX_CFG_W-1:0] last_cfg;
+  logic                   last_epoch;
   logic [    `HX_T_W-1:0] difference;
   logic                   key_later;
 
@@ -103,6 +123,8 @@ module hx_ingest_checker #(
       last_valid <= !tok_stop;
       last_t     <= tok_t;
       last_group <= tok_group;
+      last_cfg   <= tok_cfg;
+      last_epoch <= tok_epoch;
     end
   end
 
@@ -110,6 +132,17 @@ module hx_ingest_checker #(
   assert property (@(posedge clk) disable iff (inactive)
       tok_valid && tok_ready && !tok_stop && last_valid |-> key_later)
   else $error("token key %0d/%0d not later than the previous one", tok_t, tok_group);
+
+  // Tokens of one epoch carry one configuration
+  a_epoch_cfg :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && tok_ready && !tok_stop && last_valid && tok_epoch == last_epoch |->
+      tok_cfg == last_cfg)
+  else $error("configuration changed within one epoch");
+
+  c_epoch_change :
+  cover property (@(posedge clk) disable iff (inactive)
+      tok_valid && tok_ready && !tok_stop && last_valid && tok_epoch != last_epoch);
 
   c_window_full :
   cover property (@(posedge clk) disable iff (inactive) entry_valid == 2'b11);

@@ -1,11 +1,11 @@
-# Slot ownership of hx_ftbuf with one-bit words, proved by k-induction.
+# Slot and pair ownership of hx_ftbuf with one-bit words, proved by k-induction.
 # Paths are relative to the repository root, where make formal runs sby
 [options]
 mode prove
-depth 8
+depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL -DHX_BUILD_SMALL -I. hx_ram_macro.v hx_ram_sp.v hx_ftbuf.v hx_ftbuf_checker.sv hx_ftbuf_formal.sv --top hx_ftbuf_formal

@@ -1,12 +1,13 @@
 # ============================================================================
 # ingest_ref.py : reference model of the ingest rules for unit tests
 # ============================================================================
-"""Packet outcomes, frame window, anchor and tokens of the input path.
+"""Packet outcomes, frame window, anchor, commit time and tokens of the input path.
 
 The model takes whole packets with the cycle at which each was sent, and
 applies the close timeout at packet granularity. Tests keep every packet well
 clear of a timeout instant, because the unit's own pipeline latency is not part
-of the rules.
+of the rules. A commit is applied between two packets, so tests commit once
+every packet sent before it has been decided.
 """
 
 import re
@@ -115,26 +116,56 @@ class Packet:
 # ----------------------------------------------------------------------------
 # Model
 # ----------------------------------------------------------------------------
+def t_at_or_after(t, t0):
+    return t == t0 or t_later(t, t0)
+
+
+class Config:
+    """One set of shadowed values: mode, width, interval, groups and enables."""
+
+    def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None):
+        self.groups = groups
+        self.wide = wide
+        self.mode = mode
+        self.interval = interval
+        self.enabled = set(range(num_ant)) if ant_enable is None else {
+            a for a in range(num_ant) if (ant_enable >> a) & 1}
+        self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) | (interval << D["HX_CFG_INTERVAL_LSB"]) |
+                    (wide << D["HX_CFG_WIDTH_LSB"]) | (mode << D["HX_CFG_MODE_LSB"]))
+
+    @property
+    def enable_mask(self):
+        return sum(1 << a for a in self.enabled)
+
+    @property
+    def slots(self):
+        return 2 if self.wide else 1
+
+    @property
+    def beats(self):
+        return D["HX_PAYLOAD8_BEATS"] if self.wide else D["HX_PAYLOAD4_BEATS"]
+
+    @property
+    def length(self):
+        return D["HX_PAYLOAD8_BYTES"] if self.wide else D["HX_PAYLOAD4_BYTES"]
+
+
 class Entry:
-    def __init__(self, key, dropped, cycle, cfg):
+    def __init__(self, key, dropped, cycle, config, epoch):
         self.key = key
         self.dropped = dropped
         self.closed = False
         self.bitmap = set()
         self.opened = cycle
-        self.cfg = cfg
+        self.config = config
+        self.epoch = epoch
 
 
 class IngestRef:
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
                  close_timeout=24576, ahead_limit=4, quorum=2, num_slots=None):
         self.num_ant = num_ant
-        self.groups = groups
-        self.wide = wide
-        self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) | (interval << D["HX_CFG_INTERVAL_LSB"]) |
-                    (wide << D["HX_CFG_WIDTH_LSB"]) | (mode << D["HX_CFG_MODE_LSB"]))
-        self.enabled = set(range(num_ant)) if ant_enable is None else {
-            a for a in range(num_ant) if (ant_enable >> a) & 1}
+        self.shadow = Config(num_ant, groups, wide, mode, interval, ant_enable)
         self.close_timeout = close_timeout
         self.ahead_limit = ahead_limit
         self.quorum = quorum
@@ -147,12 +178,58 @@ class IngestRef:
         self.tokens = []
         self.events = Counter()
         self.frame_data = {}
+        self.frame_wide = {}
         self.outcomes = []
         self.last_accepted = None
+        # Configuration on both sides of the commit time
+        reset = Config(num_ant)
+        self.low = reset
+        self.high = reset
+        self.epoch_low = 0
+        self.epoch_high = 0
+        self.commit_t = None
+        self.pending = False
+        self.commits_done = 0
+        self.active = reset
+
+    # Configuration
+    @property
+    def cfg(self):
+        return self.shadow.cfg
 
     @property
     def enable_mask(self):
-        return sum(1 << a for a in self.enabled)
+        return self.shadow.enable_mask
+
+    def set_shadow(self, **kw):
+        self.shadow = Config(self.num_ant, **kw)
+        return self.shadow
+
+    def config_of(self, t):
+        """Configuration and epoch of the frames at t."""
+        if self.commit_t is not None and t_at_or_after(t, self.commit_t):
+            return self.high, self.epoch_high
+        return self.low, self.epoch_low
+
+    def commit(self):
+        """COMMIT accepted by hx_csr; ignored while stopped or pending."""
+        if not self.running or self.pending:
+            return None
+        if self.anchor is None:
+            self.low = self.high = self.shadow
+            self.epoch_high ^= 1
+            self.epoch_low = self.epoch_high
+            self.commit_t = None
+            self.commits_done += 1
+            self.active = self.shadow
+            return None
+        m = max(self.high.interval, self.shadow.interval)
+        self.commit_t = (((self.anchor >> m) + 1) << m) % T_MOD
+        self.low, self.epoch_low = self.high, self.epoch_high
+        self.high = self.shadow
+        self.epoch_high ^= 1
+        self.pending = True
+        return self.commit_t
 
     # Control
     def start(self):
@@ -160,6 +237,12 @@ class IngestRef:
         self.hwm = None
         self.anchor = None
         self.candidate = None
+        self.low = self.high = self.shadow
+        self.epoch_high ^= 1
+        self.epoch_low = self.epoch_high
+        self.commit_t = None
+        self.pending = False
+        self.active = self.shadow
 
     def stop(self, cycle=None):
         # A stop closes the frames at once, so a packet still arriving is late
@@ -172,11 +255,16 @@ class IngestRef:
             self.events["LATE"] += 1
             self.outcomes[-1] = "LATE"
         self.last_accepted = None
+        self.pending = False
         for entry in self.window:
             entry.closed = True
         self.retire()
         self.tokens.append({"stop": 1})
         self.running = False
+
+    def reset(self):
+        self.__init__(self.num_ant, close_timeout=self.close_timeout,
+                      ahead_limit=self.ahead_limit, quorum=self.quorum)
 
     def release(self, count=1):
         self.free_slots += count
@@ -197,10 +285,14 @@ class IngestRef:
                 continue
             mask = sum(1 << a for a in entry.bitmap)
             self.tokens.append({"stop": 0, "t": entry.key[0], "group": entry.key[1],
-                                "mask": mask, "cfg": entry.cfg})
+                                "mask": mask, "cfg": entry.config.cfg, "epoch": entry.epoch})
             self.events["FRAME_ACCEPTED"] += 1
-            if not self.enabled <= entry.bitmap:
+            if not entry.config.enabled <= entry.bitmap:
                 self.events["FRAME_INCOMPLETE"] += 1
+            self.active = entry.config
+            if self.pending and entry.epoch == self.epoch_high:
+                self.pending = False
+                self.commits_done += 1
 
     # Packets
     def packet(self, packet, cycle):
@@ -220,22 +312,22 @@ class IngestRef:
             return "BAD_MAGIC"
         if field(word, D["HX_IN_VERSION_LSB"], D["HX_IN_VERSION_W"]) != D["HX_IN_VERSION"]:
             return "BAD_VERSION"
-        if field(word, D["HX_IN_WIDTH_LSB"], D["HX_IN_WIDTH_W"]) != self.wide:
+        t = field(word, D["HX_IN_T_LSB"], D["HX_IN_T_W"])
+        config, epoch = self.config_of(t)
+        if field(word, D["HX_IN_WIDTH_LSB"], D["HX_IN_WIDTH_W"]) != config.wide:
             return "BAD_WIDTH"
         ant = field(word, D["HX_IN_ANT_LSB"], D["HX_IN_ANT_W"])
-        if ant >= self.num_ant or ant not in self.enabled:
+        if ant >= self.num_ant or ant not in config.enabled:
             return "BAD_ANTENNA"
         group = field(word, D["HX_IN_GROUP_LSB"], D["HX_IN_GROUP_W"])
-        if group >= self.groups:
+        if group >= config.groups:
             return "BAD_GROUP"
-        length = D["HX_PAYLOAD8_BYTES"] if self.wide else D["HX_PAYLOAD4_BYTES"]
-        if field(word, D["HX_IN_LENGTH_LSB"], D["HX_IN_LENGTH_W"]) != length:
+        if field(word, D["HX_IN_LENGTH_LSB"], D["HX_IN_LENGTH_W"]) != config.length:
             return "BAD_LENGTH"
         if header_keep != KEEP_ALL:
             return "BAD_KEEP"
         if header_last:
             return "TRUNCATED"
-        t = field(word, D["HX_IN_T_LSB"], D["HX_IN_T_W"])
         key = (t, group)
 
         # Frame checks
@@ -259,12 +351,12 @@ class IngestRef:
                 self.retire()
             if self.anchor is None or t_later(t, self.anchor):
                 self.anchor = t
-            dropped = self.free_slots == 0
+            dropped = self.free_slots < config.slots
             if dropped:
                 self.events["FRAME_DROPPED"] += 1
             else:
-                self.free_slots -= 1
-            entry = Entry(key, dropped, cycle, self.cfg)
+                self.free_slots -= config.slots
+            entry = Entry(key, dropped, cycle, config, epoch)
             position = len([e for e in self.window if key_later(key, e.key)])
             self.window.insert(position, entry)
             if dropped:
@@ -273,7 +365,7 @@ class IngestRef:
         # Payload checks, with beat i at cycle + 1 + i. A frame that times out
         # under the packet makes it late from its next beat on.
         beats = packet.beats[1:]
-        expected = D["HX_PAYLOAD8_BEATS"] if self.wide else D["HX_PAYLOAD4_BEATS"]
+        expected = entry.config.beats
         close_at = entry.opened + self.close_timeout
         for index, (data, keep, last) in enumerate(beats):
             if cycle + 1 + index >= close_at:
@@ -288,8 +380,9 @@ class IngestRef:
                 break
         entry.bitmap.add(ant)
         self.frame_data.setdefault(key, {})[ant] = b"".join(b[0] for b in beats)
+        self.frame_wide[key] = entry.config.wide
         self.last_accepted = {"entry": entry, "ant": ant, "end": cycle + len(packet.beats)}
-        if self.enabled <= entry.bitmap:
+        if entry.config.enabled <= entry.bitmap:
             entry.closed = True
         return "PKT_ACCEPTED"
 
@@ -309,9 +402,18 @@ class IngestRef:
 
     # Frame buffer words
     @staticmethod
-    def slot_word(payload, ch, chunk):
-        """256-bit word of one antenna, channel and chunk, as an integer."""
-        beat = ch * D["HX_BEATS4_PER_CH"] + chunk // 2
+    def slot_word(payload, ch, chunk, wide=0, second=0):
+        """256-bit word of one antenna, channel and slot chunk, as an integer.
+
+        At 8 bits, 8-bit chunk k = 16 * second + chunk holds times 8k to 8k+7
+        and comes from payload beat 16 * ch + k / 2.
+        """
         half = D["HX_FTBUF_WORD_W"] // 8
-        start = beat * BEAT_BYTES + (chunk % 2) * half
+        if wide:
+            k = D["HX_CHUNKS_PER_CH"] * second + chunk
+            beat = ch * D["HX_BEATS8_PER_CH"] + k // 2
+            start = beat * BEAT_BYTES + (k % 2) * half
+        else:
+            beat = ch * D["HX_BEATS4_PER_CH"] + chunk // 2
+            start = beat * BEAT_BYTES + (chunk % 2) * half
         return int.from_bytes(payload[start:start + half], "little")

@@ -8,7 +8,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from ingest_ref import D
 
@@ -77,6 +77,8 @@ class Tb:
         for name in REQUESTS:
             getattr(dut, name).value = 0
         for name in ("fill_start_slot", "fill_done_slot", "acquire_slot", "release_slot",
+                     "fill_start_pair", "fill_done_pair", "acquire_pair", "release_pair",
+                     "fill_start_slot2", "fill_done_slot2", "acquire_slot2", "release_slot2",
                      "wr_slot", "wr_ant", "wr_ch", "wr_pair", "wr_data", "rd_slot", "rd_quad",
                      "rd_ch", "rd_chunk"):
             getattr(dut, name).value = 0
@@ -117,27 +119,35 @@ class Tb:
         word = self.dut.slot_state.value.to_unsigned()
         return [(word >> (s * STATE_W)) & ((1 << STATE_W) - 1) for s in range(NUM_SLOTS)]
 
-    async def pulse(self, name, slot):
+    def drive(self, name, slot, pair=0, slot2=0):
+        prefix = name.replace("_valid", "")
         getattr(self.dut, name).value = 1
-        getattr(self.dut, name.replace("_valid", "") + "_slot").value = slot
+        getattr(self.dut, prefix + "_slot").value = slot
+        getattr(self.dut, prefix + "_pair").value = pair
+        getattr(self.dut, prefix + "_slot2").value = slot2
+
+    async def pulse(self, name, slot, pair=0, slot2=0):
+        self.drive(name, slot, pair, slot2)
         await RisingEdge(self.dut.clk)
         getattr(self.dut, name).value = 0
         await RisingEdge(self.dut.clk)
 
-    async def expect_error(self, name, slot):
+    async def expect_error(self, name, slot, pair=0, slot2=0):
         before = len(self.errors)
         states = self.states()
-        await self.pulse(name, slot)
+        await self.pulse(name, slot, pair, slot2)
         await ClockCycles(self.dut.clk, 1)
         assert len(self.errors) == before + 1, f"{name} of slot {slot} not flagged"
         assert self.states() == states, f"{name} of slot {slot} changed the states"
 
-    async def expect_ok(self, name, slot, new_state):
+    async def expect_ok(self, name, slot, new_state, pair=0, slot2=0):
         before = len(self.errors)
-        await self.pulse(name, slot)
+        await self.pulse(name, slot, pair, slot2)
         await ClockCycles(self.dut.clk, 1)
         assert len(self.errors) == before, f"{name} of slot {slot} flagged"
         assert self.states()[slot] == new_state, f"{name} of slot {slot}: {self.states()}"
+        if pair:
+            assert self.states()[slot2] == new_state, f"{name} of slot {slot2}: {self.states()}"
 
     def word(self, slot, ant, ch, chunk, salt=0):
         return random.Random(hash((slot, ant, ch, chunk, salt))).getrandbits(WORD_W)
@@ -327,7 +337,6 @@ async def test_full_rate(dut):
     assert tb.errors == []
 
 
-
 @cocotb.test()
 async def test_reset_under_reads(dut):
     """Reset while a slot is read and another filled: all FREE, no read data after."""
@@ -361,3 +370,198 @@ async def test_reset_under_reads(dut):
     await ClockCycles(dut.clk, 4)
     assert tb.states()[1] == FILL and int(dut.ready_valid.value) == 0
     assert tb.read_log == []
+
+
+@cocotb.test()
+async def test_pair_ownership(dut):
+    """An 8-bit frame owns two slots that move together and are named together."""
+    tb = Tb(dut, watchdog_cycles=200_000)
+    await tb.reset()
+
+    # Fill start: two distinct FREE slots
+    await tb.expect_error("fill_start", 2, pair=1, slot2=2)
+    await tb.expect_error("fill_start", 2, pair=1, slot2=NUM_SLOTS)
+    await tb.expect_ok("fill_start", 1, FILL, pair=1, slot2=4)
+    await tb.expect_error("fill_start", 2, pair=1, slot2=4)
+    await tb.expect_ok("fill_start", 0, FILL)
+    assert tb.states() == [FILL, FILL, FREE, FREE, FILL, FREE]
+
+    # Both halves written, the second slot with another salt
+    await tb.fill(1, salt=7)
+    await tb.fill(4, salt=8)
+
+    # Fill done must name the whole frame
+    await tb.expect_error("fill_done", 1)
+    await tb.expect_error("fill_done", 4)
+    await tb.expect_error("fill_done", 1, pair=1, slot2=0)
+    await tb.expect_error("fill_done", 0, pair=1, slot2=1)
+    await tb.expect_ok("fill_done", 1, READY, pair=1, slot2=4)
+    await tb.expect_ok("fill_done", 0, READY)
+    assert int(dut.ready_valid.value) == 1
+    assert dut.ready_head.value.to_unsigned() == 1
+    assert int(dut.ready_pair.value) == 1 and dut.ready_head2.value.to_unsigned() == 4
+
+    # Acquire: the oldest frame with both its slots
+    await tb.expect_error("acquire", 0)
+    await tb.expect_error("acquire", 1)
+    await tb.expect_error("acquire", 4, pair=1, slot2=1)
+    await tb.expect_error("acquire", 1, pair=1, slot2=0)
+    await tb.expect_ok("acquire", 1, COMPUTE, pair=1, slot2=4)
+    assert dut.ready_head.value.to_unsigned() == 0 and int(dut.ready_pair.value) == 0
+
+    # Reads of both slots return their own words
+    for step in tb.read_steps(1)[:64] + tb.read_steps(4)[-64:]:
+        tb.drive_read(*step)
+        await RisingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    tb.check_reads({1: 7, 4: 8})
+
+    # Release: never one slot alone
+    await tb.expect_error("release_valid", 1)
+    await tb.expect_error("release_valid", 4)
+    await tb.expect_error("release_valid", 1, pair=1, slot2=0)
+    await tb.expect_ok("release_valid", 4, FREE, pair=1, slot2=1)
+    assert tb.states() == [READY, FREE, FREE, FREE, FREE, FREE]
+
+    # Three pairs fill the buffer, then a slot is reused as a single frame
+    await tb.expect_ok("acquire", 0, COMPUTE)
+    await tb.expect_ok("fill_start", 2, FILL, pair=1, slot2=5)
+    await tb.expect_ok("fill_start", 3, FILL, pair=1, slot2=1)
+    await tb.expect_error("fill_start", 4, pair=1, slot2=0)
+    await tb.expect_ok("release_valid", 0, FREE)
+    await tb.expect_ok("fill_start", 4, FILL, pair=1, slot2=0)
+    assert tb.states() == [FILL] * NUM_SLOTS
+    assert int(dut.slot_free.value) == 0
+    await tb.expect_error("fill_start", 0)
+    for slot, slot2 in ((3, 1), (4, 0), (2, 5)):
+        await tb.expect_ok("fill_done", slot, READY, pair=1, slot2=slot2)
+    for slot, slot2 in ((3, 1), (4, 0), (2, 5)):
+        assert dut.ready_head.value.to_unsigned() == slot
+        await tb.expect_ok("acquire", slot, COMPUTE, pair=1, slot2=slot2)
+    for slot, slot2 in ((4, 0), (1, 3), (2, 5)):
+        await tb.expect_ok("release_valid", slot, FREE, pair=1, slot2=slot2)
+    await tb.expect_ok("fill_start", 0, FILL)
+    await tb.expect_error("release_valid", 0)
+    assert tb.states() == [FILL] + [FREE] * (NUM_SLOTS - 1)
+
+
+class OwnerModel:
+    """Slot owners, pairs and the READY queue as the specification states them."""
+
+    def __init__(self):
+        self.state = [FREE] * NUM_SLOTS
+        self.partner = [None] * NUM_SLOTS
+        self.queue = []
+
+    def frame_is(self, slot, pair, slot2, code):
+        if slot >= NUM_SLOTS or self.state[slot] != code:
+            return False
+        if pair:
+            return self.partner[slot] == slot2
+        return self.partner[slot] is None
+
+    def slots(self, slot, pair, slot2):
+        return [slot, slot2] if pair else [slot]
+
+    def step(self, requests):
+        """Apply one cycle of requests; return whether any was refused."""
+        refused = False
+        old = list(self.state)
+        new = list(self.state)
+        for name, (slot, pair, slot2) in requests.items():
+            if name == "fill_start":
+                good = (slot < NUM_SLOTS and old[slot] == FREE and
+                        (not pair or (slot2 < NUM_SLOTS and slot2 != slot and old[slot2] == FREE)))
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = FILL
+                    self.partner[slot] = slot2 if pair else None
+                    if pair:
+                        self.partner[slot2] = slot
+            elif name == "fill_done":
+                good = self.frame_is(slot, pair, slot2, FILL)
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = READY
+            elif name == "acquire":
+                good = (bool(self.queue) and self.queue[0] == slot and
+                        self.frame_is(slot, pair, slot2, READY))
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = COMPUTE
+            else:
+                good = self.frame_is(slot, pair, slot2, COMPUTE)
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = FREE
+            refused |= not good
+            requests[name] = (slot, pair, slot2, good)
+        if requests.get("acquire", (0, 0, 0, False))[3]:
+            self.queue.pop(0)
+        if requests.get("fill_done", (0, 0, 0, False))[3]:
+            self.queue.append(requests["fill_done"][0])
+        self.state = new
+        return refused
+
+
+@cocotb.test()
+async def test_random_ownership(dut):
+    """Random single and paired requests against an ownership model, cycle by cycle."""
+    tb = Tb(dut, watchdog_cycles=50_000)
+    await tb.reset()
+    model = OwnerModel()
+    rng = tb.rng
+    names = ("fill_start", "fill_done", "acquire", "release_valid")
+    states_of = {"fill_start": FREE, "fill_done": FILL, "acquire": READY,
+                 "release_valid": COMPUTE}
+    refusals = 0
+    paired_steps = 0
+    for cycle in range(6000):
+        requests = {}
+        for name in names:
+            if rng.random() >= 0.3:
+                continue
+            candidates = [s for s in range(NUM_SLOTS) if model.state[s] == states_of[name]]
+            if name == "acquire" and model.queue and rng.random() < 0.8:
+                candidates = [model.queue[0]]
+            if candidates and rng.random() < 0.85:
+                slot = rng.choice(candidates)
+                if name == "fill_start":
+                    pair = int(rng.random() < 0.5)
+                    others = [s for s in candidates if s != slot]
+                    slot2 = rng.choice(others) if others else rng.randrange(NUM_SLOTS + 2)
+                else:
+                    pair = int(model.partner[slot] is not None)
+                    slot2 = model.partner[slot] if pair else rng.randrange(NUM_SLOTS)
+                    if rng.random() < 0.1:
+                        pair ^= 1
+            else:
+                slot = rng.randrange(NUM_SLOTS + 2)
+                pair = rng.randrange(2)
+                slot2 = rng.randrange(NUM_SLOTS + 2)
+            requests[name] = (slot, pair, slot2)
+        await FallingEdge(dut.clk)
+        for name in names:
+            if name in requests:
+                tb.drive(name, *requests[name])
+            else:
+                getattr(dut, name).value = 0
+        await RisingEdge(dut.clk)
+        refused = model.step(requests)
+        refusals += refused
+        paired_steps += sum(1 for value in requests.values() if value[1] and value[3])
+        await ReadOnly()
+        assert tb.states() == model.state, f"cycle {cycle}: {tb.states()} != {model.state}"
+        assert int(dut.access_error.value) == int(refused), f"cycle {cycle}: access_error"
+        assert int(dut.ready_valid.value) == int(bool(model.queue))
+        if model.queue:
+            head = model.queue[0]
+            assert dut.ready_head.value.to_unsigned() == head
+            assert int(dut.ready_pair.value) == int(model.partner[head] is not None)
+            if model.partner[head] is not None:
+                assert dut.ready_head2.value.to_unsigned() == model.partner[head]
+    await FallingEdge(dut.clk)
+    for name in names:
+        getattr(dut, name).value = 0
+    assert refusals > 100 and paired_steps > 500, (refusals, paired_steps)

@@ -9,7 +9,7 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
@@ -19,6 +19,7 @@ HARNESS_SOURCES = [
     "rtl/hx_ram_macro.v",
     "rtl/hx_ram_sp.v",
     "rtl/hx_ingest_window.v",
+    "rtl/hx_ingest_config.v",
     "rtl/hx_ingest.v",
     "rtl/hx_ftbuf.v",
     "dv/tests/hx_input_harness.v",
@@ -75,7 +76,7 @@ def value(signal):
 class Tb:
     def __init__(self, dut, watchdog_cycles=200_000, seed_offset=0, use_source=True):
         self.dut = dut
-        self.num_ant = len(dut.ant_enable)
+        self.num_ant = len(dut.ant_enable_shadow)
         self.rng = random.Random(int(os.environ.get("HX_SEED", "1")) + seed_offset)
         self.cycle = 0
         self.in_reset = True
@@ -89,6 +90,8 @@ class Tb:
         self.tok_ready_high = True
         self.model = None
         self.read_checks = 0
+        self.commit_done = 0
+        self.pending_seen = 0
 
         # Reset from time zero, before any checker samples the random state
         dut.rst.value = 1
@@ -113,8 +116,11 @@ class Tb:
         dut = self.dut
         dut.run_start.value = 0
         dut.run_stop.value = 0
+        dut.commit.value = 0
         dut.acquire.value = 0
         dut.acquire_slot.value = 0
+        dut.acquire_pair.value = 0
+        dut.acquire_slot2.value = 0
         dut.rd_valid.value = 0
         dut.rd_slot.value = 0
         dut.rd_quad.value = 0
@@ -122,14 +128,16 @@ class Tb:
         dut.rd_chunk.value = 0
         dut.release_valid.value = 0
         dut.release_slot.value = 0
+        dut.release_pair.value = 0
+        dut.release_slot2.value = 0
         dut.m_tok_ready.value = 1
 
     def configure(self, **kw):
         """New model and matching control inputs."""
         self.model = IngestRef(self.num_ant, **kw)
         dut = self.dut
-        dut.cfg.value = self.model.cfg
-        dut.ant_enable.value = self.model.enable_mask
+        dut.cfg_shadow.value = self.model.cfg
+        dut.ant_enable_shadow.value = self.model.enable_mask
         dut.close_timeout.value = self.model.close_timeout
         dut.ahead_limit.value = self.model.ahead_limit
         dut.quorum.value = self.model.quorum
@@ -174,12 +182,20 @@ class Tb:
                     self.events[EVENT_NAMES[index]] += 1
             if int(dut.access_error.value):
                 self.failures.append(f"cycle {self.cycle}: frame buffer access error")
+            self.commit_done += int(dut.commit_done.value)
+            self.pending_seen += int(dut.commit_pending.value)
             if int(dut.m_tok_valid.value) and int(dut.m_tok_ready.value):
                 token = {"stop": int(dut.m_tok_stop.value)}
                 if not token["stop"]:
                     token.update(t=value(dut.m_tok_t), group=value(dut.m_tok_group),
-                                 mask=value(dut.m_tok_mask), cfg=value(dut.m_tok_cfg))
-                    self.compute_queue.append((token, value(dut.m_tok_slot)))
+                                 mask=value(dut.m_tok_mask), cfg=value(dut.m_tok_cfg),
+                                 epoch=int(dut.m_tok_epoch.value))
+                    slots = (value(dut.m_tok_slot), value(dut.m_tok_slot2))
+                    wide = (token["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1
+                    if (slots[0] != slots[1]) != bool(wide):
+                        self.failures.append(f"cycle {self.cycle}: token slots {slots} "
+                                             f"at width {wide}")
+                    self.compute_queue.append((token, slots))
                 self.tokens.append(token)
             if int(dut.rd_data_valid.value):
                 self._check_read(value(dut.rd_data))
@@ -189,55 +205,65 @@ class Tb:
             await RisingEdge(self.dut.clk)
             self.dut.m_tok_ready.value = 1 if self.tok_ready_high else 0
 
-    # Compute side: acquire each token's slot, read every word, release
+    # Compute side: acquire each token's slots, read every word, release
     async def _compute(self):
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
             if not self.compute_enabled or not self.compute_queue or self.in_reset:
                 continue
-            token, slot = self.compute_queue.pop(0)
+            token, (slot, slot2) = self.compute_queue.pop(0)
+            wide = (token["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1
             self.compute_busy = True
             dut.acquire.value = 1
             dut.acquire_slot.value = slot
+            dut.acquire_pair.value = wide
+            dut.acquire_slot2.value = slot2
             await RisingEdge(dut.clk)
             dut.acquire.value = 0
-            expected = self.model.frame_data.get((token["t"], token["group"]), {})
-            for quad in range(self.num_ant // QUADS_PER_ANT):
-                for ch in range(D["HX_CH_PER_FRAME"]):
-                    for chunk in range(D["HX_CHUNKS_PER_CH"]):
-                        dut.rd_valid.value = 1
-                        dut.rd_slot.value = slot
-                        dut.rd_quad.value = quad
-                        dut.rd_ch.value = ch
-                        dut.rd_chunk.value = chunk
-                        self.reads.append((token, quad, ch, chunk, expected))
-                        await RisingEdge(dut.clk)
+            key = (token["t"], token["group"])
+            expected = self.model.frame_data.get(key, {})
+            halves = ((slot, 0), (slot2, 1)) if wide else ((slot, 0),)
+            for read_slot, second in halves:
+                for quad in range(self.num_ant // QUADS_PER_ANT):
+                    for ch in range(D["HX_CH_PER_FRAME"]):
+                        for chunk in range(D["HX_CHUNKS_PER_CH"]):
+                            dut.rd_valid.value = 1
+                            dut.rd_slot.value = read_slot
+                            dut.rd_quad.value = quad
+                            dut.rd_ch.value = ch
+                            dut.rd_chunk.value = chunk
+                            self.reads.append((token, quad, ch, chunk, expected, wide, second))
+                            await RisingEdge(dut.clk)
             dut.rd_valid.value = 0
             await ClockCycles(dut.clk, D["HX_FTBUF_RD_LATENCY"] + 1)
             dut.release_valid.value = 1
             dut.release_slot.value = slot
+            dut.release_pair.value = wide
+            dut.release_slot2.value = slot2
             await RisingEdge(dut.clk)
             dut.release_valid.value = 0
-            self.model.release()
+            self.model.release(2 if wide else 1)
             self.compute_busy = False
 
     def _check_read(self, data):
         if not self.reads:
             self.failures.append(f"cycle {self.cycle}: read data without a read")
             return
-        token, quad, ch, chunk, expected = self.reads.pop(0)
+        token, quad, ch, chunk, expected, wide, second = self.reads.pop(0)
         for lane in range(QUADS_PER_ANT):
             ant = quad * QUADS_PER_ANT + lane
             if not (token["mask"] >> ant) & 1:
                 continue
             got = (data >> (lane * WORD_W)) & WORD_MASK
-            want = IngestRef.slot_word(expected[ant], ch, chunk) if ant in expected else None
+            want = None
+            if ant in expected:
+                want = IngestRef.slot_word(expected[ant], ch, chunk, wide, second)
             self.read_checks += 1
             if got != want:
                 self.failures.append(
-                    f"frame {token['t']}/{token['group']} ant {ant} ch {ch} chunk {chunk}: "
-                    f"word {got:#x} expected {want if want is None else hex(want)}")
+                    f"frame {token['t']}/{token['group']} ant {ant} ch {ch} chunk {chunk} "
+                    f"half {second}: word {got:#x} expected {want if want is None else hex(want)}")
 
     # Stimulus
     async def start(self):
@@ -257,11 +283,37 @@ class Tb:
         self.model.stop()
         await ClockCycles(self.dut.clk, settle)
 
-    def payload(self):
-        return bytes(self.rng.getrandbits(8) for _ in range(PAYLOAD_BYTES))
+    async def commit(self, **kw):
+        """New shadow values and a COMMIT pulse, with the source idle."""
+        await self.source_idle()
+        await ClockCycles(self.dut.clk, 8)
+        self.model.advance(self.cycle)
+        shadow = self.model.set_shadow(**kw)
+        self.dut.cfg_shadow.value = shadow.cfg
+        self.dut.ant_enable_shadow.value = shadow.enable_mask
+        return await self.pulse_commit()
+
+    async def pulse_commit(self):
+        self.dut.commit.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.commit.value = 0
+        commit_t = self.model.commit()
+        await ClockCycles(self.dut.clk, 2)
+        if commit_t is not None:
+            assert int(self.dut.commit_pending.value) == 1, "commit not pending"
+            assert value(self.dut.commit_time) == commit_t, \
+                f"commit time {value(self.dut.commit_time)} expected {commit_t}"
+        return commit_t
+
+    def payload(self, wide=0):
+        size = D["HX_PAYLOAD8_BYTES"] if wide else PAYLOAD_BYTES
+        return bytes(self.rng.getrandbits(8) for _ in range(size))
 
     def good(self, ant, t, group=0, **kw):
-        return Packet.build(ant, group, t, self.payload(), **kw)
+        """A well-formed packet at the width of the configuration of its t."""
+        if "width" not in kw:
+            kw["width"] = self.model.config_of(t % T_MOD)[0].wide
+        return Packet.build(ant, group, t, self.payload(kw["width"]), **kw)
 
     async def send(self, packet, wait=False):
         # Hold at most one packet in the source queue, so that the model sees
@@ -323,6 +375,8 @@ class Tb:
 
     def check(self, expect_reads=True):
         model_tokens = self.model.tokens
+        assert self.commit_done == self.model.commits_done, \
+            f"{self.commit_done} commits done, model {self.model.commits_done}"
         assert self.tokens == model_tokens, \
             f"tokens differ:\n design {self.tokens}\n model  {model_tokens}"
         model_events = {k: v for k, v in self.model.events.items() if v}
@@ -330,6 +384,9 @@ class Tb:
         assert design_events == model_events, \
             f"event counts differ:\n design {design_events}\n model  {model_events}"
         assert not self.failures, "\n".join(self.failures[:20])
+        assert value(self.dut.cfg_active) == self.model.active.cfg, \
+            f"active configuration {value(self.dut.cfg_active):#x}, model {self.model.active.cfg:#x}"
+        assert value(self.dut.ant_enable_active) == self.model.active.enable_mask
         if expect_reads:
             assert self.read_checks > 0, "no slot word was compared"
 
@@ -423,7 +480,7 @@ async def test_payload_errors(dut):
 @cocotb.test()
 async def test_missing_antenna_timeout(dut):
     """A missing antenna closes the frame by timeout, flagged in the mask."""
-    timeout = 2 * frame_cycles(len(dut.ant_enable))
+    timeout = 2 * frame_cycles(len(dut.ant_enable_shadow))
     tb = await setup(dut, quorum=1, close_timeout=timeout)
     await tb.start()
     await tb.frame(20, ants=[a for a in range(tb.num_ant) if a != 5])
@@ -475,7 +532,7 @@ async def test_stop_under_packet(dut):
 @cocotb.test()
 async def test_straggler_after_timeout(dut):
     """A straggler after its frame timed out is late and gives no token."""
-    timeout = 2 * frame_cycles(len(dut.ant_enable))
+    timeout = 2 * frame_cycles(len(dut.ant_enable_shadow))
     tb = await setup(dut, quorum=1, close_timeout=timeout)
     await tb.start()
     await tb.frame(30, ants=[a for a in range(tb.num_ant) if a != 2])
@@ -491,7 +548,7 @@ async def test_straggler_after_timeout(dut):
 @cocotb.test()
 async def test_duplicate_after_complete(dut):
     """A duplicate for a complete frame waiting behind an older open frame."""
-    tb = await setup(dut, quorum=1, close_timeout=4 * frame_cycles(len(dut.ant_enable)))
+    tb = await setup(dut, quorum=1, close_timeout=4 * frame_cycles(len(dut.ant_enable_shadow)))
     await tb.start()
     await tb.frame(40, ants=range(1, tb.num_ant))
     await tb.frame(41)
@@ -728,3 +785,328 @@ async def test_short_packets(dut):
     tb.check(expect_reads=False)
     assert tb.model.events["FRAME_DROPPED"] > 0
     assert tb.model.events["FRAME_ACCEPTED"] >= 6
+
+
+# ----------------------------------------------------------------------------
+# 8-bit frames
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_wide_frames(dut):
+    """8-bit frames on two slots each, every word of both slots read back."""
+    tb = await setup(dut, wide=1, groups=2, quorum=1, watchdog_cycles=400_000)
+    await tb.start()
+    for t in (100, 101):
+        for group in (0, 1):
+            outcomes = await tb.frame(t, group)
+            assert outcomes == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain(20000)
+    await tb.stop()
+    tb.check()
+    assert tb.model.events["FRAME_ACCEPTED"] == 4
+    assert tb.read_checks == 4 * 2 * tb.num_ant * D["HX_CH_PER_FRAME"] * D["HX_CHUNKS_PER_CH"]
+
+
+@cocotb.test()
+async def test_wide_packet_errors(dut):
+    """Width, length, truncated and overlong 8-bit packets against an 8-bit frame."""
+    tb = await setup(dut, wide=1, quorum=1, watchdog_cycles=300_000)
+    await tb.start()
+    four_bit = Packet.build(0, 0, 10, tb.payload(0), width=0)
+    assert await tb.send(four_bit) == "BAD_WIDTH"
+    assert await tb.send(Packet.build(0, 0, 10, tb.payload(0), width=1,
+                                      header_kw={"length": PAYLOAD_BYTES})) == "BAD_LENGTH"
+    assert await tb.send(tb.good(0, 10)) == "PKT_ACCEPTED"
+    assert await tb.send(tb.good(1, 10, truncate=32)) == "TRUNCATED"
+    assert await tb.send(tb.good(2, 10, truncate=63)) == "TRUNCATED"
+    assert await tb.send(tb.good(3, 10, extra=1)) == "OVERLONG"
+    assert await tb.send(tb.good(4, 10, keep={40: KEEP_ALL >> 2})) == "BAD_KEEP"
+    outcomes = await tb.frame(10, ants=range(1, tb.num_ant))
+    assert outcomes == ["PKT_ACCEPTED"] * (tb.num_ant - 1)
+    await tb.drain(20000)
+    await tb.stop()
+    tb.check()
+
+
+@cocotb.test()
+async def test_wide_too_few_slots(dut):
+    """An 8-bit frame with one FREE slot is dropped, and the next one opens later."""
+    tb = await setup(dut, quorum=1, close_timeout=200000, watchdog_cycles=400_000)
+    tb.compute_enabled = False
+    await tb.start()
+    await tb.frame(10)
+    assert await tb.commit(wide=1) == 11
+    for t in (11, 12):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.idle(200)
+    assert value(dut.slot_state) != 0
+    outcomes = await tb.frame(13)
+    assert outcomes == ["DROPPED_PKT"] * tb.num_ant
+    await tb.idle(200)
+    tb.compute_enabled = True
+    await tb.drain(30000)
+    assert await tb.frame(14) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain(20000)
+    await tb.stop()
+    tb.check()
+    assert tb.model.events["FRAME_DROPPED"] == 1
+
+
+# ----------------------------------------------------------------------------
+# Commit
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_commit_out_of_order(dut):
+    """The frame at t_c opens before the frame at t_c - 1, each with its own configuration."""
+    tb = await setup(dut, quorum=1, interval=2, ahead_limit=8, close_timeout=200000)
+    await tb.start()
+    await tb.frame(5)
+    assert await tb.commit(interval=2, mode=1) == 8
+    assert await tb.frame(8, ants=[0, 1]) == ["PKT_ACCEPTED"] * 2
+    assert await tb.frame(7) == ["PKT_ACCEPTED"] * tb.num_ant
+    assert await tb.frame(8, ants=range(2, tb.num_ant)) == ["PKT_ACCEPTED"] * (tb.num_ant - 2)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    cfgs = [(t["t"], t["cfg"] & 1, t["epoch"]) for t in tb.tokens if not t["stop"]]
+    assert [c[:2] for c in cfgs] == [(5, 0), (7, 0), (8, 1)], cfgs
+    assert cfgs[1][2] == cfgs[0][2] != cfgs[2][2]
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
+async def test_commit_interval(dut):
+    """A commit that raises the interval and one that lowers it."""
+    tb = await setup(dut, quorum=1, close_timeout=200000)
+    await tb.start()
+    await tb.frame(10)
+    assert await tb.commit(interval=3) == 16
+    for t in (12, 14, 16, 17):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    assert await tb.commit(interval=1) == 24
+    for t in (20, 24):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    interval = [(t["cfg"] >> D["HX_CFG_INTERVAL_LSB"]) & 0xF for t in tb.tokens if not t["stop"]]
+    assert interval == [0, 0, 0, 3, 3, 3, 1], interval
+    assert tb.commit_done == 2
+
+
+@cocotb.test()
+async def test_commit_enable_mask(dut):
+    """Two window frames on either side of t_c, complete against their own masks."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=300_000)
+    await tb.start()
+    others = [a for a in range(tb.num_ant) if a != 3]
+    await tb.frame(2, ants=others)
+    enable = ((1 << tb.num_ant) - 1) & ~(1 << 3)
+    assert await tb.commit(ant_enable=enable) == 3
+    assert await tb.frame(3, ants=others) == ["PKT_ACCEPTED"] * len(others)
+    await tb.idle(100)
+    assert len(tb.tokens) == 0, "frame 2 closed against the new mask"
+    assert await tb.send(tb.good(3, 3)) == "BAD_ANTENNA"
+    assert await tb.send(tb.good(3, 2)) == "PKT_ACCEPTED"
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 0
+    await tb.stop()
+    tb.check()
+    masks = [t["mask"] for t in tb.tokens if not t["stop"]]
+    assert masks == [(1 << tb.num_ant) - 1, enable]
+    assert "FRAME_INCOMPLETE" not in tb.model.events
+    assert "FRAME_TIMEOUT" not in tb.model.events
+    assert value(dut.ant_enable_active) == enable
+
+
+@cocotb.test()
+async def test_commit_width(dut):
+    """4-bit to 8-bit and back across t_c, with both frames of the window open."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=400_000)
+    await tb.start()
+    await tb.frame(20, ants=[0])
+    assert await tb.commit(wide=1) == 21
+    assert await tb.send(tb.good(1, 21, width=0)) == "BAD_WIDTH"
+    assert await tb.send(tb.good(1, 20, width=1)) == "BAD_WIDTH"
+    await tb.frame(21, ants=range(tb.num_ant // 2))
+    await tb.frame(20, ants=range(1, tb.num_ant))
+    await tb.frame(21, ants=range(tb.num_ant // 2, tb.num_ant))
+    await tb.drain(20000)
+    assert await tb.commit(wide=0) == 22
+    await tb.frame(22)
+    await tb.drain(20000)
+    await tb.stop()
+    tb.check()
+    widths = [(t["t"], (t["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1) for t in tb.tokens if not t["stop"]]
+    assert widths == [(20, 0), (21, 1), (22, 0)], widths
+
+
+@cocotb.test()
+async def test_commit_while_pending(dut):
+    """A second commit while one is pending changes nothing."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    await tb.start()
+    await tb.frame(30, ants=[0])
+    assert await tb.commit(mode=1) == 31
+    assert await tb.commit(mode=1, groups=2) is None
+    assert int(dut.commit_pending.value) == 1
+    assert await tb.send(tb.good(0, 31, group=1)) == "BAD_GROUP"
+    await tb.frame(31)
+    await tb.frame(30, ants=range(1, tb.num_ant))
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
+async def test_commit_cancel(dut):
+    """Stop and reset cancel a pending commit; a start applies the shadow at once."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    await tb.start()
+    await tb.frame(40, ants=[0, 1])
+    assert await tb.commit(mode=1) == 41
+    await tb.frame(41, ants=[0])
+    await tb.stop()
+    assert int(dut.commit_pending.value) == 0
+    await tb.drain()
+    tb.check()
+    assert tb.commit_done == 0
+    # The open frame at t_c kept the new configuration
+    assert [t["cfg"] & 1 for t in tb.tokens if not t["stop"]] == [0, 1]
+
+    tb.model.set_shadow(groups=3)
+    dut.cfg_shadow.value = tb.model.cfg
+    await tb.start()
+    assert value(dut.cfg_active) == tb.model.cfg
+    await tb.frame(50, group=2)
+    assert await tb.commit(groups=1) == 51
+    await ClockCycles(dut.clk, 10)
+    dut.rst.value = 1
+    tb.in_reset = True
+    await ClockCycles(dut.clk, 3)
+    dut.rst.value = 0
+    tb.in_reset = False
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.commit_pending.value) == 0
+    assert value(dut.cfg_active) == IngestRef(tb.num_ant).cfg
+    assert int(dut.running.value) == 0
+
+    # hx_csr never sends a start while running, but a start still cancels
+    tb.configure(quorum=1, close_timeout=400000)
+    tb.tokens.clear()
+    await tb.start()
+    await tb.frame(90, ants=[0])
+    assert await tb.commit(mode=1) == 91
+    dut.run_start.value = 1
+    await RisingEdge(dut.clk)
+    dut.run_start.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.commit_pending.value) == 0
+    assert value(dut.cfg_active) == tb.model.cfg
+
+
+@cocotb.test()
+async def test_commit_token_leaving(dut):
+    """A commit in the cycle a boundary token leaves; the token keeps its configuration."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    tb.tok_ready_high = False
+    await tb.start()
+    await tb.frame(60)
+    await tb.idle(50)
+    assert int(dut.m_tok_valid.value) == 1 and len(tb.tokens) == 0
+    tb.model.advance(tb.cycle)
+    shadow = tb.model.set_shadow(mode=1)
+    dut.cfg_shadow.value = shadow.cfg
+    tb.tok_ready_high = True
+    await RisingEdge(dut.clk)
+    dut.m_tok_ready.value = 1
+    dut.commit.value = 1
+    await ReadOnly()
+    assert int(dut.m_tok_valid.value) == 1 and int(dut.m_tok_ready.value) == 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    assert tb.model.commit() == 61
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.commit_pending.value) == 1 and value(dut.commit_time) == 61
+    assert len(tb.tokens) == 1
+    await tb.frame(61)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["cfg"] & 1 for t in tb.tokens if not t["stop"]] == [0, 1]
+
+
+@cocotb.test()
+async def test_commit_decision_cycle(dut):
+    """A commit in the cycle of a frame decision counts the frame that opens."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, use_source=False)
+    await tb.start()
+    await tb.frame(70)
+    await tb.idle(20)
+    shadow = tb.model.set_shadow(mode=1)
+    dut.cfg_shadow.value = shadow.cfg
+
+    async def commit_at_decision():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.decide_debug.value):
+                break
+        await FallingEdge(dut.clk)
+        dut.commit.value = 1
+        await RisingEdge(dut.clk)
+        dut.commit.value = 0
+
+    watcher = cocotb.start_soon(commit_at_decision())
+    assert await tb.send(tb.good(0, 71)) == "PKT_ACCEPTED"
+    await watcher
+    assert tb.model.commit() == 72
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.commit_pending.value) == 1
+    assert value(dut.commit_time) == 72
+    await tb.frame(71, ants=range(1, tb.num_ant))
+    await tb.frame(72)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["cfg"] & 1 for t in tb.tokens if not t["stop"]] == [0, 0, 1]
+
+
+@cocotb.test()
+async def test_commit_before_frame(dut):
+    """A commit before any frame has opened takes effect at once."""
+    tb = await setup(dut, quorum=1)
+    await tb.start()
+    epoch_cfg = value(dut.cfg_active)
+    assert await tb.commit(groups=2) is None
+    await ClockCycles(dut.clk, 2)
+    assert tb.commit_done == 1 and tb.pending_seen == 0
+    assert value(dut.cfg_active) == tb.model.cfg != epoch_cfg
+    await tb.frame(80, group=1)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.tokens[0]["epoch"] == tb.model.epoch_high
+
+
+# ----------------------------------------------------------------------------
+# Anchor at start
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_stuck_counter_at_start(dut):
+    """A first packet 2^30 ahead after a start does not hold back the real frames."""
+    tb = await setup(dut, quorum=2, ahead_limit=4, close_timeout=200000)
+    await tb.start()
+    stuck = 1000 + (1 << 30)
+    assert await tb.send(tb.good(5, stuck)) == "UNANCHORED"
+    for t in (1000, 1001):
+        outcomes = await tb.frame(t, ants=[a for a in range(tb.num_ant) if a != 5])
+        assert "LATE" not in outcomes
+        assert await tb.send(tb.good(5, stuck + t - 1000)) == "UNANCHORED"
+        if outcomes[0] == "UNANCHORED":
+            assert await tb.send(tb.good(0, t)) == "PKT_ACCEPTED"
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == [1000, 1001]
+    assert "LATE" not in tb.model.events
