@@ -16,7 +16,8 @@ bursts (``HX_RMW_BURST_BEATS``). A burst is one read-modify-write: it is read on
 ID 0 (``HX_AXI_ID_RMW``), added with saturation and written back on ID 0. A
 burst of the first frame of its group in an integration (tag bit first) is
 written without a read. Readout reads from hx_readout share the read address
-channel on ID 1 (``HX_AXI_ID_READOUT``) and bypass the accumulator.
+channel on ID 1 (``HX_AXI_ID_READOUT``). Their data passes through the readout
+ring of the read data buffer and bypasses the accumulator.
 
 The datapath is shown below.
 
@@ -30,8 +31,8 @@ The datapath is shown below.
                                                    RMW AR --+     |           v
    s_rd ------------------------------------------> AR arbiter -> m_axi_ar    add path: CB + RDB
                                                                                -> saturating add
-   m_axi_r --> R register --+--> ID 0: read data buffer (RDB) ------------->   -> W FIFO -> m_axi_w
-                            +--> ID 1: m_rd                                    -> AW    -> m_axi_aw
+   m_axi_r --> R register --+--> ID 0: RDB RMW ring ----------------------->   -> W FIFO -> m_axi_w
+                            +--> ID 1: RDB readout ring --> m_rd               -> AW    -> m_axi_aw
    m_axi_b --> B register --> retire tracker head --> frame counters --> frame_done
 
 Every burst passes through one in-order issue queue and then through the hazard
@@ -54,13 +55,15 @@ Port                                            Dir       Meaning
 ``s_drain_cell``                                in        Per engine, cell 0 to 255, in order
 ``s_drain_tag``                                 in        Per engine, unit tag (``HX_UTAG_*`` fields)
 ``s_drain_last``                                in        Per engine, cell 255 of the unit
+``drain_reserve``                               in        Per engine, reservation pulse from hx_tsched (3.2)
+``drain_room``                                  out       Per engine, registered, a reservation can be granted (3.2)
 ``region0_base``, ``region1_base``              in        Region base addresses, 4 KB aligned, static
 ``frame_done``                                  out       One pulse per frame, in frame order, after every write of the frame has its response
 ``sat_event``                                   out       Pulse per written beat with a newly saturated component
 ``sat_region``, ``sat_group``                   out       Region and group of that beat, valid with ``sat_event``
 ``s_rd_valid/ready``                            in/out    Readout read request
 ``s_rd_addr``, ``s_rd_len``                     in        Burst-aligned byte address, AXI LEN
-``m_rd_valid``, ``m_rd_data``, ``m_rd_last``    out       Readout read data, no ready (the requester holds room)
+``m_rd_valid``, ``m_rd_data``, ``m_rd_last``    out       Readout read data, registered, no ready (the requester holds room)
 ``idle``                                        out       Nothing buffered or in flight
 ``m_axi_*``                                               AXI4 master, all five channels
 ==============================================  ========  ====================================================================================
@@ -120,18 +123,36 @@ engine:
 
 The result is ready long before the burst completes (64 cycles).
 
-3.2 Drain acceptance
---------------------
+3.2 Drain acceptance and drain credits
+--------------------------------------
 
-``s_drain_ready[e]`` is formed from registers only. It is high when the engine's burst is
-already open, or when all of the following hold for the next burst:
+``s_drain_ready[e]`` is the output of a register (``ready_reg``), gated only by
+``rst``. The register is loaded every cycle with the acceptance state that will
+hold after the edge. It is high when the engine's burst is open after the edge,
+or when all of the following hold for the next burst:
 
 1. the engine's CB partition has a free slot;
 2. the engine's frame is not past the open frame (frame barrier, 3.8);
 3. the engine's frame is less than the oldest unfinished frame plus 2 (frame
    window, 3.8).
 
-A low ``s_drain_ready`` only freezes the engines and costs throughput.
+The frame numbers of all engines are taken after the edge. The slot count and
+the done frame are taken before it, which can only be more restrictive, so a
+burst may be held back one cycle longer but is never let through early. ``ready_reg`` resets to one, so a cell presented in the first
+cycle after reset is taken in that cycle. Once a burst is open, ready stays
+high until its last cell is taken. A low ``s_drain_ready`` only delays the
+drain, and the engine computes the next unit meanwhile.
+
+A reservation (``drain_reserve[e]``, interface 8.6) needs no state in hx_lta.
+``drain_room[e]`` is a register that is high after an edge exactly when no drain
+is in progress on that engine (its next cell is cell 0) or the drain's last
+burst (cells 192 to 255) is already open. A reservation made with room therefore
+covers only cells of the open last burst, whose CB slot was taken when cell 192
+was accepted, and ready stays high for each of them until cell 255 is taken.
+A reservation made while no drain is in progress covers nothing. Between cells 1
+and 192 room is low, which costs nothing, because hx_tile's ``drain_tail`` is low
+then too. When memory backpressure fills a CB partition, the drain waits at the
+first cell of a burst, ``drain_tail`` stays low and hx_tsched stops at the head.
 
 3.3 Issue and hazard tracker
 ----------------------------
@@ -147,8 +168,8 @@ hold:
 
 1. a registered compare result exists and shows no match;
 2. the tracker has a free entry;
-3. for an RMW burst, the RMW read address register is empty and the read data
-   buffer has 8 unreserved beats.
+3. for an RMW burst, the RMW read address register is empty and the RMW ring of
+   the read data buffer has 8 unreserved beats.
 
 On issue the candidate gets the tracker entry at the tail pointer. An RMW burst
 also loads the RMW read address register and reserves 8 beats of the read data
@@ -176,13 +197,26 @@ address register and ``s_rd_valid`` are both pending, a round-robin arbiter
 alternates between them. ``s_rd_ready`` is high in a cycle in which the readout
 request is granted.
 
-``m_axi_r*`` is captured in the R register. In the next cycle a beat with RID
-``HX_AXI_ID_READOUT`` is driven on ``m_rd_valid``, ``m_rd_data`` and
-``m_rd_last`` (registered), and a beat with RID ``HX_AXI_ID_RMW`` is written to
-the read data buffer (RDB) at its write pointer. The RDB is a ring of beats.
-RMW reads return in issue order, and the add path consumes RMW bursts in the
-same order, so the RDB needs no tags. A beat of the RDB is released when the add
-path reads it.
+``m_axi_r*`` is captured in the R register. In the next cycle the beat is
+written to the read data buffer (RDB), into one of two rings by its RID. Beats
+of ``HX_AXI_ID_RMW`` go to the RMW ring (entries 0 to 175) and beats of
+``HX_AXI_ID_READOUT`` to the readout ring (entries 176 to 255), which also keeps
+each beat's RLAST in a flag register. Reads return in issue order within an ID,
+and each ring is consumed in the same order, so the RDB needs no tags.
+
+Each ring has its own reservation, so neither ID can starve the other of
+buffer space. An RMW read reserves 8 beats of the RMW ring at issue (3.3), and
+a beat is released when the add path reads it. A readout request is granted
+only when ``s_rd_len`` + 1 beats of the readout ring are unreserved, and a beat
+is released when it is read out of the ring. A readout request longer than the
+ring (80 beats) is never granted. hx_readout issues 8-beat bursts.
+
+The RDB has one read port. The add path takes it for the select of an RMW beat,
+and the readout ring takes it whenever the ring holds a beat. When both want it
+in one cycle they alternate, and a first-frame beat, which reads no RDB beat,
+never waits. A readout beat read from the RDB is registered from the macro
+output and then registered again onto ``m_rd_valid``, ``m_rd_data`` and
+``m_rd_last``.
 
 3.5 Add path and write
 ----------------------
@@ -194,7 +228,8 @@ start it loads the AW register, marks the entry written and advances the write
 pointer. It then reads one beat a cycle while
 the W FIFO has a credit, through three stages:
 
-1. select: CB address (engine, slot, beat) and RDB read pointer go to the RAMs;
+1. select: CB address (engine, slot, beat) and RDB read pointer go to the RAMs
+   (an RMW beat waits here while the readout ring has the RDB read port, 3.4);
 2. macro output: the engine's CB beat and the RDB beat are registered;
 3. saturating add: 16 components are added (a first-frame beat takes the
    contribution alone) and the result is written into the W FIFO with WLAST on
@@ -225,7 +260,8 @@ Retirement decrements the outstanding count of the entry's frame set.
 Readout reads do not enter the tracker. They read only a region in READOUT
 (3.9), and every write to such a region has already been acknowledged, so no
 readout read can meet an RMW burst. A counter of outstanding readout bursts
-(incremented at AR issue, decremented at RLAST on ID 1) feeds ``idle``.
+(incremented at AR issue, decremented at RLAST on ID 1) and the readout ring's
+reservation feed ``idle``.
 
 3.8 Frame completion
 --------------------
@@ -288,8 +324,9 @@ not reset, and nothing reads a RAM location before writing it. Outstanding AXI
 transactions are abandoned, so the memory's responder must be reset with the
 block. ``idle`` is high when no packer holds a cell, every CB partition, the
 issue queue, the candidate register, the tracker, the RMW and AR address
-registers, the R and B registers, the W FIFO and the AW register are empty, and
-no readout burst is outstanding.
+registers, the R and B registers, both RDB rings, the readout output registers,
+the W FIFO and the AW register are empty, and no readout beat is reserved or
+outstanding.
 
 4 Sizes
 =======
@@ -301,11 +338,19 @@ one burst every 64 cycles.
 =====================  =================  ============================================================
 Resource               Size               Reason
 =====================  =================  ============================================================
-RDB                    192 beats          Reserved from issue to the select stage of each beat: issue
-                       (24 bursts), 1W1R  1, arbitration up to 2, read latency 256, R register 1, RDB
+RDB RMW ring           176 beats          Reserved from issue to the select stage of each beat: issue
+                       (22 bursts)        1, arbitration up to 2, read latency 256, R register 1, RDB
                                           write 1, rest of the burst 7, start 1, select 8, about 277
-                                          cycles or 139 beats. 192 beats cover read latency up to
-                                          about 360 cycles, and at least 144 beats are in flight
+                                          cycles or 139 beats at 0.5 beats per cycle. 176 beats cover
+                                          read latency up to about 350 cycles, and at least 144 beats
+                                          are in flight
+RDB readout ring       80 beats           Reserved from grant to the read out of the ring: AR
+                       (10 bursts)        register 1, read latency 256, R register 1, RDB write 1,
+                                          port wait up to 2, about 261 cycles or 66 beats at 0.25
+                                          beats per cycle (interval n = 0). 80 beats allow 0.3 beats
+                                          per cycle at that latency
+RDB                    256 beats, 1R1W    Both rings, 0.75 beats per cycle over about 270 cycles is
+                                          about 205 beats
 Tracker                32 entries         An entry lives about 290 cycles without write latency, or
                                           18 bursts. 32 entries leave about 200 cycles for the write
                                           response
@@ -318,12 +363,31 @@ Completion registers   1 per engine       Emptied in at most ``NUM_ENG`` cycles,
 Frame counter sets     2                  At most two frames between queue entry and frame_done
 =====================  =================  ============================================================
 
-The CB partitions and the RDB are 1W1R RAMs (one write port, one read port,
-one-cycle read) behind a RAM wrapper, because each takes a write and a read in
+The CB partitions and the RDB are 1R1W RAMs (one write port, one read port,
+one-cycle read) behind ``hx_ram_1r1w``, because each takes a write and a read in
 the same cycle at full rate. The CB is 256 beats in the large build and 64 in
-the small build. The small
-build keeps the same RDB and tracker, which its rate of 0.125 beats per cycle
-does not need.
+the small build. The small build keeps the same RDB and tracker, which its RMW
+rate of 0.125 beats per cycle does not need, because the readout rate does not
+shrink with the build.
+
+With ``HX_USE_MACROS`` defined (synthesis), ``hx_ram_1r1w`` maps every array
+above 4,096 bits onto the platform's fakeregfile macros, choosing the macro
+with the least total area of bits and then the fewest instances. Without it the
+arrays are flops. The macro counts per build are listed below, as counted by
+Yosys after ``hierarchy`` and ``flatten`` of hx_lta with ``HX_USE_MACROS``.
+
+=====================  =========================  ==========  ==========
+Array                  Macro                      Large       Small
+=====================  =========================  ==========  ==========
+CB partition           ``fakeregfile_64x64``      4 x 8       1 x 8
+RDB (2 rows)           ``fakeregfile_128x64``     16          16
+Total                                             48          24
+=====================  =========================  ==========  ==========
+
+The flop arrays that remain are all below 4,096 bits: the issue queue
+(``NUM_ENG`` x 8 descriptors of 48 bits, 1,536 bits in the large build), the
+tracker (32 addresses of 23 bits and 32 descriptors of 17 bits), the W FIFO
+(4 x 513 bits) and the readout ring's RLAST flags (80 bits).
 
 5 Pipeline Stages
 =================
@@ -331,7 +395,7 @@ does not need.
 The register stages are listed below. Each fits 2.08 ns at the ASAP7 slow
 corner. The saturating add and the tracker compare each have their own stage,
 and no logic follows a macro output in its cycle except the engine select of the
-CB.
+CB and the row select of the RDB.
 
 ======================  ===================================================================
 Stage                   Work in the cycle
@@ -345,7 +409,8 @@ Q issue queue           Round-robin push, head into the candidate register
 C compare               Candidate address against every valid tracker entry, registered
 I issue                 Tracker allocation, RMW AR register, RDB reservation
 AR                      Round-robin AR output register
-R0, R1 read data        R register, then RDB write or ``m_rd`` output
+R0, R1 read data        R register, then RDB write into the ring of the RID
+R2, R3, R4 readout      Readout ring read, macro output registered, ``m_rd`` register
 L0 select               Add path start, AW register, CB and RDB read addresses
 L1 macro output         CB beat (engine select) and RDB beat registered
 L2 saturating add       33-bit adds, saturation, write into the W FIFO, ``sat_event``
@@ -381,6 +446,17 @@ counted twice, a first frame that adds to garbage and misplaced data all give a
 wrong sum. Idle fields are undefined. A finished run restarts, so only a state
 with no way forward counts as a deadlock (stuttering detection), and a liveness
 property requires that the finished state can be reached from every state.
+
+The models describe the unit before the drain credits (3.2) and the readout
+ring of the RDB (3.4). They were not rerun for that revision, because rumur is
+not installed where it was made, so the credit scheme is not model-checked. It
+is free of deadlock for the following reason. A reservation covers only cells
+of a burst whose CB slot is already held, and ready never falls inside an open
+burst, so a covered cell waits on nothing. Every other wait of a drain is for a
+CB slot, which the add path frees without waiting on any drain once the memory
+moves, or at the frame barrier and window, which never hold the slowest engine
+and otherwise wait only for cells and responses already inside the unit or the
+memory.
 
 6.1 Message model
 -----------------
@@ -571,7 +647,7 @@ DT4    Frame window (pipe_no_window). Three frames of one group, responses of fr
        held until frame 2 is presented. ``s_drain_ready`` falls at the first cell of
        frame 2 until ``frame_done`` of frame 0, and all three frames are exact.
 DT5    RDB full (pipe_no_reserve). R data held back (read latency 400 cycles) with the W
-       channel stalled. At most 192 RMW read beats are ever outstanding, RREADY stays
+       channel stalled. At most 176 RMW read beats are ever outstanding, RREADY stays
        high and no data is lost.
 DT6    Partial burst (pipe_partial_start). R beats of RMW bursts arrive with gaps of one
        to five cycles. AW of a burst is issued only after its eighth R beat, and its W
@@ -618,9 +694,11 @@ engine 0 has taken its last cell of frame 0.
 9.3 RAMs and directed tests
 ---------------------------
 
-The CB partitions and the RDB use ``hx_lta_ram``, a 1W1R wrapper with a flop
-model, because the common cells have only a single-port RAM wrapper. Its
-mapping to the platform's register file macros is not written.
+The CB partitions and the RDB use ``hx_ram_1r1w`` (section 4). Its macro
+models in ``syn/macros`` write through ``wmask_in`` and return an unknown word
+after a cycle without ``ren_in``, so a caller that relies on a held read word
+fails in simulation. The unit test suites define ``HX_USE_MACROS`` and run on
+these models. The top-level builds use the flop arrays.
 
 DT2 and the hazard test use frames of one channel per engine (16 bursts at 4
 engines). A frame larger than the tracker is ordered by in-order retirement
@@ -642,17 +720,20 @@ that writes leave in push order, and that ``frame_done`` of I's frame follows
 I's write response. The same properties are concurrent assertions of
 ``dv/checkers/hx_lta_checker.sv`` over the whole unit in simulation.
 
-Both tasks are bounded. ``make formal`` runs them, and the results are listed
-below. An unbounded proof by PDR at one engine was tried and had proved one of
-its six assertions after 15 minutes, so it was stopped and is not part of the
-file.
+The drain credits and the readout ring do not touch ``hx_lta_issue``, whose
+read data reservation now counts the RMW ring, so the harness is unchanged.
+Both tasks are bounded. ``make formal`` runs them, and the results of a run of
+``dv/formal/hx_lta_hazard.sby`` with this revision are listed below (wall-clock
+times on a machine shared with simulations). An unbounded proof by PDR at one
+engine was tried earlier and had proved one of its six assertions after 15
+minutes, so it was stopped and is not part of the file.
 
-===========  =======  =====  ======
-Task         Engines  Depth  Result
-===========  =======  =====  ======
-two_engines  2        17     PASS
-one_engine   1        18     PASS
-===========  =======  =====  ======
+===========  =======  =====  ======  ==========
+Task         Engines  Depth  Result  Time
+===========  =======  =====  ======  ==========
+two_engines  2        17     PASS    8.5 min
+one_engine   1        18     PASS    13 min
+===========  =======  =====  ======  ==========
 
 The deliberate test bugs below were applied to copies of the RTL only. The
 formal runs used task two_engines, and the simulation runs the named tests of
@@ -667,3 +748,95 @@ skip_first_compare  A new candidate counts as compared with no match  Formal (st
 early_done          ``frame_done`` without a zero outstanding count   Formal (step 5), DT3 and test_random_rmw
 no_barrier          Rule 2 of 3.2 removed                             DT1 (memory differs from the reference)
 ==================  ================================================  ==============================================
+
+9.5 Drain credits and the read data buffer rings
+------------------------------------------------
+
+The testbench plays hx_tsched's side of interface 8.5. For every unit it picks
+a position, the number of cells of the drain still to be accepted (1 to
+``HX_DRAIN_TAIL``), and pulses ``drain_reserve`` once when the drain reaches it
+in a cycle with ``drain_room`` high. Position 0 stands for a reservation after
+the drain's last cell and before the first cell of the next drain, which covers
+nothing. The testbench fails when ``s_drain_ready`` is low in any cycle between
+a reservation and the last cell of its drain. The bound checker asserts the
+same (``a_covered_ready``), the requester rules (reservation only with room,
+at most ``HX_DRAIN_TAIL`` cells left, once per drain), that room is granted
+during a drain only with its last burst open, and that no CB partition and no
+RDB ring overflows. The tests added for the credits and the rings are listed
+below.
+
+=======================================  ==============================================================
+Test                                     Scenario and expected outcome
+=======================================  ==============================================================
+test_reserve_every_position              Positions 0 to 24 in turn, write channels stalled in runs of
+                                         up to 500 cycles so that the CB partitions fill. Every
+                                         position is reserved at least once, some drain waits, no
+                                         covered cell sees ready low and memory holds the exact sums
+test_reserve_no_drain                    Every reservation at position 0 while AW and W are stopped
+                                         for 4,000 cycles. Drains still wait on the full CB, and all
+                                         sums are exact after the channels open
+test_room_ready_random                   Random positions, half of the reservations withheld, drain
+                                         gaps and backpressure on every channel, two integrations
+                                         with readout
+test_long_write_stalls_held_responses    One group over 4 frames of 2 units per engine, AWREADY and
+                                         WREADY low in runs of up to 2,000 cycles, write responses
+                                         held 800 to 1,500 cycles. No write is lost or repeated, the
+                                         sums are exact, and a further frame after the stalls
+                                         completes
+test_sustained_throughput                Read latency fixed at 256 cycles, RMW traffic at 0.5 beats a
+                                         cycle (large build) and readout reads at 0.25 beats a cycle.
+                                         ``s_drain_ready`` never falls in the steady state, and the
+                                         readout keeps its pace
+=======================================  ==============================================================
+
+The testbench also fails when more RMW read beats are outstanding than the RMW
+ring holds (176) or more readout beats than the readout ring holds (80).
+
+The deliberate test bugs below were applied to copies of the RTL under a
+temporary folder, never to the repository, and run against the named tests of
+the large build.
+
+====================  ==================================================  ==============================================
+Bug                   Change                                              Caught by
+====================  ==================================================  ==============================================
+ready_in_burst        ``ready_next`` without the open-burst term          Missed by test_reserve_every_position and
+                                                                          test_room_ready_random, see below
+ready_drop_full       Ready falls after the last lane of a beat while     test_reserve_every_position (ready low for a
+                      the partition is full                               reserved cell) and ``a_covered_ready``
+readout_no_reserve    Readout grant without readout ring room             test_sustained_throughput (more than 80
+                                                                          readout beats outstanding) and
+                                                                          ``a_readout_reserved``
+port_conflict         Add path selects while the readout ring reads       ``a_port_shared`` in test_sustained_throughput
+                                                                          and test_dt7_readout_interleave
+====================  ==================================================  ==============================================
+
+The bug ready_in_burst is not visible at the ports a reservation covers. Inside
+a burst the slot count can only fall and the frame rules only loosen, so rules 1
+to 3 of 3.2, once met at the first cell of a burst, stay met until its last cell,
+except in the burst that takes the last free slot. That burst drops ready from
+its second cell on and keeps it low until a slot is freed, well before the
+tail of 24 cells in which a reservation can be made. The copy therefore behaves like the design for every covered cell and
+only delays uncovered cells.
+
+9.6 What was run
+----------------
+
+The runs for this revision are listed below. The top-level suites and
+``make lint`` on the whole design were not run to completion, because the top
+level does not yet connect ``drain_reserve`` and ``drain_room``. Synthesis,
+layout and the Murphi models were not run.
+
+=============================================================  ======================================
+Run                                                            Result
+=============================================================  ======================================
+``dv/run_tests.py --suite hx_lta_large``                       20 passed, 0 failed
+``dv/run_tests.py --suite hx_lta_small``                       18 passed, 0 failed
+``sby -f dv/formal/hx_lta_hazard.sby``                         Both tasks PASS (9.4)
+``verilator --lint-only -Wall`` of hx_lta alone, both builds,  Clean except one width warning on
+with and without ``HX_USE_MACROS``                             ``ALL_ENGINES`` in ``hx_lta_issue``
+                                                               when ``NUM_ENG`` is set by ``-G``
+``slang`` of hx_lta alone, both builds, with macros            Clean
+``verible-verilog-format --verify`` of the unit's files        Clean
+Yosys ``hierarchy`` and ``flatten`` with ``HX_USE_MACROS``     Macro counts of section 4
+Deliberate test bugs of 9.5                                    As listed there
+=============================================================  ======================================

@@ -17,6 +17,9 @@ module hx_lta #(
     input  wire [NUM_ENG*`HX_CELL_IDX_W-1:0] s_drain_cell,
     input  wire [    NUM_ENG*`HX_UTAG_W-1:0] s_drain_tag,
     input  wire [               NUM_ENG-1:0] s_drain_last,
+    // Drain credits
+    input  wire [               NUM_ENG-1:0] drain_reserve,
+    output wire [               NUM_ENG-1:0] drain_room,
     // Static configuration
     input  wire [        `HX_AXI_ADDR_W-1:0] region0_base,
     input  wire [        `HX_AXI_ADDR_W-1:0] region1_base,
@@ -78,7 +81,8 @@ module hx_lta #(
   // --------------------------------------------------------------------------
   localparam CB_SLOTS = 8;
   localparam TRACK_ENTRIES = 32;
-  localparam RDB_BEATS = 192;
+  localparam RMW_BEATS = 176;
+  localparam READOUT_BEATS = 80;
   localparam WFIFO_DEPTH = 4;
 
   localparam BURST_W = `HX_AXI_ADDR_W - $clog2(`HX_RMW_BURST_BEATS * `HX_BEAT_BYTES);
@@ -110,7 +114,7 @@ module hx_lta #(
   reg     [                       1:0] slowest_ahead;
   integer                              lane;
 
-  // Slowest engine, in frames ahead of the done frame
+  // Slowest engine after this edge, in frames ahead of the done frame
   always @(*) begin
     slowest_ahead = frame_ahead[1:0];
     for (lane = 1; lane < NUM_ENG; lane = lane + 1) begin
@@ -141,6 +145,7 @@ module hx_lta #(
           .done_frame     (done_frame),
           .slowest_ahead  (slowest_ahead),
           .frame_ahead    (frame_ahead[2*engine+:2]),
+          .drain_room     (drain_room[engine]),
           .m_cmp_valid    (cmp_valid[engine]),
           .m_cmp_ready    (cmp_ready[engine]),
           .m_cmp_burst    (cmp_burst[engine*BURST_W+:BURST_W]),
@@ -181,7 +186,7 @@ module hx_lta #(
       .NUM_ENG      (NUM_ENG),
       .CB_SLOTS     (CB_SLOTS),
       .TRACK_ENTRIES(TRACK_ENTRIES),
-      .RDB_BEATS    (RDB_BEATS)
+      .RDB_BEATS    (RMW_BEATS)
   ) u_issue (
       .clk            (clk),
       .rst            (rst),
@@ -216,46 +221,57 @@ module hx_lta #(
   // Add path and write channels
   // --------------------------------------------------------------------------
   wire                      rdb_wr_valid;
+  wire                      rdb_wr_readout;
   wire [`HX_AXI_DATA_W-1:0] rdb_wr_data;
+  wire                      rdb_wr_last;
+  wire                      readout_release;
+  wire                      rd_valid;
   wire                      awvalid;
   wire                      wvalid;
   wire                      sat_event_int;
   wire                      datapath_busy;
 
   hx_lta_datapath #(
-      .NUM_ENG    (NUM_ENG),
-      .CB_SLOTS   (CB_SLOTS),
-      .RDB_BEATS  (RDB_BEATS),
-      .WFIFO_DEPTH(WFIFO_DEPTH)
+      .NUM_ENG      (NUM_ENG),
+      .CB_SLOTS     (CB_SLOTS),
+      .RMW_BEATS    (RMW_BEATS),
+      .READOUT_BEATS(READOUT_BEATS),
+      .WFIFO_DEPTH  (WFIFO_DEPTH)
   ) u_datapath (
-      .clk           (clk),
-      .rst           (rst),
-      .s_write_valid (write_valid),
-      .s_write_ready (write_ready),
-      .s_write_burst (write_burst),
-      .s_write_first (write_first),
-      .s_write_engine(write_engine),
-      .s_write_slot  (write_slot),
-      .s_write_region(write_region),
-      .s_write_group (write_group),
-      .cb_rd_en      (cb_rd_en),
-      .cb_rd_addr    (cb_rd_addr),
-      .cb_rd_data    (cb_rd_data),
-      .cb_free       (cb_free),
-      .rdb_wr_valid  (rdb_wr_valid),
-      .rdb_wr_data   (rdb_wr_data),
-      .rdb_release   (rdb_release),
-      .m_axi_awvalid (awvalid),
-      .m_axi_awready (m_axi_awready && !rst),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_wvalid  (wvalid),
-      .m_axi_wready  (m_axi_wready && !rst),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wlast   (m_axi_wlast),
-      .sat_event     (sat_event_int),
-      .sat_region    (sat_region),
-      .sat_group     (sat_group),
-      .busy          (datapath_busy)
+      .clk            (clk),
+      .rst            (rst),
+      .s_write_valid  (write_valid),
+      .s_write_ready  (write_ready),
+      .s_write_burst  (write_burst),
+      .s_write_first  (write_first),
+      .s_write_engine (write_engine),
+      .s_write_slot   (write_slot),
+      .s_write_region (write_region),
+      .s_write_group  (write_group),
+      .cb_rd_en       (cb_rd_en),
+      .cb_rd_addr     (cb_rd_addr),
+      .cb_rd_data     (cb_rd_data),
+      .cb_free        (cb_free),
+      .rdb_wr_valid   (rdb_wr_valid),
+      .rdb_wr_readout (rdb_wr_readout),
+      .rdb_wr_data    (rdb_wr_data),
+      .rdb_wr_last    (rdb_wr_last),
+      .rdb_release    (rdb_release),
+      .readout_release(readout_release),
+      .m_rd_valid     (rd_valid),
+      .m_rd_data      (m_rd_data),
+      .m_rd_last      (m_rd_last),
+      .m_axi_awvalid  (awvalid),
+      .m_axi_awready  (m_axi_awready && !rst),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_wvalid   (wvalid),
+      .m_axi_wready   (m_axi_wready && !rst),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wlast    (m_axi_wlast),
+      .sat_event      (sat_event_int),
+      .sat_region     (sat_region),
+      .sat_group      (sat_group),
+      .busy           (datapath_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -263,34 +279,35 @@ module hx_lta #(
   // --------------------------------------------------------------------------
   wire arvalid;
   wire rd_ready;
-  wire rd_valid;
   wire axi_busy;
 
-  hx_lta_axi u_axi (
-      .clk           (clk),
-      .rst           (rst),
-      .s_rmw_ar_valid(rmw_ar_valid),
-      .s_rmw_ar_ready(rmw_ar_ready),
-      .s_rmw_ar_burst(rmw_ar_burst),
-      .s_rd_valid    (s_rd_valid),
-      .s_rd_ready    (rd_ready),
-      .s_rd_addr     (s_rd_addr),
-      .s_rd_len      (s_rd_len),
-      .m_rd_valid    (rd_valid),
-      .m_rd_data     (m_rd_data),
-      .m_rd_last     (m_rd_last),
-      .m_axi_arvalid (arvalid),
-      .m_axi_arready (m_axi_arready && !rst),
-      .m_axi_arid    (m_axi_arid),
-      .m_axi_araddr  (m_axi_araddr),
-      .m_axi_arlen   (m_axi_arlen),
-      .m_axi_rvalid  (m_axi_rvalid && !rst),
-      .m_axi_rid     (m_axi_rid),
-      .m_axi_rdata   (m_axi_rdata),
-      .m_axi_rlast   (m_axi_rlast),
-      .rdb_wr_valid  (rdb_wr_valid),
-      .rdb_wr_data   (rdb_wr_data),
-      .busy          (axi_busy)
+  hx_lta_axi #(
+      .READOUT_BEATS(READOUT_BEATS)
+  ) u_axi (
+      .clk            (clk),
+      .rst            (rst),
+      .s_rmw_ar_valid (rmw_ar_valid),
+      .s_rmw_ar_ready (rmw_ar_ready),
+      .s_rmw_ar_burst (rmw_ar_burst),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_ready     (rd_ready),
+      .s_rd_addr      (s_rd_addr),
+      .s_rd_len       (s_rd_len),
+      .readout_release(readout_release),
+      .m_axi_arvalid  (arvalid),
+      .m_axi_arready  (m_axi_arready && !rst),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_rvalid   (m_axi_rvalid && !rst),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rlast    (m_axi_rlast),
+      .rdb_wr_valid   (rdb_wr_valid),
+      .rdb_wr_readout (rdb_wr_readout),
+      .rdb_wr_data    (rdb_wr_data),
+      .rdb_wr_last    (rdb_wr_last),
+      .busy           (axi_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -323,6 +340,9 @@ module hx_lta #(
 
   // Response codes are checked by the bound checker only
   wire unused_responses = &{1'b0, m_axi_bid, m_axi_bresp, m_axi_rresp};
+
+  // A reservation needs no state here, see hx_lta_pack
+  wire unused_reserve = &{1'b0, drain_reserve};
 
   assign idle = !rst && !(|pack_busy) && !issue_busy && !datapath_busy && !axi_busy;
 

@@ -4,7 +4,9 @@
 `default_nettype none
 `include "hx_defs.vh"
 
-module hx_lta_axi (
+module hx_lta_axi #(
+    parameter READOUT_BEATS = 80
+) (
     input  wire                                                                 clk,
     input  wire                                                                 rst,
     // RMW read address register
@@ -16,9 +18,7 @@ module hx_lta_axi (
     output wire                                                                 s_rd_ready,
     input  wire [                                           `HX_AXI_ADDR_W-1:0] s_rd_addr,
     input  wire [                                                          7:0] s_rd_len,
-    output wire                                                                 m_rd_valid,
-    output wire [                                           `HX_AXI_DATA_W-1:0] m_rd_data,
-    output wire                                                                 m_rd_last,
+    input  wire                                                                 readout_release,
     // Read address channel
     output wire                                                                 m_axi_arvalid,
     input  wire                                                                 m_axi_arready,
@@ -32,7 +32,9 @@ module hx_lta_axi (
     input  wire                                                                 m_axi_rlast,
     // Read data buffer write
     output wire                                                                 rdb_wr_valid,
+    output wire                                                                 rdb_wr_readout,
     output wire [                                           `HX_AXI_DATA_W-1:0] rdb_wr_data,
+    output wire                                                                 rdb_wr_last,
     // Status
     output wire                                                                 busy
 );
@@ -40,6 +42,8 @@ module hx_lta_axi (
   localparam BURST_LSB = $clog2(`HX_RMW_BURST_BEATS * `HX_BEAT_BYTES);
   localparam [7:0] RMW_LEN = `HX_RMW_BURST_BEATS - 1;
   localparam OUTSTANDING_W = 16;
+  localparam CREDIT_W = $clog2(READOUT_BEATS + 1) + 1;
+  localparam [CREDIT_W-1:0] READOUT_LIMIT = READOUT_BEATS;
 
   // --------------------------------------------------------------------------
   // AR arbiter and output register, round robin
@@ -50,8 +54,14 @@ module hx_lta_axi (
   reg [7:0] ar_len_reg;
   reg last_readout_reg;
 
+  reg [CREDIT_W-1:0] readout_reserved_reg;
+
+  // A readout read takes its room in the readout ring at the grant
+  wire [CREDIT_W-1:0] readout_beats = {{(CREDIT_W - 8) {1'b0}}, s_rd_len} + 1'b1;
+  wire readout_room = (readout_reserved_reg + readout_beats <= READOUT_LIMIT);
   wire ar_free = !ar_valid_reg || m_axi_arready;
-  wire grant_readout = ar_free && s_rd_valid && (!s_rmw_ar_valid || !last_readout_reg);
+  wire grant_readout = ar_free && s_rd_valid && readout_room &&
+      (!s_rmw_ar_valid || !last_readout_reg);
   wire grant_rmw = ar_free && s_rmw_ar_valid && !grant_readout;
 
   assign s_rd_ready     = grant_readout && !rst;
@@ -68,6 +78,16 @@ module hx_lta_axi (
       end else if (m_axi_arready) begin
         ar_valid_reg <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      readout_reserved_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      readout_reserved_reg <= readout_reserved_reg +
+          (grant_readout ? readout_beats : {CREDIT_W{1'b0}}) -
+          {{(CREDIT_W - 1) {1'b0}}, readout_release};
     end
   end
 
@@ -89,25 +109,20 @@ module hx_lta_axi (
   assign m_axi_arlen   = ar_len_reg;
 
   // --------------------------------------------------------------------------
-  // R0 register and R1 routing by ID
+  // R0 register, then a write to the RDB ring of its ID
   // --------------------------------------------------------------------------
   reg                       r_valid_reg;
   reg  [  `HX_AXI_ID_W-1:0] r_id_reg;
   reg  [`HX_AXI_DATA_W-1:0] r_data_reg;
   reg                       r_last_reg;
-  reg                       rd_valid_reg;
-  reg  [`HX_AXI_DATA_W-1:0] rd_data_reg;
-  reg                       rd_last_reg;
 
   wire                      r_readout = r_valid_reg && (r_id_reg == `HX_AXI_ID_READOUT);
 
   always @(posedge clk) begin
     if (rst) begin
-      r_valid_reg  <= 1'b0;
-      rd_valid_reg <= 1'b0;
+      r_valid_reg <= 1'b0;
     end else begin
-      r_valid_reg  <= m_axi_rvalid;
-      rd_valid_reg <= r_readout;
+      r_valid_reg <= m_axi_rvalid;
     end
   end
 
@@ -117,17 +132,12 @@ module hx_lta_axi (
       r_data_reg <= m_axi_rdata;
       r_last_reg <= m_axi_rlast;
     end
-    if (r_readout) begin
-      rd_data_reg <= r_data_reg;
-      rd_last_reg <= r_last_reg;
-    end
   end
 
-  assign rdb_wr_valid = r_valid_reg && (r_id_reg == `HX_AXI_ID_RMW);
-  assign rdb_wr_data  = r_data_reg;
-  assign m_rd_valid   = rd_valid_reg;
-  assign m_rd_data    = rd_data_reg;
-  assign m_rd_last    = rd_last_reg;
+  assign rdb_wr_valid   = r_valid_reg;
+  assign rdb_wr_readout = (r_id_reg == `HX_AXI_ID_READOUT);
+  assign rdb_wr_data    = r_data_reg;
+  assign rdb_wr_last    = r_last_reg;
 
   // --------------------------------------------------------------------------
   // Outstanding readout bursts
@@ -146,7 +156,7 @@ module hx_lta_axi (
     end
   end
 
-  assign busy = ar_valid_reg || r_valid_reg || rd_valid_reg ||
+  assign busy = ar_valid_reg || r_valid_reg || (readout_reserved_reg != {CREDIT_W{1'b0}}) ||
       (readout_outstanding_reg != {OUTSTANDING_W{1'b0}});
 
 endmodule

@@ -5,10 +5,11 @@
 `include "hx_defs.vh"
 
 module hx_lta_datapath #(
-    parameter NUM_ENG     = `HX_BUILD_NUM_ENG,
-    parameter CB_SLOTS    = 8,
-    parameter RDB_BEATS   = 192,
-    parameter WFIFO_DEPTH = 4
+    parameter NUM_ENG       = `HX_BUILD_NUM_ENG,
+    parameter CB_SLOTS      = 8,
+    parameter RMW_BEATS     = 176,
+    parameter READOUT_BEATS = 80,
+    parameter WFIFO_DEPTH   = 4
 ) (
     input  wire                                                                 clk,
     input  wire                                                                 rst,
@@ -28,8 +29,15 @@ module hx_lta_datapath #(
     output wire [                                                  NUM_ENG-1:0] cb_free,
     // Read data buffer write
     input  wire                                                                 rdb_wr_valid,
+    input  wire                                                                 rdb_wr_readout,
     input  wire [                                           `HX_AXI_DATA_W-1:0] rdb_wr_data,
+    input  wire                                                                 rdb_wr_last,
     output wire                                                                 rdb_release,
+    output wire                                                                 readout_release,
+    // Readout data
+    output wire                                                                 m_rd_valid,
+    output wire [                                           `HX_AXI_DATA_W-1:0] m_rd_data,
+    output wire                                                                 m_rd_last,
     // Write address and data
     output wire                                                                 m_axi_awvalid,
     input  wire                                                                 m_axi_awready,
@@ -54,60 +62,145 @@ module hx_lta_datapath #(
   localparam BEAT_W = $clog2(`HX_RMW_BURST_BEATS);
   localparam SLOT_W = $clog2(CB_SLOTS);
   localparam ENG_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
+  localparam RDB_BEATS = RMW_BEATS + READOUT_BEATS;
   localparam RDB_ADDR_W = $clog2(RDB_BEATS);
-  localparam RDB_COUNT_W = $clog2(RDB_BEATS + 1);
+  localparam RMW_COUNT_W = $clog2(RMW_BEATS + 1);
+  localparam READOUT_W = $clog2(READOUT_BEATS);
+  localparam READOUT_COUNT_W = $clog2(READOUT_BEATS + 1);
   localparam WFIFO_COUNT_W = $clog2(WFIFO_DEPTH) + 1;
   localparam COMPONENTS = `HX_AXI_DATA_W / `HX_LTA_W;
-  localparam [RDB_ADDR_W-1:0] RDB_LAST = RDB_BEATS - 1;
-  localparam [RDB_COUNT_W-1:0] BURST_BEATS = `HX_RMW_BURST_BEATS;
+  localparam [RDB_ADDR_W-1:0] RMW_LAST = RMW_BEATS - 1;
+  localparam [RDB_ADDR_W-1:0] READOUT_BASE = RMW_BEATS;
+  localparam [READOUT_W-1:0] READOUT_LAST = READOUT_BEATS - 1;
+  localparam [RMW_COUNT_W-1:0] BURST_BEATS = `HX_RMW_BURST_BEATS;
   localparam [WFIFO_COUNT_W-1:0] WFIFO_FULL = WFIFO_DEPTH;
   localparam [`HX_LTA_W-1:0] SAT_VALUE = `HX_SAT_VALUE;
 
   // --------------------------------------------------------------------------
-  // Read data buffer ring
+  // Read data buffer: RMW ring below READOUT_BASE, readout ring above
   // --------------------------------------------------------------------------
-  reg  [    RDB_ADDR_W-1:0] rdb_write_ptr_reg;
-  reg  [    RDB_ADDR_W-1:0] rdb_read_ptr_reg;
-  reg  [   RDB_COUNT_W-1:0] rdb_filled_reg;
-  wire [`HX_AXI_DATA_W-1:0] rdb_rd_data;
-  wire                      rdb_read;
+  reg  [     RDB_ADDR_W-1:0] rmw_write_ptr_reg;
+  reg  [     RDB_ADDR_W-1:0] rmw_read_ptr_reg;
+  reg  [    RMW_COUNT_W-1:0] rdb_filled_reg;
+  reg  [      READOUT_W-1:0] readout_write_ptr_reg;
+  reg  [      READOUT_W-1:0] readout_read_ptr_reg;
+  reg  [READOUT_COUNT_W-1:0] readout_filled_reg;
+  reg  [  READOUT_BEATS-1:0] readout_last_reg;
+  reg                        last_readout_reg;
+  wire [ `HX_AXI_DATA_W-1:0] rdb_rd_data;
+  wire                       rdb_read;
+  wire                       rmw_write = rdb_wr_valid && !rdb_wr_readout;
+  wire                       readout_write = rdb_wr_valid && rdb_wr_readout;
+  wire                       readout_want = (readout_filled_reg != {READOUT_COUNT_W{1'b0}});
+  wire                       rmw_want;
+  wire                       readout_read;
+
+  // Read port: alternate when the add path and the readout ring both want it
+  assign readout_read = readout_want && (!rmw_want || !last_readout_reg);
 
   always @(posedge clk) begin
     if (rst) begin
-      rdb_write_ptr_reg <= {RDB_ADDR_W{1'b0}};
-      rdb_read_ptr_reg  <= {RDB_ADDR_W{1'b0}};
-      rdb_filled_reg    <= {RDB_COUNT_W{1'b0}};
+      rmw_write_ptr_reg     <= {RDB_ADDR_W{1'b0}};
+      rmw_read_ptr_reg      <= {RDB_ADDR_W{1'b0}};
+      rdb_filled_reg        <= {RMW_COUNT_W{1'b0}};
+      readout_write_ptr_reg <= {READOUT_W{1'b0}};
+      readout_read_ptr_reg  <= {READOUT_W{1'b0}};
+      readout_filled_reg    <= {READOUT_COUNT_W{1'b0}};
+      last_readout_reg      <= 1'b0;
     end else begin
-      if (rdb_wr_valid) begin
-        rdb_write_ptr_reg <= (rdb_write_ptr_reg == RDB_LAST) ? {RDB_ADDR_W{1'b0}} :
-            rdb_write_ptr_reg + 1'b1;
+      if (rmw_write) begin
+        rmw_write_ptr_reg <= (rmw_write_ptr_reg == RMW_LAST) ? {RDB_ADDR_W{1'b0}} :
+            rmw_write_ptr_reg + 1'b1;
       end
       if (rdb_read) begin
-        rdb_read_ptr_reg <= (rdb_read_ptr_reg == RDB_LAST) ? {RDB_ADDR_W{1'b0}} :
-            rdb_read_ptr_reg + 1'b1;
+        rmw_read_ptr_reg <= (rmw_read_ptr_reg == RMW_LAST) ? {RDB_ADDR_W{1'b0}} :
+            rmw_read_ptr_reg + 1'b1;
       end
-      if (rdb_wr_valid && !rdb_read) begin
+      if (rmw_write && !rdb_read) begin
         rdb_filled_reg <= rdb_filled_reg + 1'b1;
-      end else if (rdb_read && !rdb_wr_valid) begin
+      end else if (rdb_read && !rmw_write) begin
         rdb_filled_reg <= rdb_filled_reg - 1'b1;
+      end
+
+      if (readout_write) begin
+        readout_write_ptr_reg <= (readout_write_ptr_reg == READOUT_LAST) ? {READOUT_W{1'b0}} :
+            readout_write_ptr_reg + 1'b1;
+      end
+      if (readout_read) begin
+        readout_read_ptr_reg <= (readout_read_ptr_reg == READOUT_LAST) ? {READOUT_W{1'b0}} :
+            readout_read_ptr_reg + 1'b1;
+      end
+      if (readout_write && !readout_read) begin
+        readout_filled_reg <= readout_filled_reg + 1'b1;
+      end else if (readout_read && !readout_write) begin
+        readout_filled_reg <= readout_filled_reg - 1'b1;
+      end
+
+      if (readout_want && rmw_want) begin
+        last_readout_reg <= readout_read;
       end
     end
   end
 
-  hx_lta_ram #(
+  always @(posedge clk) begin
+    if (readout_write) begin
+      readout_last_reg[readout_write_ptr_reg] <= rdb_wr_last;
+    end
+  end
+
+  wire [RDB_ADDR_W-1:0] readout_write_addr = READOUT_BASE +
+      {{(RDB_ADDR_W - READOUT_W) {1'b0}}, readout_write_ptr_reg};
+  wire [RDB_ADDR_W-1:0] readout_read_addr = READOUT_BASE +
+      {{(RDB_ADDR_W - READOUT_W) {1'b0}}, readout_read_ptr_reg};
+
+  hx_ram_1r1w #(
       .WIDTH(`HX_AXI_DATA_W),
       .DEPTH(RDB_BEATS)
   ) u_rdb (
       .clk  (clk),
       .we   (rdb_wr_valid),
-      .waddr(rdb_write_ptr_reg),
+      .waddr(rdb_wr_readout ? readout_write_addr : rmw_write_ptr_reg),
       .wdata(rdb_wr_data),
-      .re   (rdb_read),
-      .raddr(rdb_read_ptr_reg),
+      .re   (rdb_read || readout_read),
+      .raddr(readout_read ? readout_read_addr : rmw_read_ptr_reg),
       .rdata(rdb_rd_data)
   );
 
-  assign rdb_release = rdb_read;
+  assign rdb_release     = rdb_read;
+  assign readout_release = readout_read;
+
+  // --------------------------------------------------------------------------
+  // Readout output, registered from the macro output
+  // --------------------------------------------------------------------------
+  reg                      readout_ram_valid_reg;
+  reg                      readout_ram_last_reg;
+  reg                      rd_valid_reg;
+  reg [`HX_AXI_DATA_W-1:0] rd_data_reg;
+  reg                      rd_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      readout_ram_valid_reg <= 1'b0;
+      rd_valid_reg          <= 1'b0;
+    end else begin
+      readout_ram_valid_reg <= readout_read;
+      rd_valid_reg          <= readout_ram_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (readout_read) begin
+      readout_ram_last_reg <= readout_last_reg[readout_read_ptr_reg];
+    end
+    if (readout_ram_valid_reg) begin
+      rd_data_reg <= rdb_rd_data;
+      rd_last_reg <= readout_ram_last_reg;
+    end
+  end
+
+  assign m_rd_valid = rd_valid_reg;
+  assign m_rd_data  = rd_data_reg;
+  assign m_rd_last  = rd_last_reg;
 
   // --------------------------------------------------------------------------
   // L0 start and select
@@ -130,7 +223,10 @@ module hx_lta_datapath #(
   wire [WFIFO_COUNT_W-1:0] in_flight = {{(WFIFO_COUNT_W - 1) {1'b0}}, ram_valid_reg} +
       {{(WFIFO_COUNT_W - 1) {1'b0}}, l1_valid_reg};
   wire credit = (wfifo_count + in_flight) < WFIFO_FULL;
-  wire select = select_busy_reg && credit;
+
+  // A beat without a read of the RDB never waits for the readout ring
+  assign rmw_want = select_busy_reg && credit && !select_first_reg;
+  wire select = select_busy_reg && credit && (select_first_reg || !readout_read);
   wire select_last = (select_beat_reg == {BEAT_W{1'b1}});
 
   assign s_write_ready = start;
@@ -321,7 +417,8 @@ module hx_lta_datapath #(
   // Status
   // --------------------------------------------------------------------------
   assign busy = select_busy_reg || aw_valid_reg || ram_valid_reg || l1_valid_reg || !wfifo_empty ||
-      (rdb_filled_reg != {RDB_COUNT_W{1'b0}});
+      (rdb_filled_reg != {RMW_COUNT_W{1'b0}}) || readout_want || readout_ram_valid_reg ||
+      rd_valid_reg;
 
 endmodule
 

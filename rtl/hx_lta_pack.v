@@ -25,6 +25,8 @@ module hx_lta_pack #(
     input  wire [                                                          1:0] done_frame,
     input  wire [                                                          1:0] slowest_ahead,
     output wire [                                                          1:0] frame_ahead,
+    // Drain credit
+    output wire                                                                 drain_room,
     // Completed burst
     output wire                                                                 m_cmp_valid,
     input  wire                                                                 m_cmp_ready,
@@ -63,31 +65,49 @@ module hx_lta_pack #(
   localparam INDEX_W = GT_W + `HX_CH_W;
   localparam [COUNT_W-1:0] SLOTS_FULL = CB_SLOTS;
   localparam [1:0] FRAME_WINDOW = 2'd2;
+  localparam [`HX_CELL_IDX_W-1:0] LAST_BURST_CELL = {
+    {UNIT_BURST_W{1'b1}}, {(LANE_W + BEAT_W) {1'b0}}
+  };
 
-  wire                     accept = s_drain_valid && s_drain_ready;
+  wire accept = s_drain_valid && s_drain_ready;
   wire [LANE_W+BEAT_W-1:0] cell_in_burst = s_drain_cell[LANE_W+BEAT_W-1:0];
-  wire                     burst_start = (cell_in_burst == {(LANE_W + BEAT_W) {1'b0}});
-  wire                     burst_end = (cell_in_burst == {(LANE_W + BEAT_W) {1'b1}});
+  wire burst_start = (cell_in_burst == {(LANE_W + BEAT_W) {1'b0}});
+  wire burst_end = (cell_in_burst == {(LANE_W + BEAT_W) {1'b1}});
 
   // --------------------------------------------------------------------------
   // Slot ring and drain acceptance
   // --------------------------------------------------------------------------
-  reg  [       SLOT_W-1:0] slot_tail_reg;
-  reg  [      COUNT_W-1:0] slot_count_reg;
-  reg                      burst_open_reg;
-  reg  [       SLOT_W-1:0] burst_slot_reg;
-  reg  [              1:0] frame_reg;
+  reg [SLOT_W-1:0] slot_tail_reg;
+  reg [COUNT_W-1:0] slot_count_reg;
+  reg burst_open_reg;
+  reg [SLOT_W-1:0] burst_slot_reg;
+  reg [1:0] frame_reg;
+  reg ready_reg;
+  reg [`HX_CELL_IDX_W-1:0] next_cell_reg;
+  reg room_reg;
 
-  wire                     next_burst_ok;
-  wire                     ready;
-  wire                     allocate = accept && burst_start;
+  wire allocate = accept && burst_start;
+  wire frame_step = accept && s_drain_last && s_drain_tag[`HX_UTAG_FRAME_LAST_LSB];
+  wire burst_open_next = accept ? !burst_end : burst_open_reg;
+  wire [1:0] frame_next = frame_reg + {1'b0, frame_step};
+  wire [`HX_CELL_IDX_W-1:0] next_cell_next = accept ? s_drain_cell + 1'b1 : next_cell_reg;
 
-  // Frame barrier: no cell of a frame until every engine has drained the one before
-  assign frame_ahead = frame_reg - done_frame;
-  assign next_burst_ok = (slot_count_reg != SLOTS_FULL) && (frame_ahead <= slowest_ahead) &&
+  // Frame barrier: no cell of a frame until every engine has drained the one
+  // before. The done frame and the slot count are taken before this edge,
+  // which can only hold a burst back one cycle longer.
+  assign frame_ahead = frame_next - done_frame;
+
+  wire next_burst_ok = (slot_count_reg != SLOTS_FULL) && (frame_ahead <= slowest_ahead) &&
       (frame_ahead < FRAME_WINDOW);
-  assign ready = burst_open_reg || next_burst_ok;
-  assign s_drain_ready = ready && !rst;
+  wire ready_next = burst_open_next || next_burst_ok;
+
+  // Room needs no state of its own. It is granted only while no drain is in
+  // progress or its last burst already holds a slot, and ready never falls
+  // inside an open burst, so every cell a reservation covers finds ready high.
+  wire room_next = (next_cell_next == {`HX_CELL_IDX_W{1'b0}}) || (next_cell_next > LAST_BURST_CELL);
+
+  assign s_drain_ready = ready_reg && !rst;
+  assign drain_room    = room_reg && !rst;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -96,6 +116,9 @@ module hx_lta_pack #(
       burst_open_reg <= 1'b0;
       burst_slot_reg <= {SLOT_W{1'b0}};
       frame_reg      <= 2'd0;
+      ready_reg      <= 1'b1;
+      next_cell_reg  <= {`HX_CELL_IDX_W{1'b0}};
+      room_reg       <= 1'b1;
     end else begin
       if (allocate) begin
         slot_tail_reg  <= slot_tail_reg + 1'b1;
@@ -106,12 +129,11 @@ module hx_lta_pack #(
       end else if (cb_free && !allocate) begin
         slot_count_reg <= slot_count_reg - 1'b1;
       end
-      if (accept) begin
-        burst_open_reg <= !burst_end;
-      end
-      if (accept && s_drain_last && s_drain_tag[`HX_UTAG_FRAME_LAST_LSB]) begin
-        frame_reg <= frame_reg + 1'b1;
-      end
+      burst_open_reg <= burst_open_next;
+      frame_reg      <= frame_next;
+      ready_reg      <= ready_next;
+      next_cell_reg  <= next_cell_next;
+      room_reg       <= room_next;
     end
   end
 
@@ -192,7 +214,7 @@ module hx_lta_pack #(
   // --------------------------------------------------------------------------
   // D2 contribution buffer write
   // --------------------------------------------------------------------------
-  hx_lta_ram #(
+  hx_ram_1r1w #(
       .WIDTH(`HX_AXI_DATA_W),
       .DEPTH(CB_SLOTS * `HX_RMW_BURST_BEATS)
   ) u_cb (

@@ -14,6 +14,8 @@ bind hx_lta hx_lta_checker #(
     .s_drain_cell (s_drain_cell),
     .s_drain_tag  (s_drain_tag),
     .s_drain_last (s_drain_last),
+    .drain_reserve(drain_reserve),
+    .drain_room   (drain_room),
     .region0_base (region0_base),
     .region1_base (region1_base),
     .frame_done   (frame_done),
@@ -84,18 +86,46 @@ bind hx_lta_issue hx_lta_issue_checker #(
 );
 
 bind hx_lta_datapath hx_lta_datapath_checker #(
-    .RDB_BEATS  (RDB_BEATS),
-    .WFIFO_DEPTH(WFIFO_DEPTH),
-    .FILL_W     (RDB_COUNT_W),
-    .WCOUNT_W   (WFIFO_COUNT_W)
+    .RMW_BEATS     (RMW_BEATS),
+    .READOUT_BEATS (READOUT_BEATS),
+    .WFIFO_DEPTH   (WFIFO_DEPTH),
+    .FILL_W        (RMW_COUNT_W),
+    .READOUT_FILL_W(READOUT_COUNT_W),
+    .WCOUNT_W      (WFIFO_COUNT_W)
 ) u_datapath_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .rdb_wr_valid(rdb_wr_valid),
-    .rdb_read    (rdb_read),
-    .rdb_filled  (rdb_filled_reg),
-    .wfifo_push  (l1_valid_reg),
-    .wfifo_count (wfifo_count),
-    .select      (select),
-    .start       (start)
+    .clk           (clk),
+    .rst           (rst),
+    .rmw_write     (rmw_write),
+    .rdb_read      (rdb_read),
+    .rdb_filled    (rdb_filled_reg),
+    .readout_write (readout_write),
+    .readout_read  (readout_read),
+    .readout_filled(readout_filled_reg),
+    .wfifo_push    (l1_valid_reg),
+    .wfifo_count   (wfifo_count),
+    .select        (select),
+    .start         (start)
+);
+
+bind hx_lta_pack hx_lta_pack_checker #(
+    .CB_SLOTS(CB_SLOTS),
+    .COUNT_W (COUNT_W)
+) u_pack_checker (
+    .clk       (clk),
+    .rst       (rst),
+    .allocate  (allocate),
+    .cb_free   (cb_free),
+    .slot_count(slot_count_reg),
+    .room      (room_reg),
+    .next_cell (next_cell_reg),
+    .burst_open(burst_open_reg)
+);
+
+bind hx_lta_axi hx_lta_axi_checker #(
+    .READOUT_BEATS(READOUT_BEATS),
+    .CREDIT_W     (CREDIT_W)
+) u_axi_checker (
+    .clk     (clk),
+    .rst     (rst),
+    .reserved(readout_reserved_reg)
 );

@@ -18,6 +18,8 @@ module hx_lta_checker #(
     input logic [NUM_ENG*`HX_CELL_IDX_W-1:0] s_drain_cell,
     input logic [    NUM_ENG*`HX_UTAG_W-1:0] s_drain_tag,
     input logic [               NUM_ENG-1:0] s_drain_last,
+    input logic [               NUM_ENG-1:0] drain_reserve,
+    input logic [               NUM_ENG-1:0] drain_room,
     input logic [        `HX_AXI_ADDR_W-1:0] region0_base,
     input logic [        `HX_AXI_ADDR_W-1:0] region1_base,
     input logic                              frame_done,
@@ -174,6 +176,53 @@ module hx_lta_checker #(
           s_drain_last[e]
         })
     );
+  end
+
+  // --------------------------------------------------------------------------
+  // Drain credits
+  // --------------------------------------------------------------------------
+  // Per engine: the next cell of the drain in progress (0 when none) and
+  // whether a reservation covers the cells still to come.
+  logic [NUM_ENG-1:0][`HX_CELL_IDX_W-1:0] next_cell_reg;
+  logic [NUM_ENG-1:0] covered_reg;
+
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_credit
+    wire accept = s_drain_valid[e] && s_drain_ready[e];
+    wire in_progress = next_cell_reg[e] != '0;
+    wire [`HX_CELL_IDX_W:0] unaccepted = (`HX_CELL_IDX_W + 1)'(`HX_CELLS_PER_TILE) -
+        (`HX_CELL_IDX_W + 1)'(next_cell_reg[e]);
+    wire covered = covered_reg[e] || (drain_reserve[e] && in_progress);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        next_cell_reg[e] <= '0;
+        covered_reg[e]   <= 1'b0;
+      end else begin
+        if (accept) next_cell_reg[e] <= s_drain_cell[e*`HX_CELL_IDX_W+:`HX_CELL_IDX_W] + 1'b1;
+        if (accept && s_drain_last[e]) covered_reg[e] <= 1'b0;
+        else if (drain_reserve[e] && in_progress) covered_reg[e] <= 1'b1;
+      end
+    end
+
+    // Requester rules, checked so that a testbench fault is not blamed on the unit
+    a_reserve_with_room :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) drain_reserve[e] |-> drain_room[e])
+    else $error("engine %0d: reservation without room", e);
+
+    a_reserve_tail :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        drain_reserve[e] && in_progress |-> unaccepted <= `HX_DRAIN_TAIL)
+    else $error("engine %0d: reservation with more than the tail left", e);
+
+    a_reserve_once :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        drain_reserve[e] && in_progress |-> !covered_reg[e])
+    else $error("engine %0d: second reservation in one drain", e);
+
+    // A covered cell never sees ready low
+    a_covered_ready :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) covered |-> s_drain_ready[e])
+    else $error("engine %0d: ready low for a reserved cell", e);
   end
 
   // --------------------------------------------------------------------------

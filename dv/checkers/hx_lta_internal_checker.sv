@@ -66,20 +66,25 @@ module hx_lta_issue_checker #(
 endmodule
 
 module hx_lta_datapath_checker #(
-    parameter RDB_BEATS   = 192,
-    parameter WFIFO_DEPTH = 4,
-    parameter FILL_W      = 8,
-    parameter WCOUNT_W    = 3
+    parameter RMW_BEATS      = 176,
+    parameter READOUT_BEATS  = 80,
+    parameter WFIFO_DEPTH    = 4,
+    parameter FILL_W         = 8,
+    parameter READOUT_FILL_W = 7,
+    parameter WCOUNT_W       = 3
 ) (
-    input logic                clk,
-    input logic                rst,
-    input logic                rdb_wr_valid,
-    input logic                rdb_read,
-    input logic [  FILL_W-1:0] rdb_filled,
-    input logic                wfifo_push,
-    input logic [WCOUNT_W-1:0] wfifo_count,
-    input logic                select,
-    input logic                start
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      rmw_write,
+    input logic                      rdb_read,
+    input logic [        FILL_W-1:0] rdb_filled,
+    input logic                      readout_write,
+    input logic                      readout_read,
+    input logic [READOUT_FILL_W-1:0] readout_filled,
+    input logic                      wfifo_push,
+    input logic [      WCOUNT_W-1:0] wfifo_count,
+    input logic                      select,
+    input logic                      start
 );
 
   // Checks wait until a reset has been seen at two edges, because state is
@@ -93,9 +98,23 @@ module hx_lta_datapath_checker #(
     reset_history <= {reset_history[0], reset_history[0] | rst};
   end
 
+  // Both rings of the read data buffer
   a_rdb_no_overflow :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_wr_valid |-> rdb_filled < RDB_BEATS)
-  else $error("read data buffer overflow");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) rmw_write |-> rdb_filled < RMW_BEATS)
+  else $error("RMW ring of the read data buffer overflows");
+
+  a_readout_no_overflow :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      readout_write |-> readout_filled < READOUT_BEATS)
+  else $error("readout ring of the read data buffer overflows");
+
+  a_readout_no_underflow :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) readout_read |-> readout_filled != '0)
+  else $error("readout ring read while empty");
+
+  a_port_shared :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(rdb_read && readout_read))
+  else $error("two reads of the read data buffer in one cycle");
 
   a_rdb_no_underflow :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_read |-> rdb_filled != '0)
@@ -108,5 +127,74 @@ module hx_lta_datapath_checker #(
   a_start_idle :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) start |-> !select)
   else $error("add path started a burst while selecting another");
+
+endmodule
+
+module hx_lta_pack_checker #(
+    parameter CB_SLOTS = 8,
+    parameter COUNT_W  = 4
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               allocate,
+    input logic               cb_free,
+    input logic [COUNT_W-1:0] slot_count,
+    input logic               room,
+    input logic [        7:0] next_cell,
+    input logic               burst_open
+);
+
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
+  // Contribution buffer partition never overflows
+  a_slot_count :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) slot_count <= CB_SLOTS)
+  else $error("contribution buffer slots past the partition");
+
+  a_allocate_free_slot :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      allocate && !cb_free |-> slot_count < CB_SLOTS)
+  else $error("slot allocated in a full contribution buffer partition");
+
+  a_free_allocated :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) cb_free |-> slot_count != '0)
+  else $error("slot freed in an empty partition");
+
+  // Room during a drain is granted only when its last burst already holds a slot
+  a_room_backed :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      room && next_cell != '0 |-> burst_open && next_cell[7:6] == 2'b11)
+  else $error("drain room granted without the last burst open");
+
+endmodule
+
+module hx_lta_axi_checker #(
+    parameter READOUT_BEATS = 80,
+    parameter CREDIT_W      = 8
+) (
+    input logic                clk,
+    input logic                rst,
+    input logic [CREDIT_W-1:0] reserved
+);
+
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
+  a_readout_reserved :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) reserved <= READOUT_BEATS)
+  else $error("readout ring reserved past its size");
 
 endmodule

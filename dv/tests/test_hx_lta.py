@@ -12,7 +12,7 @@ import re
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (
     AxiARSink,
@@ -24,7 +24,9 @@ from cocotbext.axi.axi_channels import (
 
 LTA_SOURCES = [
     "rtl/hx_fifo.v",
-    "rtl/hx_lta_ram.v",
+    "rtl/hx_ram_1r1w.v",
+    "syn/macros/fakeregfile_64x64.v",
+    "syn/macros/fakeregfile_128x64.v",
     "rtl/hx_lta_pack.v",
     "rtl/hx_lta_issue.v",
     "rtl/hx_lta_datapath.v",
@@ -47,7 +49,7 @@ SUITES = [
         "toplevel": "hx_lta",
         "sources": LTA_SOURCES,
         "includes": ["rtl"],
-        "defines": {},
+        "defines": {"HX_USE_MACROS": 1},
         "parameters": {"NUM_ENG": 4},
         "checkers": LTA_CHECKERS,
         "timeout_s": 900,
@@ -61,7 +63,7 @@ SUITES = [
         "toplevel": "hx_lta",
         "sources": LTA_SOURCES,
         "includes": ["rtl"],
-        "defines": {"HX_BUILD_SMALL": 1},
+        "defines": {"HX_BUILD_SMALL": 1, "HX_USE_MACROS": 1},
         "parameters": {"NUM_ENG": 1},
         "checkers": LTA_CHECKERS,
         "timeout_s": 900,
@@ -81,6 +83,10 @@ SUITES = [
             "test_dt5_read_buffer_full",
             "test_dt6_read_beat_gaps",
             "test_dt7_readout_interleave",
+            "test_reserve_every_position",
+            "test_reserve_no_drain",
+            "test_room_ready_random",
+            "test_long_write_stalls_held_responses",
         ],
     },
 ]
@@ -152,9 +158,11 @@ CELL_IDX_W = D["HX_CELL_IDX_W"]
 UTAG_W = D["HX_UTAG_W"]
 REGION_ALIGN = 1 << D["HX_REGION_ALIGN_W"]
 PAGE_BYTES = 4096
-# Read data buffer size of the microarchitecture (hx_lta datasheet, section 4)
-RDB_BEATS = 192
+# Read data buffer partitions of the microarchitecture (hx_lta datasheet, section 4)
+RMW_PARTITION_BEATS = 176
+READOUT_PARTITION_BEATS = 80
 IN_FLIGHT_MIN = 144
+DRAIN_TAIL = D["HX_DRAIN_TAIL"]
 AXI_CACHE = 0b0011
 MODE_FULL = D["HX_MODE_FULL"]
 MODE_PARALLEL = D["HX_MODE_PARALLEL"]
@@ -530,6 +538,18 @@ class DrainDriver:
         self.lockstep = True
         self.hold = set()
 
+        # Reservations as hx_tsched makes them: at most one per unit, only with
+        # room, covering the cells of the drain in progress not yet accepted
+        self.positions = None
+        self.reserve_probability = 1.0
+        self.position = [0] * self.num_eng
+        self.reserved = [True] * self.num_eng
+        self.zero_owed = [False] * self.num_eng
+        self.covered = [False] * self.num_eng
+        self.reserve_bus = 0
+        self.positions_hit = collections.Counter()
+        self.reservations = 0
+
     def add_frame(self, frame):
         for engine, units in enumerate(frame.per_engine):
             self.streams[engine].extend(units)
@@ -543,7 +563,41 @@ class DrainDriver:
         self.valid = [False] * self.num_eng
         self.started = [0] * self.num_eng
         self.finished = [0] * self.num_eng
+        self.reserved = [True] * self.num_eng
+        self.zero_owed = [False] * self.num_eng
+        self.covered = [False] * self.num_eng
+        self.reserve_bus = 0
+        self.dut.drain_reserve.value = 0
         self._drive()
+
+    def _next_position(self):
+        if self.positions is None:
+            return self.rng.randint(0, DRAIN_TAIL)
+        return next(self.positions)
+
+    def reserve_step(self, room):
+        """Drive drain_reserve for this cycle from this cycle's drain_room."""
+        bus = 0
+        for engine in range(self.num_eng):
+            if not (room >> engine) & 1:
+                continue
+            if self.rng.random() >= self.reserve_probability:
+                continue
+            unit = self.current[engine]
+            in_progress = unit is not None and self.cell[engine] > 0
+            remaining = CELLS - self.cell[engine] if in_progress else 0
+            if in_progress and not self.reserved[engine] and 0 < remaining <= self.position[engine]:
+                bus |= 1 << engine
+                self.reserved[engine] = True
+                self.covered[engine] = True
+                self.positions_hit[remaining] += 1
+            elif not in_progress and self.zero_owed[engine]:
+                bus |= 1 << engine
+                self.zero_owed[engine] = False
+                self.positions_hit[0] += 1
+        self.reserve_bus = bus
+        self.reservations += bin(bus).count("1")
+        self.dut.drain_reserve.value = bus
 
     def _drive(self):
         valid = 0
@@ -579,6 +633,8 @@ class DrainDriver:
                     self.cell[engine] = 0
                     self.started[engine] += 1
                     self.gap[engine] = 0
+                    self.position[engine] = self._next_position()
+                    self.reserved[engine] = self.position[engine] == 0
             if self.current[engine] is not None and not self.valid[engine]:
                 if engine in self.hold:
                     continue
@@ -601,13 +657,19 @@ class DrainDriver:
     def sample(self, ready):
         """Called by the bench at every edge outside reset."""
         for engine in range(self.num_eng):
+            if self.covered[engine] and not (ready >> engine) & 1:
+                self.bench.fail(f"engine {engine}: s_drain_ready low for a reserved cell")
             if self.valid[engine] and (ready >> engine) & 1:
                 unit = self.current[engine]
                 self.bench.on_drain(engine, unit, self.cell[engine])
                 self.valid[engine] = False
+                if self.cell[engine] == 0:
+                    self.zero_owed[engine] = False
                 if self.cell[engine] == CELLS - 1:
                     self.current[engine] = None
                     self.finished[engine] += 1
+                    self.covered[engine] = False
+                    self.zero_owed[engine] = self.position[engine] == 0
                 else:
                     self.cell[engine] += 1
         self._advance()
@@ -625,6 +687,8 @@ class ReadoutDriver:
         self.gap_probability = gap_probability
         self.queue = collections.deque()
         self.active = None
+        self.period = 0
+        self.next_cycle = 0
 
     def request(self, addr, beats):
         assert addr % (beats * BEAT_BYTES) == 0
@@ -643,8 +707,10 @@ class ReadoutDriver:
         if self.active is not None and ready:
             self.bench.on_readout_request(*self.active)
             self.active = None
-        if self.active is None and self.queue and self.rng.random() >= self.gap_probability:
+        paced = self.bench.cycle >= self.next_cycle
+        if self.active is None and self.queue and paced and self.rng.random() >= self.gap_probability:
             self.active = self.queue.popleft()
+            self.next_cycle = self.bench.cycle + self.period
         self.dut.s_rd_valid.value = int(self.active is not None)
         if self.active is not None:
             self.dut.s_rd_addr.value = self.active[0]
@@ -699,6 +765,9 @@ class LtaBench:
         self.rmw_reads = collections.deque()
         self.rmw_read_beats = 0
         self.rmw_read_beats_max = 0
+        self.readout_read_beats = 0
+        self.readout_read_beats_max = 0
+        self.readout_beats_out = 0
         self.r_beat = 0
         self.reads_done = collections.Counter()
         self.accept_cycles = collections.defaultdict(list)
@@ -756,6 +825,7 @@ class LtaBench:
         self.drains.abort()
         self.readout.abort()
         cocotb.start_soon(self._cycle_loop())
+        cocotb.start_soon(self._reserve_loop())
         for _ in range(5):
             await RisingEdge(self.dut.clk)
         self.memory.start()
@@ -802,6 +872,14 @@ class LtaBench:
             self.drains.sample(self.signal("s_drain_ready"))
             self.readout.sample(self.signal("s_rd_ready"))
             self.busy_before = self.open_cells > 0 or self.readout_outstanding > 0
+
+    async def _reserve_loop(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            if self.signal("rst"):
+                self.dut.drain_reserve.value = 0
+                continue
+            self.drains.reserve_step(self.signal("drain_room"))
 
     def _check_reset_quiet(self):
         for name in (
@@ -865,8 +943,8 @@ class LtaBench:
                 self.ar_cycles[addr].append(self.cycle)
                 self.rmw_read_beats += beats
                 self.rmw_read_beats_max = max(self.rmw_read_beats_max, self.rmw_read_beats)
-                if self.rmw_read_beats > RDB_BEATS:
-                    self.fail(f"{self.rmw_read_beats} RMW read beats outstanding, more than the buffer holds")
+                if self.rmw_read_beats > RMW_PARTITION_BEATS:
+                    self.fail(f"{self.rmw_read_beats} RMW read beats outstanding, more than its partition holds")
             elif arid == ID_READOUT:
                 if not self.readout_ar:
                     self.fail("readout read without a request")
@@ -876,6 +954,10 @@ class LtaBench:
                 for pending in self.pending_writes:
                     if pending < addr + beats * BEAT_BYTES and addr < pending + BURST_BYTES:
                         self.fail(f"readout read of {addr:#x} under an unacknowledged write")
+                self.readout_read_beats += beats
+                self.readout_read_beats_max = max(self.readout_read_beats_max, self.readout_read_beats)
+                if self.readout_read_beats > READOUT_PARTITION_BEATS:
+                    self.fail(f"{self.readout_read_beats} readout beats outstanding, more than its partition holds")
             else:
                 self.fail(f"read on unknown ID {arid}")
 
@@ -923,6 +1005,9 @@ class LtaBench:
                 self.reads_done[self.rmw_reads.popleft()] += 1
                 self.r_beat = 0
 
+        if self.signal("m_axi_rvalid") and int(dut.m_axi_rid.value) == ID_READOUT:
+            self.readout_read_beats -= 1
+
         # Readout data out
         if self.signal("m_rd_valid"):
             if not self.readout_expect:
@@ -933,6 +1018,7 @@ class LtaBench:
             if self.signal("m_rd_last") != int(last):
                 self.fail(f"readout last flag wrong at {addr:#x}")
             self.readout_outstanding -= 1
+            self.readout_beats_out += 1
 
         # Saturation events
         if self.signal("sat_event"):
@@ -1238,7 +1324,7 @@ async def test_hazard_one_group(dut):
 
 @cocotb.test()
 async def test_sustained_throughput(dut):
-    """Half a beat per cycle each way at 256-cycle read latency with no stall."""
+    """Half a beat per cycle each way plus readout at a quarter beat, read latency 256."""
     config = MemoryConfig(
         read_latency=(256, 256),
         write_latency=(8, 32),
@@ -1249,17 +1335,25 @@ async def test_sustained_throughput(dut):
         b_pause=(0.0, 1),
         interleave=False,
     )
-    bench = LtaBench(dut, seed_of("sustained_throughput"), memory_config=config, gap_probability=0.0, max_cycles=60000)
+    bench = LtaBench(dut, seed_of("sustained_throughput"), memory_config=config, gap_probability=0.0, readout_gap=0.0, max_cycles=60000)
     await bench.start()
     rng = bench.np_rng
     num_eng = bench.num_eng
     groups = 8
     tiles = pick_tiles(rng, num_eng, MODE_FULL, 1)
+
+    # Readout at the n = 0 rate: one 8-beat burst every 32 cycles
+    readout_period = READOUT_BEATS * 4
+    bench.readout.period = readout_period
     start_cycle = bench.cycle
     for index in range(2 * groups):
         bench.add_frame(build_frame(rng, num_eng, index % groups, 0, index < groups, MODE_FULL, tiles))
+    frame_cycles = 2 * groups * CHANNELS * CELLS
+    bench.window_reads(frame_cycles // readout_period + 8)
     await bench.wait_drained()
     end_cycle = bench.cycle
+    readout_beats = bench.readout_beats_out
+    bench.readout.period = 0
     await bench.finish(readback=False)
 
     # The buffer fills over the first read latency, so the steady state starts after it
@@ -1270,14 +1364,22 @@ async def test_sustained_throughput(dut):
     cells = sum(len(units) for frame in bench.frames for units in frame.per_engine) * CELLS
     cycles = end_cycle - start_cycle
     dut._log.info(
-        "throughput: %d cells in %d cycles, s_drain_ready low %d cycles (%d in steady state)",
+        "throughput: %d cells in %d cycles, s_drain_ready low %d cycles (%d in steady state), "
+        "%d readout beats, at most %d readout beats outstanding",
         cells,
         cycles,
         total,
         len(stalls),
+        readout_beats,
+        bench.readout_read_beats_max,
     )
     if stalls:
         bench.fail(f"s_drain_ready low in {len(stalls)} steady-state cycles, first at {stalls[0]}")
+
+    # Readout kept its pace over the run, less the first read latency
+    wanted = (cycles - config.read_latency[1] - 2 * readout_period) // readout_period * READOUT_BEATS
+    if readout_beats < wanted:
+        bench.fail(f"readout delivered {readout_beats} beats, fewer than the {wanted} its pace asks")
 
 
 @cocotb.test()
@@ -1537,3 +1639,119 @@ async def test_dt7_readout_interleave(dut):
     for index in range(2):
         bench.add_frame(build_frame(rng, bench.num_eng, 12, 1, False, MODE_FULL, tiles))
     await bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Drain credits (interface 8.6)
+# ----------------------------------------------------------------------------
+def _stall_pattern(rng, run, gap):
+    """Long low-ready runs separated by short open gaps."""
+    while True:
+        for _ in range(rng.randint(run // 2, run)):
+            yield True
+        for _ in range(rng.randint(1, gap)):
+            yield False
+
+
+@cocotb.test()
+async def test_reserve_every_position(dut):
+    """A reservation at every position of a drain's tail, with the CB often full."""
+    config = MemoryConfig(write_latency=(2, 200))
+    bench = LtaBench(dut, seed_of("reserve_every_position"), memory_config=config, gap_probability=0.1, max_cycles=200000)
+    positions = list(range(DRAIN_TAIL + 1))
+    bench.drains.positions = itertools.cycle(positions)
+    await bench.start()
+
+    # Write stalls long enough to fill the CB partitions
+    bench.memory.aw.set_pause_generator(_stall_pattern(random.Random(bench.rng.random()), 500, 150))
+    bench.memory.w.set_pause_generator(_stall_pattern(random.Random(bench.rng.random()), 500, 150))
+    rng = bench.np_rng
+    tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 2)
+    units_per_engine = 0
+    index = 0
+    while units_per_engine < len(positions) + 2:
+        bench.add_frame(build_frame(rng, bench.num_eng, 5, 1, index == 0, MODE_FULL, tiles))
+        units_per_engine += 2 * CHANNELS
+        index += 1
+    await bench.finish()
+    missing = [p for p in positions if not bench.drains.positions_hit[p]]
+    dut._log.info("reservations %d, by position %s", bench.drains.reservations, dict(sorted(bench.drains.positions_hit.items())))
+    if missing:
+        bench.fail(f"no reservation made at positions {missing}")
+    if not bench.ready_low:
+        bench.fail("the CB never filled, so no reservation met a full partition")
+
+
+@cocotb.test()
+async def test_reserve_no_drain(dut):
+    """A reservation with no drain in progress covers nothing: the next drain may wait."""
+    bench = LtaBench(dut, seed_of("reserve_no_drain"), gap_probability=0.0, max_cycles=80000)
+    bench.drains.positions = itertools.repeat(0)
+    await bench.start()
+
+    # Stop the write channels so that the CB partitions fill
+    bench.memory.aw.set_pause_generator(itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
+    bench.memory.w.set_pause_generator(itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
+    rng = bench.np_rng
+    tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
+    bench.add_frame(build_frame(rng, bench.num_eng, 8, 0, True, MODE_FULL, tiles))
+    bench.add_frame(build_frame(rng, bench.num_eng, 9, 0, True, MODE_FULL, tiles))
+    await bench.wait_cycles(3000)
+    zero_reservations = bench.drains.positions_hit[0]
+    waiting = [cycle for cycle in bench.ready_low if cycle > bench.cycle - 500]
+    await bench.finish()
+    if not zero_reservations:
+        bench.fail("no reservation was made between drains")
+    if not waiting:
+        bench.fail("no drain waited while the write channels were stopped")
+
+
+@cocotb.test()
+async def test_room_ready_random(dut):
+    """Random reservation timing, drain gaps, held engines and memory backpressure."""
+    config = MemoryConfig(
+        read_latency=(1, 200),
+        write_latency=(1, 400),
+        ar_pause=(0.2, 20),
+        aw_pause=(0.3, 30),
+        w_pause=(0.3, 30),
+        r_pause=(0.2, 8),
+        b_pause=(0.3, 30),
+    )
+    bench = LtaBench(dut, seed_of("room_ready_random"), memory_config=config, gap_probability=0.3, max_cycles=200000)
+    bench.drains.reserve_probability = 0.5
+    await bench.start()
+    bench.window_reads(20)
+    frames = integration_frames(bench, groups=[0, 1], interval=1, integrations=2, rounds=1)
+    await run_integrations(bench, frames)
+    await bench.finish()
+    if bench.drains.reservations < bench.num_eng:
+        bench.fail("too few reservations to exercise the credit rule")
+
+
+@cocotb.test()
+async def test_long_write_stalls_held_responses(dut):
+    """AWREADY and WREADY low for long stretches with write responses held; frames keep coming."""
+    config = MemoryConfig(write_latency=(800, 1500), b_pause=(0.2, 50))
+    bench = LtaBench(dut, seed_of("long_write_stalls"), memory_config=config, gap_probability=0.05, max_cycles=250000)
+    await bench.start()
+    stall_rng = random.Random(bench.rng.random())
+    bench.memory.aw.set_pause_generator(_stall_pattern(stall_rng, 2000, 200))
+    bench.memory.w.set_pause_generator(_stall_pattern(random.Random(bench.rng.random()), 2000, 200))
+    rng = bench.np_rng
+    tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
+
+    # One group, so that consecutive frames meet on the same addresses
+    for index in range(4):
+        bench.add_frame(build_frame(rng, bench.num_eng, 1, 0, index == 0, MODE_FULL, tiles, channels=2))
+    await bench.wait_drained()
+    await bench.wait_frames(len(bench.frames))
+
+    # Recovery: open write channels, prompt responses, then one more frame
+    bench.memory.aw.set_pause_generator(itertools.repeat(False))
+    bench.memory.w.set_pause_generator(itertools.repeat(False))
+    bench.memory.configure(MemoryConfig())
+    bench.add_frame(build_frame(rng, bench.num_eng, 1, 0, False, MODE_FULL, tiles, channels=2))
+    await bench.finish()
+    if not bench.ready_low:
+        bench.fail("the stalls never held a drain back")

@@ -1,0 +1,40 @@
+// ============================================================================
+// fakeregfile_32x46.v : simulation model of the ASAP7 fakeregfile macro
+// ============================================================================
+`default_nettype none
+
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 4:0] raddr_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    output reg  [45:0] rdata_out
+);
+
+  reg [45:0] mem[0:31];
+
+  // Masked write
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // A read of the word written at the same edge returns the old word. The
+  // output is unknown after a cycle without ren_in, so a caller that relies
+  // on a held read word fails in simulation.
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= {46{1'bx}};
+    end
+  end
+
+endmodule
+
+`default_nettype wire
