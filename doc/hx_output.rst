@@ -30,16 +30,22 @@ A token is taken into a one-entry register and handled in a short sequence:
 the integration index ``t >> n`` is registered, the boundary decision is made,
 the frame count of the token's group is read and written back, and the frame
 command and weight update are offered. A token therefore takes seven cycles
-at least, well inside the shortest frame period.
+at least, well inside the shortest frame period. The frame command carries
+both slots of the token (``m_frm_slot`` and ``m_frm_slot2``) unchanged.
 
 A token starts a new integration when no integration is open (after reset or
-a stop marker), when its index differs from the open integration's index, or
-when its configuration differs from the open integration's configuration. The
-new integration takes the region after the one last started, region 0 first
-after reset. If that region is not FREE the token is held in its register and
-``token_held`` pulses once for it. While a token is held no further token is
-taken, but requests from the readout are still served, so the region in
-readout can finish and free the held token's region.
+a stop marker), when its index differs from the open integration's index, when
+its configuration differs from the open integration's configuration, or when
+its epoch (``s_tok_epoch``) differs from the epoch of the token that started
+the open integration. The epoch test is the one that separates an interval
+increase whose first new index equals the last old one (n from 0 to 1 at
+t_c = 2 gives tokens 2 and 3 the index 1 of the integration begun at t = 1).
+The new integration takes the region after the one last started, region 0
+first after reset, and the region record (index and configuration) is taken
+from its first token. If that region is not FREE the token is held in its
+register and ``token_held`` pulses once for it. While a token is held no
+further token is taken, but requests from the readout are still served, so the
+region in readout can finish and free the held token's region.
 
 A stop marker closes the open integration, if any, and is not passed on.
 ``stop_done`` pulses once both regions are FREE after it, including the case in
@@ -80,6 +86,8 @@ flag before it formats the header, and the same access writes the count back
 as zero and clears the flag. The region is in READOUT at that time, so no
 frame or ``sat_event`` can reach the entry between the fetch and the header.
 The 512 saturation flags are flops, set by ``sat_event`` and cleared by reset.
+The flag of a request is selected in two registered steps, a 16-flag word
+first and then the flag.
 
 After reset the count RAM is swept to zero in 512 cycles. ``sweep_busy`` is
 high until both this sweep and the ``hx_wgt`` sweep have finished, and no
@@ -91,44 +99,72 @@ token is handled before then.
 3.1 Storage
 -----------
 
-Each region has its own RAM, so the updates of the accumulating region and
-the reads of the region in readout never share a port. A word holds 48 counts
-of ``HX_FRAME_COUNT_W`` bits, which is exactly three output beats of 16 counts.
-Pair m of a group sits in word m / 48, slot m mod 48, with pairs in the
-row-major order of the weight packet. The sizes are given below.
+Each region has its own storage, so the updates of the accumulating region and
+the reads of the region in readout never share a port. The storage of a region
+is 16 banks of single-port macros. A bank word holds 3 counts of
+``HX_FRAME_COUNT_W`` bits, and the 16 banks read together give a row of 48
+counts, which is exactly three output beats. Pair m of a group sits in row
+m / 48, bank (m mod 48) / 3, count m mod 3 of the word, with pairs in the
+row-major order of the weight packet. Row r of group g is word g x R + r of
+every bank, where R is the number of rows per group.
+
+A bank is a stack of ``fakeram7_256x34`` macros from word 0, as many as the
+words beyond a multiple of 2,048 need, followed by ``fakeram7_2048x39``
+macros, so that the stack is exactly as deep as the bank. The small macros
+come first so that the groups below 70 already have rows on both sides of
+each kind of macro boundary, which keeps the tests of the boundaries short.
+The figures are given below.
 
 ==============================  ===============  ===============
 Figure                          Large            Small
 ==============================  ===============  ===============
 Antenna pairs                   2,080            528
-Words per group                 44               11
-Word width                      528 bits         528 bits
-Words per region RAM            11,264           2,816
-Bits per region RAM             5,947,392        1,486,848
-Both regions                    11.9 Mbit        2.97 Mbit
+Rows per group (R)              44               11
+Bank word                       33 bits          33 bits
+Words per bank                  11,264           2,816
+Macros per bank, 256x34         4                3
+Macros per bank, 2048x39        5                1
+Macros per region               144              64
+Macros, both regions            288              128
+Count bits per region           5,947,392        1,486,848
+Macro bits per region           6,946,816        1,695,744
 Sweep after reset               11,264 cycles    2,816 cycles
 ==============================  ===============  ===============
 
-The last word of a large-build group holds 16 used counts, and its other
+The last row of a large-build group holds 16 used counts, and its other
 slots stay zero.
+
+Each region registers its request (one-hot macro select, write enable and
+the address within the macro, which is the row address less the 256x34 words
+for a 2048x39 macro) once, and every bank registers its own copy, so the macro
+pins of a bank are driven from flops next to it and no net fans out to more
+than one bank. A bank selects the word of the macro it read with an AND-OR
+select on the registered enables and registers it. A read therefore returns its
+row four cycles after the request is decided. Write data comes from the update
+sum, gated per region, and is zero for a clearing write and the sweep. The
+largest flop arrays of the unit are the presence register (2,112 bits large,
+528 small) and the row queue (2,112 bits).
 
 3.2 Update
 ----------
 
 An update adds one to every pair of the group whose two antennas are both set
-in the frame's mask. The unit reads a word every other cycle. A constant table
-gives the row and column antenna of each slot of the word, the two mask bits
-are selected in the next stage, the 48 increments are added in the stage after
-that, and the sum is written three cycles after the read. The write therefore
-always falls between two reads. An update takes 2 cycles per word plus 3,
-which is 91 cycles in the large build. ``s_update_ready`` is low while an
-update runs, so a token that comes sooner waits in ``hx_dump``.
+in the frame's mask. In the cycle after the update is taken, the presence bit
+of every pair (R x 48 bits) is formed from the mask by one AND gate per pair
+and loaded into a shift register. A row is read every other cycle. When a
+row returns, the 48 low bits of the shift register are added to its counts and
+the register moves on by one row. The sum is written five cycles after the
+read, so the write always falls between two reads. An update is busy for 2
+cycles per row plus 4, which is 92 cycles in the large build and 26 in the
+small one.
+``s_update_ready`` is low while an update runs, so a token that comes sooner
+waits in ``hx_dump``.
 
 3.3 Read and clear
 ------------------
 
-A read request names a region and group. Each word is read on one cycle and
-written back as zero on the next. Words enter a four-word queue whose room is
+A read request names a region and group. Each row is read on one cycle and
+written back as zero on the next. Rows enter a four-row queue whose room is
 reserved before each read, and the output takes 16 counts per beat from the
 queue head. Each count leaves as a 32-bit field holding the count times
 ``HX_WEIGHT_PER_FRAME``. Reads yield three beats per two cycles, more than the
@@ -161,10 +197,12 @@ A sequencer takes one group entry at a time and sends the data header, the T x
 header and the weight beats, with ``tlast`` on the last beat of each packet.
 The weight read of a group is requested when its data header is formatted, so
 the weight beats are ready when the data packet ends. Both headers are built
-from the region record and the group entry in one registered step. START_T is
-formed once per region as the index shifted left by n. The output passes
-through a full-throughput register slice, so the stream runs at one beat per
-cycle while ``m_axis_tready`` is high.
+from the region record and the group entry in one registered step. MODE,
+WIDTH, INTERVAL, GROUPS, TILES and the data packet length all come from the
+region record, so consecutive integrations with different configurations are
+each sent with their own. START_T is formed once per region as the index
+shifted left by n. The output passes through a full-throughput register slice,
+so the stream runs at one beat per cycle while ``m_axis_tready`` is high.
 
 After the last weight beat of the last group has left the port and the weight
 read has finished, ``region_done`` and ``integration_sent`` pulse, and
@@ -235,7 +273,56 @@ Test                          Checks
 ``test_reset_in_weights``     Reset during a weight packet, then a new integration
 ``test_full_rate``            No idle output cycle inside an integration with the
                               sink always ready and a read latency of 300 to 340
+``test_epoch_interval_step``  n from 0 to 1 at t_c = 2, first without and then with
+                              a mode change: two integrations of index 1, the new
+                              one sent in full
+``test_epoch_same_config``    An epoch change alone, at an equal index and
+                              configuration, starts a new integration
+``test_config_sequence``      Six consecutive integrations with other group
+                              counts, modes, widths and intervals, random masks
+                              and dropped frames
+``test_weights_storage``      Random masks per group on groups whose rows cross a
+                              macro boundary (5, 11, 17, 23 large; 23, 46, 69
+                              small)
+``test_reset_in_update``      Reset during a weight update pass, then a new
+                              integration
+``test_token_held_records``   Held tokens at the handover across configuration
+                              changes under a slow port
 ============================  ====================================================
 
 Every header field, data word and weight is compared in every test. Random
-initial RAM contents come from the simulator's random initialization.
+initial RAM contents come from the simulator's random initialization, so every
+test also checks the sweep. ``hx_wgt_bank_checker`` asserts that the macro
+enables of a bank are one-hot or zero and known, and that the read select
+follows them.
+
+The table below lists deliberate test bugs. Each was applied to a copy of
+``rtl/`` outside the repository and run with ``--rtl-root`` on the small
+build. They are deliberate test bugs, not switches in the product.
+
+====  ======================================================  ==================================
+Bug   Change in the copy                                      Failing test
+====  ======================================================  ==================================
+1     Epoch left out of the boundary decision in hx_dump      ``test_epoch_same_config``
+2     hx_wgt sweep never started after reset                  ``test_weights_per_group``
+3     Presence register shifted one cycle early               ``test_weights_per_group``
+4     First 2048x39 row of a bank decoded as a 256x34 row     ``test_weights_storage``
+5     Saturation flag taken from bit 0 of the selected word   ``test_weights_per_group``
+6     ``m_frm_slot2`` driven from ``tok_slot``                ``test_config_sequence``
+====  ======================================================  ==================================
+
+Both suites (``hx_output_large`` and ``hx_output_small``) were run with the
+15 tests above, and all 30 pass. The machine was heavily loaded during these
+runs (load average 45 to 65 on 8 cores), so ``hx_output_small`` took 902 s and
+``hx_output_large`` 2,058 s, compile included, against the suite limit of
+900 s. The results were therefore taken with the limit raised for the run
+only, and the limit in the test module is unchanged. The suite times on an
+idle machine were not measured. ``test_weights_storage`` is the longest test
+of the small build (349 s of the 650 s of simulation in that run), because
+it reads out 70 groups.
+
+The three units and the harness were linted with ``verilator --lint-only
+-Wall`` on both builds, with and without ``HX_USE_MACROS``, and formatted with
+Verible. The lint of the whole design, ``make elab`` and ``make synth`` were
+not run, so the timing of the new weight storage and of the pipelined selects
+has not been measured.

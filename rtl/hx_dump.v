@@ -14,11 +14,14 @@ module hx_dump #(
     input  wire [             `HX_T_W-1:0] s_tok_t,
     input  wire [         `HX_GROUP_W-1:0] s_tok_group,
     input  wire [          `HX_SLOT_W-1:0] s_tok_slot,
+    input  wire [          `HX_SLOT_W-1:0] s_tok_slot2,
     input  wire [             NUM_ANT-1:0] s_tok_mask,
     input  wire [           `HX_CFG_W-1:0] s_tok_cfg,
+    input  wire                            s_tok_epoch,
     output wire                            m_frm_valid,
     input  wire                            m_frm_ready,
     output wire [          `HX_SLOT_W-1:0] m_frm_slot,
+    output wire [          `HX_SLOT_W-1:0] m_frm_slot2,
     output wire [         `HX_GROUP_W-1:0] m_frm_group,
     output wire [             NUM_ANT-1:0] m_frm_mask,
     output wire [           `HX_CFG_W-1:0] m_frm_cfg,
@@ -86,8 +89,10 @@ module hx_dump #(
   reg  [    `HX_T_W-1:0] token_t_reg;
   reg  [`HX_GROUP_W-1:0] token_group_reg;
   reg  [ `HX_SLOT_W-1:0] token_slot_reg;
+  reg  [ `HX_SLOT_W-1:0] token_slot2_reg;
   reg  [    NUM_ANT-1:0] token_mask_reg;
   reg  [  `HX_CFG_W-1:0] token_cfg_reg;
+  reg                    token_epoch_reg;
 
   wire                   token_accept = s_tok_valid && s_tok_ready;
   wire                   token_pop;
@@ -108,8 +113,10 @@ module hx_dump #(
       token_t_reg     <= s_tok_t;
       token_group_reg <= s_tok_group;
       token_slot_reg  <= s_tok_slot;
+      token_slot2_reg <= s_tok_slot2;
       token_mask_reg  <= s_tok_mask;
       token_cfg_reg   <= s_tok_cfg;
+      token_epoch_reg <= s_tok_epoch;
     end
   end
 
@@ -156,6 +163,7 @@ module hx_dump #(
 
   reg open_reg;
   reg open_region_reg;
+  reg open_epoch_reg;
   reg next_region_reg;
   reg readout_turn_reg;
   reg held_reg;
@@ -166,13 +174,13 @@ module hx_dump #(
   wire [`HX_REGION_STATE_W-1:0] next_region_state = region_state_reg[next_region_reg];
   wire next_region_free = (next_region_state == `HX_REGION_FREE);
 
-  // A change of configuration also starts an integration, so that an
-  // interval change never continues an index that happens to be equal.
+  // A change of epoch or configuration also starts an integration, so that
+  // an interval change never continues an index that happens to be equal.
   reg new_integration_reg;
 
   always @(posedge clk) begin
     new_integration_reg <= !open_reg || (token_index_reg != record_index_reg[open_region_reg]) ||
-        (token_cfg_reg != record_cfg_reg[open_region_reg]);
+        (token_cfg_reg != record_cfg_reg[open_region_reg]) || (token_epoch_reg != open_epoch_reg);
   end
 
   wire deciding = (state_reg == STATE_DECIDE);
@@ -247,12 +255,14 @@ module hx_dump #(
     if (rst) begin
       open_reg         <= 1'b0;
       open_region_reg  <= 1'b0;
+      open_epoch_reg   <= 1'b0;
       next_region_reg  <= 1'b0;
       readout_turn_reg <= 1'b0;
     end else begin
       if (decide_start) begin
         open_reg        <= 1'b1;
         open_region_reg <= next_region_reg;
+        open_epoch_reg  <= token_epoch_reg;
         next_region_reg <= !next_region_reg;
       end else if (decide_stop) begin
         open_reg <= 1'b0;
@@ -436,12 +446,22 @@ module hx_dump #(
       .rdata(count_rdata)
   );
 
+  // The flag select is split in two registered steps of 32:1 and 16:1. The
+  // group and region stay fixed for the request, and no sat_event can name a
+  // region in readout, so the flag cannot change in between.
+  localparam SAT_WORD_W = 16;
+  localparam SAT_WORD_INDEX_W = 4;
+  reg [SAT_WORD_W-1:0] saturated_word_reg;
+
   always @(posedge clk) begin
     if (state_reg == STATE_COUNT_WAIT || state_reg == STATE_INFO_WAIT) begin
       count_reg <= count_rdata;
     end
     if (state_reg == STATE_INFO_READ) begin
-      saturated_read_reg <= saturated_reg[info_entry];
+      saturated_word_reg <= saturated_reg[info_entry[ENTRY_W-1:SAT_WORD_INDEX_W]*SAT_WORD_W+:SAT_WORD_W];
+    end
+    if (state_reg == STATE_INFO_WAIT) begin
+      saturated_read_reg <= saturated_word_reg[info_entry[SAT_WORD_INDEX_W-1:0]];
     end
   end
 
@@ -479,6 +499,7 @@ module hx_dump #(
 
   assign m_frm_valid     = frame_valid_reg;
   assign m_frm_slot      = token_slot_reg;
+  assign m_frm_slot2     = token_slot2_reg;
   assign m_frm_group     = token_group_reg;
   assign m_frm_mask      = token_mask_reg;
   assign m_frm_cfg       = token_cfg_reg;

@@ -303,7 +303,7 @@ module hx_readout #(
   );
 
   wire unused_queue = &{1'b0, info_full, info_empty, info_count, data_ready, data_full,
-      data_empty, data_count, s_rd_last, width};
+      data_empty, data_count, s_rd_last};
 
   // --------------------------------------------------------------------------
   // Headers
@@ -318,8 +318,8 @@ module hx_readout #(
       header[`HX_OUT_MAGIC_LSB+:`HX_OUT_MAGIC_W] = `HX_OUT_MAGIC;
       header[`HX_OUT_VERSION_LSB+:`HX_OUT_VERSION_W] = `HX_OUT_VERSION;
       header[`HX_OUT_TYPE_LSB+:`HX_OUT_TYPE_W] = packet_type;
-      header[`HX_OUT_MODE_LSB] = cfg_reg[`HX_CFG_MODE_LSB];
-      header[`HX_OUT_WIDTH_LSB] = cfg_reg[`HX_CFG_WIDTH_LSB];
+      header[`HX_OUT_MODE_LSB] = mode;
+      header[`HX_OUT_WIDTH_LSB] = width;
       header[`HX_OUT_SAT_LSB] = info[`HX_FRAME_COUNT_W+1];
       header[`HX_OUT_PARTIAL_LSB] = info[`HX_FRAME_COUNT_W];
       header[`HX_OUT_INTERVAL_LSB+:`HX_OUT_INTERVAL_W] = interval;

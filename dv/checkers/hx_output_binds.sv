@@ -26,13 +26,13 @@ bind hx_dump hx_dump_checker #(
 );
 
 bind hx_dump hx_handshake_checker #(
-    .WIDTH(`HX_SLOT_W + `HX_GROUP_W + NUM_ANT + `HX_CFG_W + 2)
+    .WIDTH(2 * `HX_SLOT_W + `HX_GROUP_W + NUM_ANT + `HX_CFG_W + 2)
 ) u_frame_handshake (
     .clk  (clk),
     .rst  (rst),
     .valid(m_frm_valid),
     .ready(m_frm_ready),
-    .data ({m_frm_slot, m_frm_group, m_frm_mask, m_frm_cfg, m_frm_region, m_frm_first})
+    .data ({m_frm_slot, m_frm_slot2, m_frm_group, m_frm_mask, m_frm_cfg, m_frm_region, m_frm_first})
 );
 
 bind hx_dump hx_handshake_checker #(
@@ -55,8 +55,17 @@ bind hx_wgt hx_wgt_checker u_wgt_checker (
     .sweep_busy    (sweep_busy),
     .s_update_ready(s_update_ready),
     .s_read_ready  (s_read_ready),
-    .queue_push    (read_s2_valid_reg),
+    .queue_push    (queue_push),
     .queue_ready   (queue_ready)
+);
+
+bind hx_wgt_bank hx_wgt_bank_checker #(
+    .MACROS(MACROS)
+) u_bank_checker (
+    .clk        (clk),
+    .rst        (rst),
+    .enable     (enable_reg),
+    .read_select(read_select_reg)
 );
 
 bind hx_wgt hx_handshake_checker #(

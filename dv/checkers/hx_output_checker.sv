@@ -173,6 +173,42 @@ module hx_wgt_checker (
 endmodule
 
 // ----------------------------------------------------------------------------
+// Weight bank
+// ----------------------------------------------------------------------------
+module hx_wgt_bank_checker #(
+    parameter MACROS = 4
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic [MACROS-1:0] enable,
+    input logic [MACROS-1:0] read_select
+);
+
+  // The simulator can see a clock edge at time zero with random state, before
+  // the testbench drives reset, so checking starts with the first reset.
+  logic started = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      started <= 1'b1;
+    end
+  end
+
+  a_one_macro :
+  assert property (@(posedge clk) disable iff (rst || !started) $onehot0(enable))
+  else $error("weight bank enables %b not one-hot", enable);
+
+  a_enable_known :
+  assert property (@(posedge clk) disable iff (rst || !started) !$isunknown(enable))
+  else $error("weight bank enables unknown");
+
+  a_select_follows :
+  assert property (@(posedge clk) disable iff (rst || !started) read_select == $past(enable))
+  else $error("weight bank read select is not the enable of the last cycle");
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Readout
 // ----------------------------------------------------------------------------
 module hx_readout_checker #(

@@ -14,6 +14,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
 OUTPUT_SOURCES = [
     "rtl/hx_dump.v",
+    "rtl/hx_wgt_bank.v",
     "rtl/hx_wgt.v",
     "rtl/hx_readout.v",
     "rtl/hx_fifo.v",
@@ -105,10 +106,11 @@ def memory_bytes(addr, length):
 # Reference model of hx_dump, hx_wgt and hx_readout
 # ----------------------------------------------------------------------------
 class Integration:
-    def __init__(self, region, index, cfg, first_t):
+    def __init__(self, region, index, cfg, epoch, first_t):
         self.region = region
         self.index = index
         self.cfg = cfg
+        self.epoch = epoch
         self.fields = cfg_fields(cfg)
         groups = self.fields["groups"]
         self.frames = [0] * groups
@@ -118,7 +120,7 @@ class Integration:
 
 
 class Model:
-    """Transaction model written from the interface specification, 6.1 and 4.2."""
+    """Transaction model written from the interface specification, 5.3, 6.1 and 4.2."""
 
     def __init__(self, ants):
         self.ants = ants
@@ -138,8 +140,10 @@ class Model:
             return
         fields = cfg_fields(tok["cfg"])
         index = tok["t"] >> fields["interval"]
-        if self.open is None or self.open.index != index or self.open.cfg != tok["cfg"]:
-            self.open = Integration(self.next_region, index, tok["cfg"], tok["t"])
+        epoch = tok.get("epoch", 0)
+        if (self.open is None or self.open.index != index or self.open.cfg != tok["cfg"]
+                or self.open.epoch != epoch):
+            self.open = Integration(self.next_region, index, tok["cfg"], epoch, tok["t"])
             self.next_region ^= 1
             self.integrations.append(self.open)
         integ = self.open
@@ -153,7 +157,8 @@ class Model:
         present = np.array([(mask >> i) & 1 for i in range(self.ants)], dtype=np.int64)
         counts += np.array([present[i] & present[j] for i, j in self.pairs], dtype=np.int64)
         self.commands.append({
-            "slot": tok["slot"], "group": group, "mask": mask, "cfg": tok["cfg"],
+            "slot": tok["slot"], "slot2": tok["slot2"], "group": group, "mask": mask,
+            "cfg": tok["cfg"],
             "region": integ.region, "first": int(first),
         })
         self.command_sat.append(bool(tok.get("sat")))
@@ -237,6 +242,7 @@ class Bench:
         self.sent_pulses = 0
         self.region_log = []
         self.errors = []
+        self.epoch = 0
         self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst)
         self.sink.log.setLevel("WARNING")
         self.set_out_pause(out_pause)
@@ -264,6 +270,8 @@ class Bench:
         dut.s_tok_t.value = 0
         dut.s_tok_group.value = 0
         dut.s_tok_slot.value = 0
+        dut.s_tok_slot2.value = 0
+        dut.s_tok_epoch.value = 0
         dut.s_tok_mask.value = 0
         dut.s_tok_cfg.value = 0
         dut.m_frm_ready.value = 0
@@ -322,17 +330,30 @@ class Bench:
                 dut.s_tok_t.value = current.get("t", 0)
                 dut.s_tok_group.value = current.get("group", 0)
                 dut.s_tok_slot.value = current.get("slot", 0)
+                dut.s_tok_slot2.value = current.get("slot2", 0)
+                dut.s_tok_epoch.value = current.get("epoch", 0)
                 dut.s_tok_mask.value = current.get("mask", 0)
                 dut.s_tok_cfg.value = current.get("cfg", 0)
                 dut.s_tok_valid.value = 1
 
-    def send(self, t, group, cfg, mask=None, slot=None, sat=False):
+    def send(self, t, group, cfg, mask=None, slot=None, sat=False, epoch=None):
         if mask is None:
             mask = (1 << self.ants) - 1
         if slot is None:
             slot = self.rng.randrange(6)
+        # An 8-bit frame owns a second slot, a 4-bit frame names its own slot twice
+        if cfg_fields(cfg)["width"]:
+            slot2 = self.rng.choice([other for other in range(6) if other != slot])
+        else:
+            slot2 = slot
+        if epoch is None:
+            epoch = self.epoch
         self.tokens.append({"t": t & 0xFFFFFFFF, "group": group, "cfg": cfg, "mask": mask,
-                            "slot": slot, "sat": sat})
+                            "slot": slot, "slot2": slot2, "sat": sat, "epoch": epoch})
+
+    def commit(self):
+        """Toggle the configuration epoch, as a start or an applied commit does."""
+        self.epoch ^= 1
 
     def stop(self):
         self.tokens.append({"stop": True})
@@ -355,7 +376,8 @@ class Bench:
             # Frame commands
             if int(dut.m_frm_valid.value) and int(dut.m_frm_ready.value):
                 command = {
-                    "slot": int(dut.m_frm_slot.value), "group": int(dut.m_frm_group.value),
+                    "slot": int(dut.m_frm_slot.value), "slot2": int(dut.m_frm_slot2.value),
+                    "group": int(dut.m_frm_group.value),
                     "mask": int(dut.m_frm_mask.value), "cfg": int(dut.m_frm_cfg.value),
                     "region": int(dut.m_frm_region.value), "first": int(dut.m_frm_first.value),
                 }
@@ -689,4 +711,178 @@ async def test_full_rate(dut):
             gaps += 1
     await bench.expect_integrations(bench.model.integrations)
     assert gaps == 0, f"{gaps} idle cycles inside the integration"
+    await bench.wait_all_free()
+
+
+# ----------------------------------------------------------------------------
+# Configuration epoch, region records and weight storage
+# ----------------------------------------------------------------------------
+def random_mask(rng, ants):
+    """A mask of random density, from nearly empty to nearly full."""
+    density = rng.random()
+    return sum(1 << ant for ant in range(ants) if rng.random() < density)
+
+
+def commit_time(t_new, n_old, n_new):
+    """First multiple of 2^max(n_old, n_new) later than t_new (interface 5.3)."""
+    m = max(n_old, n_new)
+    return ((t_new >> m) + 1) << m
+
+
+@cocotb.test()
+async def test_epoch_interval_step(dut):
+    """Interval 0 to 1 at t_c = 2, without and then with a mode change."""
+    bench = Bench(dut, seed=10, out_pause=0.2)
+    await bench.start(watchdog_cycles=2_000_000)
+    groups = 2
+    for new_mode in (1, 0):
+        first = len(bench.model.integrations)
+        old = make_cfg(mode=1, interval=0, groups=groups)
+        new = make_cfg(mode=new_mode, interval=1, groups=groups)
+        for t in (0, 1):
+            for group in range(groups):
+                bench.send(t, group, old)
+        assert commit_time(1, 0, 1) == 2
+        bench.commit()
+        for t in (2, 3):
+            for group in range(groups):
+                bench.send(t, group, new, mask=random_mask(bench.rng, bench.ants))
+        bench.stop()
+        await bench.wait_tokens()
+        integrations = bench.model.integrations[first:]
+        shape = [(integ.index, integ.fields["interval"]) for integ in integrations]
+        assert shape == [(0, 0), (1, 0), (1, 1)], f"integrations {shape}"
+        assert integrations[2].frames == [2] * groups
+        await bench.expect_integrations(integrations, timeout_cycles=600_000)
+        await bench.wait_all_free()
+        # The next start toggles the epoch again
+        bench.commit()
+    assert bench.sent_pulses == 6, f"{bench.sent_pulses} INTEGRATION_SENT pulses"
+
+
+@cocotb.test()
+async def test_epoch_same_config(dut):
+    """An epoch change alone starts a new integration, even at an equal index."""
+    bench = Bench(dut, seed=11)
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=1, interval=1, groups=1)
+    bench.send(4, 0, cfg, mask=0x3)
+    bench.commit()
+    bench.send(5, 0, cfg, mask=0x7)
+    bench.send(6, 0, cfg, mask=0xF)
+    bench.stop()
+    await bench.wait_tokens()
+    shape = [(integ.index, integ.region, integ.frames) for integ in bench.model.integrations]
+    assert shape == [(2, 0, [1]), (2, 1, [1]), (3, 0, [1])], f"integrations {shape}"
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_config_sequence(dut):
+    """Consecutive integrations with other group counts, modes, widths and intervals."""
+    bench = Bench(dut, seed=12, out_pause=0.1)
+    await bench.start(watchdog_cycles=3_000_000)
+    rng = bench.rng
+    sequence = [(0, 0, 0, 2), (1, 1, 1, 3), (1, 0, 2, 1), (0, 1, 0, 1), (1, 1, 0, 4),
+                (1, 0, 1, 2)]
+    t_last = 37
+    n_old = 0
+    for number, (mode, width, interval, groups) in enumerate(sequence):
+        cfg = make_cfg(mode=mode, width=width, interval=interval, groups=groups)
+        t = commit_time(t_last, n_old, interval)
+        if number:
+            bench.commit()
+        for step in range(1 << interval):
+            for group in range(groups):
+                # Every integration keeps its first frame, and later ones may drop
+                if step and rng.random() < 0.25:
+                    continue
+                bench.send(t + step, group, cfg, mask=random_mask(rng, bench.ants))
+        t_last = t + (1 << interval) - 1
+        n_old = interval
+    bench.stop()
+    await bench.wait_tokens()
+    shape = [(integ.fields["mode"], integ.fields["width"], integ.fields["interval"],
+              integ.fields["groups"]) for integ in bench.model.integrations]
+    assert shape == [tuple(item) for item in sequence], f"integrations {shape}"
+    await bench.expect_integrations(bench.model.integrations, timeout_cycles=600_000)
+    await bench.wait_all_free()
+    assert bench.sent_pulses == len(sequence)
+
+
+@cocotb.test()
+async def test_weights_storage(dut):
+    """Random masks per group, on groups whose rows cross macro boundaries."""
+    bench = Bench(dut, seed=13)
+    await bench.start(watchdog_cycles=3_000_000)
+    rng = bench.rng
+    # Rows per group are 44 (large) or 11 (small), and a bank holds 256-row
+    # macros from row 0 (four large, three small) and 2048-row macros above.
+    # The groups below have rows on both sides of a macro boundary: 5, 11, 17
+    # and 23 (large) at rows 256, 512, 768 and 1024; 23, 46 and 69 (small) at
+    # rows 256, 512 and 768.
+    if bench.ants == 64:
+        groups, used = 24, [0, 5, 11, 17, 23]
+    else:
+        groups, used = 70, [0, 23, 46, 69]
+    cfg = make_cfg(mode=1, interval=2, groups=groups)
+    for step in range(4):
+        for group in used:
+            bench.send(64 + step, group, cfg, mask=random_mask(rng, bench.ants))
+    bench.stop()
+    await bench.wait_tokens()
+    integ = bench.model.integrations[0]
+    assert all(integ.frames[group] == 4 for group in used)
+    await bench.expect_integrations(bench.model.integrations, timeout_cycles=600_000)
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_reset_in_update(dut):
+    """Reset during a weight update pass, then weights from clean counts."""
+    bench = Bench(dut, seed=14, frm_pause=0.0)
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=1, interval=1, groups=2)
+    bench.send(50, 0, cfg)
+    bench.send(50, 1, cfg)
+    await bench.wait_tokens()
+    while not int(dut.u_wgt.update_busy.value):
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 10)
+    assert int(dut.u_wgt.update_busy.value), "update pass ended before the reset"
+    await bench.reset()
+    assert int(dut.region_state.value) == 0
+    for step in range(2):
+        for group in range(2):
+            bench.send(52 + step, group, cfg, mask=random_mask(bench.rng, bench.ants))
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+
+
+@cocotb.test()
+async def test_token_held_records(dut):
+    """Held tokens across configuration changes keep each region's record."""
+    bench = Bench(dut, seed=15, out_pause=0.85)
+    await bench.start(watchdog_cycles=3_000_000)
+    rng = bench.rng
+    sequence = [(1, 0, 0, 2), (1, 1, 0, 1), (1, 0, 1, 3), (1, 1, 0, 2)]
+    t_last = 899
+    n_old = 0
+    for number, (mode, width, interval, groups) in enumerate(sequence):
+        cfg = make_cfg(mode=mode, width=width, interval=interval, groups=groups)
+        t = commit_time(t_last, n_old, interval)
+        if number:
+            bench.commit()
+        for step in range(1 << interval):
+            for group in range(groups):
+                bench.send(t + step, group, cfg, mask=random_mask(rng, bench.ants))
+        t_last = t + (1 << interval) - 1
+        n_old = interval
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations, timeout_cycles=1_500_000)
+    assert bench.token_held_pulses >= 1, "no token was held at a handover"
     await bench.wait_all_free()
