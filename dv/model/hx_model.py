@@ -28,7 +28,7 @@ EVENTS = [
     "BAD_GROUP", "BAD_LENGTH", "BAD_KEEP", "TRUNCATED", "OVERLONG", "LATE",
     "DUPLICATE", "UNANCHORED", "DROPPED_PKT", "STOPPED_PKT", "FRAME_ACCEPTED",
     "FRAME_DROPPED", "FRAME_TIMEOUT", "FRAME_INCOMPLETE", "SATURATION",
-    "INTEGRATION_SENT", "TOKEN_HELD",
+    "INTEGRATION_SENT", "TOKEN_HELD", "EXT_DISCARDED",
 ]
 assert all(DEFS[f"HX_EV_{name}"] == index for index, name in enumerate(EVENTS))
 
@@ -46,6 +46,16 @@ def later(t1, t0):
 
 def key_later(k1, k0):
     return later(k1[0], k0[0]) or (k1[0] == k0[0] and k1[1] > k0[1])
+
+
+def at_or_after(t, t0):
+    return (t & T_MASK) == (t0 & T_MASK) or later(t, t0)
+
+
+def commit_time(t_new, interval_old, interval_new):
+    """First multiple of 2^max(n_old, n_new) later than t_new."""
+    shift = max(interval_old, interval_new)
+    return ((((t_new & T_MASK) >> shift) + 1) << shift) & T_MASK
 
 
 # ----------------------------------------------------------------------------
@@ -112,6 +122,16 @@ class Config:
 
     def register(self):
         return (self.mode | (self.width_code << 1) | (self.interval << 4) | (self.groups << 16))
+
+    @property
+    def legal(self):
+        return 1 <= self.groups <= DEFS["HX_MAX_GROUPS"] and self.interval <= DEFS["HX_MAX_INTERVAL"]
+
+    def copy(self, **changes):
+        values = dict(mode=self.mode, bits=self.bits, interval=self.interval, groups=self.groups,
+                      enable=self.enable)
+        values.update(changes)
+        return Config(**values)
 
 
 # ----------------------------------------------------------------------------
@@ -195,6 +215,7 @@ class Token:
     config: Config
     samples: object = dataclass_field(repr=False)
     stop: bool = False
+    epoch: int = 0
 
 
 @dataclass
@@ -205,6 +226,19 @@ class Entry:
     bitmap: int = 0
     closed: bool = False
     samples: dict = dataclass_field(default_factory=dict)
+    config: Config = None
+    epoch: int = 0
+
+
+@dataclass
+class Commit:
+    """One COMMIT write as the model resolved it."""
+    cycle: int
+    config: Config
+    outcome: str
+    t_new: int = None
+    t_c: int = None
+    done_cycle: int = None
 
 
 class IngestModel:
@@ -212,7 +246,9 @@ class IngestModel:
 
     Timeouts are decided from the packet cycles. Any packet event closer than
     margin cycles to a timeout or a stop makes the outcome depend on the
-    design's pipeline, and Undetermined is raised instead of a guess.
+    design's pipeline, and Undetermined is raised instead of a guess. The same
+    margin applies between a COMMIT and a header that moves the newest t, and
+    between a COMMIT and the token that completes a pending one.
     """
 
     def __init__(self, build, close_timeout, ahead_limit, quorum, margin=64, dropped_keys=()):
@@ -233,12 +269,25 @@ class IngestModel:
         self.candidate_t = None
         self.candidates = set()
         self.now = 0
+        self.epoch = 0
+        self.pending = None
+        self.newest_t = None
+        self.newest_cycle = None
+        self.commits = []
+        self.active = None
+        self.previous = None
 
     # Control
     def start(self, cycle, config):
         self.advance(cycle)
+        self._cancel(cycle)
         self.running = True
         self.config = config
+        self.active = config
+        self.epoch ^= 1
+        self.previous = None
+        self.newest_t = None
+        self.newest_cycle = None
         self.hwm = None
         self.anchor = None
         self.candidate_t = None
@@ -247,13 +296,64 @@ class IngestModel:
     def stop(self, cycle):
         self.advance(cycle)
         self._check_clear(cycle, "stop")
+        self._cancel(cycle)
         for entry in list(self._ordered()):
             if not entry.closed:
                 entry.closed = True
                 self.closes["stop"] += 1
         self._emit()
-        self.tokens.append(Token(0, 0, 0, self.config, None, stop=True))
+        self.tokens.append(Token(0, 0, 0, self.config, None, stop=True, epoch=self.epoch))
         self.running = False
+
+    def _cancel(self, cycle):
+        if self.pending is not None:
+            self.pending.outcome = "cancelled"
+            self.pending.done_cycle = cycle
+            self.pending = None
+
+    def commit(self, cycle, config):
+        """COMMIT written in this cycle with the shadow values config."""
+        self.advance(cycle)
+        record = Commit(cycle, config, None)
+        self.commits.append(record)
+        if not self.running:
+            record.outcome = "ignored"
+            return record
+        if self.pending is not None:
+            record.outcome = "refused"
+            return record
+        if not config.legal:
+            record.outcome = "illegal"
+            return record
+        for done in self.commits[:-1]:
+            if done.done_cycle is not None and abs(done.done_cycle - cycle) <= self.margin:
+                raise Undetermined(f"COMMIT at cycle {cycle} meets the token that completed a commit")
+        if self.newest_t is None:
+            record.outcome = "at_once"
+            record.done_cycle = cycle
+            self.config = config
+            self.active = config
+            self.epoch ^= 1
+            self.previous = None
+            return record
+        if self.newest_cycle is not None and abs(self.newest_cycle - cycle) <= self.margin:
+            raise Undetermined(f"COMMIT at cycle {cycle} meets the frame opened at {self.newest_cycle}")
+        record.outcome = "pending"
+        record.t_new = self.newest_t
+        record.t_c = commit_time(self.newest_t, self.config.interval, config.interval)
+        self.pending = record
+        return record
+
+    def config_of(self, t):
+        """Configuration and epoch that a frame of time index t takes."""
+        if self.pending is not None and at_or_after(t, self.pending.t_c):
+            return self.pending.config, self.epoch ^ 1
+        if self.previous is not None and later(self.previous[0], t):
+            return self.previous[1], self.previous[2]
+        return self.config, self.epoch
+
+    def commit_outcomes(self):
+        return [record.outcome for record in self.commits]
 
     # Time
     def _deadline(self, entry):
@@ -295,14 +395,27 @@ class IngestModel:
             self.hwm = oldest.key
             if oldest.dropped:
                 continue
+            pending = self.pending
+            if pending is not None and at_or_after(oldest.key[0], pending.t_c):
+                for record in self.commits:
+                    if record is not pending and record.outcome == "refused" \
+                            and abs(record.cycle - self.now) <= self.margin:
+                        raise Undetermined(f"COMMIT at cycle {record.cycle} meets the completing token")
+                pending.outcome = "done"
+                pending.done_cycle = self.now
+                self.previous = (pending.t_c, self.config, self.epoch)
+                self.config = pending.config
+                self.epoch ^= 1
+                self.pending = None
             self.counts["FRAME_ACCEPTED"] += 1
-            if oldest.bitmap != self.config.enable:
+            if oldest.bitmap != oldest.config.enable:
                 self.counts["FRAME_INCOMPLETE"] += 1
             frame = np.zeros((self.build.num_ant, CHANNELS, TIMES, POLS, 2), dtype=np.int64)
             for antenna, samples in oldest.samples.items():
                 frame[antenna] = samples
+            self.active = oldest.config
             self.tokens.append(Token(oldest.key[0], oldest.key[1], oldest.bitmap,
-                                     self.config, frame))
+                                     oldest.config, frame, epoch=oldest.epoch))
 
     def _anchored(self, packet):
         if self.anchor is not None and not later(packet.t, (self.anchor + self.ahead_limit) & T_MASK):
@@ -316,7 +429,7 @@ class IngestModel:
         return False
 
     def _header_outcome(self, packet):
-        config = self.config
+        config, _ = self.config_of(packet.t)
         if not self.running:
             return "STOPPED_PKT"
         if packet.magic != DEFS["HX_IN_MAGIC"]:
@@ -364,15 +477,22 @@ class IngestModel:
                 older.closed = True
                 self.closes["forced"] += 1
             self._emit()
-        entry = Entry(key, self.now, key in self.dropped_keys)
+        if self.newest_t is None or later(key[0], self.newest_t):
+            for record in self.commits:
+                if record.outcome in ("pending", "done", "at_once") and abs(record.cycle - self.now) <= self.margin:
+                    raise Undetermined(f"frame {key} opens near the COMMIT at cycle {record.cycle}")
+            self.newest_t = key[0]
+            self.newest_cycle = self.now
+        config, epoch = self.config_of(key[0])
+        entry = Entry(key, self.now, key in self.dropped_keys, config=config, epoch=epoch)
         self.window.append(entry)
         if entry.dropped:
             self.counts["FRAME_DROPPED"] += 1
             return "DROPPED_PKT", None
         return None, entry
 
-    def _payload_outcome(self, packet):
-        expected = PAYLOAD_BEATS[self.config.bits]
+    def _payload_outcome(self, packet, config):
+        expected = PAYLOAD_BEATS[config.bits]
         sent = packet.payload_beats
         bad_beat = packet.payload_keep[0]
         if bad_beat is not None and bad_beat < min(sent, expected) and packet.payload_keep[1] != KEEP_ALL:
@@ -396,12 +516,12 @@ class IngestModel:
             self._check_clear(packet.end, f"end of packet {packet.antenna}/{packet.t}")
             if entry.closed or entry not in self.window:
                 raise Undetermined(f"frame {entry.key} closed during a packet")
-            outcome = self._payload_outcome(packet)
+            outcome = self._payload_outcome(packet, entry.config)
             if outcome is None:
                 outcome = "PKT_ACCEPTED"
                 entry.bitmap |= 1 << packet.antenna
                 entry.samples[packet.antenna] = np.asarray(packet.samples, dtype=np.int64)
-                if entry.bitmap == self.config.enable:
+                if entry.bitmap == entry.config.enable:
                     entry.closed = True
                     self.closes["complete"] += 1
                     self._emit()
@@ -422,11 +542,12 @@ class GroupState:
 
 
 class Integration:
-    def __init__(self, build, config, index, region):
+    def __init__(self, build, config, index, region, epoch=0):
         self.build = build
         self.config = config
         self.index = index
         self.region = region
+        self.epoch = epoch
         self.groups = [GroupState(build, config.mode) for _ in range(config.groups)]
 
     @property
@@ -460,9 +581,9 @@ class IntegrationModel:
             return
         config = token.config
         index = (token.t & T_MASK) >> config.interval
-        if self.current is None or self.current.index != index:
+        if self.current is None or self.current.index != index or self.current.epoch != token.epoch:
             self._end()
-            self.current = Integration(self.build, config, index, self.next_region)
+            self.current = Integration(self.build, config, index, self.next_region, token.epoch)
             self.next_region ^= 1
         state = self.current.groups[token.group]
         contribution = frame_products(self.build, config.mode, token.samples, token.mask)
@@ -549,7 +670,8 @@ def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, drop
               end_cycle=None, margin=64, first_region=0):
     """Run ingest and integration over packets and controls in cycle order.
 
-    controls holds (cycle, "start", config) and (cycle, "stop", None).
+    controls holds (cycle, "start", config), (cycle, "commit", config) and
+    (cycle, "stop", None).
     Returns the ingest model, the integration model and the packet list.
     """
     ingest = IngestModel(build, close_timeout, ahead_limit, quorum, margin, dropped_keys)
@@ -560,6 +682,8 @@ def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, drop
             ingest.packet(item)
         elif item[1] == "start":
             ingest.start(cycle, item[2])
+        elif item[1] == "commit":
+            ingest.commit(cycle, item[2])
         else:
             ingest.stop(cycle)
     if end_cycle is not None:

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from hx_model import (  # noqa: E402
     CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config,
-    InPacket, IntegrationModel, Token, frame_products, pair_weights, run_model,
+    InPacket, IntegrationModel, Token, commit_time, frame_products, pair_weights, run_model,
 )
 from hx_packets import DEFS, input_packet, payload_bytes, unpack_payload  # noqa: E402
 
@@ -56,9 +56,13 @@ def direct_cell(samples, mask, row_signal, col_signal, channel):
     return total
 
 
-def check_products(rng, build):
-    samples = random_frame(rng, build)
-    samples[0, 0, 0, 0] = (-8, -8)
+def check_products(rng, build, bits=4):
+    limit = 8 if bits == 4 else 128
+    samples = random_frame(rng, build, bits)
+    samples[0, 0, 0, 0] = (-limit, -limit)
+    samples[1, 0, :, 1] = (-limit, 0)
+    samples[2, 0, :, 0] = (0, -limit)
+    samples[3, 0, :64] = -limit
     mask = build.all_antennas & ~(1 << 5)
     mode = DEFS["HX_MODE_FULL"]
     words = frame_products(build, mode, samples, mask)
@@ -66,10 +70,13 @@ def check_products(rng, build):
 
     blocks = build.signals // DEFS["HX_TILE_DIM"]
     tiles = [(rb, cb) for rb in range(blocks) for cb in range(rb, blocks)]
-    for _ in range(40):
-        tile = int(rng.integers(len(tiles)))
-        channel = int(rng.integers(CHANNELS))
-        cell = int(rng.integers(CELLS))
+    picks = [(int(rng.integers(len(tiles))), int(rng.integers(CHANNELS)), int(rng.integers(CELLS)))
+             for _ in range(40)]
+
+    # Cells on the forced rows of antennas 0 to 3, channel 0
+    picks += [(0, 0, 0), (0, 0, 1 * DEFS["HX_TILE_DIM"] + 3), (0, 0, 3 * DEFS["HX_TILE_DIM"] + 4),
+              (0, 0, 6 * DEFS["HX_TILE_DIM"] + 6), (0, 0, 7 * DEFS["HX_TILE_DIM"] + 2)]
+    for tile, channel, cell in picks:
         rb, cb = tiles[tile]
         row = rb * DEFS["HX_TILE_DIM"] + cell // DEFS["HX_TILE_DIM"]
         col = cb * DEFS["HX_TILE_DIM"] + cell % DEFS["HX_TILE_DIM"]
@@ -162,14 +169,193 @@ def check_ingest(rng, build):
     assert follower.outcome == "PKT_ACCEPTED", follower.outcome
 
 
+# ----------------------------------------------------------------------------
+# 8-bit samples
+# ----------------------------------------------------------------------------
+def check_payload8_order():
+    samples = np.zeros((CHANNELS, TIMES, POLS, 2), dtype=np.int64)
+    samples[2, 37, 1] = (-128, 5)
+    samples[0, 0, 0] = (127, -1)
+    samples[3, 255, 0] = (-2, -128)
+    beats = input_packet(1, 0, 9, samples, 8)
+    assert len(beats) == 1 + DEFS["HX_PAYLOAD8_BEATS"] and beats[-1][2] == 1
+    header = beats[0][0]
+    assert (header >> DEFS["HX_IN_WIDTH_LSB"]) & 0xFF == DEFS["HX_WIDTH_8BIT"]
+    assert (header >> DEFS["HX_IN_LENGTH_LSB"]) & 0xFFFF == 4096
+    payload = b"".join(word.to_bytes(64, "little") for word, _, _ in beats[1:])
+
+    # Beat 16c + time / 16, bytes 4 (time mod 16) + 2p + (0 real, 1 imaginary)
+    expected = bytearray(4096)
+    expected[(2 * 16 + 2) * 64 + 4 * 5 + 2] = 0x80
+    expected[(2 * 16 + 2) * 64 + 4 * 5 + 3] = 0x05
+    expected[0] = 0x7F
+    expected[1] = 0xFF
+    expected[(3 * 16 + 15) * 64 + 4 * 15] = 0xFE
+    expected[(3 * 16 + 15) * 64 + 4 * 15 + 1] = 0x80
+    assert payload == bytes(expected), "8-bit payload order"
+
+
+def check_worst_case8(build):
+    samples = np.full((build.num_ant, CHANNELS, TIMES, POLS, 2), -128, dtype=np.int64)
+    words = frame_products(build, DEFS["HX_MODE_FULL"], samples, build.all_antennas)
+    assert (words[..., 0] == 1 << 23).all() and not words[..., 1].any()
+
+    # -128 + j127 on odd antennas gives the largest imaginary parts
+    samples[1::2, ..., 1] = 127
+    words = frame_products(build, DEFS["HX_MODE_FULL"], samples, build.all_antennas)
+    extreme = (128 * 128 + 128 * 127) * TIMES
+    assert words[..., 1].max() == extreme and words[..., 1].min() == -extreme
+    assert np.abs(words).max() == 1 << 23
+
+
+# ----------------------------------------------------------------------------
+# Commit
+# ----------------------------------------------------------------------------
+def check_commit_time():
+    cases = [((1, 0, 1), 2), ((5, 2, 1), 8), ((5, 0, 2), 8), ((4, 0, 0), 5), ((7, 1, 1), 8),
+             ((8, 3, 0), 16), ((0xFFFF_FFFF, 0, 1), 0), ((0xFFFF_FBFF, 10, 0), 0xFFFF_FC00),
+             ((1023, 0, 10), 1024), ((1024, 10, 10), 2048)]
+    for args, t_c in cases:
+        assert commit_time(*args) == t_c, (args, commit_time(*args), t_c)
+
+
+def frame_packets(build, t, group, data, begin, antennas=None, bits=4, spacing=40):
+    antennas = range(build.num_ant) if antennas is None else antennas
+    packets = []
+    for index, antenna in enumerate(antennas):
+        start = begin + index * spacing
+        packets.append(InPacket(antenna, group, t, data[antenna], bits=bits, start=start,
+                                end=start + (32 if bits == 4 else 64)))
+    return packets
+
+
+def check_commit_interval_step(rng, build, mode_change):
+    """n from 0 to 1 with frames 0 and 1 open: t_c = 2, and t = 2, 3 are a new integration."""
+    old = Config(interval=0, groups=1, enable=build.all_antennas)
+    new = old.copy(interval=1, mode=DEFS["HX_MODE_PARALLEL"] if mode_change else old.mode)
+    last = build.num_ant - 1
+    frames = [random_frame(rng, build) for _ in range(4)]
+    packets = frame_packets(build, 0, 0, frames[0], 1000, range(last))
+    packets += frame_packets(build, 1, 0, frames[1], 4000, range(last))
+    packets += frame_packets(build, 0, 0, frames[0], 9000, [last])
+    packets += frame_packets(build, 1, 0, frames[1], 9100, [last])
+    packets += frame_packets(build, 2, 0, frames[2], 12000)
+    packets += frame_packets(build, 3, 0, frames[3], 16000)
+    controls = [(10, "start", old), (7000, "commit", new), (30000, "stop", None)]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    record = ingest.commits[0]
+    assert (record.outcome, record.t_new, record.t_c) == ("done", 1, 2), record
+    done = integration.integrations()
+    assert [(i.index, i.config.interval, i.groups[0].frames) for i in done] == [(0, 0, 1), (1, 0, 1), (1, 1, 2)]
+    assert done[2].config.mode == new.mode and done[1].config.mode == old.mode
+    assert [i.region for i in done] == [0, 1, 0]
+    headers = integration.packets(done[2])
+    assert not (headers[0][0] >> DEFS["HX_OUT_PARTIAL_LSB"]) & 1
+    merged = frame_products(build, new.mode, frames[2], build.all_antennas) \
+        + frame_products(build, new.mode, frames[3], build.all_antennas)
+    assert np.array_equal(done[2].groups[0].words, merged)
+    assert ingest.counts["LATE"] == 0 and ingest.counts["FRAME_ACCEPTED"] == 4
+
+
+def check_commit_interval_rules(rng, build):
+    """Increase 0 to 2 at t_new = 1, decrease 2 to 1 at t_new = 5: t_c = 4 and 8."""
+    first = Config(interval=0, groups=1, enable=build.all_antennas)
+    wide = first.copy(interval=2)
+    narrow = first.copy(interval=1)
+    packets = []
+    for index, t in enumerate(range(1, 11)):
+        packets += frame_packets(build, t, 0, random_frame(rng, build), 1000 + 3000 * index)
+    controls = [(10, "start", first), (1000 + 3000 + 1500, "commit", wide),
+                (1000 + 3000 * 4 + 1500, "commit", narrow), (40000, "stop", None)]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    assert [(r.t_new, r.t_c, r.outcome) for r in ingest.commits] == [(2, 4, "done"), (5, 8, "done")]
+    shape = [(i.index, i.config.interval, i.groups[0].frames) for i in integration.integrations()]
+    assert shape == [(1, 0, 1), (2, 0, 1), (3, 0, 1), (1, 2, 4), (4, 1, 2), (5, 1, 1)], shape
+
+
+def check_commit_enable(rng, build):
+    """Enable change with one frame on each side of t_c in the window."""
+    old = Config(interval=0, groups=1, enable=build.all_antennas)
+    dropped = 3
+    new = old.copy(enable=build.all_antennas & ~(1 << dropped))
+    frames = [random_frame(rng, build) for _ in range(2)]
+    others = [a for a in range(build.num_ant) if a != dropped]
+    packets = frame_packets(build, 20, 0, frames[0], 1000, others)
+    packets += frame_packets(build, 21, 0, frames[1], 5000, others)
+    extra = frame_packets(build, 21, 0, frames[1], 9000, [dropped])
+    late_one = frame_packets(build, 20, 0, frames[0], 9500, [dropped])
+    controls = [(10, "start", old), (4000, "commit", new), (20000, "stop", None)]
+    ingest, integration = run_model(build, packets + extra + late_one, controls, 50_000, 4, 1)
+    assert ingest.commits[0].t_c == 21 and ingest.commits[0].outcome == "done"
+    assert extra[0].outcome == "BAD_ANTENNA" and late_one[0].outcome == "PKT_ACCEPTED"
+    assert ingest.closes["complete"] == 2 and ingest.counts["FRAME_INCOMPLETE"] == 0
+    first, second = integration.integrations()
+    pair = dropped * build.num_ant - dropped * (dropped - 1) // 2
+    assert first.groups[0].weights[pair] == DEFS["HX_WEIGHT_PER_FRAME"]
+    assert second.groups[0].weights[pair] == 0 and second.config.enable == new.enable
+
+
+def check_commit_width(rng, build):
+    """8 to 4 bits at t_c = 2: each t is checked against its own width."""
+    wide = Config(bits=8, interval=1, groups=1, enable=build.all_antennas)
+    narrow = wide.copy(bits=4)
+    packets = []
+    packets += frame_packets(build, 0, 0, random_frame(rng, build, 8), 1000, bits=8, spacing=70)
+    packets += frame_packets(build, 1, 0, random_frame(rng, build, 8), 6000, bits=8, spacing=70)
+    packets += frame_packets(build, 2, 0, random_frame(rng, build), 14000)
+    packets += frame_packets(build, 3, 0, random_frame(rng, build), 17000)
+    wrong_new = InPacket(0, 0, 4, random_frame(rng, build, 8)[0], bits=8, start=20000, end=20064)
+    wrong_old = InPacket(0, 0, 1, random_frame(rng, build)[0], bits=4, start=20100, end=20132)
+    controls = [(10, "start", wide), (6000 + 500, "commit", narrow), (30000, "stop", None)]
+    ingest, integration = run_model(build, packets + [wrong_new, wrong_old], controls, 50_000, 4, 1)
+    assert ingest.commits[0].t_c == 2
+    assert wrong_new.outcome == "BAD_WIDTH" and wrong_old.outcome == "BAD_WIDTH"
+    shape = [(i.config.bits, i.index, i.groups[0].frames) for i in integration.integrations()]
+    assert shape == [(8, 0, 2), (4, 1, 2)], shape
+    out = integration.packets(integration.integrations()[0])
+    assert (out[0][0] >> DEFS["HX_OUT_WIDTH_LSB"]) & 1 == DEFS["HX_WIDTH_8BIT"]
+
+
+def check_commit_control(rng, build):
+    """Refused, at once, ignored, cancelled by a stop, illegal."""
+    base = Config(interval=2, groups=1, enable=build.all_antennas)
+    other = base.copy(mode=DEFS["HX_MODE_PARALLEL"])
+    packets = frame_packets(build, 100, 0, random_frame(rng, build), 1000)
+    packets += frame_packets(build, 101, 0, random_frame(rng, build), 4000)
+    packets += frame_packets(build, 10, 0, random_frame(rng, build), 20000)
+    controls = [
+        (5, "commit", other),
+        (10, "start", base), (20, "commit", other), (2500, "commit", base.copy(groups=0)),
+        (3000, "commit", base), (3500, "commit", other), (6000, "stop", None),
+        (15000, "start", other), (25000, "commit", base), (30000, "stop", None),
+    ]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    outcomes = ingest.commit_outcomes()
+    assert outcomes == ["ignored", "at_once", "illegal", "cancelled", "refused", "cancelled"], outcomes
+    assert ingest.commits[3].t_c == 104 and ingest.commits[5].t_c == 12
+    modes = [(i.index, i.config.mode, i.config.interval) for i in integration.integrations()]
+    parallel = DEFS["HX_MODE_PARALLEL"]
+    assert modes == [(25, parallel, 2), (2, parallel, 2)], modes
+
+
 def run_all(seed=1):
     rng = np.random.default_rng(seed)
     check_payload(rng)
+    check_payload8_order()
+    check_commit_time()
     for name in ("small", "large"):
         build = Build(name)
         check_products(rng, build)
+        check_products(rng, build, bits=8)
+        check_worst_case8(build)
         check_saturation(build)
         check_ingest(rng, build)
+        check_commit_interval_step(rng, build, False)
+        check_commit_interval_step(rng, build, True)
+        check_commit_interval_rules(rng, build)
+        check_commit_enable(rng, build)
+        check_commit_width(rng, build)
+        check_commit_control(rng, build)
     return True
 
 
