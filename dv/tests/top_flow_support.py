@@ -1,0 +1,130 @@
+# ============================================================================
+# top_flow_support.py : pattern registers, channel holds, power counters
+# ============================================================================
+
+import sys
+from pathlib import Path
+
+DV = Path(__file__).resolve().parents[1]
+for folder in ("model", "tb", "tests"):
+    if str(DV / folder) not in sys.path:
+        sys.path.insert(0, str(DV / folder))
+
+from cocotb.triggers import Timer  # noqa: E402
+from hx_packets import DEFS  # noqa: E402
+from hx_regs import RESP_OKAY  # noqa: E402
+from hx_tpg_model import REGISTERS as TPG_REGISTERS  # noqa: E402
+from test_top import new_env  # noqa: E402
+
+STAGES = ("lane", "operand", "multiply", "combine", "accumulate")
+assert len(STAGES) == DEFS["HX_NUM_STAGES"]
+
+
+# ----------------------------------------------------------------------------
+# Power-on
+# ----------------------------------------------------------------------------
+async def powered_env(dut, offset, **options):
+    """new_env after a falling edge on rst_n.
+
+    Flops and inputs start random, and when rst_n starts at 0 the first reset
+    has no falling edge, so the reset synchronizer is not asserted before the
+    first clock edge and its checker stops the simulation. rst_n is therefore
+    driven high and then low, a nanosecond each, before the clock starts.
+    """
+    dut.rst_n.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_n.value = 0
+    await Timer(1, unit="ns")
+    return await new_env(dut, offset, **options)
+
+
+# ----------------------------------------------------------------------------
+# Registers outside the testbench's table
+# ----------------------------------------------------------------------------
+async def write_register(env, address, value):
+    response = await env.regs.master.write(address, (value & 0xFFFF_FFFF).to_bytes(4, "little"))
+    return int(response.resp)
+
+
+async def read_register(env, address):
+    response = await env.regs.master.read(address, 4)
+    return int.from_bytes(response.data, "little"), int(response.resp)
+
+
+async def write_tpg(env, settings):
+    """Write the pattern settings while stopped and read every one back."""
+    values = settings.register_values(env.build.num_ant)
+    for name, value in values.items():
+        response = await write_register(env, TPG_REGISTERS[name], value)
+        assert response == RESP_OKAY, f"write of {name} answered {response} while stopped"
+    for name, value in values.items():
+        seen, response = await read_register(env, TPG_REGISTERS[name])
+        assert response == RESP_OKAY and seen == value, f"{name} reads 0x{seen:x} ({response}), wrote 0x{value:x}"
+
+
+async def read_event(env, name):
+    return await env.regs.read(f"COUNT[{DEFS['HX_EV_' + name]}]")
+
+
+# ----------------------------------------------------------------------------
+# Memory channel holds
+# ----------------------------------------------------------------------------
+async def hold_channels(env, channels, held, free, until):
+    """Hold the channels' ready low for held cycles, then free for free cycles, until a cycle.
+
+    The memory's random backpressure must be off, because its redraw would
+    overwrite the pause flags.
+    """
+    assert not env.memory.fraction, "random memory backpressure would undo the hold"
+    try:
+        while env.cycle < until:
+            for channel in channels:
+                channel.pause = True
+            await env.cycles(max(1, min(held, until - env.cycle)))
+            for channel in channels:
+                channel.pause = False
+            if env.cycle >= until:
+                break
+            await env.cycles(max(1, min(free, until - env.cycle)))
+    finally:
+        for channel in channels:
+            channel.pause = False
+
+
+async def hold_responses(env, begin, end):
+    """Hold every write response from cycle begin to cycle end."""
+    await env.until(begin)
+    env.memory.hold_responses = True
+    await env.until(end)
+    env.memory.hold_responses = False
+
+
+# ----------------------------------------------------------------------------
+# Power monitor of every engine
+# ----------------------------------------------------------------------------
+MONITOR_COUNTERS = ("cycles",) + tuple(f"{stage}_on" for stage in STAGES) + ("quiet_toggles",)
+
+
+def power_monitors(dut, engines):
+    """Handles of the monitor bound into each engine; a missing one fails the test."""
+    monitors = []
+    for engine in range(engines):
+        try:
+            monitor = dut.g_engine[engine].engine.power_monitor
+            for name in MONITOR_COUNTERS:
+                getattr(monitor, name)
+        except (AttributeError, IndexError, KeyError) as error:
+            raise AssertionError(
+                f"power monitor of engine {engine} not found "
+                f"(g_engine[{engine}].engine.power_monitor): {error}") from error
+        monitors.append(monitor)
+    return monitors
+
+
+def snapshot(monitors):
+    return [{name: int(getattr(monitor, name).value) for name in MONITOR_COUNTERS} for monitor in monitors]
+
+
+def differences(before, after):
+    return [{name: (b[name] - a[name]) & 0xFFFF_FFFF for name in MONITOR_COUNTERS}
+            for a, b in zip(before, after)]
