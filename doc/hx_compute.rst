@@ -12,26 +12,30 @@ Compute Front End (hx_tsched, hx_opnet)
 The compute front end turns frame commands from hx_dump into operand streams
 for the tile engines. ``hx_tsched`` walks each frame through its rounds, picks
 every engine's tile from the mode's table, acquires and releases frame buffer
-slots and drives the stage clock enables of every engine. ``hx_opnet`` reads the
-frame buffer one chunk (16 times of one channel) at a time, transposes each
-chunk into per-time signal vectors and hands every engine the 16 row and 16
-column lanes of its tile, sign-extended from 4 to 5 bits.
+slots, drives the stage clock enables of every engine and makes the drain
+reservations. ``hx_opnet`` reads the
+frame buffer one chunk (16 times of one channel at 4 bits, 8 at 8 bits) at a
+time, transposes each chunk into per-time signal vectors and hands every engine
+the 16 row and 16 column lanes of its tile as 5-bit operands. Width, mode and
+tile table are taken from each frame's own ``frm_cfg``, so consecutive frames
+may differ in both.
 
 All engines work in lockstep on the same slot, channel and time. A round gives
 engine e tile ``NUM_ENG * r + e`` of the mode's table and covers the four
 channels of the frame one after the other. A unit is one tile-channel of 256
-samples. Chunk reads run ahead of the operands continuously, across unit, round
-and frame boundaries, so a steady stream of frames keeps every engine busy with
-no bubble.
+samples, which takes 256 passes at 4 bits and 1,024 at 8 bits. Chunk reads run ahead of the operands continuously, across unit, round
+and frame boundaries. No stall reaches the engines. The only flow control is a
+hold at the head of the pass stream, once per unit, described in section 5.
 
 2 Rounds
 ========
 
 The round figures of both builds are listed below. Busy cycles are those with
 ``stage_en[HX_STAGE_LANE]`` high, per engine and frame, at 4 bits. ``make test``
-measures them on both builds (``test_back_to_back`` for full polarization,
+counts them on both builds (``test_back_to_back`` for full polarization,
 ``test_parallel_hand`` for a mix of both modes) and finds them exact, with
-every stage enable high once per sample and no idle cycle between frames.
+every stage enable high once per sample. The busy span of a frame is longer by
+the head's hold cycles (section 5).
 
 ========================================  =========  =========
 Figure                                    Large      Small
@@ -60,19 +64,24 @@ of the last round in which the engine has a tile.
 ==========================================
 
 ``hx_tsched`` sends one chunk command per chunk, in frame, round, channel and
-chunk order. ``hx_opnet`` accepts one command per 16 advancing cycles. The
+chunk order. ``hx_opnet`` accepts one command per 16 flowing cycles at 4 bits and per 32 at
+8 bits. The
 signals are listed below.
 
 ==========================  ======================  ======================================================
 Signal                      Width                   Meaning
 ==========================  ======================  ======================================================
-``chunk_valid/ready``       1                       Command handshake, ready only in advancing cycles
+``chunk_valid/ready``       1                       Command handshake, ready only in flowing cycles
 ``chunk_slot``              ``HX_SLOT_W``           Slot of the frame
 ``chunk_ch``                ``HX_CH_W``             Channel
-``chunk_index``             ``HX_CHUNK_W``          Chunk u, times 16u to 16u+15
+``chunk_index``             ``HX_CHUNK_W``          Chunk of the slot (interface 8.3)
 ``chunk_first``             1                       Chunk 0 of a unit, ``first`` goes with its time 0
 ``chunk_last``              1                       Chunk 15 of a unit, ``last`` goes with its time 15
 ``chunk_final``             1                       Final chunk of the frame, its final read is marked
+``chunk_hold``              1                       The chunk holds the hold pass of its unit
+``chunk_hold_time``         ``HX_CHUNK8_W``         Step of the hold pass within the chunk
+``chunk_width``             1                       8-bit frame
+``chunk_partner``           ``HX_SLOT_W``           First slot of the frame, returned on ``rd_partner``
 ``chunk_mode``              1                       Mode of the frame
 ``chunk_shift``             ``HX_SHIFT_W``          Pass shift, ``HX_SHIFT_0`` at 4 bits
 ``chunk_mask``              ``NUM_ANT``             Antennas present in the frame
@@ -81,29 +90,36 @@ Signal                      Width                   Meaning
 ``chunk_col_select``        ``NUM_ENG`` x select    Column block select per engine
 ``chunk_tag``               ``NUM_ENG*HX_UTAG_W``   Unit tag per engine
 ``rd_final``                1                       With ``rd_valid``, the last read of a frame
+``rd_pair``                 1                       With ``rd_final``, the frame owns two slots
+``rd_partner``              ``HX_SLOT_W``           With ``rd_final``, the frame's first slot
 ``lane_sample``             ``NUM_ENG``             Engine e has a sample on its lane outputs
 ``lane_last``               1                       That sample carries ``last``
-``advance``                 1                       Not a freeze cycle, so the operand network may move
+``head_open``               ``NUM_ENG``             ``drain_tail & drain_room`` per engine
+``head_reserve``            ``NUM_ENG``             The head moves past the hold pass: reserve for these
+                                                    engines (driven on ``drain_reserve``)
 ==========================  ======================  ======================================================
 
 4 Timing
 ========
 
-Every step of the operand path counts advancing cycles only. The table below
-gives the step of each event for chunk m, counted from the cycle in which its
-first read is decided (cycle 0).
+Every step of the operand path up to the chunk buffer read counts flowing
+cycles only, which are all cycles except those in which the head holds. The
+table below gives the step of each event for chunk m, counted from the cycle in
+which its first read is decided (cycle 0), when the head does not hold, for
+4-bit chunks. At 8 bits a chunk is read over 32 phases and consumed in 32 steps
+(section 8).
 
 ======================================  ===========  =================================================
 Event                                   Cycle        Note
 ======================================  ===========  =================================================
 Read of quad q decided                  q            One per cycle, quads 0 to ``NUM_ANT``/4-1
-``rd_valid`` for quad q                 q+1          Registered, also in a freeze cycle
+``rd_valid`` for quad q                 q+1          Registered, also in a hold cycle
 ``rd_data_valid``, pushed to return     q+3          ``HX_FTBUF_RD_LATENCY`` later, in real cycles
 Quad q written into chunk buffer        q+4          Popped from the return FIFO
 Time t read from chunk buffer           20+t
 Time t in vector register               21+t
 Time t on lane outputs                  22+t         ``stage_en[HX_STAGE_LANE]`` of this cycle takes it
-Time t in stage s of hx_tile            22+t+s
+Time t in stage s of hx_tile            22+t+s       Real cycles from here on
 Next command accepted                   15           Chunk m+1 decides its first read in cycle 16
 ======================================  ===========  =================================================
 
@@ -111,37 +127,78 @@ Chunk m+2 writes the same chunk buffer from cycle 36, after chunk m was last
 read in cycle 35. The margin is one cycle, so the return data must reach the
 buffer at a fixed number of advancing cycles after its read was decided. Read
 data arrives in real cycles, so it is held in a four-entry return FIFO and
-popped by a delay line that moves only in advancing cycles. A freeze therefore
-stalls the buffer writes together with the consumer. The return FIFO holds at
-most the four reads decided in the last four advancing cycles.
+popped by a delay line that moves only in flowing cycles. A hold therefore
+stops the buffer writes together with the consumer. The return FIFO holds at
+most the four reads decided in the last four flowing cycles.
 
 A 4-bit sample is read from bits 7:4 (real) and 3:0 (imaginary) of its byte and
 sign-extended to ``HX_OPERAND_W`` bits.
 
-5 Stall Rule
-============
+5 Head Flow Control
+===================
 
-All engines stall together. A cycle is a freeze cycle when a sample that carries
-``last`` waits for the accumulate stage of any engine and the ``shadow_free`` of
-any engine is low. In a freeze cycle every ``stage_en`` of every engine is low,
-the stage delay line holds, and ``advance`` is low, so the operand network holds
-its lane outputs, its consumer, its buffer writes and its read decisions. A read
-decided in the cycle before a freeze still leaves on ``rd_valid`` and is held in
-the return FIFO.
+The engines are never stalled. ``stage_en[HX_STAGE_LANE]`` of an engine is
+``lane_sample``, and ``stage_en[s]`` is ``stage_en[s-1]`` of the previous cycle,
+so every stage is clocked exactly once per sample pass and a pass moves one stage
+per cycle from the lane registers to the accumulators. ``engine_busy`` is
+``stage_en[HX_STAGE_LANE]`` of each engine. No ready, shadow or drain signal
+enters these enables.
 
-Outside a freeze, ``stage_en[s]`` of a cycle equals ``stage_en[s-1]`` of the
-previous advancing cycle, and ``stage_en[HX_STAGE_LANE]`` equals
-``lane_sample``. ``freeze`` is one AND-OR from ``shadow_free``, because
-``shadow_free`` follows the drain ready combinationally. ``engine_busy`` is
-``stage_en[HX_STAGE_LANE]`` of each engine.
+A drain may wait on hx_lta while the next unit computes, because the shadow
+bank holds the previous unit's cells. The shadow bank must be empty when the
+next unit's last pass reaches the accumulate stage. This is ensured at the head
+of the pass stream, the chunk buffer read in ``hx_opnet``. Each unit has one
+hold pass, ``HEAD_LEAD`` = ``HX_DRAIN_TAIL`` - 6 = 18 passes before its last
+pass (pass 237 of 256, chunk 14, time 13). The consumer reads the hold pass
+only in a cycle in which ``drain_tail`` and ``drain_room`` are both high for
+every engine active in the unit. In that cycle ``drain_reserve`` is pulsed for
+each of those engines. Until then the head holds, which stops the reader, the
+return pops, the chunk buffer writes and the consumer (``flow`` low), and the
+pass stream gets a bubble. The vector register, the lane registers and every
+engine stage keep moving, so the passes already issued reach the shadow bank.
+
+Both flags are flops in their own units (``drain_tail`` in hx_tile,
+``drain_room`` in hx_lta), and ``flow`` is one gate level from them and from
+the consumer's own registers. It reaches only front end registers and clock
+gates (reader, return path, chunk buffers, vector register), never a stage
+enable of an engine.
+
+The timing of the rule is given below, with cycle I the cycle in which the
+hold pass is read.
+
+=======================================  ==============  ==============================================
+Event                                    Cycle           Note
+=======================================  ==============  ==============================================
+``drain_tail`` and ``drain_room`` high   I               At most 24 cells of the previous drain left
+``drain_reserve`` pulse                  I
+``drain_ready`` held high by hx_lta      I+2 at latest   Until ``drain_last`` of that drain
+Last pass of the unit read               I+18 or later   Later if the consumer waits for chunk data
+Last pass in the accumulate stage        I+24 or later   Shadow bank load
+Final cell read out of the shadow bank   I+24 at latest  Same cycle as the load, which the drain allows
+=======================================  ==============  ==============================================
+
+``drain_tail`` is computed from the next state of the drain, so it shows the
+count of cells not yet accepted at the start of its own cycle. With at most 24
+cells left and ready high from I+2, the final cell moves from the bank to the
+drain output register by cycle I+24, the cycle of the load, which the drain
+allows. Ready from I+1 leaves one cycle of margin. ``HX_DRAIN_TAIL`` (24)
+therefore matches this pipeline exactly, and a deeper head lead would need a
+larger value.
+
+With the drain at full rate, the previous drain has 26 cells left when the
+hold pass comes up, because the two units then follow each other at one cell
+per cycle and the flags see the count two cycles before the load. The head
+therefore holds for 2 cycles per unit at full rate (0.8 percent of a 4-bit
+unit). Target 1 allows 3 points. The tests bound the holds at full rate to 2 per
+unit.
 
 6 Slots and Flagging
 ====================
 
-A frame's slot is acquired in the cycle after the frame's first chunk command is
-loaded, which is at least two cycles before its first read. The slot is released
-in the cycle after the read marked ``rd_final``, the last read of the last round,
-and not when its computation ends. The next frame's command is taken into a
+A frame's slots are acquired in the cycle after the frame's first chunk command
+is loaded, which is at least two cycles before its first read. They are
+released in the cycle after the read marked ``rd_final``, the last read of the
+last round, and not when its computation ends. The next frame's command is taken into a
 one-entry register as soon as it arrives, so its slot is acquired while the
 previous frame is still being read.
 
@@ -160,60 +217,134 @@ alone.
 ==================================  ============  ============
 Storage                             Large (bits)  Small (bits)
 ==================================  ============  ============
-Chunk buffers (2)                   32,768        16,384
+Chunk buffers (2 x quads)           32,768        16,384
 Return FIFO (4 reads)               4,096         4,096
-Signal vector register              1,024         512
+Signal vector register (16 bits
+per signal)                         2,048         1,024
 Lane operand registers              1,280         320
 ==================================  ============  ============
 
-The chunk buffers are flops, with one gated clock per buffer and quad. The
+The chunk buffers are flops in independent register groups of one quad word
+(1,024 bits) each, with one gated clock per buffer and quad. They are not put
+behind ``hx_ram_sp``, because the transpose reads one time of every antenna in
+the same cycle, a corner turn across all quad words that a RAM cannot do in one
+cycle. The
 transpose (a 32-to-1 select per signal over buffer and time) and the lane
 selection (16-to-1 large, 8-to-1 small, over the block selects of both modes)
 each end in their own register stage.
 
-8 Limits
-========
+8 Sample Widths
+===============
 
-Only 4-bit frames are scheduled. The width bit of the frame configuration is
-ignored, so an 8-bit frame is processed as if its words held 4-bit samples. The
-unit boundaries, ``first``, ``last`` and ``shift`` are carried per chunk command,
-so four passes per sample can be added without changing the interfaces.
+An 8-bit frame owns two slots. Chunk k (times 8k to 8k+7, k = 0 to 31) of a
+channel is chunk k mod 16 of ``frm_slot`` for k < 16 and of ``frm_slot2``
+otherwise, so ``hx_tsched`` counts 32 chunks per channel and sends the slot and
+chunk of each. Both slots are acquired together (``acquire_pair``,
+``acquire_slot2``) with the frame's first command. The final read of an 8-bit
+frame is in its second slot, so the first slot travels with the commands and
+returns as ``rd_partner``, and both are released together (``release_pair``,
+``release_slot2``) in the cycle after that read. At 4 bits ``acquire_slot2``
+and ``release_slot2`` repeat the single slot and the pair bits are low.
+
+The consumer takes 16 steps per chunk at 4 bits and 32 at 8 bits, four passes
+per time. The passes and their shifts are listed below.
+
+====  ===========  ==============  ============
+Pass  Row part     Column part     Shift
+====  ===========  ==============  ============
+0     High         High            ``HX_SHIFT_8``
+1     High         Low             ``HX_SHIFT_4``
+2     Low          High            ``HX_SHIFT_4``
+3     Low          Low             ``HX_SHIFT_0``
+====  ===========  ==============  ============
+
+A high part is the upper nibble of the 8-bit component, sign-extended to 5
+bits. A low part is the lower nibble, zero-extended to 5 bits (0 to 15), which
+the 5-bit signed multipliers take without correction. The signal vector holds
+16 bits per signal, {real, imaginary} at 8 bits and the sample byte in the low
+half at 4 bits, and the lane stage unpacks the parts of each pass.
+
+The reader gives each chunk as many phases as the consumer takes steps for the
+chunk before it, so each chunk is complete when the consumer finishes the one
+before it and the chunk buffer it fills is free, also at a width change. A
+4-bit frame followed by an 8-bit frame, or the reverse, therefore runs without
+a bubble. The hold pass of an 8-bit unit is pass 1,005 (chunk 31, step 13),
+18 passes before its last one, as at 4 bits.
 
 9 Verification
 ==============
 
 The subsystem testbench (``dv/tests/test_hx_compute.py``) connects
 ``hx_tsched``, ``hx_opnet``, ``hx_ftbuf`` and ``NUM_ENG`` copies of ``hx_tile``.
-Frames of random 4-bit samples, with -8 in both parts, are written through the
-ingest port of the frame buffer. Every cell of every unit is compared with NumPy
-einsum over the present antennas, and the tag of every unit is checked. The
-bound checkers in ``dv/checkers/hx_compute_checker.sv`` hold the stage enable
-order, the freeze rule, slot ownership and release, and the lane hold rule in
-every test. The tests are listed below. All of them pass on both builds under
-``make test``.
+Frames of random 4-bit or 8-bit samples, with the negative limit in both parts,
+are written through the ingest port of the frame buffer, an 8-bit frame into
+two slots. Every cell of every unit is compared with NumPy einsum over the
+present antennas, and the tag of every unit is checked. The testbench also
+plays the drain side of hx_lta (``drain_room``, ``drain_reserve`` and
+``drain_ready`` as flops) and withholds ready and room at random. The bound
+checkers in ``dv/checkers/hx_compute_checker.sv`` hold the stage enable rule
+(each stage one cycle after the one before), the reservation rule (a reserve
+only with tail and room high, and a reserved drain never sees ready low), the
+head bubble, slot ownership and release of single slots and pairs, and the
+lane hold rule in every test, and ``hx_tile_checker`` holds the shadow rule.
+Every test also checks that exactly one reservation was made per unit and that
+no drain or hold is left at the end. The tests are listed below.
 
-==========================  ==================================================================
-Test                        Checks
-==========================  ==================================================================
-``test_single_frame``       One frame, busy cycles per engine, complete drain after the stream
-``test_flagged_antennas``   Random masks and a frame with one antenna present
-``test_back_to_back``       Three frames with no idle cycle and no freeze between them
-``test_drain_backpressure`` Random drain ready, at least one freeze, exact sums
-``test_parallel_hand``      Both modes mixed, busy cycles of both tile tables
-``test_slot_reuse``         Eight frames through six slots, acquire and release order
-``test_reset_mid_traffic``  Reset while computing and draining, new frame right after
-``test_random_traffic``     Random modes, masks, tags, gaps and drain ready
-==========================  ==================================================================
+==================================  ================================================================================
+Test                                Checks
+==================================  ================================================================================
+``test_single_frame``               One frame, busy cycles per engine, complete drain after the stream
+``test_flagged_antennas``           Random masks and a frame with one antenna present
+``test_back_to_back``               Three frames, the busy span longer only by the hold cycles, at most 2 per unit
+``test_drain_backpressure``         Random drain ready, the head holds, exact sums
+``test_parallel_hand``              Both modes mixed, busy cycles of both tile tables
+``test_slot_reuse``                 Eight frames through six slots, acquire and release order
+``test_reset_mid_traffic``          Reset while computing and draining, new frame right after
+``test_random_traffic``             Random modes, masks, tags, gaps and drain ready
+``test_room_withheld``              Room withheld at random, the head holds
+``test_drain_held_every_position``  Ready of engine 0 low for 40 cycles from cell d of its drain d, for d = 0 to 255
+``test_last_unit_no_more_work``     One parallel-hand frame, slow drain and no further work: every drain completes
+``test_8bit_both_modes``            8-bit frames in both modes, -128 in both parts, a flagged antenna
+``test_width_mode_change``          Four frames alternating width and mode, each from its own configuration
+==================================  ================================================================================
 
 The deliberate test bugs below were applied to copies of the RTL, outside the
-project, and run on the small build to confirm that the tests can fail. Each one
-was caught.
+project, and run on the small build to confirm that the tests can fail. The
+first four were run on the previous design, in which a freeze stalled every
+engine, and were not repeated. The rest were run on this design. Every one was
+caught.
 
-======================================================  ===========================  ==========================================
-Deliberate test bug                                     Test                         Caught by
-======================================================  ===========================  ==========================================
-Parallel-hand lanes always take polarization X          ``test_parallel_hand``       Cell values against NumPy
-Freeze term tied low                                    ``test_drain_backpressure``  ``hx_tile`` shadow assertion
-Return data popped one advancing cycle early            ``test_single_frame``        ``assert_return_data_due``
-Return data popped in freeze cycles                     ``test_drain_backpressure``  ``assert_return_data_due``
-======================================================  ===========================  ==========================================
+================================================  ===================================  ================================================
+Deliberate test bug                               Test                                 Caught by
+================================================  ===================================  ================================================
+Parallel-hand lanes always take polarization X    ``test_parallel_hand``               Cell values against NumPy
+Freeze term tied low                              ``test_drain_backpressure``          ``hx_tile`` shadow assertion
+Return data popped one advancing cycle early      ``test_single_frame``                ``assert_return_data_due``
+Return data popped in freeze cycles               ``test_drain_backpressure``          ``assert_return_data_due``
+Head never holds (``head_shut`` tied low)         ``test_drain_backpressure``          ``assert_reserve_with_tail_and_room``
+8-bit low nibble sign-extended                    ``test_8bit_both_modes``             Cell values against NumPy
+Hold pass 2 passes too late (lead 16, not 18)     ``test_drain_held_every_position``   ``assert_transfer_into_free_shadow`` (hx_tile)
+================================================  ===================================  ================================================
+
+10 Results
+==========
+
+The suites were run with ``dv/run_tests.py`` on the final RTL. The results are
+listed below. The top-level suites were not run, because the top level is
+being wired to the new ports.
+
+====================  =====================  =====================================================
+Suite                 Result                 Note
+====================  =====================  =====================================================
+``hx_compute_small``  13 of 13 pass          526 s, after both fixes below
+``hx_compute_large``  10 of 13 pass          Run before the last two fixes, see below
+====================  =====================  =====================================================
+
+The large-build run failed three tests. ``test_room_withheld`` gave each engine
+room in 5 percent of cycles, so all four engines almost never had room at once,
+and it now uses 30 percent. ``test_8bit_both_modes`` found that the large build
+read every quad twice in a 32-phase chunk, because its reader did not limit the
+reads to the first 16 phases, and ``test_width_mode_change`` was stopped by that
+assertion. Both were fixed and the small build was run again with them. Of the
+large-build rerun of those three tests, only ``test_single_frame`` had finished
+(and passed) when this was written.

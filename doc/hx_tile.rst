@@ -54,7 +54,8 @@ Port                   Dir     Width                       Meaning
 ``s_shift``            in      ``HX_SHIFT_W``              Scale of the pass (``HX_SHIFT_0/4/8``)
 ``s_tag``              in      ``HX_UTAG_W``               Unit tag, taken with the pass that carries
                                                            ``s_last``
-``shadow_free``        out     1                           A unit may move into the shadow bank this cycle
+``drain_tail``         out     1                           Registered: at most ``HX_DRAIN_TAIL`` (24) cells
+                                                           of the drain are not yet accepted
 ``m_drain_valid``      out     1                           Drain cell valid
 ``m_drain_ready``      in      1                           Drain cell accepted
 ``m_drain_re``         out     ``HX_LTA_W``                Real sum, sign-extended from ``HX_ACC_W``
@@ -112,11 +113,19 @@ The shadow bank is loaded with accumulator plus contribution, and the tag is
 taken with it, in that same cycle. The bank has its own clock gate, enabled
 only by a transfer, and the drain logic runs on ``clk``.
 
-``shadow_free`` is high when the shadow bank is empty, or when its final cell
-moves to the output register in this cycle. hx_tsched uses it combinationally,
-so ``m_drain_ready`` reaches it through one AND-OR gate. A transfer while
-``shadow_free`` is low is a protocol error, and hx_tsched prevents it by
-freezing every engine.
+A transfer is legal when the shadow bank is empty, or when its final cell moves
+to the output register in the same cycle. hx_tile never stalls its stages, so
+hx_tsched must keep this rule by holding the head before a unit's last pass
+until ``drain_tail`` is high and hx_lta has reserved room (hx_compute datasheet,
+section 5). ``drain_tail`` is a flop loaded from the next state of the drain
+pointer and output register, so in every cycle it shows whether at most
+``HX_DRAIN_TAIL`` cells were not yet accepted at the start of that cycle.
+
+The shadow bank is built from ``DIM`` register groups, one per row, of
+2 x ``DIM`` x ``HX_ACC_W`` bits (800 bits at ``DIM`` = 16), all behind the
+transfer clock gate. It is not put behind ``hx_ram_sp``, because every
+accumulator is copied into it in the one transfer cycle, which a RAM cannot
+do.
 
 The drain reads the bank through a ``DIM * DIM``:1 select into an output
 register, so the wide select has a full cycle of its own. The timing of one unit
@@ -128,13 +137,11 @@ Event                         Cycle              Condition
 Shadow bank loaded            end of T
 Cell 0 on the drain port      T + 2              ``m_drain_valid`` rises
 Cell n on the drain port      T + 2 + n          ``m_drain_ready`` held high
-``shadow_free`` high again    T + ``DIM*DIM``    ``m_drain_ready`` high in that cycle
+Final cell leaves the bank    T + ``DIM*DIM``    A transfer is legal again in this cycle
 ============================  =================  =======================================
 
 With ``m_drain_ready`` held high, a unit drains in exactly ``DIM * DIM``
-cycles. Units of ``DIM * DIM`` passes or more then follow each other with no
-freeze, and the drain port stays valid without a gap. A unit followed by no
-further samples still reaches the shadow bank and drains, because its passes
+cycles. A unit followed by no further samples still reaches the shadow bank and drains, because its passes
 move through the stages on their own enables.
 
 5 Reset
@@ -146,9 +153,11 @@ reset. Reset empties the shadow bank and the output register. Operand,
 product, accumulator and shadow data are not reset. The first pass of the next
 unit reloads the accumulators.
 
-While ``rst`` is high, ``m_drain_valid`` and ``shadow_free`` are low, including
-in the first cycle of reset. A unit started in the first cycle after reset is
-processed normally.
+``m_drain_valid`` comes straight from its flop, which reset clears, so it is
+low from the second cycle of reset on. In the first cycle of reset it still
+shows its old value, while hx_lta is in reset as well. ``drain_tail`` is high
+in reset, because the bank is empty after it. A unit started in the first
+cycle after reset is processed normally.
 
 6 Size
 ======
@@ -162,9 +171,9 @@ Group                             Registers
 Cell array (256 x 150)            38,400
 Lane stage                        376
 Stage flags, shift and tag        70
-Shadow bank and tag               12,820
-Drain pointer and output          90
-Total                             51,756
+Shadow bank (16 row groups), tag  12,820
+Drain pointer, output, tail flag  91
+Total                             51,757
 ================================  =========
 
 The array also contains 1,024 multipliers of 5 x 5 bits and 512 adders each of
@@ -182,14 +191,15 @@ Property                           Rule
 =================================  ==============================================================
 Stage order                        Between stages s-1 and s at most one pass waits, a stage is
                                    enabled only with a pass waiting, and a waiting pass moves
-                                   unless every stage is frozen
+                                   in the next cycle, so every stage is clocked once per pass
 Shadow transfer                    A transfer happens only while at most one cell of the previous
                                    unit remains after this cycle's handshake
-``shadow_free``                    Equal to the condition above in every cycle outside reset
+``drain_tail``                     High exactly when at most ``HX_DRAIN_TAIL`` transferred cells
+                                   were not yet accepted at the start of the cycle
 Drain handshake                    Valid held until ready, payload stable while stalled
 Cell order                         Cells 0 to ``DIM*DIM``-1 in order, last on the final cell only
 Sign extension                     Upper bits of both drain sums equal bit ``HX_ACC_W``-1
-Reset                              ``m_drain_valid`` and ``shadow_free`` low while ``rst`` is high
+Reset                              ``m_drain_valid`` low from the second cycle of reset
 Operand isolation                  The operand registers of a cell change only after an operand
                                    cycle with both of its lanes valid, in reset as well
 =================================  ==============================================================
@@ -198,11 +208,19 @@ The checker also keeps two counters per cell, readable by the tests: all
 toggles of the cell's multiplier input bits, and those toggles that follow a
 cycle in which the cell could not load.
 
+The checker does not see hx_tsched, so the rule that a transfer needs a free
+bank is checked here and its cause in the compute front end. The test model
+issues a unit's last pass only when no earlier last pass is still between its
+head and the accumulate stage. Units of the compute path are 256 passes or
+more, so this always holds there, and test units of 1 to 12 passes need it.
+
 The tests are in ``dv/tests/test_hx_tile.py`` and run with ``DIM`` = 16 (suite
-``hx_tile``) and ``DIM`` = 4 (suite ``hx_tile_fast``). A small model of
-hx_tsched drives the stage enables as a delay line of sample passes, freezes
-every stage when a last pass waits for the accumulate stage while
-``shadow_free`` is low, and adds random freezes of its own. Outside the enabled
+``hx_tile``) and ``DIM`` = 4 (suite ``hx_tile_fast``). A small model of hx_tsched and hx_lta
+drives the stage enables. Its head decides each pass 20 cycles before the lane
+stage (24 before the accumulate stage, as in the compute front end), holds a
+unit's last pass until ``drain_tail`` and a random room flag are high, then
+reserves, and forces ``m_drain_ready`` high from the next cycle to the end of
+that drain. It also adds random bubbles at the head. Outside the enabled
 cycles the lane inputs carry random values. Expected sums come from NumPy
 ``einsum`` over the original samples. Every test has a cycle watchdog.
 
@@ -212,10 +230,11 @@ Test                            Case
 test_random_operands            Random 4-bit operands with -8 in both parts, and a unit of
                                 -8 - 8j only
 test_flagged_lanes              Random row and column valid masks, per pass and per unit
-test_back_to_back_backpressure  Units back to back with random drain backpressure. Freezes
-                                on the shadow bank must occur.
-test_full_rate_no_bubble        Units of ``DIM*DIM`` passes with ready held high, with no
-                                freeze and a drain without a gap
+test_back_to_back_backpressure  Units back to back with random drain ready and room. The
+                                head must wait for the drain tail and for room.
+test_full_rate_no_bubble        Units of ``DIM*DIM`` passes with ready held high. The head
+                                holds at most 2 cycles per unit, and the drain has no gap
+                                other than those holds.
 test_stall                      Gaps in the sample stream, inside and between units
 test_last_unit_drains           One unit and no further work, drained completely
 test_8bit_passes                8-bit samples split into signed high and unsigned low
@@ -227,4 +246,48 @@ test_operand_toggles_flagged    Cells with a flagged lane show zero operand togg
                                 the flagged lanes carry changing data
 test_reset_mid_unit             Reset during a unit and a drain, random stage enables in
                                 reset, and a clean unit in the first cycle after reset
+test_drain_held_every_position  ``DIM*DIM`` + 1 full units. Ready of drain d drops for 30
+                                cycles at its cell d, for every d, while the next unit
+                                computes. All sums exact and no shadow assertion fails.
+test_power_monitor              Stage enable counts and cycles of the power monitor
+                                against the testbench, and zero quiet toggles
 ==============================  ===========================================================
+
+The deliberate test bug below was applied to a copy of the RTL, outside the
+project, to confirm that the drain tail check can fail. It is invisible at
+``DIM`` = 4, where a whole unit is within ``HX_DRAIN_TAIL`` cells, and was
+caught at ``DIM`` = 16.
+
+================================================  ==========================================  ============================
+Deliberate test bug                               Test                                        Caught by
+================================================  ==========================================  ============================
+``drain_tail`` high with up to 32 cells left      ``hx_tile::test_random_operands``           ``assert_drain_tail_exact``
+================================================  ==========================================  ============================
+
+Both suites were run with ``dv/run_tests.py`` on the final RTL, and all 12
+tests of each pass (``hx_tile`` and ``hx_tile_fast``).
+
+8 Power Monitor
+===============
+
+``hx_tile_power_monitor`` is bound into every ``hx_tile`` as ``power_monitor``
+(at the top level ``g_engine[e].engine.power_monitor``). Its counters are 32
+bits wide, cleared while ``rst`` is high and counting from the first cycle
+after reset. The tests read them once, at the end. They are listed below.
+
+=================  ==============================================================
+Counter            Cycles or events counted
+=================  ==============================================================
+``cycles``         Every cycle
+``lane_on``        ``stage_en[HX_STAGE_LANE]`` high
+``operand_on``     ``stage_en[HX_STAGE_OPERAND]`` high
+``multiply_on``    ``stage_en[HX_STAGE_MULTIPLY]`` high
+``combine_on``     ``stage_en[HX_STAGE_COMBINE]`` high
+``accumulate_on``  ``stage_en[HX_STAGE_ACCUMULATE]`` high
+``quiet_toggles``  Bit changes of the four multiplier operand registers of every
+                   cell, made by a clock edge at which that cell did not load
+                   a product (engine idle, or either lane of the cell flagged)
+=================  ==============================================================
+
+Target 3 takes the enable fraction from ``lane_on`` over ``cycles`` and
+requires ``quiet_toggles`` to stay zero.

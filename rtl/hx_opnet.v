@@ -10,7 +10,6 @@ module hx_opnet #(
 ) (
     input  wire                                          clk,
     input  wire                                          rst,
-    input  wire                                          advance,
     // Chunk commands
     input  wire                                          s_chunk_valid,
     output wire                                          s_chunk_ready,
@@ -20,7 +19,11 @@ module hx_opnet #(
     input  wire                                          s_chunk_first,
     input  wire                                          s_chunk_last,
     input  wire                                          s_chunk_final,
+    input  wire                                          s_chunk_hold,
+    input  wire [                      `HX_CHUNK8_W-1:0] s_chunk_hold_time,
     input  wire                                          s_chunk_mode,
+    input  wire                                          s_chunk_width,
+    input  wire [                        `HX_SLOT_W-1:0] s_chunk_partner,
     input  wire [                       `HX_SHIFT_W-1:0] s_chunk_shift,
     input  wire [                           NUM_ANT-1:0] s_chunk_mask,
     input  wire [                           NUM_ENG-1:0] s_chunk_active,
@@ -34,8 +37,13 @@ module hx_opnet #(
     output wire [                          `HX_CH_W-1:0] rd_ch,
     output wire [                       `HX_CHUNK_W-1:0] rd_chunk,
     output wire                                          rd_final,
+    output wire                                          rd_pair,
+    output wire [                        `HX_SLOT_W-1:0] rd_partner,
     input  wire [    `HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data,
     input  wire                                          rd_data_valid,
+    // Head flow control
+    input  wire [                           NUM_ENG-1:0] head_open,
+    output wire [                           NUM_ENG-1:0] head_reserve,
     // Lane stage
     output wire [                           NUM_ENG-1:0] lane_sample,
     output wire                                          lane_last,
@@ -61,25 +69,34 @@ module hx_opnet #(
   localparam HALF_BLOCKS = NUM_ANT / `HX_SIG_PER_BLOCK;
   localparam DIM = `HX_TILE_DIM;
   localparam LANES_W = DIM * `HX_OPERAND_W;
-  localparam BYTES_W = DIM * `HX_SAMPLE4_W;
+  localparam BYTES_W = DIM * `HX_SAMPLE8_W;
   localparam READ_W = `HX_READ_ANTS * `HX_FTBUF_WORD_W;
-  localparam VECTOR_W = 2 * NUM_ANT * `HX_SAMPLE4_W;
-  localparam TIME_BITS = 2 * `HX_SAMPLE4_W;
-  localparam PHASE_W = `HX_CHUNK_W;
+  localparam SIGNAL_W = `HX_SAMPLE8_W;
+  localparam VECTOR_W = 2 * NUM_ANT * SIGNAL_W;
+  localparam TIME4_BITS = 2 * `HX_SAMPLE4_W;
+  localparam TIME8_BITS = 2 * `HX_SAMPLE8_W;
+  localparam PHASE_W = `HX_CHUNK8_W;
   localparam BUFFER_DEPTH = 2;
   // One cycle from decision to rd_valid and one from rd_data to the FIFO output
   localparam DUE_DEPTH = `HX_FTBUF_RD_LATENCY + 2;
 
-  localparam integer CHUNK_TIMES = `HX_CHUNK_TIMES;
-  localparam [PHASE_W-1:0] FINAL_PHASE = CHUNK_TIMES[PHASE_W-1:0] - 1'b1;
-  localparam [PHASE_W-1:0] FINAL_TIME = FINAL_PHASE;
+  // A chunk is consumed in 16 steps at 4 bits and 32 at 8 bits (8 times of
+  // four passes).
+  localparam integer STEPS4 = `HX_CHUNK_TIMES;
+  localparam integer STEPS8 = `HX_CHUNK8_TIMES * `HX_PASSES_8BIT;
+  localparam [PHASE_W-1:0] FINAL_STEP4 = STEPS4[PHASE_W-1:0] - 1'b1;
+  localparam [PHASE_W-1:0] FINAL_STEP8 = STEPS8[PHASE_W-1:0] - 1'b1;
   localparam [PHASE_W-1:0] FINAL_READ = NUM_QUADS[PHASE_W-1:0] - 1'b1;
 
-  // Chunk metadata: {tag, col_select, row_select, active, mask, shift, mode, last, first}
+  // Chunk metadata: {tag, col_select, row_select, active, mask, shift, hold time, hold, mode,
+  // last, first}
   localparam META_FIRST = 0;
   localparam META_LAST = 1;
   localparam META_MODE = 2;
-  localparam META_SHIFT_LSB = 3;
+  localparam META_HOLD = 3;
+  localparam META_WIDTH = 4;
+  localparam META_HOLD_TIME_LSB = 5;
+  localparam META_SHIFT_LSB = META_HOLD_TIME_LSB + PHASE_W;
   localparam META_MASK_LSB = META_SHIFT_LSB + `HX_SHIFT_W;
   localparam META_ACTIVE_LSB = META_MASK_LSB + NUM_ANT;
   localparam META_ROW_LSB = META_ACTIVE_LSB + NUM_ENG;
@@ -90,10 +107,15 @@ module hx_opnet #(
   // --------------------------------------------------------------------------
   // Reader
   // --------------------------------------------------------------------------
-  // Every chunk takes 16 phases, with one quad read per phase while quads
-  // remain, so both builds hand over one chunk per 16 samples. A read is
-  // decided in an advancing cycle and leaves on rd_valid in the next cycle,
-  // whether or not that cycle is frozen.
+  // A chunk's reads take as many phases as the consumer takes steps for the
+  // chunk before it, with one quad read per phase while quads remain. The
+  // chunk buffer it fills is then free, and each chunk is full exactly when
+  // the consumer finishes the one before it, also at a width change. A read is
+  // decided in a flowing cycle and leaves on rd_valid in the next cycle,
+  // whether or not the head holds in that cycle. flow is low only while the
+  // consumer holds at the head, and it stops the reader, the return pops,
+  // the chunk buffer writes and the consumer together.
+  wire                   flow;
   reg                    reader_busy_reg;
   reg  [    PHASE_W-1:0] phase_reg;
   reg                    fill_buffer_reg;
@@ -102,35 +124,38 @@ module hx_opnet #(
   reg  [   `HX_CH_W-1:0] read_ch_reg;
   reg  [`HX_CHUNK_W-1:0] read_chunk_reg;
   reg                    read_final_reg;
+  reg                    read_pair_reg;
+  reg  [ `HX_SLOT_W-1:0] read_partner_reg;
+  reg  [    PHASE_W-1:0] period_final_reg;
+  reg  [    PHASE_W-1:0] last_steps_final_reg;
 
-  wire                   phase_end = (phase_reg == FINAL_PHASE);
+  wire                   phase_end = (phase_reg == period_final_reg);
   wire                   take = s_chunk_valid & s_chunk_ready;
   wire                   read_phase;
   wire                   decide_read = reader_busy_reg & read_phase;
   wire                   decide_end = reader_busy_reg & phase_end;
-  wire                   issue = advance & decide_read;
+  wire                   issue = flow & decide_read;
 
-  // The small build reads in the first half of the phases only
-  generate
-    if (NUM_QUADS < CHUNK_TIMES) begin : gen_half_phases
-      assign read_phase = (phase_reg <= FINAL_READ);
-    end else begin : gen_all_phases
-      assign read_phase = 1'b1;
-    end
-  endgenerate
+  // Reads take the first NUM_QUADS phases of a chunk: all 16 of a 4-bit
+  // chunk in the large build, and the first half otherwise
+  assign read_phase = (phase_reg <= FINAL_READ);
 
-  assign s_chunk_ready = advance & ~rst & (~reader_busy_reg | phase_end);
+  assign s_chunk_ready = flow & ~rst & (~reader_busy_reg | phase_end);
 
   always @(posedge clk) begin
     if (rst) begin
-      reader_busy_reg <= 1'b0;
-      phase_reg       <= {PHASE_W{1'b0}};
-      fill_buffer_reg <= 1'b0;
-    end else if (advance) begin
+      reader_busy_reg      <= 1'b0;
+      phase_reg            <= {PHASE_W{1'b0}};
+      fill_buffer_reg      <= 1'b0;
+      period_final_reg     <= FINAL_STEP4;
+      last_steps_final_reg <= FINAL_STEP4;
+    end else if (flow) begin
       if (take) begin
-        reader_busy_reg <= 1'b1;
-        phase_reg       <= {PHASE_W{1'b0}};
-        fill_buffer_reg <= ~fill_buffer_reg;
+        reader_busy_reg      <= 1'b1;
+        phase_reg            <= {PHASE_W{1'b0}};
+        fill_buffer_reg      <= ~fill_buffer_reg;
+        period_final_reg     <= last_steps_final_reg;
+        last_steps_final_reg <= s_chunk_width ? FINAL_STEP8 : FINAL_STEP4;
       end else if (reader_busy_reg) begin
         reader_busy_reg <= ~phase_end;
         phase_reg       <= phase_reg + 1'b1;
@@ -140,11 +165,13 @@ module hx_opnet #(
 
   always @(posedge clk) begin
     if (take) begin
-      read_buffer_reg <= fill_buffer_reg;
-      read_slot_reg   <= s_chunk_slot;
-      read_ch_reg     <= s_chunk_ch;
-      read_chunk_reg  <= s_chunk_index;
-      read_final_reg  <= s_chunk_final;
+      read_buffer_reg  <= fill_buffer_reg;
+      read_slot_reg    <= s_chunk_slot;
+      read_ch_reg      <= s_chunk_ch;
+      read_chunk_reg   <= s_chunk_index;
+      read_final_reg   <= s_chunk_final;
+      read_pair_reg    <= s_chunk_width;
+      read_partner_reg <= s_chunk_partner;
     end
   end
 
@@ -155,6 +182,8 @@ module hx_opnet #(
   reg [   `HX_CH_W-1:0] rd_ch_reg;
   reg [`HX_CHUNK_W-1:0] rd_chunk_reg;
   reg                   rd_final_reg;
+  reg                   rd_pair_reg;
+  reg [ `HX_SLOT_W-1:0] rd_partner_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -172,6 +201,8 @@ module hx_opnet #(
       rd_quad_reg  <= phase_reg[QUAD_W-1:0];
       rd_ch_reg    <= read_ch_reg;
       rd_chunk_reg <= read_chunk_reg;
+      rd_pair_reg  <= read_pair_reg;
+      rd_partner_reg <= read_partner_reg;
     end
   end
 
@@ -181,6 +212,8 @@ module hx_opnet #(
   assign rd_ch    = rd_ch_reg;
   assign rd_chunk = rd_chunk_reg;
   assign rd_final = rd_final_reg;
+  assign rd_pair  = rd_pair_reg;
+  assign rd_partner = rd_partner_reg;
 
   // Chunk metadata, one record per chunk buffer
   reg [META_W-1:0] meta_reg[0:BUFFER_DEPTH-1];
@@ -192,6 +225,9 @@ module hx_opnet #(
     s_chunk_active,
     s_chunk_mask,
     s_chunk_shift,
+    s_chunk_hold_time,
+    s_chunk_width,
+    s_chunk_hold,
     s_chunk_mode,
     s_chunk_last,
     s_chunk_first
@@ -207,10 +243,10 @@ module hx_opnet #(
   // Return path
   // --------------------------------------------------------------------------
   // Read data is pushed as it returns and popped into the chunk buffer
-  // exactly DUE_DEPTH advancing cycles after its read was decided. A freeze
-  // therefore delays the buffer writes with the consumer, so a chunk can
-  // never overwrite one that is still being read. At most DUE_DEPTH reads
-  // are decided and not yet popped.
+  // exactly DUE_DEPTH flowing cycles after its read was decided. A hold at
+  // the head therefore delays the buffer writes with the consumer, so a
+  // chunk can never overwrite one that is still being read. At most
+  // DUE_DEPTH reads are decided and not yet popped.
   reg  [DUE_DEPTH-1:0] due_read_reg;
   reg  [DUE_DEPTH-1:0] due_end_reg;
   reg  [DUE_DEPTH-1:0] due_buffer_reg;
@@ -221,14 +257,14 @@ module hx_opnet #(
     if (rst) begin
       due_read_reg <= {DUE_DEPTH{1'b0}};
       due_end_reg  <= {DUE_DEPTH{1'b0}};
-    end else if (advance) begin
+    end else if (flow) begin
       due_read_reg <= {due_read_reg[DUE_DEPTH-2:0], decide_read};
       due_end_reg  <= {due_end_reg[DUE_DEPTH-2:0], decide_end};
     end
   end
 
   always @(posedge clk) begin
-    if (advance) begin
+    if (flow) begin
       due_buffer_reg  <= {due_buffer_reg[DUE_DEPTH-2:0], read_buffer_reg};
       due_quad_reg[0] <= phase_reg[QUAD_W-1:0];
       for (d = 1; d < DUE_DEPTH; d = d + 1) begin
@@ -237,8 +273,8 @@ module hx_opnet #(
     end
   end
 
-  wire                       pop = advance & due_read_reg[DUE_DEPTH-1];
-  wire                       chunk_full = advance & due_end_reg[DUE_DEPTH-1];
+  wire                       pop = flow & due_read_reg[DUE_DEPTH-1];
+  wire                       chunk_full = flow & due_end_reg[DUE_DEPTH-1];
   wire                       pop_buffer = due_buffer_reg[DUE_DEPTH-1];
   wire [         QUAD_W-1:0] pop_quad = due_quad_reg[DUE_DEPTH-1];
 
@@ -309,7 +345,10 @@ module hx_opnet #(
   reg consume_first_reg;
   reg consume_last_reg;
   reg consume_mode_reg;
-  reg [`HX_SHIFT_W-1:0] consume_shift_reg;
+  reg [PHASE_W-1:0] consume_final_reg;
+  reg consume_hold_reg;
+  reg [PHASE_W-1:0] consume_hold_time_reg;
+  reg consume_width_reg;
   reg [NUM_ENG-1:0] consume_active_reg;
   reg [NUM_ENG*SELECT_W-1:0] consume_row_select_reg;
   reg [NUM_ENG*SELECT_W-1:0] consume_col_select_reg;
@@ -360,8 +399,8 @@ module hx_opnet #(
     end else if (chunk_full) begin
       consume_busy_reg <= 1'b1;
       time_reg         <= {PHASE_W{1'b0}};
-    end else if (advance & consume_busy_reg) begin
-      consume_busy_reg <= (time_reg != FINAL_TIME);
+    end else if (flow & consume_busy_reg) begin
+      consume_busy_reg <= (time_reg != consume_final_reg);
       time_reg         <= time_reg + 1'b1;
     end
   end
@@ -372,7 +411,10 @@ module hx_opnet #(
       consume_first_reg       <= start_meta[META_FIRST];
       consume_last_reg        <= start_meta[META_LAST];
       consume_mode_reg        <= start_mode;
-      consume_shift_reg       <= start_meta[META_SHIFT_LSB+:`HX_SHIFT_W];
+      consume_hold_reg        <= start_meta[META_HOLD];
+      consume_hold_time_reg   <= start_meta[META_HOLD_TIME_LSB+:PHASE_W];
+      consume_width_reg       <= start_meta[META_WIDTH];
+      consume_final_reg       <= start_meta[META_WIDTH] ? FINAL_STEP8 : FINAL_STEP4;
       consume_active_reg      <= start_meta[META_ACTIVE_LSB+:NUM_ENG];
       consume_row_select_reg  <= start_row_select;
       consume_col_select_reg  <= start_col_select;
@@ -383,24 +425,59 @@ module hx_opnet #(
   end
 
   // --------------------------------------------------------------------------
+  // Head
+  // --------------------------------------------------------------------------
+  // The consumer holds at the hold pass of a unit until every engine of the
+  // unit has its drain tail and room flags high, and reserves room for each
+  // of them in the cycle it moves on. The hold is a bubble in the pass
+  // stream, and the stages behind it keep moving.
+  wire at_hold = consume_busy_reg & consume_hold_reg & (time_reg == consume_hold_time_reg);
+  wire head_shut = |(consume_active_reg & ~head_open);
+
+  assign flow         = ~(at_hold & head_shut);
+  assign head_reserve = {NUM_ENG{at_hold & ~head_shut}} & consume_active_reg;
+
+  // --------------------------------------------------------------------------
   // Transpose
   // --------------------------------------------------------------------------
-  // Signal 2a+p of time t is byte 2t+p of antenna a's word
+  // At 4 bits signal 2a+p of time t is byte 2t+p of antenna a's word, held
+  // in the low byte of the signal's field. At 8 bits step 4m+k reads time m,
+  // and signal 2a+p is {real, imaginary} from bytes 4m+2p and 4m+2p+1.
+  wire [PHASE_W-3:0] time8 = time_reg[PHASE_W-1:2];
   reg [VECTOR_W-1:0] time_vector;
 
   integer a;
   always @(*) begin
     for (a = 0; a < NUM_ANT; a = a + 1) begin
-      time_vector[a*TIME_BITS+:TIME_BITS] =
+      if (consume_width_reg) begin
+        time_vector[a*2*SIGNAL_W+:2*SIGNAL_W] = byte_swap(quad_word[consume_buffer_reg*NUM_QUADS+a/`HX_READ_ANTS]
+                     [(a%`HX_READ_ANTS)*`HX_FTBUF_WORD_W+time8*TIME8_BITS+:TIME8_BITS]);
+      end else begin
+        time_vector[a*2*SIGNAL_W+:SIGNAL_W] = {
+          8'h00,
           quad_word[consume_buffer_reg*NUM_QUADS+a/`HX_READ_ANTS]
-                   [(a%`HX_READ_ANTS)*`HX_FTBUF_WORD_W+time_reg*TIME_BITS+:TIME_BITS];
+                              [(a%`HX_READ_ANTS)*`HX_FTBUF_WORD_W+time_reg[PHASE_W-2:0]*TIME4_BITS+:8]
+        };
+        time_vector[a*2*SIGNAL_W+SIGNAL_W+:SIGNAL_W] = {
+          8'h00,
+          quad_word[consume_buffer_reg*NUM_QUADS+a/`HX_READ_ANTS]
+                              [(a%`HX_READ_ANTS)*`HX_FTBUF_WORD_W+time_reg[PHASE_W-2:0]*TIME4_BITS+8+:8]
+        };
+      end
     end
   end
+
+  // Bytes {X real, X imaginary, Y real, Y imaginary} from the lowest up, as
+  // two 16-bit signal fields of {real, imaginary}
+  function [TIME8_BITS-1:0] byte_swap;
+    input [TIME8_BITS-1:0] bytes;
+    byte_swap = {bytes[23:16], bytes[31:24], bytes[7:0], bytes[15:8]};
+  endfunction
 
   // --------------------------------------------------------------------------
   // Vector stage
   // --------------------------------------------------------------------------
-  wire vector_load = advance & consume_busy_reg;
+  wire vector_load = flow & consume_busy_reg;
   wire vector_clk;
 
   hx_clock_gate u_vector_gate (
@@ -410,11 +487,28 @@ module hx_opnet #(
       .gclk   (vector_clk)
   );
 
+  // Passes high by high, high by low, low by high, low by low at 8 bits
+  reg [`HX_SHIFT_W-1:0] pass_shift;
+
+  always @(*) begin
+    if (!consume_width_reg) begin
+      pass_shift = `HX_SHIFT_0;
+    end else begin
+      case (time_reg[1:0])
+        2'd0: pass_shift = `HX_SHIFT_8;
+        2'd3: pass_shift = `HX_SHIFT_0;
+        default: pass_shift = `HX_SHIFT_4;
+      endcase
+    end
+  end
+
   reg [VECTOR_W-1:0] vector_reg;
   reg vector_first_reg;
   reg vector_last_reg;
   reg vector_mode_reg;
   reg [`HX_SHIFT_W-1:0] vector_shift_reg;
+  reg vector_width_reg;
+  reg [1:0] vector_pass_reg;
   reg [NUM_ENG-1:0] vector_active_reg;
   reg [NUM_ENG*SELECT_W-1:0] vector_row_select_reg;
   reg [NUM_ENG*SELECT_W-1:0] vector_col_select_reg;
@@ -426,17 +520,19 @@ module hx_opnet #(
   always @(posedge clk) begin
     if (rst) begin
       vector_valid_reg <= 1'b0;
-    end else if (advance) begin
-      vector_valid_reg <= consume_busy_reg;
+    end else begin
+      vector_valid_reg <= vector_load;
     end
   end
 
   always @(posedge vector_clk) begin
     vector_reg             <= time_vector;
     vector_first_reg       <= consume_first_reg & (time_reg == {PHASE_W{1'b0}});
-    vector_last_reg        <= consume_last_reg & (time_reg == FINAL_TIME);
+    vector_last_reg        <= consume_last_reg & (time_reg == consume_final_reg);
+    vector_width_reg       <= consume_width_reg;
+    vector_pass_reg        <= time_reg[1:0];
     vector_mode_reg        <= consume_mode_reg;
-    vector_shift_reg       <= consume_shift_reg;
+    vector_shift_reg       <= pass_shift;
     vector_active_reg      <= consume_active_reg;
     vector_row_select_reg  <= consume_row_select_reg;
     vector_col_select_reg  <= consume_col_select_reg;
@@ -459,10 +555,9 @@ module hx_opnet #(
         localparam FULL_SIGNAL = b * DIM + l;
         localparam PARALLEL_SIGNAL = 2 * ((b % HALF_BLOCKS) * DIM + l) + b / HALF_BLOCKS;
 
-        assign full_bytes[b][l*`HX_SAMPLE4_W+:`HX_SAMPLE4_W] =
-            vector_reg[FULL_SIGNAL*`HX_SAMPLE4_W+:`HX_SAMPLE4_W];
-        assign parallel_bytes[b][l*`HX_SAMPLE4_W+:`HX_SAMPLE4_W] =
-            vector_reg[PARALLEL_SIGNAL*`HX_SAMPLE4_W+:`HX_SAMPLE4_W];
+        assign full_bytes[b][l*SIGNAL_W+:SIGNAL_W] = vector_reg[FULL_SIGNAL*SIGNAL_W+:SIGNAL_W];
+        assign parallel_bytes[b][l*SIGNAL_W+:SIGNAL_W] =
+            vector_reg[PARALLEL_SIGNAL*SIGNAL_W+:SIGNAL_W];
       end
     end
   endgenerate
@@ -484,6 +579,28 @@ module hx_opnet #(
   reg [`HX_SHIFT_W-1:0] lane_shift_reg;
   reg [NUM_ENG*`HX_UTAG_W-1:0] lane_tag_reg;
 
+  // Operands {real, imaginary} of one signal field. A 4-bit part and an
+  // 8-bit high nibble are sign-extended, an 8-bit low nibble is unsigned and
+  // zero-extended (0 to 15), so the 5-bit multipliers need no correction.
+  function [2*`HX_OPERAND_W-1:0] unpack;
+    input [SIGNAL_W-1:0] sample;
+    input width;
+    input high;
+    begin
+      if (!width) begin
+        unpack = {sample[7], sample[7:4], sample[3], sample[3:0]};
+      end else if (high) begin
+        unpack = {sample[15], sample[15:12], sample[7], sample[7:4]};
+      end else begin
+        unpack = {1'b0, sample[11:8], 1'b0, sample[3:0]};
+      end
+    end
+  endfunction
+
+  // Row high in the first two passes, column high in the first and third
+  wire row_high = ~vector_pass_reg[1];
+  wire col_high = ~vector_pass_reg[0];
+
   wire [NUM_ENG-1:0] engine_sample = {NUM_ENG{vector_valid_reg}} & vector_active_reg;
   wire [NUM_ENG*DIM-1:0] row_load;
   wire [NUM_ENG*DIM-1:0] col_load;
@@ -503,23 +620,24 @@ module hx_opnet #(
 
       for (l = 0; l < DIM; l = l + 1) begin : gen_lane
         localparam LANE = g * DIM + l;
-        localparam BIT = l * `HX_SAMPLE4_W;
+        localparam BIT = l * SIGNAL_W;
         localparam OPERAND = LANE * `HX_OPERAND_W;
 
-        // Sign extension of the 4-bit real and imaginary parts
-        wire [`HX_SAMPLE4_W-1:0] row_byte = row_bytes[BIT+:`HX_SAMPLE4_W];
-        wire [`HX_SAMPLE4_W-1:0] col_byte = col_bytes[BIT+:`HX_SAMPLE4_W];
-        wire [`HX_OPERAND_W-1:0] row_real = {row_byte[7], row_byte[7:4]};
-        wire [`HX_OPERAND_W-1:0] row_imag = {row_byte[3], row_byte[3:0]};
-        wire [`HX_OPERAND_W-1:0] col_real = {col_byte[7], col_byte[7:4]};
-        wire [`HX_OPERAND_W-1:0] col_imag = {col_byte[3], col_byte[3:0]};
+        wire [       SIGNAL_W-1:0] row_sample = row_bytes[BIT+:SIGNAL_W];
+        wire [       SIGNAL_W-1:0] col_sample = col_bytes[BIT+:SIGNAL_W];
+        wire [2*`HX_OPERAND_W-1:0] row_parts = unpack(row_sample, vector_width_reg, row_high);
+        wire [2*`HX_OPERAND_W-1:0] col_parts = unpack(col_sample, vector_width_reg, col_high);
+        wire [  `HX_OPERAND_W-1:0] row_real = row_parts[2*`HX_OPERAND_W-1:`HX_OPERAND_W];
+        wire [  `HX_OPERAND_W-1:0] row_imag = row_parts[`HX_OPERAND_W-1:0];
+        wire [  `HX_OPERAND_W-1:0] col_real = col_parts[2*`HX_OPERAND_W-1:`HX_OPERAND_W];
+        wire [  `HX_OPERAND_W-1:0] col_imag = col_parts[`HX_OPERAND_W-1:0];
 
         always @(posedge clk) begin
-          if (advance & row_load[LANE]) begin
+          if (row_load[LANE]) begin
             row_re_reg[OPERAND+:`HX_OPERAND_W] <= row_real;
             row_im_reg[OPERAND+:`HX_OPERAND_W] <= row_imag;
           end
-          if (advance & col_load[LANE]) begin
+          if (col_load[LANE]) begin
             col_re_reg[OPERAND+:`HX_OPERAND_W] <= col_real;
             col_im_reg[OPERAND+:`HX_OPERAND_W] <= col_imag;
           end
@@ -527,7 +645,7 @@ module hx_opnet #(
       end
 
       always @(posedge clk) begin
-        if (advance & engine_sample[g]) begin
+        if (engine_sample[g]) begin
           lane_tag_reg[g*`HX_UTAG_W+:`HX_UTAG_W] <= vector_tag_reg[g*`HX_UTAG_W+:`HX_UTAG_W];
         end
       end
@@ -541,7 +659,7 @@ module hx_opnet #(
       lane_sample_reg <= {NUM_ENG{1'b0}};
       lane_last_reg   <= 1'b0;
       lane_first_reg  <= 1'b0;
-    end else if (advance) begin
+    end else begin
       row_valid_reg   <= row_load;
       col_valid_reg   <= col_load;
       lane_sample_reg <= engine_sample;
@@ -551,7 +669,7 @@ module hx_opnet #(
   end
 
   always @(posedge clk) begin
-    if (advance & vector_valid_reg) begin
+    if (vector_valid_reg) begin
       lane_shift_reg <= vector_shift_reg;
     end
   end

@@ -7,7 +7,8 @@
 module hx_tile_drain #(
     parameter DIM   = `HX_TILE_DIM,
     parameter ACC_W = `HX_ACC_W,
-    parameter TAG_W = `HX_UTAG_W
+    parameter TAG_W = `HX_UTAG_W,
+    parameter TAIL  = `HX_DRAIN_TAIL
 ) (
     input  wire                     clk,
     input  wire                     rst,
@@ -15,7 +16,7 @@ module hx_tile_drain #(
     input  wire [DIM*DIM*ACC_W-1:0] sum_re,
     input  wire [DIM*DIM*ACC_W-1:0] sum_im,
     input  wire [        TAG_W-1:0] tag,
-    output wire                     shadow_free,
+    output wire                     drain_tail,
     output wire                     m_drain_valid,
     input  wire                     m_drain_ready,
     output wire [    `HX_LTA_W-1:0] m_drain_re,
@@ -27,13 +28,18 @@ module hx_tile_drain #(
 
   localparam NUM_CELLS = DIM * DIM;
   localparam CELL_INDEX_W = 2 * $clog2(DIM);
+  localparam ROW_W = DIM * ACC_W;
+  localparam COUNT_W = CELL_INDEX_W + 2;
   localparam [CELL_INDEX_W-1:0] FINAL_CELL = NUM_CELLS[CELL_INDEX_W-1:0] - 1'b1;
+  localparam [COUNT_W-1:0] CELLS = NUM_CELLS[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] TAIL_CELLS = TAIL[COUNT_W-1:0];
 
   // --------------------------------------------------------------------------
   // Shadow bank
   // --------------------------------------------------------------------------
-  // The bank has its own gated clock, enabled only in the cycle of a unit
-  // transfer, so its flops hold without a feedback mux.
+  // One register group per row (2 x DIM x ACC_W bits, 800 at DIM = 16), each
+  // behind the transfer clock gate. The whole bank loads in one cycle from
+  // every accumulator at once, which a RAM cannot do.
   wire shadow_clk;
 
   hx_clock_gate u_shadow_gate (
@@ -43,13 +49,27 @@ module hx_tile_drain #(
       .gclk   (shadow_clk)
   );
 
-  reg [NUM_CELLS*ACC_W-1:0] shadow_re_reg;
-  reg [NUM_CELLS*ACC_W-1:0] shadow_im_reg;
-  reg [          TAG_W-1:0] shadow_tag_reg;
+  wire [ROW_W-1:0] row_re[0:DIM-1];
+  wire [ROW_W-1:0] row_im[0:DIM-1];
+  reg [TAG_W-1:0] shadow_tag_reg;
+
+  genvar r;
+  generate
+    for (r = 0; r < DIM; r = r + 1) begin : gen_row
+      reg [ROW_W-1:0] shadow_re_reg;
+      reg [ROW_W-1:0] shadow_im_reg;
+
+      always @(posedge shadow_clk) begin
+        shadow_re_reg <= sum_re[r*ROW_W+:ROW_W];
+        shadow_im_reg <= sum_im[r*ROW_W+:ROW_W];
+      end
+
+      assign row_re[r] = shadow_re_reg;
+      assign row_im[r] = shadow_im_reg;
+    end
+  endgenerate
 
   always @(posedge shadow_clk) begin
-    shadow_re_reg  <= sum_re;
-    shadow_im_reg  <= sum_im;
     shadow_tag_reg <= tag;
   end
 
@@ -66,6 +86,7 @@ module hx_tile_drain #(
 
   reg                     shadow_full_next;
   reg  [CELL_INDEX_W-1:0] read_cell_next;
+  reg                     out_valid_next;
 
   always @(*) begin
     shadow_full_next = shadow_full_reg;
@@ -85,43 +106,70 @@ module hx_tile_drain #(
     end
   end
 
+  always @(*) begin
+    out_valid_next = out_valid_reg;
+    if (read) begin
+      out_valid_next = 1'b1;
+    end else if (m_drain_ready) begin
+      out_valid_next = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       shadow_full_reg  <= 1'b0;
       shadow_final_reg <= 1'b0;
       read_cell_reg    <= {CELL_INDEX_W{1'b0}};
+      out_valid_reg    <= 1'b0;
     end else begin
       shadow_full_reg  <= shadow_full_next;
       shadow_final_reg <= shadow_full_next & (read_cell_next == FINAL_CELL);
       read_cell_reg    <= read_cell_next;
+      out_valid_reg    <= out_valid_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Drain tail flag
+  // --------------------------------------------------------------------------
+  // Cells not yet accepted, counted from the next state so that the flag
+  // shows the count at the start of its own cycle.
+  wire [COUNT_W-1:0] shadow_left_next = shadow_full_next ?
+      CELLS - {2'b00, read_cell_next} : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] undrained_next = shadow_left_next + {{(COUNT_W - 1) {1'b0}}, out_valid_next};
+
+  reg drain_tail_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_tail_reg <= 1'b1;
+    end else begin
+      drain_tail_reg <= (undrained_next <= TAIL_CELLS);
     end
   end
 
   // --------------------------------------------------------------------------
   // Output register
   // --------------------------------------------------------------------------
-  // The cell select is registered here, which splits the wide select from
-  // the consumer's logic.
-  reg [       ACC_W-1:0] out_re_reg;
-  reg [       ACC_W-1:0] out_im_reg;
-  reg [CELL_INDEX_W-1:0] out_cell_reg;
-  reg [       TAG_W-1:0] out_tag_reg;
-  reg                    out_last_reg;
+  // The row select and then the cell select are taken in one cycle into the
+  // output register, which splits the wide select from the consumer's logic.
+  localparam ROW_INDEX_W = $clog2(DIM);
 
-  always @(posedge clk) begin
-    if (rst) begin
-      out_valid_reg <= 1'b0;
-    end else if (read) begin
-      out_valid_reg <= 1'b1;
-    end else if (m_drain_ready) begin
-      out_valid_reg <= 1'b0;
-    end
-  end
+  wire [ ROW_INDEX_W-1:0] read_row = read_cell_reg[CELL_INDEX_W-1:ROW_INDEX_W];
+  wire [ ROW_INDEX_W-1:0] read_col = read_cell_reg[ROW_INDEX_W-1:0];
+  wire [       ROW_W-1:0] read_row_re = row_re[read_row];
+  wire [       ROW_W-1:0] read_row_im = row_im[read_row];
+
+  reg  [       ACC_W-1:0] out_re_reg;
+  reg  [       ACC_W-1:0] out_im_reg;
+  reg  [CELL_INDEX_W-1:0] out_cell_reg;
+  reg  [       TAG_W-1:0] out_tag_reg;
+  reg                     out_last_reg;
 
   always @(posedge clk) begin
     if (read) begin
-      out_re_reg   <= shadow_re_reg[read_cell_reg*ACC_W+:ACC_W];
-      out_im_reg   <= shadow_im_reg[read_cell_reg*ACC_W+:ACC_W];
+      out_re_reg   <= read_row_re[read_col*ACC_W+:ACC_W];
+      out_im_reg   <= read_row_im[read_col*ACC_W+:ACC_W];
       out_cell_reg <= read_cell_reg;
       out_tag_reg  <= shadow_tag_reg;
       out_last_reg <= shadow_final_reg;
@@ -131,14 +179,11 @@ module hx_tile_drain #(
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  // shadow_free is used combinationally by the scheduler, so the ready term
-  // passes through one AND-OR only. Both outputs are held low during reset,
-  // including its first cycle.
-  wire free_now = ~rst & (~shadow_full_reg | (shadow_final_reg & ~out_valid_reg));
-
-  assign shadow_free   = free_now | (shadow_final_reg & m_drain_ready & ~rst);
-
-  assign m_drain_valid = out_valid_reg & ~rst;
+  // The valid comes straight from its flop. It clears at the first reset
+  // edge, so it may still be high in the first cycle of reset, when the
+  // consumer is in reset too.
+  assign drain_tail    = drain_tail_reg;
+  assign m_drain_valid = out_valid_reg;
   assign m_drain_re    = {{(`HX_LTA_W - ACC_W) {out_re_reg[ACC_W-1]}}, out_re_reg};
   assign m_drain_im    = {{(`HX_LTA_W - ACC_W) {out_im_reg[ACC_W-1]}}, out_im_reg};
   assign m_drain_cell  = out_cell_reg;

@@ -14,8 +14,12 @@ module hx_tsched_checker #(
     input logic                              rst,
     input logic                              acquire,
     input logic [            `HX_SLOT_W-1:0] acquire_slot,
+    input logic                              acquire_pair,
+    input logic [            `HX_SLOT_W-1:0] acquire_slot2,
     input logic                              release_valid,
     input logic [            `HX_SLOT_W-1:0] release_slot,
+    input logic                              release_pair,
+    input logic [            `HX_SLOT_W-1:0] release_slot2,
     input logic                              rd_valid,
     input logic [            `HX_SLOT_W-1:0] rd_slot,
     input logic                              rd_final,
@@ -23,10 +27,10 @@ module hx_tsched_checker #(
     input logic                              m_chunk_valid,
     input logic                              m_chunk_ready,
     input logic [               NUM_ENG-1:0] lane_sample,
-    input logic                              lane_last,
-    input logic                              advance,
     input logic [NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
-    input logic [               NUM_ENG-1:0] shadow_free,
+    input logic [               NUM_ENG-1:0] drain_tail,
+    input logic [               NUM_ENG-1:0] drain_room,
+    input logic [               NUM_ENG-1:0] drain_reserve,
     input logic [               NUM_ENG-1:0] engine_busy
 );
 
@@ -42,7 +46,6 @@ module hx_tsched_checker #(
   end
 
   localparam int STAGES = `HX_NUM_STAGES;
-  localparam int ACCUMULATE = `HX_STAGE_ACCUMULATE;
   localparam int SLOTS = `HX_NUM_SLOTS;
   localparam int NUM_BLOCKS = 2 * NUM_ANT / `HX_SIG_PER_BLOCK;
   localparam int HALF_BLOCKS = NUM_ANT / `HX_SIG_PER_BLOCK;
@@ -54,14 +57,12 @@ module hx_tsched_checker #(
   localparam int COUNT_W = 16;
 
   // --------------------------------------------------------------------------
-  // Stage enable model
+  // Stage enables
   // --------------------------------------------------------------------------
-  // waiting[s][e] marks a sample of engine e that left stage s-1 and has not
-  // entered stage s. last_waiting follows the sample that carries last.
-  logic [NUM_ENG-1:0] waiting          [STAGES];
-  logic [ STAGES-1:1] last_waiting_reg;
-  logic [ STAGES-1:0] last_waiting;
-  logic [NUM_ENG-1:0] enabled          [STAGES];
+  // Every stage takes a sample exactly one cycle after the stage before it,
+  // so each stage is clocked once per sample pass and never held.
+  logic [NUM_ENG-1:0] enabled      [STAGES];
+  logic [NUM_ENG-1:0] enabled_prior[STAGES];
 
   always_comb begin
     for (int s = 0; s < STAGES; s++) begin
@@ -72,49 +73,28 @@ module hx_tsched_checker #(
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      for (int s = 1; s < STAGES; s++) begin
-        waiting[s] <= '0;
-      end
-      last_waiting_reg <= '0;
-    end else begin
-      for (int s = 1; s < STAGES; s++) begin
-        waiting[s] <= (waiting[s] & ~enabled[s]) | enabled[s-1];
-        if (|enabled[s-1]) begin
-          last_waiting_reg[s] <= last_waiting[s-1];
-        end else if (|enabled[s]) begin
-          last_waiting_reg[s] <= 1'b0;
-        end
-      end
+    for (int s = 0; s < STAGES; s++) begin
+      enabled_prior[s] <= rst ? '0 : enabled[s];
     end
   end
 
-  always_comb begin
-    waiting[0]   = lane_sample;
-    last_waiting = {last_waiting_reg, lane_last};
-  end
+  assert_lane_enable_is_sample :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) enabled[0] == lane_sample);
 
-  wire freeze_expected = (|waiting[ACCUMULATE]) & last_waiting[ACCUMULATE] & ~(&shadow_free);
-
-  assert_freeze_rule :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) advance == !freeze_expected);
-
-  assert_frozen_engines_idle :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) !advance |-> stage_en == '0);
-
-  for (genvar s = 0; s < STAGES; s++) begin : gen_stage
-    assert_enable_follows_sample :
-    assert property (@(posedge clk) disable iff (rst || !reset_seen) advance |-> enabled[s] == waiting[s]);
-
-    if (s > 0) begin : gen_order
-      assert_single_sample_per_stage :
-      assert property (@(posedge clk) disable iff (rst || !reset_seen)
-          (waiting[s] & enabled[s-1] & ~enabled[s]) == '0);
-    end
+  for (genvar s = 1; s < STAGES; s++) begin : gen_stage
+    assert_enable_one_cycle_later :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) enabled[s] == enabled_prior[s-1]);
   end
 
   assert_busy_is_lane_enable :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) engine_busy == enabled[`HX_STAGE_LANE]);
+
+  // --------------------------------------------------------------------------
+  // Drain reservations
+  // --------------------------------------------------------------------------
+  assert_reserve_with_tail_and_room :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      (drain_reserve & ~(drain_tail & drain_room)) == '0);
 
   // --------------------------------------------------------------------------
   // Chunk command handshake
@@ -127,7 +107,10 @@ module hx_tsched_checker #(
   // Slot ownership
   // --------------------------------------------------------------------------
   // Every acquired slot is read exactly the reads of its mode, the last of
-  // them marked final, and is released in the next cycle, once.
+  // them marked final, and is released in the next cycle, once. Each slot of
+  // an 8-bit frame holds half of every channel's chunks, so it is read as
+  // often as the slot of a 4-bit frame, and both are acquired and released
+  // together.
   logic [     SLOTS-1:0] owned;
   logic [     SLOTS-1:0] owned_mode;
   logic [   COUNT_W-1:0] reads           [SLOTS];
@@ -142,15 +125,19 @@ module hx_tsched_checker #(
       final_read_seen <= rd_valid && rd_final;
       final_read_slot <= rd_slot;
       if (acquire) begin
-        owned[acquire_slot]      <= 1'b1;
-        owned_mode[acquire_slot] <= frame_mode;
-        reads[acquire_slot]      <= '0;
+        owned[acquire_slot]       <= 1'b1;
+        owned_mode[acquire_slot]  <= frame_mode;
+        reads[acquire_slot]       <= '0;
+        owned[acquire_slot2]      <= 1'b1;
+        owned_mode[acquire_slot2] <= frame_mode;
+        reads[acquire_slot2]      <= '0;
       end
       if (rd_valid) begin
         reads[rd_slot] <= reads[rd_slot] + 1'b1;
       end
       if (release_valid) begin
-        owned[release_slot] <= 1'b0;
+        owned[release_slot]  <= 1'b0;
+        owned[release_slot2] <= 1'b0;
       end
     end
   end
@@ -159,7 +146,16 @@ module hx_tsched_checker #(
       COUNT_W'(READS_PARALLEL) : COUNT_W'(READS_FULL);
 
   assert_acquire_free_slot :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) acquire |-> !owned[acquire_slot]);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      acquire |-> !owned[acquire_slot] && !owned[acquire_slot2]);
+
+  assert_acquire_pair_slots :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      acquire |-> acquire_pair == (acquire_slot2 != acquire_slot));
+
+  assert_release_pair_slots :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      release_valid |-> release_pair == (release_slot2 != release_slot) && owned[release_slot2]);
 
   assert_read_owned_slot :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rd_valid |-> owned[rd_slot]);
@@ -169,14 +165,14 @@ module hx_tsched_checker #(
 
   assert_release_after_final_read :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      release_valid |-> final_read_seen && final_read_slot == release_slot);
+      release_valid |-> final_read_seen && final_read_slot == release_slot2);
 
   assert_final_read_released :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) final_read_seen |-> release_valid);
 
   assert_release_after_every_read :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      release_valid |-> reads[release_slot] == expected_reads);
+      release_valid |-> reads[release_slot] == expected_reads && reads[release_slot2] == expected_reads);
 
 endmodule
 
@@ -189,7 +185,8 @@ module hx_opnet_checker #(
 ) (
     input logic                                          clk,
     input logic                                          rst,
-    input logic                                          advance,
+    input logic                                          flow,
+    input logic                                          vector_valid,
     input logic                                          rd_valid,
     input logic                                          rd_data_valid,
     input logic                                          return_ready,
@@ -224,13 +221,14 @@ module hx_opnet_checker #(
   assert_return_has_room :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rd_data_valid |-> return_ready);
 
+  assert_no_pop_in_hold :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !flow |-> !pop);
+
   assert_return_data_due :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) pop |-> return_valid);
 
-  assert_outputs_hold_in_freeze :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) !advance |=> $stable(
-      {row_re, row_im, col_re, col_im, row_valid, col_valid, lane_sample}
-  ));
+  assert_head_hold_is_bubble :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !flow |=> !vector_valid);
 
   for (genvar e = 0; e < NUM_ENG; e++) begin : gen_engine
     assert_idle_engine_lanes_invalid :
@@ -250,6 +248,64 @@ module hx_opnet_checker #(
           {col_re[LANE*W+:W], col_im[LANE*W+:W]}
       ));
     end
+  end
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Drain reservations seen from hx_lta
+// ----------------------------------------------------------------------------
+// A reservation made while a drain is in progress covers its remaining
+// cells, and every one of them presented from the second cycle on must see
+// ready high. The compute front end leaves hx_lta up to two cycles to raise
+// ready, so the check starts there.
+module hx_drain_reserve_checker #(
+    parameter int NUM_ENG = `HX_BUILD_NUM_ENG
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic [NUM_ENG-1:0] drain_reserve,
+    input logic [NUM_ENG-1:0] drain_valid,
+    input logic [NUM_ENG-1:0] drain_ready,
+    input logic [NUM_ENG-1:0] drain_last
+);
+
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
+  logic [NUM_ENG-1:0] in_drain;
+  logic [NUM_ENG-1:0] reserved;
+  logic [NUM_ENG-1:0] covered;
+
+  wire  [NUM_ENG-1:0] accept = drain_valid & drain_ready;
+  wire  [NUM_ENG-1:0] accept_last = accept & drain_last;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_drain <= '0;
+      reserved <= '0;
+      covered  <= '0;
+    end else begin
+      in_drain <= (in_drain | accept) & ~accept_last;
+      reserved <= (reserved | (drain_reserve & (in_drain | drain_valid))) & ~accept_last;
+      covered  <= reserved & ~accept_last;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENG; e++) begin : gen_engine
+    assert_reserved_cell_ready :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        covered[e] && drain_valid[e] |-> drain_ready[e]);
+
+    assert_one_reservation_per_drain :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        reserved[e] |-> !drain_reserve[e]);
   end
 
 endmodule

@@ -13,7 +13,7 @@ bind hx_tile hx_tile_checker #(
     .s_row_valid  (s_row_valid),
     .s_col_valid  (s_col_valid),
     .s_last       (s_last),
-    .shadow_free  (shadow_free),
+    .drain_tail   (drain_tail),
     .m_drain_valid(m_drain_valid),
     .m_drain_ready(m_drain_ready),
     .m_drain_re   (m_drain_re),
@@ -21,4 +21,12 @@ bind hx_tile hx_tile_checker #(
     .m_drain_cell (m_drain_cell),
     .m_drain_tag  (m_drain_tag),
     .m_drain_last (m_drain_last)
+);
+
+bind hx_tile hx_tile_power_monitor #(
+    .DIM(DIM)
+) power_monitor (
+    .clk     (clk),
+    .rst     (rst),
+    .stage_en(stage_en)
 );

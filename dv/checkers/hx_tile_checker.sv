@@ -14,7 +14,7 @@ module hx_tile_checker #(
     input logic [           DIM-1:0] s_row_valid,
     input logic [           DIM-1:0] s_col_valid,
     input logic                      s_last,
-    input logic                      shadow_free,
+    input logic                      drain_tail,
     input logic                      m_drain_valid,
     input logic                      m_drain_ready,
     input logic [     `HX_LTA_W-1:0] m_drain_re,
@@ -48,7 +48,8 @@ module hx_tile_checker #(
   // --------------------------------------------------------------------------
   // backlog[s] is the number of samples that left stage s-1 and have not yet
   // entered stage s. It must stay 0 or 1, a stage is enabled only with a
-  // sample waiting, and a waiting sample moves unless every stage is frozen.
+  // sample waiting, and a waiting sample moves in the very next cycle, so
+  // every stage is clocked exactly once per pass.
   logic [STAGE_COUNT_W-1:0] enable_count[`HX_NUM_STAGES];
 
   always_ff @(posedge clk) begin
@@ -70,8 +71,8 @@ module hx_tile_checker #(
     assert_enable_with_sample :
     assert property (@(posedge clk) disable iff (rst || !reset_seen) stage_en[s] |-> backlog == 1);
 
-    assert_no_partial_freeze :
-    assert property (@(posedge clk) disable iff (rst || !reset_seen) (backlog == 1 && |stage_en) |-> stage_en[s]);
+    assert_waiting_pass_moves :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) backlog == 1 |-> stage_en[s]);
   end
 
   // --------------------------------------------------------------------------
@@ -125,8 +126,9 @@ module hx_tile_checker #(
   assert_transfer_into_free_shadow :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) transfer |-> remaining <= 1);
 
-  assert_shadow_free_exact :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) shadow_free == (remaining <= 1));
+  assert_drain_tail_exact :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      drain_tail == (pending_cells <= PENDING_W'(`HX_DRAIN_TAIL)));
 
   assert_no_extra_cells :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) m_drain_valid |-> pending_cells != 0);
@@ -134,8 +136,16 @@ module hx_tile_checker #(
   // --------------------------------------------------------------------------
   // Drain handshake
   // --------------------------------------------------------------------------
+  // The drain valid is a flop, so it is low from the second cycle of reset.
+  // The power-up edges are skipped, as for the other checks.
+  logic rst_before;
+
+  always @(posedge clk) begin
+    rst_before <= rst;
+  end
+
   assert_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !m_drain_valid && !shadow_free);
+  assert property (@(posedge clk) rst && rst_before && reset_history[1] |-> !m_drain_valid);
 
   assert_valid_held :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)

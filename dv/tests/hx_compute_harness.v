@@ -13,6 +13,7 @@ module hx_compute_harness #(
     input  wire                                 s_frm_valid,
     output wire                                 s_frm_ready,
     input  wire [               `HX_SLOT_W-1:0] s_frm_slot,
+    input  wire [               `HX_SLOT_W-1:0] s_frm_slot2,
     input  wire [              `HX_GROUP_W-1:0] s_frm_group,
     input  wire [                  NUM_ANT-1:0] s_frm_mask,
     input  wire [                `HX_CFG_W-1:0] s_frm_cfg,
@@ -22,13 +23,21 @@ module hx_compute_harness #(
     input  wire                                 load_start,
     input  wire                                 load_valid,
     input  wire [               `HX_SLOT_W-1:0] load_slot,
+    input  wire                                 load_pair8,
+    input  wire [               `HX_SLOT_W-1:0] load_slot2,
+    input  wire [               `HX_SLOT_W-1:0] load_write_slot,
     input  wire [                `HX_ANT_W-1:0] load_ant,
     input  wire [                 `HX_CH_W-1:0] load_ch,
     input  wire [              `HX_CHUNK_W-2:0] load_pair,
     input  wire [       2*`HX_FTBUF_WORD_W-1:0] load_data,
     input  wire                                 load_done,
-    // Drains
-    input  wire [                  NUM_ENG-1:0] drain_ready,
+    // Drains and the hx_lta side of the reservations
+    input  wire [                  NUM_ENG-1:0] ready_offer,
+    input  wire [                  NUM_ENG-1:0] room_offer,
+    output wire [                  NUM_ENG-1:0] drain_ready,
+    output wire [                  NUM_ENG-1:0] drain_room,
+    output wire [                  NUM_ENG-1:0] drain_reserve,
+    output wire [                  NUM_ENG-1:0] drain_tail,
     output wire [                  NUM_ENG-1:0] drain_valid,
     output wire [        NUM_ENG*`HX_LTA_W-1:0] drain_re,
     output wire [        NUM_ENG*`HX_LTA_W-1:0] drain_im,
@@ -42,9 +51,10 @@ module hx_compute_harness #(
     output wire [               `HX_SLOT_W-1:0] release_slot,
     output wire [   NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
     output wire [                  NUM_ENG-1:0] engine_busy,
-    output wire                                 advance,
+    output wire                                 head_hold,
     output reg  [                         31:0] cycle_count,
-    output reg  [                         31:0] freeze_count,
+    output reg  [                         31:0] hold_count,
+    output reg  [                         31:0] reserve_count,
     output reg  [                         31:0] slot_errors,
     output reg  [                         31:0] read_count,
     output reg  [NUM_ENG*`HX_NUM_STAGES*32-1:0] stage_counts,
@@ -111,7 +121,18 @@ module hx_compute_harness #(
   wire                            first;
   wire                            last;
   wire [         `HX_SHIFT_W-1:0] shift;
-  wire [             NUM_ENG-1:0] shadow_free;
+  wire                            acquire_pair;
+  wire [          `HX_SLOT_W-1:0] acquire_slot2;
+  wire                            release_pair;
+  wire [          `HX_SLOT_W-1:0] release_slot2;
+  wire                            chunk_hold;
+  wire [        `HX_CHUNK8_W-1:0] chunk_hold_time;
+  wire                            chunk_width;
+  wire [          `HX_SLOT_W-1:0] chunk_partner;
+  wire                            rd_pair;
+  wire [          `HX_SLOT_W-1:0] rd_partner;
+  wire [             NUM_ENG-1:0] head_open;
+  wire [             NUM_ENG-1:0] head_reserve;
 
   hx_tsched #(
       .NUM_ANT(NUM_ANT),
@@ -122,6 +143,7 @@ module hx_compute_harness #(
       .s_frm_valid       (s_frm_valid),
       .s_frm_ready       (s_frm_ready),
       .s_frm_slot        (s_frm_slot),
+      .s_frm_slot2       (s_frm_slot2),
       .s_frm_group       (s_frm_group),
       .s_frm_mask        (s_frm_mask),
       .s_frm_cfg         (s_frm_cfg),
@@ -129,11 +151,17 @@ module hx_compute_harness #(
       .s_frm_first       (s_frm_first),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
+      .acquire_pair      (acquire_pair),
+      .acquire_slot2     (acquire_slot2),
       .release_valid     (release_valid),
       .release_slot      (release_slot),
+      .release_pair      (release_pair),
+      .release_slot2     (release_slot2),
       .rd_valid          (rd_valid),
       .rd_slot           (rd_slot),
       .rd_final          (rd_final),
+      .rd_pair           (rd_pair),
+      .rd_partner        (rd_partner),
       .m_chunk_valid     (chunk_valid),
       .m_chunk_ready     (chunk_ready),
       .m_chunk_slot      (chunk_slot),
@@ -142,18 +170,25 @@ module hx_compute_harness #(
       .m_chunk_first     (chunk_first),
       .m_chunk_last      (chunk_last),
       .m_chunk_final     (chunk_final),
+      .m_chunk_hold      (chunk_hold),
+      .m_chunk_hold_time (chunk_hold_time),
       .m_chunk_mode      (chunk_mode),
+      .m_chunk_width     (chunk_width),
+      .m_chunk_partner   (chunk_partner),
       .m_chunk_shift     (chunk_shift),
       .m_chunk_mask      (chunk_mask),
       .m_chunk_active    (chunk_active),
       .m_chunk_row_select(chunk_row_select),
       .m_chunk_col_select(chunk_col_select),
       .m_chunk_tag       (chunk_tag),
+      .head_open         (head_open),
+      .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
       .lane_last         (lane_last),
-      .advance           (advance),
       .stage_en          (stage_en),
-      .shadow_free       (shadow_free),
+      .drain_tail        (drain_tail),
+      .drain_room        (drain_room),
+      .drain_reserve     (drain_reserve),
       .engine_busy       (engine_busy)
   );
 
@@ -163,7 +198,6 @@ module hx_compute_harness #(
   ) u_opnet (
       .clk               (clk),
       .rst               (core_rst),
-      .advance           (advance),
       .s_chunk_valid     (chunk_valid),
       .s_chunk_ready     (chunk_ready),
       .s_chunk_slot      (chunk_slot),
@@ -172,7 +206,11 @@ module hx_compute_harness #(
       .s_chunk_first     (chunk_first),
       .s_chunk_last      (chunk_last),
       .s_chunk_final     (chunk_final),
+      .s_chunk_hold      (chunk_hold),
+      .s_chunk_hold_time (chunk_hold_time),
       .s_chunk_mode      (chunk_mode),
+      .s_chunk_width     (chunk_width),
+      .s_chunk_partner   (chunk_partner),
       .s_chunk_shift     (chunk_shift),
       .s_chunk_mask      (chunk_mask),
       .s_chunk_active    (chunk_active),
@@ -185,8 +223,12 @@ module hx_compute_harness #(
       .rd_ch             (rd_ch),
       .rd_chunk          (rd_chunk),
       .rd_final          (rd_final),
+      .rd_pair           (rd_pair),
+      .rd_partner        (rd_partner),
       .rd_data           (rd_data),
       .rd_data_valid     (rd_data_valid),
+      .head_open         (head_open),
+      .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
       .lane_last         (lane_last),
       .row_re            (row_re),
@@ -225,7 +267,7 @@ module hx_compute_harness #(
           .s_last       (last),
           .s_shift      (shift),
           .s_tag        (tag[e*`HX_UTAG_W+:`HX_UTAG_W]),
-          .shadow_free  (shadow_free[e]),
+          .drain_tail   (drain_tail[e]),
           .m_drain_valid(drain_valid[e]),
           .m_drain_ready(drain_ready[e]),
           .m_drain_re   (drain_re[e*`HX_LTA_W+:`HX_LTA_W]),
@@ -238,6 +280,40 @@ module hx_compute_harness #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Drain side of hx_lta
+  // --------------------------------------------------------------------------
+  // Room and ready are flops. The test offers both at random. A reservation
+  // made while a drain is in progress holds ready high from the next cycle
+  // until that drain's last cell is accepted.
+  reg [NUM_ENG-1:0] room_reg;
+  reg [NUM_ENG-1:0] ready_reg;
+  reg [NUM_ENG-1:0] reserved_reg;
+  reg [NUM_ENG-1:0] in_drain_reg;
+
+  wire [NUM_ENG-1:0] accept = drain_valid & ready_reg;
+  wire [NUM_ENG-1:0] accept_last = accept & drain_last;
+  wire [NUM_ENG-1:0] in_drain_next = (in_drain_reg | accept) & ~accept_last;
+  wire [NUM_ENG-1:0] reserved_next = (reserved_reg | (drain_reserve & (in_drain_reg | drain_valid))) &
+      ~accept_last;
+
+  always @(posedge clk) begin
+    if (core_rst) begin
+      room_reg     <= {NUM_ENG{1'b0}};
+      ready_reg    <= {NUM_ENG{1'b0}};
+      reserved_reg <= {NUM_ENG{1'b0}};
+      in_drain_reg <= {NUM_ENG{1'b0}};
+    end else begin
+      room_reg     <= room_offer;
+      ready_reg    <= ready_offer | reserved_next;
+      reserved_reg <= reserved_next;
+      in_drain_reg <= in_drain_next;
+    end
+  end
+
+  assign drain_room  = room_reg;
+  assign drain_ready = ready_reg;
+
+  // --------------------------------------------------------------------------
   // Frame buffer
   // --------------------------------------------------------------------------
   wire                              access_error;
@@ -246,40 +322,54 @@ module hx_compute_harness #(
   wire [SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
   wire                              ready_valid;
   wire [            `HX_SLOT_W-1:0] ready_head;
+  wire                              ready_pair;
+  wire [            `HX_SLOT_W-1:0] ready_head2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hx_ftbuf #(
       .NUM_ANT(NUM_ANT)
   ) u_ftbuf (
-      .clk            (clk),
-      .rst            (core_rst),
-      .fill_start     (load_start),
-      .fill_start_slot(load_slot),
-      .fill_done      (load_done),
-      .fill_done_slot (load_slot),
-      .wr_valid       (load_valid),
-      .wr_slot        (load_slot),
-      .wr_ant         (load_ant),
-      .wr_ch          (load_ch),
-      .wr_pair        (load_pair),
-      .wr_data        (load_data),
-      .slot_free      (slot_free),
-      .acquire        (acquire),
-      .acquire_slot   (acquire_slot),
-      .rd_valid       (rd_valid),
-      .rd_slot        (rd_slot),
-      .rd_quad        (rd_quad),
-      .rd_ch          (rd_ch),
-      .rd_chunk       (rd_chunk),
-      .rd_data        (rd_data),
-      .rd_data_valid  (rd_data_valid),
-      .release_valid  (release_valid),
-      .release_slot   (release_slot),
-      .slot_state     (slot_state),
-      .ready_valid    (ready_valid),
-      .ready_head     (ready_head),
-      .access_error   (access_error)
+      .clk             (clk),
+      .rst             (core_rst),
+      .fill_start      (load_start),
+      .fill_start_slot (load_slot),
+      .fill_start_pair (load_pair8),
+      .fill_start_slot2(load_slot2),
+      .fill_done       (load_done),
+      .fill_done_slot  (load_slot),
+      .fill_done_pair  (load_pair8),
+      .fill_done_slot2 (load_slot2),
+      .wr_valid        (load_valid),
+      .wr_slot         (load_write_slot),
+      .wr_ant          (load_ant),
+      .wr_ch           (load_ch),
+      .wr_pair         (load_pair),
+      .wr_data         (load_data),
+      .slot_free       (slot_free),
+      .acquire         (acquire),
+      .acquire_slot    (acquire_slot),
+      .acquire_pair    (acquire_pair),
+      .acquire_slot2   (acquire_slot2),
+      .rd_valid        (rd_valid),
+      .rd_slot         (rd_slot),
+      .rd_quad         (rd_quad),
+      .rd_ch           (rd_ch),
+      .rd_chunk        (rd_chunk),
+      .rd_data         (rd_data),
+      .rd_data_valid   (rd_data_valid),
+      .release_valid   (release_valid),
+      .release_slot    (release_slot),
+      .release_pair    (release_pair),
+      .release_slot2   (release_slot2),
+      .slot_state      (slot_state),
+      .ready_valid     (ready_valid),
+      .ready_head      (ready_head),
+      .ready_pair      (ready_pair),
+      .ready_head2     (ready_head2),
+      .access_error    (access_error)
   );
+
+  assign head_hold = ~u_opnet.flow;
 
   // --------------------------------------------------------------------------
   // Counters
@@ -318,12 +408,16 @@ module hx_compute_harness #(
     if (core_rst) begin
       slot_errors  <= 32'd0;
       read_count   <= 32'd0;
-      cycle_count  <= 32'd0;
-      freeze_count <= 32'd0;
+      cycle_count   <= 32'd0;
+      hold_count    <= 32'd0;
+      reserve_count <= 32'd0;
     end else begin
       cycle_count <= cycle_count + 32'd1;
-      if (!advance) begin
-        freeze_count <= freeze_count + 32'd1;
+      if (head_hold) begin
+        hold_count <= hold_count + 32'd1;
+      end
+      if (|drain_reserve) begin
+        reserve_count <= reserve_count + 32'd1;
       end
       if (access_error) begin
         slot_errors <= slot_errors + 32'd1;

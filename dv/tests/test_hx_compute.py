@@ -69,7 +69,7 @@ SUITES = [
         "defines": {f"HX_BUILD_{build}": 1},
         "parameters": {},
         "checkers": True,
-        "timeout_s": 900,
+        "timeout_s": 3600 if build == "LARGE" else 2400,
         "units": ["hx_tsched", "hx_opnet"],
     }
     for build in ("LARGE", "SMALL")
@@ -101,6 +101,9 @@ CELL_W = DEFS["HX_CELL_IDX_W"]
 UTAG_W = DEFS["HX_UTAG_W"]
 CFG_GROUPS_LSB = DEFS["HX_CFG_GROUPS_LSB"]
 CFG_MODE_LSB = DEFS["HX_CFG_MODE_LSB"]
+CFG_WIDTH_LSB = DEFS["HX_CFG_WIDTH_LSB"]
+PASSES_8BIT = DEFS["HX_PASSES_8BIT"]
+CHUNKS8 = DEFS["HX_CHUNKS8_PER_CH"]
 READ_ANTS = DEFS["HX_READ_ANTS"]
 SLOTS = DEFS["HX_NUM_SLOTS"]
 WORD_W = DEFS["HX_FTBUF_WORD_W"]
@@ -115,6 +118,10 @@ TAG_FIELDS = {
 }
 FULL, PARALLEL = 0, 1
 CLOCK_NS = 2
+# At full drain rate the head sees 2 cells more than HX_DRAIN_TAIL when the
+# hold pass comes up (the hold lead plus the flag and output register), so it
+# holds for 2 cycles per unit (datasheet, head flow control).
+HOLD_SLACK = 2
 
 
 def signed(value, width):
@@ -147,26 +154,44 @@ def tile_table(num_ant, mode):
 class Frame:
     """One frame: samples, mask and command fields, with its expected sums."""
 
-    def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1):
+    def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1, width=4):
         self.num_ant = num_ant
+        self.width = width
         self.group = group
         self.mode = mode
         self.region = region
         self.first = first
         self.mask = mask if mask is not None else [1] * num_ant
         shape = (num_ant, CHANNELS, TIMES, 2)
-        self.real = rng.integers(-8, 8, size=shape)
-        self.imag = rng.integers(-8, 8, size=shape)
+        low = -(1 << (width - 1))
+        self.real = rng.integers(low, -low, size=shape)
+        self.imag = rng.integers(low, -low, size=shape)
         # Full-scale corners in every channel
-        self.real[0, :, 0, 0] = -8
-        self.imag[0, :, 0, 0] = -8
-        self.real[num_ant - 1, :, TIMES - 1, 1] = -8
-        self.imag[num_ant - 1, :, TIMES - 1, 1] = 7
+        self.real[0, :, 0, 0] = low
+        self.imag[0, :, 0, 0] = low
+        self.real[num_ant - 1, :, TIMES - 1, 1] = low
+        self.imag[num_ant - 1, :, TIMES - 1, 1] = -low - 1
         self.slot = None
+        self.slot2 = None
+
+    @property
+    def passes(self):
+        return PASSES_8BIT if self.width == 8 else 1
+
+    @property
+    def chunks(self):
+        return CHUNKS8 if self.width == 8 else CHUNKS
 
     def words(self, ant, ch):
-        """The 16 chunk words of one antenna and channel as one integer."""
-        data = ((self.real[ant, ch] & 0xF) << 4) | (self.imag[ant, ch] & 0xF)
+        """The chunk words of one antenna and channel as one integer.
+
+        4 bits: byte 2t+p is time t, polarization p, real in bits 7:4.
+        8 bits: bytes 4t to 4t+3 are X real, X imaginary, Y real, Y imaginary.
+        """
+        if self.width == 8:
+            data = np.stack([self.real[ant, ch] & 0xFF, self.imag[ant, ch] & 0xFF], axis=-1)
+        else:
+            data = ((self.real[ant, ch] & 0xF) << 4) | (self.imag[ant, ch] & 0xF)
         return int.from_bytes(data.astype(np.uint8).reshape(-1).tobytes(), "little")
 
     def expected(self):
@@ -183,7 +208,8 @@ class Frame:
         return result
 
     def cfg(self):
-        return (1 << CFG_GROUPS_LSB) | (self.mode << CFG_MODE_LSB)
+        return ((1 << CFG_GROUPS_LSB) | (self.mode << CFG_MODE_LSB)
+                | (int(self.width == 8) << CFG_WIDTH_LSB))
 
 
 # ----------------------------------------------------------------------------
@@ -197,6 +223,8 @@ class ComputeBench:
         self.rng = np.random.default_rng(seed)
         self.random = random.Random(seed)
         self.ready_probability = 1.0
+        self.room_probability = 1.0
+        self.ready_policy = None
         self.pending = {}
         self.frames = {}
         self.done = Event()
@@ -226,7 +254,9 @@ class ComputeBench:
         dut.load_valid.value = 0
         dut.load_start.value = 0
         dut.load_done.value = 0
-        dut.drain_ready.value = (1 << self.num_eng) - 1
+        dut.load_pair8.value = 0
+        dut.ready_offer.value = (1 << self.num_eng) - 1
+        dut.room_offer.value = (1 << self.num_eng) - 1
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -252,7 +282,10 @@ class ComputeBench:
     async def load_words(self, frame):
         """Write a frame into its slot, FREE to FILL to READY."""
         dut = self.dut
+        pair8 = int(frame.width == 8)
         dut.load_slot.value = frame.slot
+        dut.load_slot2.value = frame.slot2
+        dut.load_pair8.value = pair8
         dut.load_start.value = 1
         await RisingEdge(dut.clk)
         dut.load_start.value = 0
@@ -260,11 +293,14 @@ class ComputeBench:
         for ant in range(self.num_ant):
             for ch in range(CHANNELS):
                 words = frame.words(ant, ch)
-                for pair in range(CHUNKS // 2):
+                for pair in range(frame.chunks // 2):
+                    # 8-bit chunks 16 to 31 are chunks 0 to 15 of the second slot
+                    upper = pair >= CHUNKS // 2
+                    dut.load_write_slot.value = frame.slot2 if upper else frame.slot
                     dut.load_valid.value = 1
                     dut.load_ant.value = ant
                     dut.load_ch.value = ch
-                    dut.load_pair.value = pair
+                    dut.load_pair.value = pair % (CHUNKS // 2)
                     dut.load_data.value = (words >> (2 * WORD_W * pair)) & pair_mask
                     await RisingEdge(dut.clk)
         dut.load_valid.value = 0
@@ -274,11 +310,13 @@ class ComputeBench:
 
     async def load(self, frame):
         dut = self.dut
-        while not self.free_slots:
+        needed = 2 if frame.width == 8 else 1
+        while len(self.free_slots) < needed:
             self.slot_freed.clear()
             await self.slot_freed.wait()
             await RisingEdge(dut.clk)
         frame.slot = self.free_slots.pop(0)
+        frame.slot2 = self.free_slots.pop(0) if needed == 2 else frame.slot
         await self.load_words(frame)
 
     def expect(self, frame):
@@ -291,6 +329,7 @@ class ComputeBench:
         dut = self.dut
         self.expect(frame)
         dut.s_frm_slot.value = frame.slot
+        dut.s_frm_slot2.value = frame.slot2
         dut.s_frm_group.value = frame.group
         dut.s_frm_mask.value = sum(bit << a for a, bit in enumerate(frame.mask))
         dut.s_frm_cfg.value = frame.cfg()
@@ -318,7 +357,8 @@ class ComputeBench:
 
     async def send_watched(self, frames):
         """Load and command frames under a cycle watchdog."""
-        limit = len(frames) * (self.num_ant * CHANNELS + 2 * SLOTS * TIMES) + 20000
+        limit = sum(self.num_ant * CHANNELS * f.passes + 2 * SLOTS * TIMES * f.passes
+                    for f in frames) + 20000
         try:
             await with_timeout(self.send(frames), limit * CLOCK_NS, "ns")
         except SimTimeoutError as error:
@@ -331,12 +371,20 @@ class ComputeBench:
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
-            if self.ready_probability < 1.0:
+            if self.ready_policy is not None:
+                dut.ready_offer.value = self.ready_policy(self)
+            elif self.ready_probability < 1.0:
                 ready = 0
                 for engine in range(self.num_eng):
                     if self.random.random() < self.ready_probability:
                         ready |= 1 << engine
-                dut.drain_ready.value = ready
+                dut.ready_offer.value = ready
+            if self.room_probability < 1.0:
+                room = 0
+                for engine in range(self.num_eng):
+                    if self.random.random() < self.room_probability:
+                        room |= 1 << engine
+                dut.room_offer.value = room
             await ReadOnly()
 
             if int(dut.acquire.value):
@@ -345,6 +393,8 @@ class ComputeBench:
                 slot = int(dut.release_slot.value)
                 self.releases.append((self.cycle, slot))
                 self.free_slots.append(slot)
+                if int(dut.release_pair.value):
+                    self.free_slots.append(int(dut.release_slot2.value))
                 self.slot_freed.set()
 
             fire = int(dut.drain_valid.value) & int(dut.drain_ready.value)
@@ -436,7 +486,7 @@ class ComputeBench:
         self.total_frames = len(frames)
         if not self.pending and self.commanded == self.total_frames:
             self.done.set()
-        per_frame = max(self.units_per_engine(f.mode) for f in frames) * TIMES
+        per_frame = max(self.units_per_engine(f.mode) * f.passes for f in frames) * TIMES
         limit = int(len(frames) * per_frame / backpressure) * 2 + 20000
         try:
             await with_timeout(self.done.wait(), limit * CLOCK_NS, "ns")
@@ -449,7 +499,7 @@ class ComputeBench:
         assert not self.pending
 
         self.read_counters()
-        busy = sum(self.units_per_engine(f.mode) * TIMES for f in frames)
+        busy = sum(self.units_per_engine(f.mode) * TIMES * f.passes for f in frames)
         for engine in range(self.num_eng):
             counts = self.stage_counts[engine]
             assert counts[LANE_STAGE] == busy, \
@@ -459,7 +509,7 @@ class ComputeBench:
         dut = self.dut
         assert int(dut.slot_errors.value) == 0, "frame buffer ownership error"
         quads = self.num_ant // READ_ANTS
-        reads = sum(self.units_per_engine(f.mode) * CHUNKS * quads for f in frames)
+        reads = sum(self.units_per_engine(f.mode) * f.chunks * quads for f in frames)
         assert int(dut.read_count.value) == reads, \
             f"{int(dut.read_count.value)} reads, expected {reads}"
         assert [slot for _, slot in self.acquires] == [f.slot for f in frames]
@@ -467,6 +517,16 @@ class ComputeBench:
         for (acquired, _), (released, _) in zip(self.acquires, self.releases):
             assert acquired < released
         assert not int(dut.drain_valid.value)
+        # One reservation per unit, made in the cycle the head moves on
+        units = sum(self.units_per_engine(f.mode) for f in frames)
+        assert int(dut.reserve_count.value) == units, \
+            f"{int(dut.reserve_count.value)} reservations, expected {units}"
+        assert int(dut.drain_tail.value) == (1 << self.num_eng) - 1, "a drain did not finish"
+        assert not int(dut.head_hold.value), "head still holding after the last unit"
+
+    def head_bubble_bound(self, frames):
+        """Most hold cycles at full drain rate: HOLD_SLACK per unit."""
+        return HOLD_SLACK * sum(self.units_per_engine(f.mode) for f in frames)
 
 
 async def new_bench(dut, seed):
@@ -494,7 +554,9 @@ async def test_single_frame(dut):
     await bench.finish(frames)
     engine = 0
     busy = bench.busy_last[engine] - bench.busy_first[engine] + 1
-    assert busy == bench.units_per_engine(FULL) * TIMES, f"busy span {busy}"
+    holds = int(dut.hold_count.value)
+    assert holds <= bench.head_bubble_bound(frames), f"{holds} hold cycles at full rate"
+    assert busy <= bench.units_per_engine(FULL) * TIMES + holds, f"busy span {busy}"
 
 
 @cocotb.test()
@@ -518,15 +580,17 @@ async def test_back_to_back(dut):
     await bench.send_watched(frames)
     await bench.finish(frames)
     per_frame = bench.units_per_engine(FULL) * TIMES
+    holds = int(dut.hold_count.value)
+    assert holds <= bench.head_bubble_bound(frames), f"{holds} hold cycles at full rate"
     for engine in range(bench.num_eng):
         span = bench.busy_last[engine] - bench.busy_first[engine] + 1
-        assert span == 3 * per_frame, f"engine {engine}: busy span {span}, expected {3 * per_frame}"
-    assert int(dut.freeze_count.value) == 0
+        assert span <= 3 * per_frame + holds, \
+            f"engine {engine}: busy span {span}, expected {3 * per_frame} plus {holds} holds"
 
 
 @cocotb.test()
 async def test_drain_backpressure(dut):
-    """Random drain ready freezes every engine, and the sums stay exact."""
+    """Random drain ready holds the head, and the sums stay exact."""
     bench = await new_bench(dut, 4)
     bench.ready_probability = 0.6
     num_ant = bench.num_ant
@@ -536,7 +600,7 @@ async def test_drain_backpressure(dut):
     ]
     await bench.send_watched(frames)
     await bench.finish(frames, backpressure=0.5)
-    assert int(dut.freeze_count.value) > 0, "no freeze happened"
+    assert int(dut.hold_count.value) > bench.head_bubble_bound(frames), "the head never held"
 
 
 @cocotb.test()
@@ -554,7 +618,9 @@ async def test_parallel_hand(dut):
     await bench.finish(frames)
     per_engine = sum(bench.units_per_engine(f.mode) for f in frames) * TIMES
     span = bench.busy_last[0] - bench.busy_first[0] + 1
-    assert span == per_engine, f"busy span {span}, expected {per_engine}"
+    holds = int(dut.hold_count.value)
+    assert holds <= bench.head_bubble_bound(frames), f"{holds} hold cycles at full rate"
+    assert span <= per_engine + holds, f"busy span {span}, expected {per_engine} plus {holds}"
 
 
 @cocotb.test()
@@ -619,3 +685,112 @@ async def test_random_traffic(dut):
 
     cocotb.start_soon(gapped())
     await bench.finish(frames, backpressure=0.5)
+
+
+@cocotb.test()
+async def test_room_withheld(dut):
+    """hx_lta withholds room at random: the head waits, nothing is lost."""
+    bench = await new_bench(dut, 9)
+    # Room of each engine at random; the head needs it for all of them at once
+    bench.room_probability = 0.3
+    bench.ready_probability = 0.9
+    frames = [Frame(bench.rng, bench.num_ant, group=40), Frame(bench.rng, bench.num_ant, group=41)]
+    await bench.send_watched(frames)
+    await bench.finish(frames, backpressure=0.3)
+    assert int(dut.hold_count.value) > bench.head_bubble_bound(frames), "the head never held"
+
+
+@cocotb.test()
+async def test_drain_held_every_position(dut):
+    """Ready of engine 0 drops at cell d of its drain d, for every d (every 8th d in the large build)."""
+    bench = await new_bench(dut, 10)
+    cells = DIM * DIM
+    # The large build sweeps every 8th cell to keep the suite short, because
+    # its four engines simulate about four times slower
+    step = 8 if bench.num_eng > 1 else 1
+    drains = cells // step
+    frames_needed = -(-drains // bench.units_per_engine(FULL))
+    drop_cycles = 40
+    state = {"drain": 0, "cell": 0, "low": 0}
+    everyone = (1 << bench.num_eng) - 1
+
+    def policy(bench_now):
+        dut_now = bench_now.dut
+        if state["low"]:
+            state["low"] -= 1
+            return everyone & ~1
+        if state["cell"] == (state["drain"] * step) % cells and int(dut_now.drain_valid.value) & 1 \
+                and not state.get("dropped"):
+            state["dropped"] = True
+            state["low"] = drop_cycles - 1
+            return everyone & ~1
+        return everyone
+
+    async def count_cells():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.drain_valid.value) & int(dut.drain_ready.value) & 1:
+                state["cell"] += 1
+                if int(dut.drain_last.value) & 1:
+                    state["drain"] += 1
+                    state["cell"] = 0
+                    state["dropped"] = False
+
+    cocotb.start_soon(count_cells())
+    bench.ready_policy = policy
+    frames = [Frame(bench.rng, bench.num_ant, group=50 + g) for g in range(frames_needed)]
+    cocotb.start_soon(bench.send(frames, load_all_first=False))
+    await bench.finish(frames, backpressure=0.5)
+    assert state["drain"] >= drains, f"only {state['drain']} drains swept"
+    assert int(dut.hold_count.value) > bench.head_bubble_bound(frames), "the head never held"
+
+
+@cocotb.test()
+async def test_last_unit_no_more_work(dut):
+    """A frame followed by nothing: every drain completes, nothing is left holding."""
+    bench = await new_bench(dut, 11)
+    bench.ready_probability = 0.3
+    frames = [Frame(bench.rng, bench.num_ant, group=60, mode=PARALLEL)]
+    await bench.send_watched(frames)
+    await bench.finish(frames, backpressure=0.2)
+    for _ in range(500):
+        await RisingEdge(dut.clk)
+    assert not int(dut.drain_valid.value), "drain valid with no work"
+    assert int(dut.drain_tail.value) == (1 << bench.num_eng) - 1
+    assert not int(dut.head_hold.value)
+
+
+@cocotb.test()
+async def test_8bit_both_modes(dut):
+    """8-bit frames in both modes, with -128 in both parts and a flagged antenna."""
+    bench = await new_bench(dut, 12)
+    bench.ready_probability = 0.9
+    num_ant = bench.num_ant
+    frames = [
+        Frame(bench.rng, num_ant, group=70, mode=PARALLEL, width=8,
+              mask=random_mask(bench.random, num_ant, 1)),
+        Frame(bench.rng, num_ant, group=71, mode=FULL, width=8),
+    ]
+    await bench.send_watched(frames)
+    await bench.finish(frames, backpressure=0.8)
+
+
+@cocotb.test()
+async def test_width_mode_change(dut):
+    """Consecutive frames change width and mode, each taken from its own configuration."""
+    bench = await new_bench(dut, 13)
+    num_ant = bench.num_ant
+    frames = [
+        Frame(bench.rng, num_ant, group=80, mode=FULL, width=4),
+        Frame(bench.rng, num_ant, group=81, mode=PARALLEL, width=8),
+        Frame(bench.rng, num_ant, group=82, mode=PARALLEL, width=4),
+        Frame(bench.rng, num_ant, group=83, mode=FULL, width=8),
+    ]
+    await bench.send_watched(frames)
+    await bench.finish(frames)
+    per_engine = sum(bench.units_per_engine(f.mode) * f.passes for f in frames) * TIMES
+    span = bench.busy_last[0] - bench.busy_first[0] + 1
+    holds = int(dut.hold_count.value)
+    assert holds <= bench.head_bubble_bound(frames), f"{holds} hold cycles at full rate"
+    assert span <= per_engine + holds, f"busy span {span}, expected {per_engine} plus {holds}"

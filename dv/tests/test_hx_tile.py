@@ -12,6 +12,7 @@ import numpy as np
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer, with_timeout
+from cocotb.utils import get_sim_time
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -86,7 +87,15 @@ SHIFT_8 = DEFS["HX_SHIFT_8"]
 ACC_W = DEFS["HX_ACC_W"]
 TAG_W = DEFS["HX_UTAG_W"]
 SAMPLES_PER_UNIT = DEFS["HX_TIMES_PER_FRAME"]
+DRAIN_TAIL = DEFS["HX_DRAIN_TAIL"]
 COUNT_W = 32
+
+# The head decides a pass HEAD_DELAY cycles before it reaches the lane stage,
+# so a unit's last pass reaches the accumulate stage HX_DRAIN_TAIL cycles
+# after the reservation, as in hx_tsched and hx_opnet.
+HEAD_DELAY = DRAIN_TAIL - (NUM_STAGES - 1)
+# At full drain rate the head holds for at most 2 cycles per unit
+HOLD_SLACK = 2
 
 CLOCK_NS = 10
 NIBBLE_MIN = -(1 << (NIBBLE_W - 1))
@@ -239,12 +248,21 @@ class TileBench:
         self.np_rng = np.random.default_rng(test_seed(name))
         self.queue = deque()
         self.in_flight = [None] * (NUM_STAGES - 1)
+        self.head_line = deque([None] * HEAD_DELAY)
         self.ready_probability = 1.0
-        self.freeze_probability = 0.0
+        self.room_probability = 1.0
+        self.hold_probability = 0.0
+        self.ready_policy = None
+        self.reserved = False
+        self.reserves = 0
+        self.loaded = 0
         self.reset_cycles = 0
+        self.reset_elapsed = 0
         self.cycle = 0
-        self.shadow_freezes = 0
-        self.other_freezes = 0
+        self.tail_holds = 0
+        self.flight_holds = 0
+        self.room_holds = 0
+        self.random_holds = 0
         self.stage_counts = [0] * NUM_STAGES
         self.handshake_cycles = []
         self.current = []
@@ -261,7 +279,8 @@ class TileBench:
             self.queue.append(item)
 
     def idle(self):
-        return not self.queue and all(item is None for item in self.in_flight)
+        return (not self.queue and all(item is None for item in self.in_flight)
+                and all(item is None for item in self.head_line))
 
     def drive_junk(self):
         dut = self.dut
@@ -309,43 +328,75 @@ class TileBench:
             )
         )
         if last:
+            self.reserved = False
             sums_re = np.array([entry[0] for entry in self.current]).reshape(self.dim, self.dim)
             sums_im = np.array([entry[1] for entry in self.current]).reshape(self.dim, self.dim)
             tags = {entry[2] for entry in self.current}
             self.drained.append((tags, sums_re, sums_im))
             self.current = []
 
-    def schedule(self):
+    def head(self):
+        """Head decision: the next pass, a gap, or a hold before a last pass."""
         dut = self.dut
+        if not self.queue:
+            return None
+        item = self.queue[0]
+        if item is GAP:
+            self.queue.popleft()
+            return None
+        if self.rng.random() < self.hold_probability:
+            self.random_holds += 1
+            return None
+        if item.last:
+            room = self.rng.random() < self.room_probability
+            # Units of the compute path are 256 passes or more, so the
+            # previous unit has always reached the shadow bank here. Short
+            # test units wait for that explicitly.
+            earlier = list(self.head_line) + self.in_flight
+            if any(other is not None and other.last for other in earlier):
+                self.flight_holds += 1
+                return None
+            if not int(dut.drain_tail.value):
+                self.tail_holds += 1
+                return None
+            if not room:
+                self.room_holds += 1
+                return None
+            # The reservation covers the drain in progress (a unit in the bank
+            # whose last cell is not yet accepted), from the next cycle
+            self.reserves += 1
+            if self.loaded > len(self.drained):
+                self.reserved = True
+        return self.queue.popleft()
+
+    def schedule(self):
         stage_en = [0] * NUM_STAGES
-        combine = self.in_flight[STAGE_COMBINE]
-        busy = not self.idle()
-        if combine is not None and combine.last and not int(dut.shadow_free.value):
-            self.shadow_freezes += 1
-        elif busy and self.rng.random() < self.freeze_probability:
-            self.other_freezes += 1
-        else:
-            head = self.queue.popleft() if self.queue else None
-            if head is GAP:
-                head = None
-            stage_en[STAGE_LANE] = int(head is not None)
-            for stage in range(1, NUM_STAGES):
-                stage_en[stage] = int(self.in_flight[stage - 1] is not None)
-            if head is not None:
-                self.drive_pass(head)
-            self.in_flight = [head] + self.in_flight[:-1]
+        self.head_line.append(self.head())
+        entering = self.head_line.popleft()
+        stage_en[STAGE_LANE] = int(entering is not None)
+        for stage in range(1, NUM_STAGES):
+            stage_en[stage] = int(self.in_flight[stage - 1] is not None)
+        if entering is not None:
+            self.drive_pass(entering)
+        if self.in_flight[-1] is not None and self.in_flight[-1].last:
+            self.loaded += 1
+        self.in_flight = [entering] + self.in_flight[:-1]
         if not any(stage_en):
             self.drive_junk()
         for stage, enable in enumerate(stage_en):
             self.stage_counts[stage] += enable
-        dut.stage_en.value = pack_bits(stage_en)
+        self.dut.stage_en.value = pack_bits(stage_en)
 
     async def run(self):
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            ready = self.rng.random() < self.ready_probability
+            if self.ready_policy is not None:
+                ready = self.ready_policy(self)
+            else:
+                ready = self.rng.random() < self.ready_probability
+            ready = bool(ready) or self.reserved
             dut.m_drain_ready.value = int(ready)
             if self.reset_cycles:
                 self.reset_cycles -= 1
@@ -354,9 +405,12 @@ class TileBench:
                 dut.stage_en.value = self.rng.getrandbits(NUM_STAGES)
                 self.drive_junk()
                 await Timer(1, "ns")
-                if int(dut.m_drain_valid.value) or int(dut.shadow_free.value):
-                    self.errors.append(f"cycle {self.cycle}: drain active in reset")
+                # The drain valid is a flop, cleared by the first reset edge
+                if self.reset_elapsed and int(dut.m_drain_valid.value):
+                    self.errors.append(f"cycle {self.cycle}: drain valid in reset")
+                self.reset_elapsed += 1
                 continue
+            self.reset_elapsed = 0
             dut.rst.value = 0
             await Timer(1, "ns")
             self.monitor(ready)
@@ -382,6 +436,9 @@ class TileBench:
         self.reset_cycles = cycles
         self.queue.clear()
         self.in_flight = [None] * (NUM_STAGES - 1)
+        self.head_line = deque([None] * HEAD_DELAY)
+        self.reserved = False
+        self.loaded = len(self.drained)
         self.current = []
 
     async def wait_for(self, condition, limit):
@@ -476,13 +533,14 @@ async def test_flagged_lanes(dut):
 
 @cocotb.test()
 async def test_back_to_back_backpressure(dut):
-    """Units back to back with random drain backpressure force freezes."""
+    """Units back to back with random drain backpressure and room hold the head."""
     bench = TileBench(dut, "back_to_back_backpressure")
 
     async def body():
         await bench.start()
         bench.ready_probability = 0.5
-        bench.freeze_probability = 0.05
+        bench.room_probability = 0.7
+        bench.hold_probability = 0.05
         units = []
         for _ in range(10):
             samples = bench.rng.randint(1, max(2, bench.cells // 2))
@@ -491,15 +549,18 @@ async def test_back_to_back_backpressure(dut):
             bench.enqueue(unit)
         await bench.wait_drained(len(units), 40 * bench.cells * len(units) + 2000)
         bench.check_units(units)
-        assert bench.shadow_freezes > 0, "no freeze on a busy shadow bank occurred"
-        assert bench.other_freezes > 0, "no scheduler freeze occurred"
+        # A tile of DIM*DIM <= HX_DRAIN_TAIL cells always has its tail flag high
+        if bench.cells > DRAIN_TAIL:
+            assert bench.tail_holds > 0, "the head never waited for a drain tail"
+        assert bench.room_holds > 0, "the head never waited for room"
+        assert bench.random_holds > 0, "no bubble at the head occurred"
 
     await watchdog(body(), 80 * bench.cells * 10 + 5000)
 
 
 @cocotb.test()
 async def test_full_rate_no_bubble(dut):
-    """With ready held high, full-length units run without freeze or bubble."""
+    """With ready held high, full-length units hold the head at most HOLD_SLACK cycles each."""
     bench = TileBench(dut, "full_rate_no_bubble")
 
     async def body():
@@ -511,10 +572,10 @@ async def test_full_rate_no_bubble(dut):
             bench.enqueue(unit)
         await bench.wait_drained(len(units), 3 * samples * len(units) + 1000)
         bench.check_units(units)
-        assert bench.shadow_freezes == 0, f"{bench.shadow_freezes} freezes at full rate"
+        assert bench.tail_holds <= HOLD_SLACK * len(units), f"{bench.tail_holds} holds at full rate"
         cycles = bench.handshake_cycles
         span = cycles[-1] - cycles[0] + 1
-        assert span == len(units) * bench.cells, (
+        assert span <= len(units) * bench.cells + bench.tail_holds + bench.flight_holds, (
             f"{len(units) * bench.cells} cells drained over {span} cycles"
         )
 
@@ -529,7 +590,7 @@ async def test_stall(dut):
     async def body():
         await bench.start()
         bench.ready_probability = 0.9
-        bench.freeze_probability = 0.1
+        bench.hold_probability = 0.1
         units = []
         for _ in range(6):
             samples = bench.rng.randint(2, 12)
@@ -560,7 +621,7 @@ async def test_last_unit_drains(dut):
         for _ in range(20):
             await RisingEdge(dut.clk)
         assert not int(dut.m_drain_valid.value), "drain still valid after the unit"
-        assert int(dut.shadow_free.value), "shadow bank not free after the unit"
+        assert int(dut.drain_tail.value), "drain tail flag low after the unit"
 
     await watchdog(body(), 40 * bench.cells + 2000)
 
@@ -573,7 +634,7 @@ async def test_8bit_passes(dut):
     async def body():
         await bench.start()
         bench.ready_probability = 0.8
-        bench.freeze_probability = 0.02
+        bench.hold_probability = 0.02
         units = []
         for number in range(3):
             samples = bench.rng.randint(1, 6)
@@ -621,7 +682,7 @@ async def test_operand_toggles_flagged(dut):
     async def body():
         await bench.start()
         bench.ready_probability = 0.7
-        bench.freeze_probability = 0.1
+        bench.hold_probability = 0.1
         row_flags = np.array([bench.rng.random() < 0.3 for _ in range(bench.dim)])
         col_flags = np.array([bench.rng.random() < 0.3 for _ in range(bench.dim)])
         row_flags[0] = True
@@ -681,3 +742,86 @@ async def test_reset_mid_unit(dut):
         bench.check_units([early] * len(before_reset) + [clean])
 
     await watchdog(body(), 80 * bench.cells + 5000)
+
+
+@cocotb.test()
+async def test_drain_held_every_position(dut):
+    """Drain d has ready low for 30 cycles from its cell d, for d = 0 to DIM*DIM-1."""
+    bench = TileBench(dut, "drain_held_every_position")
+    drop_cycles = 30
+    state = {"low": 0, "dropped": set()}
+
+    def policy(bench_now):
+        if state["low"]:
+            state["low"] -= 1
+            return False
+        drain = len(bench_now.drained)
+        if (drain < bench_now.cells and drain not in state["dropped"]
+                and len(bench_now.current) == drain and int(bench_now.dut.m_drain_valid.value)):
+            state["dropped"].add(drain)
+            state["low"] = drop_cycles - 1
+            return False
+        return True
+
+    async def body():
+        await bench.start()
+        bench.ready_policy = policy
+        samples = bench.cells
+        units = [unit_4bit(bench.np_rng, bench.dim, samples, bench.next_tag())]
+        bench.enqueue(units[0])
+        for drain in range(bench.cells):
+            # The next unit computes while drain d is held
+            await bench.wait_for(lambda: len(bench.drained) > drain or bench.current,
+                                 4 * samples + 200)
+            units.append(unit_4bit(bench.np_rng, bench.dim, samples, bench.next_tag(), "random"))
+            bench.enqueue(units[-1])
+            await bench.wait_for(lambda: len(bench.drained) > drain, 4 * samples + 200)
+        await bench.wait_drained(len(units), 4 * samples + 200)
+        bench.check_units(units)
+        assert state["dropped"] == set(range(bench.cells)), "a drop position was missed"
+        if bench.cells > DRAIN_TAIL:
+            assert bench.tail_holds > 0, "the head never waited for a drain tail"
+
+    await watchdog(body(), bench.cells * (4 * bench.cells + 500) + 5000)
+
+
+@cocotb.test()
+async def test_power_monitor(dut):
+    """The bound power monitor counts enabled cycles and no quiet operand toggles."""
+    bench = TileBench(dut, "power_monitor")
+
+    async def body():
+        await bench.start()
+        monitor = dut.power_monitor
+        await FallingEdge(dut.clk)
+        await Timer(1, "ns")
+        start_cycles = monitor.cycles.value.to_unsigned()
+        start_time = get_sim_time("ns")
+        bench.ready_probability = 0.7
+        bench.hold_probability = 0.1
+        units = []
+        for number in range(4):
+            samples = bench.rng.randint(4, 12)
+            masks = "fixed" if number % 2 else "random"
+            units.append(unit_4bit(bench.np_rng, bench.dim, samples, bench.next_tag(), masks))
+        for unit in units:
+            bench.enqueue(unit, gap_probability=0.3)
+        await bench.wait_drained(len(units), 40 * bench.cells * len(units) + 2000)
+        for _ in range(10):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        await Timer(1, "ns")
+        bench.check_units(units)
+        passes = sum(len(unit.passes) for unit in units)
+        counts = [monitor.lane_on, monitor.operand_on, monitor.multiply_on,
+                  monitor.combine_on, monitor.accumulate_on]
+        counts = [value.value.to_unsigned() for value in counts]
+        assert counts == [passes] * NUM_STAGES, f"stage enable counts {counts}, {passes} passes"
+        elapsed = monitor.cycles.value.to_unsigned() - start_cycles
+        clocks = round((get_sim_time("ns") - start_time) / CLOCK_NS)
+        assert elapsed == clocks, f"monitor counted {elapsed} cycles, testbench {clocks}"
+        assert monitor.quiet_toggles.value.to_unsigned() == 0, "operands toggled without a product"
+        # Every enabled cycle is also a cycle of the counter
+        assert counts[0] < elapsed
+
+    await watchdog(body(), 80 * bench.cells * 4 + 5000)
