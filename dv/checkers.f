@@ -6,6 +6,7 @@ dv/checkers/hx_reset_sync_checker.sv
 dv/checkers/hx_clock_gate_checker.sv
 dv/checkers/hx_common_binds.sv
 dv/checkers/hx_tile_checker.sv
+dv/checkers/hx_tile_power_monitor.sv
 dv/checkers/hx_tile_binds.sv
 dv/checkers/hx_output_checker.sv
 dv/checkers/hx_output_binds.sv
@@ -17,3 +18,5 @@ dv/checkers/hx_compute_binds.sv
 dv/checkers/hx_lta_checker.sv
 dv/checkers/hx_lta_internal_checker.sv
 dv/checkers/hx_lta_binds.sv
+dv/checkers/hx_tpg_checker.sv
+dv/checkers/hx_tpg_binds.sv

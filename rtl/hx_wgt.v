@@ -73,14 +73,14 @@ module hx_wgt #(
   // --------------------------------------------------------------------------
   // Pair m in row-major order (0,0), (0,1) ... (0,N-1), (1,1) ...
   function integer pair_row;
-    input integer pair;
+    input integer index;
     integer row;
     integer first;
     begin
       pair_row = 0;
       first = 0;
       for (row = 0; row < NUM_ANT; row = row + 1) begin
-        if (pair >= first) begin
+        if (index >= first) begin
           pair_row = row;
         end
         first = first + NUM_ANT - row;
@@ -89,15 +89,15 @@ module hx_wgt #(
   endfunction
 
   function integer pair_column;
-    input integer pair;
+    input integer index;
     integer row;
     integer first;
     begin
       pair_column = 0;
       first = 0;
       for (row = 0; row < NUM_ANT; row = row + 1) begin
-        if (pair >= first && pair < first + NUM_ANT - row) begin
-          pair_column = row + pair - first;
+        if (index >= first && index < first + NUM_ANT - row) begin
+          pair_column = row + index - first;
         end
         first = first + NUM_ANT - row;
       end

@@ -112,6 +112,12 @@ module hx_xeng #(
   // Control and static configuration
   wire                                          run_start;
   wire                                          run_stop;
+  wire                                          csr_running;
+  wire                                          commit;
+  wire                                          commit_pending;
+  wire                                          commit_done;
+  wire [                         `HX_CFG_W-1:0] cfg_shadow;
+  wire [                           NUM_ANT-1:0] ant_enable_shadow;
   wire [                         `HX_CFG_W-1:0] cfg_active;
   wire [                           NUM_ANT-1:0] ant_enable_active;
   wire [                    `HX_AXI_ADDR_W-1:0] region0_base;
@@ -126,11 +132,31 @@ module hx_xeng #(
   wire [                           NUM_ENG-1:0] engine_busy;
   wire                                          ingest_running;
 
+  // Test pattern source
+  wire                                          tpg_enable;
+  wire                                          tpg_pattern;
+  wire                                          tpg_width;
+  wire [                 `HX_GROUP_COUNT_W-1:0] tpg_groups;
+  wire [                                  31:0] tpg_period;
+  wire [                                  31:0] tpg_seed;
+  wire [                           `HX_T_W-1:0] tpg_t0;
+  wire [                           NUM_ANT-1:0] tpg_ant;
+  wire                                          ext_discarded;
+  wire [                        `HX_AXIS_W-1:0] in_tdata;
+  wire [                   `HX_AXIS_KEEP_W-1:0] in_tkeep;
+  wire                                          in_tlast;
+  wire                                          in_tvalid;
+  wire                                          in_tready;
+
   // Ingest to frame buffer
   wire                                          buf_fill_start;
   wire [                        `HX_SLOT_W-1:0] buf_fill_start_slot;
+  wire                                          buf_fill_start_pair;
+  wire [                        `HX_SLOT_W-1:0] buf_fill_start_slot2;
   wire                                          buf_fill_done;
   wire [                        `HX_SLOT_W-1:0] buf_fill_done_slot;
+  wire                                          buf_fill_done_pair;
+  wire [                        `HX_SLOT_W-1:0] buf_fill_done_slot2;
   wire                                          buf_wr_valid;
   wire [                        `HX_SLOT_W-1:0] buf_wr_slot;
   wire [                         `HX_ANT_W-1:0] buf_wr_ant;
@@ -141,7 +167,10 @@ module hx_xeng #(
   wire [    `HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
   wire                                          slot_ready_valid;
   wire [                        `HX_SLOT_W-1:0] slot_ready_head;
+  wire                                          slot_ready_pair;
+  wire [                        `HX_SLOT_W-1:0] slot_ready_head2;
   wire                                          slot_access_error;
+  wire [                           `HX_T_W-1:0] commit_time;
 
   // Frame tokens
   wire                                          tok_valid;
@@ -150,13 +179,16 @@ module hx_xeng #(
   wire [                           `HX_T_W-1:0] tok_t;
   wire [                       `HX_GROUP_W-1:0] tok_group;
   wire [                        `HX_SLOT_W-1:0] tok_slot;
+  wire [                        `HX_SLOT_W-1:0] tok_slot2;
   wire [                           NUM_ANT-1:0] tok_mask;
   wire [                         `HX_CFG_W-1:0] tok_cfg;
+  wire                                          tok_epoch;
 
   // Frame commands
   wire                                          frm_valid;
   wire                                          frm_ready;
   wire [                        `HX_SLOT_W-1:0] frm_slot;
+  wire [                        `HX_SLOT_W-1:0] frm_slot2;
   wire [                       `HX_GROUP_W-1:0] frm_group;
   wire [                           NUM_ANT-1:0] frm_mask;
   wire [                         `HX_CFG_W-1:0] frm_cfg;
@@ -166,14 +198,20 @@ module hx_xeng #(
   // Frame buffer compute port
   wire                                          acquire;
   wire [                        `HX_SLOT_W-1:0] acquire_slot;
+  wire                                          acquire_pair;
+  wire [                        `HX_SLOT_W-1:0] acquire_slot2;
   wire                                          release_valid;
   wire [                        `HX_SLOT_W-1:0] release_slot;
+  wire                                          release_pair;
+  wire [                        `HX_SLOT_W-1:0] release_slot2;
   wire                                          rd_valid;
   wire [                        `HX_SLOT_W-1:0] rd_slot;
   wire [                         `HX_ANT_W-3:0] rd_quad;
   wire [                          `HX_CH_W-1:0] rd_ch;
   wire [                       `HX_CHUNK_W-1:0] rd_chunk;
   wire                                          rd_final;
+  wire                                          rd_pair;
+  wire [                        `HX_SLOT_W-1:0] rd_partner;
   wire [    `HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data;
   wire                                          rd_data_valid;
 
@@ -186,16 +224,21 @@ module hx_xeng #(
   wire                                          chunk_first;
   wire                                          chunk_last;
   wire                                          chunk_final;
+  wire                                          chunk_hold;
+  wire [                      `HX_CHUNK8_W-1:0] chunk_hold_time;
   wire                                          chunk_mode;
+  wire                                          chunk_width;
+  wire [                        `HX_SLOT_W-1:0] chunk_partner;
   wire [                       `HX_SHIFT_W-1:0] chunk_shift;
   wire [                           NUM_ANT-1:0] chunk_mask;
   wire [                           NUM_ENG-1:0] chunk_active;
   wire [                  NUM_ENG*SELECT_W-1:0] chunk_row_select;
   wire [                  NUM_ENG*SELECT_W-1:0] chunk_col_select;
   wire [                NUM_ENG*`HX_UTAG_W-1:0] chunk_tag;
+  wire [                           NUM_ENG-1:0] head_open;
+  wire [                           NUM_ENG-1:0] head_reserve;
   wire [                           NUM_ENG-1:0] lane_sample;
   wire                                          lane_last;
-  wire                                          advance;
 
   // Engine inputs
   wire [            NUM_ENG*`HX_NUM_STAGES-1:0] stage_en;
@@ -209,7 +252,9 @@ module hx_xeng #(
   wire                                          lane_first_pass;
   wire                                          lane_last_pass;
   wire [                       `HX_SHIFT_W-1:0] lane_shift;
-  wire [                           NUM_ENG-1:0] shadow_free;
+  wire [                           NUM_ENG-1:0] drain_tail;
+  wire [                           NUM_ENG-1:0] drain_room;
+  wire [                           NUM_ENG-1:0] drain_reserve;
 
   // Engine drains
   wire [                           NUM_ENG-1:0] drain_valid;
@@ -295,6 +340,12 @@ module hx_xeng #(
       .irq              (irq),
       .run_start        (run_start),
       .run_stop         (run_stop),
+      .running          (csr_running),
+      .commit           (commit),
+      .cfg_shadow       (cfg_shadow),
+      .ant_enable_shadow(ant_enable_shadow),
+      .commit_pending   (commit_pending),
+      .commit_done      (commit_done),
       .cfg_active       (cfg_active),
       .ant_enable_active(ant_enable_active),
       .region0_base     (region0_base),
@@ -302,6 +353,14 @@ module hx_xeng #(
       .close_timeout    (close_timeout),
       .ahead_limit      (ahead_limit),
       .quorum           (quorum),
+      .tpg_enable       (tpg_enable),
+      .tpg_pattern      (tpg_pattern),
+      .tpg_width        (tpg_width),
+      .tpg_groups       (tpg_groups),
+      .tpg_period       (tpg_period),
+      .tpg_seed         (tpg_seed),
+      .tpg_t0           (tpg_t0),
+      .tpg_ant          (tpg_ant),
       .stop_done        (stop_done),
       .sweep_busy       (sweep_busy),
       .region_state     (region_state),
@@ -312,77 +371,126 @@ module hx_xeng #(
   // --------------------------------------------------------------------------
   // Input path
   // --------------------------------------------------------------------------
+  hx_tpg #(
+      .NUM_ANT(NUM_ANT)
+  ) tpg (
+      .clk          (clk),
+      .rst          (rst),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tkeep (s_axis_tkeep),
+      .s_axis_tlast (s_axis_tlast),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .m_axis_tdata (in_tdata),
+      .m_axis_tkeep (in_tkeep),
+      .m_axis_tlast (in_tlast),
+      .m_axis_tvalid(in_tvalid),
+      .m_axis_tready(in_tready),
+      .tpg_enable   (tpg_enable),
+      .tpg_pattern  (tpg_pattern),
+      .tpg_width    (tpg_width),
+      .tpg_groups   (tpg_groups),
+      .tpg_period   (tpg_period),
+      .tpg_seed     (tpg_seed),
+      .tpg_t0       (tpg_t0),
+      .tpg_ant      (tpg_ant),
+      .running      (csr_running),
+      .ext_discarded(ext_discarded)
+  );
+
   hx_ingest #(
       .NUM_ANT(NUM_ANT)
   ) ingest (
-      .clk                (clk),
-      .rst                (rst),
-      .s_axis_tdata       (s_axis_tdata),
-      .s_axis_tkeep       (s_axis_tkeep),
-      .s_axis_tlast       (s_axis_tlast),
-      .s_axis_tvalid      (s_axis_tvalid),
-      .s_axis_tready      (s_axis_tready),
-      .run_start          (run_start),
-      .run_stop           (run_stop),
-      .cfg                (cfg_active),
-      .ant_enable         (ant_enable_active),
-      .close_timeout      (close_timeout),
-      .ahead_limit        (ahead_limit),
-      .quorum             (quorum),
-      .running            (ingest_running),
-      .buf_fill_start     (buf_fill_start),
-      .buf_fill_start_slot(buf_fill_start_slot),
-      .buf_fill_done      (buf_fill_done),
-      .buf_fill_done_slot (buf_fill_done_slot),
-      .buf_wr_valid       (buf_wr_valid),
-      .buf_wr_slot        (buf_wr_slot),
-      .buf_wr_ant         (buf_wr_ant),
-      .buf_wr_ch          (buf_wr_ch),
-      .buf_wr_pair        (buf_wr_pair),
-      .buf_wr_data        (buf_wr_data),
-      .buf_slot_free      (buf_slot_free),
-      .m_tok_valid        (tok_valid),
-      .m_tok_ready        (tok_ready),
-      .m_tok_stop         (tok_stop),
-      .m_tok_t            (tok_t),
-      .m_tok_group        (tok_group),
-      .m_tok_slot         (tok_slot),
-      .m_tok_mask         (tok_mask),
-      .m_tok_cfg          (tok_cfg),
-      .events             (events[`HX_EV_FRAME_INCOMPLETE:0])
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_axis_tdata        (in_tdata),
+      .s_axis_tkeep        (in_tkeep),
+      .s_axis_tlast        (in_tlast),
+      .s_axis_tvalid       (in_tvalid),
+      .s_axis_tready       (in_tready),
+      .run_start           (run_start),
+      .run_stop            (run_stop),
+      .commit              (commit),
+      .cfg_shadow          (cfg_shadow),
+      .ant_enable_shadow   (ant_enable_shadow),
+      .close_timeout       (close_timeout),
+      .ahead_limit         (ahead_limit),
+      .quorum              (quorum),
+      .running             (ingest_running),
+      .commit_pending      (commit_pending),
+      .commit_done         (commit_done),
+      .cfg_active          (cfg_active),
+      .ant_enable_active   (ant_enable_active),
+      .commit_time         (commit_time),
+      .buf_fill_start      (buf_fill_start),
+      .buf_fill_start_slot (buf_fill_start_slot),
+      .buf_fill_start_pair (buf_fill_start_pair),
+      .buf_fill_start_slot2(buf_fill_start_slot2),
+      .buf_fill_done       (buf_fill_done),
+      .buf_fill_done_slot  (buf_fill_done_slot),
+      .buf_fill_done_pair  (buf_fill_done_pair),
+      .buf_fill_done_slot2 (buf_fill_done_slot2),
+      .buf_wr_valid        (buf_wr_valid),
+      .buf_wr_slot         (buf_wr_slot),
+      .buf_wr_ant          (buf_wr_ant),
+      .buf_wr_ch           (buf_wr_ch),
+      .buf_wr_pair         (buf_wr_pair),
+      .buf_wr_data         (buf_wr_data),
+      .buf_slot_free       (buf_slot_free),
+      .m_tok_valid         (tok_valid),
+      .m_tok_ready         (tok_ready),
+      .m_tok_stop          (tok_stop),
+      .m_tok_t             (tok_t),
+      .m_tok_group         (tok_group),
+      .m_tok_slot          (tok_slot),
+      .m_tok_slot2         (tok_slot2),
+      .m_tok_mask          (tok_mask),
+      .m_tok_cfg           (tok_cfg),
+      .m_tok_epoch         (tok_epoch),
+      .events              (events[`HX_EV_FRAME_INCOMPLETE:0])
   );
 
   hx_ftbuf #(
       .NUM_ANT(NUM_ANT)
   ) ftbuf (
-      .clk            (clk),
-      .rst            (rst),
-      .fill_start     (buf_fill_start),
-      .fill_start_slot(buf_fill_start_slot),
-      .fill_done      (buf_fill_done),
-      .fill_done_slot (buf_fill_done_slot),
-      .wr_valid       (buf_wr_valid),
-      .wr_slot        (buf_wr_slot),
-      .wr_ant         (buf_wr_ant),
-      .wr_ch          (buf_wr_ch),
-      .wr_pair        (buf_wr_pair),
-      .wr_data        (buf_wr_data),
-      .slot_free      (buf_slot_free),
-      .acquire        (acquire),
-      .acquire_slot   (acquire_slot),
-      .rd_valid       (rd_valid),
-      .rd_slot        (rd_slot),
-      .rd_quad        (rd_quad),
-      .rd_ch          (rd_ch),
-      .rd_chunk       (rd_chunk),
-      .rd_data        (rd_data),
-      .rd_data_valid  (rd_data_valid),
-      .release_valid  (release_valid),
-      .release_slot   (release_slot),
-      .slot_state     (slot_state),
-      .ready_valid    (slot_ready_valid),
-      .ready_head     (slot_ready_head),
-      .access_error   (slot_access_error)
+      .clk             (clk),
+      .rst             (rst),
+      .fill_start      (buf_fill_start),
+      .fill_start_slot (buf_fill_start_slot),
+      .fill_start_pair (buf_fill_start_pair),
+      .fill_start_slot2(buf_fill_start_slot2),
+      .fill_done       (buf_fill_done),
+      .fill_done_slot  (buf_fill_done_slot),
+      .fill_done_pair  (buf_fill_done_pair),
+      .fill_done_slot2 (buf_fill_done_slot2),
+      .wr_valid        (buf_wr_valid),
+      .wr_slot         (buf_wr_slot),
+      .wr_ant          (buf_wr_ant),
+      .wr_ch           (buf_wr_ch),
+      .wr_pair         (buf_wr_pair),
+      .wr_data         (buf_wr_data),
+      .slot_free       (buf_slot_free),
+      .acquire         (acquire),
+      .acquire_slot    (acquire_slot),
+      .acquire_pair    (acquire_pair),
+      .acquire_slot2   (acquire_slot2),
+      .rd_valid        (rd_valid),
+      .rd_slot         (rd_slot),
+      .rd_quad         (rd_quad),
+      .rd_ch           (rd_ch),
+      .rd_chunk        (rd_chunk),
+      .rd_data         (rd_data),
+      .rd_data_valid   (rd_data_valid),
+      .release_valid   (release_valid),
+      .release_slot    (release_slot),
+      .release_pair    (release_pair),
+      .release_slot2   (release_slot2),
+      .slot_state      (slot_state),
+      .ready_valid     (slot_ready_valid),
+      .ready_head      (slot_ready_head),
+      .ready_pair      (slot_ready_pair),
+      .ready_head2     (slot_ready_head2),
+      .access_error    (slot_access_error)
   );
 
   // --------------------------------------------------------------------------
@@ -399,11 +507,14 @@ module hx_xeng #(
       .s_tok_t        (tok_t),
       .s_tok_group    (tok_group),
       .s_tok_slot     (tok_slot),
+      .s_tok_slot2    (tok_slot2),
       .s_tok_mask     (tok_mask),
       .s_tok_cfg      (tok_cfg),
+      .s_tok_epoch    (tok_epoch),
       .m_frm_valid    (frm_valid),
       .m_frm_ready    (frm_ready),
       .m_frm_slot     (frm_slot),
+      .m_frm_slot2    (frm_slot2),
       .m_frm_group    (frm_group),
       .m_frm_mask     (frm_mask),
       .m_frm_cfg      (frm_cfg),
@@ -471,6 +582,7 @@ module hx_xeng #(
       .s_frm_valid       (frm_valid),
       .s_frm_ready       (frm_ready),
       .s_frm_slot        (frm_slot),
+      .s_frm_slot2       (frm_slot2),
       .s_frm_group       (frm_group),
       .s_frm_mask        (frm_mask),
       .s_frm_cfg         (frm_cfg),
@@ -478,11 +590,17 @@ module hx_xeng #(
       .s_frm_first       (frm_first),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
+      .acquire_pair      (acquire_pair),
+      .acquire_slot2     (acquire_slot2),
       .release_valid     (release_valid),
       .release_slot      (release_slot),
+      .release_pair      (release_pair),
+      .release_slot2     (release_slot2),
       .rd_valid          (rd_valid),
       .rd_slot           (rd_slot),
       .rd_final          (rd_final),
+      .rd_pair           (rd_pair),
+      .rd_partner        (rd_partner),
       .m_chunk_valid     (chunk_valid),
       .m_chunk_ready     (chunk_ready),
       .m_chunk_slot      (chunk_slot),
@@ -491,18 +609,25 @@ module hx_xeng #(
       .m_chunk_first     (chunk_first),
       .m_chunk_last      (chunk_last),
       .m_chunk_final     (chunk_final),
+      .m_chunk_hold      (chunk_hold),
+      .m_chunk_hold_time (chunk_hold_time),
       .m_chunk_mode      (chunk_mode),
+      .m_chunk_width     (chunk_width),
+      .m_chunk_partner   (chunk_partner),
       .m_chunk_shift     (chunk_shift),
       .m_chunk_mask      (chunk_mask),
       .m_chunk_active    (chunk_active),
       .m_chunk_row_select(chunk_row_select),
       .m_chunk_col_select(chunk_col_select),
       .m_chunk_tag       (chunk_tag),
+      .head_open         (head_open),
+      .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
       .lane_last         (lane_last),
-      .advance           (advance),
       .stage_en          (stage_en),
-      .shadow_free       (shadow_free),
+      .drain_tail        (drain_tail),
+      .drain_room        (drain_room),
+      .drain_reserve     (drain_reserve),
       .engine_busy       (engine_busy)
   );
 
@@ -512,7 +637,6 @@ module hx_xeng #(
   ) opnet (
       .clk               (clk),
       .rst               (rst),
-      .advance           (advance),
       .s_chunk_valid     (chunk_valid),
       .s_chunk_ready     (chunk_ready),
       .s_chunk_slot      (chunk_slot),
@@ -521,7 +645,11 @@ module hx_xeng #(
       .s_chunk_first     (chunk_first),
       .s_chunk_last      (chunk_last),
       .s_chunk_final     (chunk_final),
+      .s_chunk_hold      (chunk_hold),
+      .s_chunk_hold_time (chunk_hold_time),
       .s_chunk_mode      (chunk_mode),
+      .s_chunk_width     (chunk_width),
+      .s_chunk_partner   (chunk_partner),
       .s_chunk_shift     (chunk_shift),
       .s_chunk_mask      (chunk_mask),
       .s_chunk_active    (chunk_active),
@@ -534,8 +662,12 @@ module hx_xeng #(
       .rd_ch             (rd_ch),
       .rd_chunk          (rd_chunk),
       .rd_final          (rd_final),
+      .rd_pair           (rd_pair),
+      .rd_partner        (rd_partner),
       .rd_data           (rd_data),
       .rd_data_valid     (rd_data_valid),
+      .head_open         (head_open),
+      .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
       .lane_last         (lane_last),
       .row_re            (row_re),
@@ -567,7 +699,7 @@ module hx_xeng #(
           .s_last       (lane_last_pass),
           .s_shift      (lane_shift),
           .s_tag        (lane_tag[e*`HX_UTAG_W+:`HX_UTAG_W]),
-          .shadow_free  (shadow_free[e]),
+          .drain_tail   (drain_tail[e]),
           .m_drain_valid(drain_valid[e]),
           .m_drain_ready(drain_ready[e]),
           .m_drain_re   (drain_re[e*`HX_LTA_W+:`HX_LTA_W]),
@@ -594,6 +726,8 @@ module hx_xeng #(
       .s_drain_cell (drain_cell),
       .s_drain_tag  (drain_tag),
       .s_drain_last (drain_last),
+      .drain_reserve(drain_reserve),
+      .drain_room   (drain_room),
       .region0_base (region0_base),
       .region1_base (region1_base),
       .frame_done   (frame_done),
@@ -695,9 +829,10 @@ module hx_xeng #(
   assign events[`HX_EV_SATURATION]       = sat_event;
   assign events[`HX_EV_INTEGRATION_SENT] = integration_sent;
   assign events[`HX_EV_TOKEN_HELD]       = token_held;
+  assign events[`HX_EV_EXT_DISCARDED]    = ext_discarded;
 
   // Status outputs used only by the bound checkers and the tests
   wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,
-                         slot_access_error};
+                         slot_ready_pair, slot_ready_head2, slot_access_error, commit_time};
 
 endmodule

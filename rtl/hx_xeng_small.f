@@ -7,10 +7,13 @@ rtl/hx_ram_sp.v
 rtl/hx_fifo.v
 rtl/hx_reg_slice.v
 rtl/hx_csr.v
+rtl/hx_tpg.v
+rtl/hx_ingest_config.v
 rtl/hx_ingest_window.v
 rtl/hx_ingest.v
 rtl/hx_ftbuf.v
 rtl/hx_dump.v
+rtl/hx_wgt_bank.v
 rtl/hx_wgt.v
 rtl/hx_tsched_tiles.v
 rtl/hx_tsched.v
@@ -18,7 +21,7 @@ rtl/hx_opnet.v
 rtl/hx_tile_cell.v
 rtl/hx_tile_drain.v
 rtl/hx_tile.v
-rtl/hx_lta_ram.v
+rtl/hx_ram_1r1w.v
 rtl/hx_lta_pack.v
 rtl/hx_lta_issue.v
 rtl/hx_lta_datapath.v

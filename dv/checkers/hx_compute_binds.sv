@@ -10,8 +10,12 @@ bind hx_tsched hx_tsched_checker #(
     .rst          (rst),
     .acquire      (acquire),
     .acquire_slot (acquire_slot),
+    .acquire_pair (acquire_pair),
+    .acquire_slot2(acquire_slot2),
     .release_valid(release_valid),
     .release_slot (release_slot),
+    .release_pair (release_pair),
+    .release_slot2(release_slot2),
     .rd_valid     (rd_valid),
     .rd_slot      (rd_slot),
     .rd_final     (rd_final),
@@ -19,10 +23,10 @@ bind hx_tsched hx_tsched_checker #(
     .m_chunk_valid(m_chunk_valid),
     .m_chunk_ready(m_chunk_ready),
     .lane_sample  (lane_sample),
-    .lane_last    (lane_last),
-    .advance      (advance),
     .stage_en     (stage_en),
-    .shadow_free  (shadow_free),
+    .drain_tail   (drain_tail),
+    .drain_room   (drain_room),
+    .drain_reserve(drain_reserve),
     .engine_busy  (engine_busy)
 );
 
@@ -32,7 +36,8 @@ bind hx_opnet hx_opnet_checker #(
 ) u_checker (
     .clk          (clk),
     .rst          (rst),
-    .advance      (advance),
+    .flow         (flow),
+    .vector_valid (vector_valid_reg),
     .rd_valid     (rd_valid),
     .rd_data_valid(rd_data_valid),
     .return_ready (return_ready),
@@ -45,4 +50,26 @@ bind hx_opnet hx_opnet_checker #(
     .col_im       (col_im),
     .row_valid    (row_valid),
     .col_valid    (col_valid)
+);
+
+bind hx_compute_harness hx_drain_reserve_checker #(
+    .NUM_ENG(NUM_ENG)
+) u_reserve_checker (
+    .clk          (clk),
+    .rst          (core_rst),
+    .drain_reserve(drain_reserve),
+    .drain_valid  (drain_valid),
+    .drain_ready  (drain_ready),
+    .drain_last   (drain_last)
+);
+
+bind hx_xeng hx_drain_reserve_checker #(
+    .NUM_ENG(NUM_ENG)
+) u_reserve_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .drain_reserve(drain_reserve),
+    .drain_valid  (drain_valid),
+    .drain_ready  (drain_ready),
+    .drain_last   (drain_last)
 );

@@ -2,11 +2,11 @@
 # m18_small.eqy : mutant m18 against the unchanged hx_lta_pack, small build
 # ============================================================================
 [gold]
-read_verilog -I rtl -D HX_BUILD_SMALL rtl/hx_lta_pack.v rtl/hx_lta_ram.v
+read_verilog -I rtl -D HX_BUILD_SMALL rtl/hx_lta_pack.v rtl/hx_ram_1r1w.v
 prep -top hx_lta_pack
 
 [gate]
-read_verilog -I build/mutants/eqy/m18/rtl -D HX_BUILD_SMALL build/mutants/eqy/m18/rtl/hx_lta_pack.v build/mutants/eqy/m18/rtl/hx_lta_ram.v
+read_verilog -I build/mutants/eqy/m18/rtl -D HX_BUILD_SMALL build/mutants/eqy/m18/rtl/hx_lta_pack.v build/mutants/eqy/m18/rtl/hx_ram_1r1w.v
 prep -top hx_lta_pack
 
 # smtbmc for every partition, because the sat strategy passed a register
