@@ -9,14 +9,13 @@ Design Review
 1 Method
 ========
 
-The plan was reviewed twice before design work, by readers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-only faults they could show with a failing case. The plan was fixed for each
-finding, and each finding is covered by a test or a run. Where the covering
-feature is not built yet, the table says which feature it waits for, and the
-known-issues list carries the same line. Tests are named as
-``suite::test``. A star stands for both builds: ``top_*`` is ``top_small``
-and the ``top_large_a`` to ``top_large_d`` suite that holds the test.
+The plan was reviewed twice before design work, and once more after its
+revision, by readers who had only the requirements and the plan. They worked
+concrete cases through it and reported only faults they could show with a
+failing case. The plan was fixed for each finding, and each finding is covered
+by a test or a run. Tests are named as ``suite::test``. A star stands for both
+builds: ``top_*`` is ``top_small`` and the ``top_large_a`` to ``top_large_e``
+suite that holds the test.
 
 2 First Review
 ==============
@@ -74,7 +73,8 @@ The findings of the first review are listed below.
      - Raising the interval at an old boundary breaks alignment.
      - Medium
      - An interval change applies at a multiple of the larger 2^n.
-     - Waits for commit at integration boundaries (known issue).
+     - ``ingest_*::test_commit_interval``,
+       ``commit_*::test_commit_interval_up_down``
    * - 7
      - Dropped frames queue tokens without bound behind a held token.
      - Medium
@@ -133,7 +133,7 @@ The cases of the second review are listed below.
        four slots.
      - High
      - Six slots.
-     - Waits for 8-bit samples and commit at boundaries (known issue).
+     - ``commit_*::test_commit_width_8_to_4``
    * - 3
      - Weights summed over all groups match no group's visibilities.
      - High
@@ -152,3 +152,77 @@ The cases of the second review are listed below.
      - Every cell has its own operand registers, loaded only when both of
        its lanes are valid.
      - ``hx_tile::test_operand_toggles_flagged``
+
+4 Review of the Revised Plan
+============================
+
+After the first release the plan was revised (commit time, flow control at
+the head only, register-file buffers in hx_lta, weight storage in banked
+macros) and read again by one reviewer with the requirements and the revised
+plan alone. Its findings are listed below, numbered after those of the first
+review. ``commit_*``, ``width_*``, ``top_flow_*`` and ``top_tpg_*`` stand for
+the small suite and the large suite (``_a`` to ``_e``) that holds the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 12
+     - Reserving a whole unit of drain per engine at the last-sample check
+       ties up about 69 beats per engine, so a 144-beat buffer runs at 0.34
+       beats per cycle and busy falls to about 67%. The read data buffer
+       also serves the readout, which at n = 0 adds as many reads as the RMW.
+     - High
+     - Only the drain's last ``HX_DRAIN_TAIL`` (24) cells are reserved, at
+       the hold pass of each unit. The read data buffer is split into a
+       176-beat RMW ring and an 80-beat readout ring.
+     - ``top_flow_*::test_target1_latency256_n0``,
+       ``top_flow_*::test_target1_latency256_n2``,
+       ``hx_lta_*::test_sustained_throughput``
+   * - 13
+     - After a start no reference time exists, so a first packet from an
+       antenna whose t is 2^30 ahead opens its frame and makes every real
+       packet late for 2^30 frames.
+     - High
+     - While no reference time exists, a frame opens only when ``QUORUM``
+       antennas have sent its (t, g).
+     - ``ingest_*::test_anchor``, ``commit_*::test_start_stuck_counter``
+   * - 14
+     - With n going from 0 to 1 and t_c = 2, tokens 2 and 3 have index 1,
+       equal to that of the old integration begun at t = 1, and are added
+       onto it.
+     - High
+     - Every token carries a configuration epoch, and a change of epoch
+       starts a new integration.
+     - ``hx_output_*::test_epoch_interval_step``,
+       ``hx_output_*::test_epoch_same_config``,
+       ``commit_*::test_commit_interval_step``
+   * - 15
+     - With the output held, two closed frames whose tokens cannot leave
+       fill both window entries, so the next frame can neither open nor
+       force one closed although slots are free.
+     - Medium
+     - A closed frame leaves the window for a token queue with one entry
+       per slot.
+     - ``commit_*::test_output_held_slots``
+   * - 16
+     - A commit whose t_c was never reached survives a stop and a start with
+       an earlier t, so the old configuration applies for up to 2^n frames
+       and every new commit is refused.
+     - Medium
+     - Stop, start and reset each cancel a pending commit, and a start
+       applies the shadow configuration.
+     - ``ingest_*::test_commit_cancel``,
+       ``commit_*::test_commit_stop_restart``
+   * - 17
+     - The requirements name four frames, but at an 8-to-4-bit change the
+       small build needs five slots at once.
+     - Low
+     - Six slots, kept as a written deviation.
+     - ``commit_*::test_commit_width_8_to_4``
+

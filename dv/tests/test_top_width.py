@@ -85,7 +85,9 @@ async def test_width8_full(dut):
 async def test_width8_parallel(dut):
     """Parallel hand at 8 bits, two groups, one full integration."""
     env, session, begin = await width_session(dut, 201, dict(groups=2, interval=1, mode=PARALLEL))
-    session.frames_at_rate(frame_keys(10, 2, 2), begin, period=0, spacing=0)
+    # Four two-slot frames sent back to back need eight slots, so the frames
+    # are sent one 8-bit frame period apart to stay within the six slots
+    session.frames_at_rate(frame_keys(10, 2, 2), begin, spacing=0)
     await session.finish()
     _, integration, _ = await check_all(session)
     assert [g.frames for g in integration.integrations()[0].groups] == [2, 2]
