@@ -870,13 +870,16 @@ returns ``drain_tail`` per engine, a registered flag that is high when the
 engine's shadow bank holds at most ``HX_DRAIN_TAIL`` (24) cells that have not
 yet left on the drain. hx_lta returns ``drain_room`` per engine, a registered
 flag that is high when a reservation of ``HX_DRAIN_TAIL`` cells can be granted.
-hx_tsched issues the last pass of a unit's last sample only in a cycle in which,
-for every engine active in that unit, ``drain_tail`` and ``drain_room`` are
-high, and in that cycle it pulses ``drain_reserve`` for each such engine. Until
-then the head holds (a bubble) and hx_opnet's reads stop by their own local
-handshake. ``HX_DRAIN_TAIL`` covers the cycles from that issue to the shadow
-load plus the registered flags' own delay, so the shadow bank is empty when the
-last pass reaches it.
+Each unit has one hold pass, 18 passes before its last one (pass 237 of 256
+at 4 bits, 1,005 of 1,024 at 8 bits). The compute front end issues the hold
+pass only in a cycle in which, for every engine active in that unit,
+``drain_tail`` and ``drain_room`` are high, and in that cycle hx_tsched pulses
+``drain_reserve`` for each such engine. Until then the head holds (a bubble)
+and hx_opnet's reads stop by their own local handshake. From the hold pass to
+the shadow load there are at least ``HX_DRAIN_TAIL`` cycles, which cover the
+remaining drain at one cell per cycle plus the flags' registered delays, so the
+shadow bank is empty when the last pass reaches it. hx_lta must raise
+``drain_ready`` within two cycles of a reservation.
 
 The unit tag fields are channel (1:0), memory tile index (7:2), group (15:8),
 region (16), first (17), frame_last (18, the final unit of its frame on that
