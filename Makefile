@@ -188,5 +188,5 @@ pnr:
 # Clean
 # ----------------------------------------------------------------------------
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
+	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/verilator_runtime $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
 	  $(BUILD_DIR)/model $(BUILD_DIR)/formal

@@ -66,7 +66,10 @@ the same line, and ``lint`` fails otherwise. The format check runs
 
 Each ``dv/tests/test_<name>.py`` module holds cocotb tests and a
 ``SUITE`` dictionary, or a ``SUITES`` list whose entries have a ``name``.
-A suite is one Verilator build of one top with one parameter set. Its keys
+A suite is one process that runs a set of tests on one Verilator model.
+Suites that give the same toplevel, sources, file lists, includes, defines,
+parameters, checkers, ``build_args`` and ``opt`` share one model, so a new
+test module that describes the same build costs no new build. The keys
 are given in the following table.
 
 ==============  =====================================================
@@ -81,7 +84,7 @@ Key             Meaning
 ``defines``     macro definitions
 ``parameters``  top-level parameter overrides
 ``checkers``    adds ``dv/checkers.f`` when true (default true)
-``timeout_s``   wall-clock limit of the suite (default 600 s)
+``timeout_s``   wall-clock limit of the suite's run (default 600 s)
 ``units``       units the suite covers
 ``tests``       test function names or globs to run (default all)
 ``seed``        fixed seed (default a hash of the suite name)
@@ -97,26 +100,50 @@ its name in ``HX_SUITE``.
 4.2 Build and run
 -----------------
 
-Every suite is built into ``build/test/<suite>/`` with ``--assert``,
-``-Wno-fatal`` and ``--x-assign unique --x-initial unique``. The simulation
-gets ``+verilator+seed+<seed>`` and ``+verilator+rand+reset+2``, so every
+Every distinct model is built once into ``build/test/models/<top>-<hash>/``
+with ``--assert``, ``-Wno-fatal``, ``--x-assign unique --x-initial unique``
+and ``-CFLAGS -O1``. Each suite then runs in its own folder
+``build/test/<suite>/`` from that model. The simulation gets
+``+verilator+seed+<seed>`` and ``+verilator+rand+reset+2``, so every
 variable starts from a random value and no test relies on initial state.
-The seed is also the cocotb random seed. Suites run in parallel, by default
-one per core as long as 2 GB of free memory remains per suite, and their C++
-builds share the cores. When ``ccache`` is installed the C++ builds go
-through it, with the cache in ``build/ccache/``, because every suite
-compiles the same Verilator runtime. The first suite then runs alone to fill
-the cache.
+The seed is also the cocotb random seed.
+
+Only the signals that the tests read are public to VPI. The control file
+``dv/hx_public.vlt`` makes every signal of the checker and monitor modules
+public (``hx_*_checker`` and ``hx_*_monitor``), and the runner adds the
+suite's toplevel and any module under ``dv/checkers`` that those patterns
+miss. The cocotb default ``--public-flat-rw`` is removed, because it keeps
+every signal of the design and blocks most of Verilator's optimization.
+
+Builds and runs share one pool of workers, one per core as long as 1.5 GB of
+memory is available per worker. The cores are those the process may run on
+(``sched_getaffinity``, and the cgroup CPU quota where one is set), so a run
+under ``taskset`` or in a small container sizes itself. A suite's run starts
+as soon as its model is built, and the ready task with the longest limit
+goes first. The C++ compilers of all builds take their jobs from one make
+jobserver with a token per core. The Verilator runtime objects, which are
+the same for every model, are compiled once and kept in
+``build/verilator_runtime/``. The later builds, including those of the
+mutant runs, copy them in.
 
 4.3 Results
 -----------
 
-One line is printed per test, and the run ends with the line
-``N passed, N failed``, followed by ``, N skipped`` when tests were skipped.
-A suite that fails to build, crashes, exceeds ``timeout_s`` or leaves no
-``results.xml`` fails every selected test, or the single entry
-``<suite>::<build>`` when no test is known. A test module that cannot be
-imported fails as ``<module>::<import>``. A run in which no test ran fails.
+One line is printed per test, a line per model build and a line per suite
+with its wall-clock and CPU time. The run ends with the line
+``N passed, N failed``, followed by the counts of time-outs and tests not
+run when there were any, and ``, N skipped`` when tests were skipped. A
+suite that fails to build, crashes or leaves no ``results.xml`` fails every
+selected test. A test module that cannot be imported fails as
+``<module>::<import>``. A run in which no test ran fails.
+
+The limit ``timeout_s`` applies to a suite's run, not to its build. A suite
+killed at its limit keeps the result of every test that had finished, read
+from the cocotb log because ``results.xml`` is written only at the end. The
+test that was running is reported as ``TIMEOUT`` and the tests after it as
+``NOTRUN``, and both fail the run. The closing line counts the passes that
+came from suites that timed out. A suite that takes more than half of its
+limit is flagged ``NEAR LIMIT`` and listed in a warning at the end.
 
 A test listed in ``dv/known_failures.txt`` as ``suite::test  reason`` is
 reported as ``XFAIL`` with its reason when it fails and does not fail the
@@ -130,11 +157,12 @@ Option                 Effect
 =====================  ==============================================
 ``--suite NAME``       suite name or glob, repeatable
 ``--test NAME``        test name or glob, repeatable
-``-j N``               suites run at once
+``-j N``               builds and suite runs at once
 ``--list``             lists suites and tests without building
 ``--rtl-root DIR``     uses ``DIR`` in place of ``rtl/``
-``--build-root DIR``   builds under ``DIR`` in place of ``build/test``
-``--make-jobs N``      C++ compile jobs per suite
+``--build-root DIR``   models and runs under ``DIR`` in place of
+                       ``build/test``
+``--make-jobs N``      C++ compile jobs of all builds together
 ``--json FILE``        writes the per-test results as JSON
 =====================  ==============================================
 

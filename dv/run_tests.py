@@ -5,13 +5,17 @@
 """Build and run the cocotb suites in dv/tests.
 
 Every dv/tests/test_*.py module describes its builds in SUITE or SUITES.
-Each suite is built with Verilator into its own folder and run in its own
-process, and the JUnit results of all suites are merged into one report.
+Suites that describe the same model (toplevel, sources, defines, parameters,
+checkers and build options) share one Verilator build, and each suite then
+runs in its own process and folder. The JUnit results of all suites are
+merged into one report.
 """
 
 import argparse
 import ast
 import fnmatch
+import hashlib
+import heapq
 import importlib.util
 import json
 import os
@@ -20,18 +24,21 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 import zlib
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TEST_DIR = ROOT / "dv" / "tests"
+CHECKER_DIR = ROOT / "dv" / "checkers"
 CHECKER_LIST = ROOT / "dv" / "checkers.f"
+PUBLIC_RULES = ROOT / "dv" / "hx_public.vlt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
-CCACHE_DIR = ROOT / "build" / "ccache"
+RUNTIME_CACHE = ROOT / "build" / "verilator_runtime"
+RUNTIME_OBJECTS = ("verilated", "verilated_dpi", "verilated_vpi", "verilated_threads")
 
 SUITE_KEYS = {
     "name", "toplevel", "sources", "filelists", "includes", "defines",
@@ -39,7 +46,9 @@ SUITE_KEYS = {
     "build_args", "plusargs", "opt",
 }
 DEFAULT_TIMEOUT_S = 600
-MEMORY_PER_SUITE_GB = 2.0
+BUILD_TIMEOUT_S = 2400
+MEMORY_PER_JOB_GB = 1.5
+KILL_GRACE_S = 10
 
 
 # ----------------------------------------------------------------------------
@@ -171,11 +180,39 @@ def checker_files():
     return files
 
 
+
+def checker_modules():
+    """Names of the modules declared under dv/checkers."""
+    names = []
+    for path in sorted(CHECKER_DIR.glob("*.sv")):
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        names += re.findall(r"^\s*module\s+(?:automatic\s+|static\s+)?(\w+)", text, flags=re.M)
+    return names
+
+
+def public_rules(toplevel):
+    """Control file text: the toplevel and every checker module stay public.
+
+    The patterns of dv/hx_public.vlt cover the checker names in use. A checker
+    module that none of them matches gets a rule of its own here, so a test
+    can always read its counters.
+    """
+    text = PUBLIC_RULES.read_text()
+    patterns = re.findall(r'^\s*public_flat_rw\s+-module\s+"([^"]+)"\s+-var\s+"\*"', text, flags=re.M)
+    lines = [text.rstrip("\n"), "", "// Toplevel and unmatched checkers of this build"]
+    lines.append(f'public_flat_rw -module "{toplevel}" -var "*"')
+    for name in checker_modules():
+        if not any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns):
+            lines.append(f'public_flat_rw -module "{name}" -var "*"')
+    return "\n".join(lines) + "\n"
+
+
 def suite_seed(suite):
     return int(suite.get("seed", zlib.crc32(suite["name"].encode()) & 0x7FFFFFFF))
 
 
-def build_spec(suite, tests, build_root, rtl_root, make_jobs):
+def model_spec(suite, build_root, rtl_root):
+    """Everything that decides the Verilator model of a suite, and its folder."""
     sources = []
     includes = []
     defines = {}
@@ -190,65 +227,102 @@ def build_spec(suite, tests, build_root, rtl_root, make_jobs):
     unique = {}
     for source in sources:
         unique.setdefault(str((ROOT / source).resolve()), source)
-    sources = list(unique.values())
-    seed = suite_seed(suite)
+    model = {
+        "toplevel": suite["toplevel"],
+        "sources": list(unique.values()),
+        "includes": includes,
+        "defines": defines,
+        "parameters": suite.get("parameters", {}),
+        "opt": suite.get("opt", "-O1"),
+        "build_args": list(suite.get("build_args", [])),
+    }
+    key = hashlib.sha1(json.dumps(model, sort_keys=True).encode()).hexdigest()[:10]
+    model["key"] = key
+    model["build_dir"] = str(Path(build_root) / "models" / f"{suite['toplevel']}-{key}")
+    return model
+
+
+def run_spec(suite, tests, model, build_root):
     return {
         "name": suite["name"],
         "module": suite["module"],
         "toplevel": suite["toplevel"],
-        "sources": sources,
-        "includes": includes,
-        "defines": defines,
-        "parameters": suite.get("parameters", {}),
+        "defines": model["defines"],
+        "parameters": model["parameters"],
         "tests": tests,
-        "seed": seed,
-        "opt": suite.get("opt", "-O1"),
-        "build_args": list(suite.get("build_args", [])),
+        "seed": suite_seed(suite),
         "plusargs": list(suite.get("plusargs", [])),
-        "build_dir": str(Path(build_root) / suite["name"]),
-        "make_jobs": make_jobs,
+        "model_dir": model["build_dir"],
+        "run_dir": str(Path(build_root) / suite["name"]),
+        "timeout_s": int(suite.get("timeout_s", DEFAULT_TIMEOUT_S)),
     }
 
 
 # ----------------------------------------------------------------------------
-# Worker: one suite in its own process
+# Workers: one model build or one suite run in its own process
 # ----------------------------------------------------------------------------
-def run_worker(spec_path):
+def runtime_folder(build_dir):
+    """Cache folder of the Verilator runtime objects that suit this model's flags."""
+    classes = (build_dir / "Vtop_classes.mk").read_text()
+    makefile = (build_dir / "Vtop.mk").read_text()
+    flags = re.search(r"^VM_USER_CFLAGS = \\\n(?:[ \t].*\n)*", makefile, flags=re.M)
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    text = "\n".join([version, os.environ.get("CXX", "c++"), flags.group(0) if flags else ""]
+                     + [line for line in classes.splitlines() if "Vtop" not in line])
+    return RUNTIME_CACHE / hashlib.sha1(text.encode()).hexdigest()[:12]
+
+
+def runtime(action, build_dir):
+    """Seed a fresh model folder with cached runtime objects, or store its own.
+
+    Every model compiles the same runtime, which costs more than a small model
+    itself. The copies are touched after Vtop.mk, so make keeps them.
+    """
+    build_dir = Path(build_dir)
+    cache = runtime_folder(build_dir)
+    names = [name + suffix for name in RUNTIME_OBJECTS for suffix in (".o", ".d")]
+    if action == "seed":
+        if cache.is_dir() and all((cache / name).exists() for name in names):
+            for name in names:
+                shutil.copyfile(cache / name, build_dir / name)
+                os.utime(build_dir / name)
+        return
+    if cache.is_dir() or not all((build_dir / name).exists() for name in names):
+        return
+    staging = cache.with_name(f"{cache.name}.{os.getpid()}")
+    staging.mkdir(parents=True, exist_ok=True)
+    for name in names:
+        shutil.copyfile(build_dir / name, staging / name)
+    try:
+        staging.rename(cache)
+    except OSError:
+        shutil.rmtree(staging, ignore_errors=True)
+
+
+def build_worker(spec_path):
     from cocotb_tools.runner import Verilator
 
     spec = json.loads(Path(spec_path).read_text())
-
-    class SuiteVerilator(Verilator):
-        # Suites build side by side, so each C++ build gets its share of cores
-        def _build_command(self):
-            commands = super()._build_command()
-            for command in commands:
-                if command and command[0] == "make" and "-j" in command:
-                    command[command.index("-j") + 1] = str(spec["make_jobs"])
-            return commands
-
     build_dir = Path(spec["build_dir"])
-    build_dir.mkdir(parents=True, exist_ok=True)
-    results = build_dir / "results.xml"
-    if results.exists():
-        results.unlink()
+    rules = build_dir / "public.vlt"
+    rules.write_text(public_rules(spec["toplevel"]))
 
-    sys.path.insert(0, str(TEST_DIR))
-    os.environ["HX_SUITE"] = spec["name"]
-    os.environ["HX_PARAMETERS"] = json.dumps(spec["parameters"])
-    os.environ["HX_DEFINES"] = json.dumps(spec["defines"])
-    os.environ["HX_SEED"] = str(spec["seed"])
+    class ModelVerilator(Verilator):
+        # The control file replaces --public-flat-rw, which would keep every
+        # signal and stop most of Verilator's optimization. Make takes its
+        # jobs from the runner's jobserver, so the -j of the stock command goes.
+        def _build_command(self):
+            verilate, make = super()._build_command()
+            verilate.remove("--public-flat-rw")
+            index = make.index("-j")
+            del make[index:index + 2]
+            helper = [sys.executable, str(Path(__file__).resolve()), "--runtime"]
+            return [verilate, helper + ["seed", str(build_dir)], make,
+                    helper + ["store", str(build_dir)]]
 
-    # Every suite compiles the same Verilator runtime, so a compiler cache
-    # saves most of the C++ build after the first suites
-    if shutil.which("ccache") and "OBJCACHE" not in os.environ:
-        os.environ["OBJCACHE"] = "ccache"
-        os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
-        os.environ.setdefault("CCACHE_BASEDIR", str(ROOT))
-
-    runner = SuiteVerilator()
+    runner = ModelVerilator()
     runner.build(
-        sources=spec["sources"],
+        sources=spec["sources"] + [str(rules)],
         includes=spec["includes"],
         defines=spec["defines"],
         parameters=spec["parameters"],
@@ -265,9 +339,29 @@ def run_worker(spec_path):
         timescale=("1ns", "1ps"),
         log_file=build_dir / "build.log",
     )
-    runner.test(
+
+
+def run_worker(spec_path):
+    from cocotb_tools.runner import Verilator
+
+    spec = json.loads(Path(spec_path).read_text())
+    run_dir = Path(spec["run_dir"])
+    results = run_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+
+    sys.path.insert(0, str(TEST_DIR))
+    os.environ["HX_SUITE"] = spec["name"]
+    os.environ["HX_PARAMETERS"] = json.dumps(spec["parameters"])
+    os.environ["HX_DEFINES"] = json.dumps(spec["defines"])
+    os.environ["HX_SEED"] = str(spec["seed"])
+
+    # The log must be complete up to a kill at the wall-clock limit, because
+    # the runner reads each test's start and result from it.
+    Verilator().test(
         test_module=spec["module"],
         hdl_toplevel=spec["toplevel"],
+        hdl_toplevel_lang="verilog",
         test_filter="^{}\\.({})$".format(
             re.escape(spec["module"]), "|".join(re.escape(test) for test in spec["tests"])),
         seed=spec["seed"],
@@ -275,17 +369,23 @@ def run_worker(spec_path):
             f"+verilator+seed+{spec['seed']}",
             "+verilator+rand+reset+2",
         ] + spec["plusargs"],
-        build_dir=build_dir,
-        test_dir=build_dir,
+        extra_env={"PYTHONUNBUFFERED": "1"},
+        build_dir=spec["model_dir"],
+        test_dir=run_dir,
         results_xml=str(results),
         timescale=("1ns", "1ps"),
-        log_file=build_dir / "sim.log",
+        log_file=run_dir / "sim.log",
     )
 
 
 # ----------------------------------------------------------------------------
-# Parent: schedule suites and merge results
+# Results
 # ----------------------------------------------------------------------------
+ANSI = re.compile(r"\x1b\[[0-9;]*m")
+LOG_START = re.compile(r"cocotb\.regression\s+running\s+(\S+)\s+\(\d+/\d+\)")
+LOG_RESULT = re.compile(r"cocotb\.regression\s+(\S+)\s+(passed|failed|skipped|xfailed)\b(.*)")
+
+
 def parse_results(path):
     """Map of test name to (status, message) from a cocotb results.xml."""
     outcome = {}
@@ -305,87 +405,271 @@ def parse_results(path):
     return outcome
 
 
-def run_suite(spec, timeout_s):
-    build_dir = Path(spec["build_dir"])
-    build_dir.mkdir(parents=True, exist_ok=True)
-    spec_path = build_dir / "suite.json"
-    spec_path.write_text(json.dumps(spec, indent=2))
-    log_path = build_dir / "run.log"
-    start = time.monotonic()
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(
-            [sys.executable, str(Path(__file__).resolve()), "--worker", str(spec_path)],
-            cwd=ROOT, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
-        )
-        try:
-            code = process.wait(timeout=timeout_s)
-            problem = None if code == 0 else f"exit status {code}"
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            problem = f"wall-clock time-out after {timeout_s} s"
-    elapsed = time.monotonic() - start
+def parse_log(path, module):
+    """Results logged so far and the test still running, from a cocotb sim log."""
+    outcome = {}
+    running = None
+    if not path.exists():
+        return outcome, running
+    prefix = module + "."
+    with open(path, errors="replace") as log:
+        for line in log:
+            line = ANSI.sub("", line)
+            start = LOG_START.search(line)
+            if start:
+                running = start.group(1).removeprefix(prefix)
+                continue
+            result = LOG_RESULT.search(line)
+            if result and result.group(1).startswith(prefix):
+                name = result.group(1)[len(prefix):]
+                status = {"passed": "pass", "xfailed": "pass", "skipped": "skip"}.get(result.group(2), "fail")
+                outcome[name] = (status, result.group(3).lstrip(": ").strip() if status == "fail" else "")
+                if name == running:
+                    running = None
+    return outcome, running
 
-    results = build_dir / "results.xml"
+
+def run_process(command, log_path, timeout_s, env=None):
+    """Run one worker in its own session: problem, timed out, wall and CPU seconds."""
+    start = time.monotonic()
+    problem = None
+    timed_out = False
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True, env=env)
+        # wait4 gives the CPU time of the worker and everything it waited for
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - start > timeout_s and not timed_out:
+                timed_out = True
+                problem = f"killed at its {timeout_s} s wall-clock limit"
+                os.killpg(process.pid, signal.SIGTERM)
+                killed_at = time.monotonic()
+            if timed_out and time.monotonic() - killed_at > KILL_GRACE_S:
+                os.killpg(process.pid, signal.SIGKILL)
+            time.sleep(0.5)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    if not timed_out and process.returncode:
+        problem = f"exit status {process.returncode}"
+    return problem, timed_out, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+
+def build_model(model, jobserver):
+    build_dir = Path(model["build_dir"])
+    build_dir.mkdir(parents=True, exist_ok=True)
+    spec_path = build_dir / "model.json"
+    spec_path.write_text(json.dumps(model, indent=2))
+    command = [sys.executable, str(Path(__file__).resolve()), "--build-worker", str(spec_path)]
+    problem, _, elapsed, cpu = run_process(command, build_dir / "run.log", BUILD_TIMEOUT_S,
+                                           jobserver.environment())
+    if problem is None and not (build_dir / model["toplevel"]).exists():
+        problem = "no model binary"
+    if problem:
+        problem = f"build failed ({problem}), see {build_dir / 'build.log'}"
+    return problem, elapsed, cpu
+
+
+def run_suite(spec):
+    """One suite's test process: {test: (status, message)}, wall and CPU seconds, kind."""
+    run_dir = Path(spec["run_dir"])
+    run_dir.mkdir(parents=True, exist_ok=True)
+    spec_path = run_dir / "suite.json"
+    spec_path.write_text(json.dumps(spec, indent=2))
+    log_path = run_dir / "run.log"
+    command = [sys.executable, str(Path(__file__).resolve()), "--worker", str(spec_path)]
+    problem, timed_out, elapsed, cpu = run_process(command, log_path, spec["timeout_s"])
+
+    results = run_dir / "results.xml"
+    if timed_out:
+        return timeout_report(spec, problem), elapsed, cpu, "timeout"
+
     kind = "test"
+    reason = None
+    outcome = {}
     if not results.exists():
-        built = (build_dir / spec["toplevel"]).exists()
-        reason = problem or "no results.xml"
-        if problem and "time-out" in problem:
-            kind = "timeout"
-        elif not built:
-            kind = "build"
-            reason = f"build failed ({reason}), see {build_dir / 'build.log'}"
-        else:
-            kind = "crash"
-            reason = f"no results ({reason}), see {log_path}"
-        outcome = {}
+        kind = "crash"
+        reason = f"no results ({problem or 'no results.xml'}), see {log_path}"
     else:
         try:
             outcome = parse_results(results)
-            reason = None
         except ElementTree.ParseError as error:
-            outcome = {}
             kind = "crash"
             reason = f"results.xml unreadable: {error}"
-    if problem and "time-out" in problem:
-        kind = "timeout"
     if problem and reason is None:
         reason = f"{problem}, see {log_path}"
 
-    # Every selected test must have a passing result of its own
+    # Every selected test must have a result of its own
     report = {}
     for test in spec["tests"]:
-        if test in outcome:
-            status, message = outcome[test]
-            if status == "pass" and problem and "time-out" in problem:
-                status, message = "fail", problem
-            report[test] = (status, message)
-        else:
-            report[test] = ("fail", reason or "no result in results.xml")
+        report[test] = outcome.get(test, ("fail", reason or "no result in results.xml"))
     for test, result in outcome.items():
-        if test not in report:
-            report[test] = result
-    if not report:
-        report["<build>"] = ("fail", reason or "no test ran")
-    elif problem and all(status != "fail" for status, _ in report.values()):
+        report.setdefault(test, result)
+    if problem and all(status != "fail" for status, _ in report.values()):
         report["<exit>"] = ("fail", f"{problem}, see {log_path}")
-    return spec["name"], report, elapsed, kind
+    return report, elapsed, cpu, kind
 
 
-def default_jobs():
-    cores = os.cpu_count() or 1
+def timeout_report(spec, problem):
+    """Tests that finished before the kill keep their own result."""
+    logged, running = parse_log(Path(spec["run_dir"]) / "sim.log", spec["module"])
+    report = {}
+    for test in spec["tests"]:
+        if test in logged:
+            status, message = logged[test]
+            if status == "fail":
+                message = f"{message or 'failed'}, before the suite time-out"
+            report[test] = (status, message)
+        elif test == running:
+            report[test] = ("timeout", f"running when the suite was {problem}")
+        else:
+            report[test] = ("notrun", f"not started, the suite was {problem} during {running or 'start-up'}")
+    return report
+
+
+# ----------------------------------------------------------------------------
+# Scheduling
+# ----------------------------------------------------------------------------
+class Jobserver:
+    """GNU make jobserver shared by every model build of the run."""
+
+    def __init__(self, folder, tokens):
+        self.path = None
+        self.tokens = tokens
+        if tokens < 1:
+            return
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / "jobserver.fifo"
+        self.path.unlink(missing_ok=True)
+        os.mkfifo(self.path)
+        # Held open read-write, so the tokens survive between builds
+        self.handle = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
+        os.write(self.handle, b"+" * tokens)
+
+    def environment(self):
+        env = dict(os.environ)
+        if self.path is None:
+            env["MAKEFLAGS"] = "-j1"
+        else:
+            env["MAKEFLAGS"] = f"-j{self.tokens + 1} --jobserver-auth=fifo:{self.path}"
+        return env
+
+    def close(self):
+        if self.path is not None:
+            os.close(self.handle)
+            self.path.unlink(missing_ok=True)
+
+
+def available_cores():
     try:
-        with open("/proc/meminfo") as meminfo:
-            for line in meminfo:
-                if line.startswith("MemAvailable:"):
-                    available_gb = int(line.split()[1]) / (1024 * 1024)
-                    return max(1, min(cores, int(available_gb // MEMORY_PER_SUITE_GB)))
-    except OSError:
+        cores = len(os.sched_getaffinity(0))
+    except AttributeError:
+        cores = os.cpu_count() or 1
+    try:
+        quota, period = Path("/sys/fs/cgroup/cpu.max").read_text().split()
+        if quota != "max":
+            cores = min(cores, max(1, int(int(quota) / int(period))))
+    except (OSError, ValueError):
         pass
     return cores
 
 
+def available_memory_gb():
+    available = None
+    try:
+        with open("/proc/meminfo") as meminfo:
+            for line in meminfo:
+                if line.startswith("MemAvailable:"):
+                    available = int(line.split()[1]) / (1024 * 1024)
+    except OSError:
+        pass
+    try:
+        limit = Path("/sys/fs/cgroup/memory.max").read_text().strip()
+        used = int(Path("/sys/fs/cgroup/memory.current").read_text())
+        if limit != "max":
+            free = (int(limit) - used) / (1 << 30)
+            available = free if available is None else min(available, free)
+    except (OSError, ValueError):
+        pass
+    return available
+
+
+def default_jobs(cores):
+    memory = available_memory_gb()
+    if memory is None:
+        return cores
+    return max(1, min(cores, int(memory // MEMORY_PER_JOB_GB)))
+
+
+class Scheduler:
+    """Builds and suite runs on a fixed number of workers, longest first.
+
+    A suite becomes ready when its model is built. The ready task with the
+    longest limit goes first, so the long top-level suites start early.
+    """
+
+    def __init__(self, workers, models, runs, jobserver, on_result):
+        self.workers = workers
+        self.jobserver = jobserver
+        self.on_result = on_result
+        self.condition = threading.Condition()
+        self.ready = []
+        self.pending = 0
+        self.count = 0
+        self.waiting = {}
+        for spec in runs:
+            self.waiting.setdefault(spec["model_dir"], []).append(spec)
+        for model in models:
+            suites = self.waiting.get(model["build_dir"], [])
+            priority = max((spec["timeout_s"] for spec in suites), default=0) + BUILD_TIMEOUT_S
+            self._push(priority, ("build", model))
+        self.pending = len(models) + len(runs)
+
+    def _push(self, priority, task):
+        self.count += 1
+        heapq.heappush(self.ready, (-priority, self.count, task))
+
+    def run(self):
+        threads = [threading.Thread(target=self._work, daemon=True) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+    def _work(self):
+        while True:
+            with self.condition:
+                while not self.ready and self.pending:
+                    self.condition.wait()
+                if not self.pending:
+                    self.condition.notify_all()
+                    return
+                _, _, (kind, item) = heapq.heappop(self.ready)
+            if kind == "build":
+                problem, elapsed, cpu = build_model(item, self.jobserver)
+                suites = self.waiting.get(item["build_dir"], [])
+                self.on_result("build", item, (problem, elapsed, cpu, suites))
+                with self.condition:
+                    self.pending -= 1
+                    for spec in suites:
+                        if problem:
+                            report = {test: ("fail", problem) for test in spec["tests"]}
+                            self.on_result("run", spec, (report, 0.0, 0.0, "build"))
+                            self.pending -= 1
+                        else:
+                            self._push(spec["timeout_s"], ("run", spec))
+                    self.condition.notify_all()
+            else:
+                self.on_result("run", item, run_suite(item))
+                with self.condition:
+                    self.pending -= 1
+                    self.condition.notify_all()
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Build and run the cocotb suites.")
     parser.add_argument("--suite", action="append", default=[],
@@ -393,19 +677,27 @@ def main():
     parser.add_argument("--test", action="append", default=[],
                         help="test name or glob, repeatable")
     parser.add_argument("-j", "--jobs", type=int, default=0,
-                        help="suites run at once (default: cores, memory permitting)")
+                        help="builds and suites run at once (default: cores, memory permitting)")
     parser.add_argument("--list", action="store_true", help="list suites and tests")
     parser.add_argument("--rtl-root", help="folder used in place of rtl/")
     parser.add_argument("--build-root", default=str(DEFAULT_BUILD_ROOT),
-                        help="folder that holds one build folder per suite")
+                        help="folder that holds the models and one run folder per suite")
     parser.add_argument("--make-jobs", type=int, default=0,
-                        help="C++ compile jobs per suite (default: cores shared by the suites)")
+                        help="C++ compile jobs shared by all builds (default: cores)")
     parser.add_argument("--json", help="also write the results to this file")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
+    parser.add_argument("--build-worker", help=argparse.SUPPRESS)
+    parser.add_argument("--runtime", nargs=2, help=argparse.SUPPRESS)
     args = parser.parse_args()
 
+    if args.runtime:
+        runtime(*args.runtime)
+        return 0
     if args.worker:
         run_worker(args.worker)
+        return 0
+    if args.build_worker:
+        build_worker(args.build_worker)
         return 0
 
     suites, broken = discover()
@@ -437,33 +729,47 @@ def main():
 
     known = read_known_failures()
     rtl_root = str(Path(args.rtl_root).resolve()) if args.rtl_root else None
-    jobs = args.jobs if args.jobs > 0 else default_jobs()
-    jobs = min(jobs, len(selected))
-    make_jobs = args.make_jobs or max(1, (os.cpu_count() or 1) // jobs)
+    build_root = Path(args.build_root).resolve()
+    cores = available_cores()
+    jobs = args.jobs if args.jobs > 0 else default_jobs(cores)
 
-    specs = []
+    models = {}
+    runs = []
     for suite, tests in selected:
-        spec = build_spec(suite, tests, Path(args.build_root).resolve(), rtl_root, make_jobs)
-        specs.append((spec, int(suite.get("timeout_s", DEFAULT_TIMEOUT_S))))
+        model = model_spec(suite, build_root, rtl_root)
+        models.setdefault(model["build_dir"], model)
+        runs.append(run_spec(suite, tests, model, build_root))
+    jobs = min(jobs, len(runs) + len(models))
+    print(f"{len(runs)} suites on {len(models)} models, {jobs} at once on {cores} cores", flush=True)
 
-    counts = {"pass": 0, "fail": 0, "skip": 0, "xfail": 0, "xpass": 0}
+    counts = {"pass": 0, "fail": 0, "skip": 0, "xfail": 0, "xpass": 0, "timeout": 0, "notrun": 0}
+    passed_before_timeout = 0
     records = []
+    timings = []
+    lock = threading.Lock()
+
     for module, error in broken:
         counts["fail"] += 1
         records.append({"suite": module, "test": "<import>", "status": "fail",
                         "message": error, "kind": "crash"})
-        print(f"FAIL   {module}::<import>  ({error})", flush=True)
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        # With a cold compiler cache, one suite goes first to fill it
-        futures = [pool.submit(run_suite, *specs[0])]
-        if shutil.which("ccache") and len(specs) > 1:
-            futures[0].result()
-        futures += [pool.submit(run_suite, spec, timeout) for spec, timeout in specs[1:]]
-        for future in futures:
-            name, report, elapsed, kind = future.result()
+        print(f"FAIL     {module}::<import>  ({error})", flush=True)
+
+    def on_result(kind, item, result):
+        nonlocal passed_before_timeout
+        with lock:
+            if kind == "build":
+                problem, elapsed, cpu, suites = result
+                names = ", ".join(spec["name"] for spec in suites)
+                state = f"failed ({problem})" if problem else "built"
+                print(f"         model {Path(item['build_dir']).name} {state} in {elapsed:.0f} s "
+                      f"({cpu:.0f} s CPU) for {names}", flush=True)
+                timings.append(("model " + Path(item["build_dir"]).name, elapsed, BUILD_TIMEOUT_S))
+                return
+            report, elapsed, cpu, kind_of = result
+            name = item["name"]
             for test, (status, message) in report.items():
-                records.append({"suite": name, "test": test, "status": status,
-                                "message": message, "kind": kind if status == "fail" else ""})
+                records.append({"suite": name, "test": test, "status": status, "message": message,
+                                "kind": kind_of if status not in ("pass", "skip") else ""})
                 key = f"{name}::{test}"
                 if key in known:
                     if status == "fail":
@@ -471,24 +777,46 @@ def main():
                     elif status == "pass":
                         status, message = "xpass", "listed in known_failures.txt"
                 counts[status] += 1
-                line = f"{status.upper():5}  {key}"
+                if status == "pass" and kind_of == "timeout":
+                    passed_before_timeout += 1
+                line = f"{status.upper():8} {key}"
                 if message:
                     line += f"  ({message})"
                 print(line, flush=True)
-            print(f"       {name} took {elapsed:.0f} s", flush=True)
+            if kind_of != "build":
+                share = elapsed / item["timeout_s"]
+                note = "  NEAR LIMIT" if share > 0.5 else ""
+                print(f"         {name} took {elapsed:.0f} s of its {item['timeout_s']} s limit "
+                      f"({cpu:.0f} s CPU){note}", flush=True)
+                timings.append((name, elapsed, item["timeout_s"]))
+
+    tokens = (args.make_jobs or cores) - 1
+    jobserver = Jobserver(build_root, tokens)
+    start = time.monotonic()
+    try:
+        Scheduler(jobs, list(models.values()), runs, jobserver, on_result).run()
+    finally:
+        jobserver.close()
+    total = time.monotonic() - start
 
     if args.json:
         Path(args.json).write_text(json.dumps(records, indent=2))
 
+    near = [(name, elapsed, limit) for name, elapsed, limit in timings if elapsed > limit / 2]
+    for name, elapsed, limit in near:
+        print(f"warning: {name} took {elapsed:.0f} s, more than half of its {limit} s limit")
     if counts["xfail"] or counts["xpass"]:
         print(f"known failures: {counts['xfail']} xfail, {counts['xpass']} xpass")
     closing = f"{counts['pass']} passed, {counts['fail']} failed"
+    if counts["timeout"] or counts["notrun"] or passed_before_timeout:
+        closing += (f", {counts['timeout']} timed out, {counts['notrun']} not run "
+                    f"({passed_before_timeout} of the passes were in suites that timed out)")
     if counts["skip"]:
         closing += f", {counts['skip']} skipped"
-    print(closing)
+    print(f"{closing} in {total:.0f} s")
 
-    ran = counts["pass"] + counts["fail"] + counts["xfail"] + counts["xpass"]
-    if counts["fail"] or ran == 0:
+    ran = counts["pass"] + counts["fail"] + counts["xfail"] + counts["xpass"] + counts["timeout"]
+    if counts["fail"] or counts["timeout"] or counts["notrun"] or ran == 0:
         return 1
     return 0
 

@@ -7,6 +7,7 @@ import math
 import os
 import sys
 import warnings
+import zlib
 from pathlib import Path
 
 import cocotb
@@ -27,9 +28,10 @@ from hx_regs import (  # noqa: E402
     RUN_STOPPED,
 )
 
-# The large build simulates about a thousand cycles a second, so its tests
-# are split over five suites that run side by side. The cover points need
-# every test in one process, so they are checked on the small build only.
+# Every large-build test runs in its own process on one shared model, so the
+# runner can spread them over the cores. The tests of one share run on that
+# share's seed. The cover points need every test in one process, so they are
+# checked on the small build only.
 LARGE_SHARES = [
     ["test_model_selfcheck", "test_random_initial_state", "test_random_g1_n0",
      "test_random_g2_n1", "test_random_g3_n2"],
@@ -40,14 +42,17 @@ LARGE_SHARES = [
     ["test_saturation", "test_target1_throughput", "test_target2_traffic"],
     ["test_write_responses_held"],
 ]
+TIMEOUT_S = 1800
 
 SUITES = [
-    {"name": f"top_large_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
-     "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"], "tests": tests}
-    for share, tests in zip("abcde", LARGE_SHARES)
+    {"name": f"top_large_{test[len('test_'):]}", "toplevel": "hx_xeng",
+     "filelists": ["rtl/hx_xeng_large.f"], "checkers": True, "timeout_s": TIMEOUT_S,
+     "units": ["hx_xeng"], "tests": [test],
+     "seed": zlib.crc32(f"top_large_{share}".encode()) & 0x7FFF_FFFF}
+    for share, tests in zip("abcde", LARGE_SHARES) for test in tests
 ] + [
     {"name": "top_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
-     "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"]},
+     "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"]},
 ]
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
