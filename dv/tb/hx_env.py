@@ -76,38 +76,46 @@ class HxEnv:
     async def _tick(self):
         dut = self.dut
         edge = RisingEdge(dut.clk)
+        source = self.source
+        # Raw reads, because a Logic object per signal and cycle costs more
+        # than the rest of this loop. Verilator has no X or Z to lose.
+        tready = dut.s_axis_tready._handle.get_signal_val_long
+        rready = dut.m_axi_rready._handle.get_signal_val_long
+        bready = dut.m_axi_bready._handle.get_signal_val_long
+        irq = dut.irq._handle.get_signal_val_long
         while True:
             await edge
             self.cycle += 1
+            cycle = self.cycle
             if self.reset_request is not None:
                 self._apply_reset(self.reset_request)
             in_reset = self.in_reset()
-            ready = int(dut.s_axis_tready.value)
-            self.source.step(self.cycle, in_reset, ready)
+            ready = tready()
+            source.step(cycle, in_reset, ready)
 
             if in_reset:
-                if self.reset_low and self.cycle > self.reset_low_since + 1:
+                if self.reset_low and cycle > self.reset_low_since + 1:
                     for name in QUIET_IN_RESET:
                         if int(getattr(dut, name).value):
-                            self._error(f"{name} high in reset at cycle {self.cycle}")
+                            self._error(f"{name} high in reset at cycle {cycle}")
                 if not self.reset_low and self.release_edge is not None:
                     self.tready_edges.append(ready)
-                    if ready and self.cycle <= self.release_edge + SYNC_EDGES:
-                        self._error(f"s_axis_tready high {self.cycle - self.release_edge} edges after reset release")
+                    if ready and cycle <= self.release_edge + SYNC_EDGES:
+                        self._error(f"s_axis_tready high {cycle - self.release_edge} edges after reset release")
             else:
                 if not ready:
                     self.tready_low += 1
-                if not int(dut.m_axi_rready.value) or not int(dut.m_axi_bready.value):
-                    self._error(f"m_axi rready or bready low at cycle {self.cycle}")
-                if int(dut.irq.value):
+                if not rready() or not bready():
+                    self._error(f"m_axi rready or bready low at cycle {cycle}")
+                if irq():
                     self.irq_high_cycles += 1
 
-            if not self.cycle % PAUSE_STRIDE:
+            if not cycle % PAUSE_STRIDE:
                 self.memory.draw()
                 self.sink.draw()
 
-            if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
-                raise WatchdogExpired(f"watchdog: cycle {self.cycle} reached")
+            if self.watchdog_limit is not None and cycle > self.watchdog_limit:
+                raise WatchdogExpired(f"watchdog: cycle {cycle} reached")
 
     def _error(self, text):
         if len(self.errors) < 50:

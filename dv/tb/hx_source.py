@@ -18,6 +18,10 @@ class PacketSource:
     def __init__(self, dut, env):
         self.dut = dut
         self.env = env
+        self.tdata = dut.s_axis_tdata
+        self.tkeep = dut.s_axis_tkeep
+        self.tlast = dut.s_axis_tlast
+        self.tvalid = dut.s_axis_tvalid
         self.queue = deque()
         self.current = None
         self.index = 0
@@ -27,10 +31,10 @@ class PacketSource:
         self.idle()
 
     def idle(self):
-        self.dut.s_axis_tvalid.value = 0
-        self.dut.s_axis_tlast.value = 0
-        self.dut.s_axis_tkeep.value = 0
-        self.dut.s_axis_tdata.value = 0
+        self.tvalid.value = 0
+        self.tlast.value = 0
+        self.tkeep.value = 0
+        self.tdata.value = 0
 
     def send(self, packet, not_before=0):
         """Queue an hx_model InPacket; its start and end are filled when it is sent."""
@@ -76,13 +80,13 @@ class PacketSource:
             self.index = 0
         if self.current is not None:
             data, keep, last = self.current[1][self.index]
-            self.dut.s_axis_tdata.value = data
-            self.dut.s_axis_tkeep.value = keep
-            self.dut.s_axis_tlast.value = last
-            self.dut.s_axis_tvalid.value = 1
+            self.tdata.value = data
+            self.tkeep.value = keep
+            self.tlast.value = last
+            self.tvalid.value = 1
             self.dut_valid = True
         elif self.dut_valid:
-            self.dut.s_axis_tvalid.value = 0
+            self.tvalid.value = 0
             self.dut_valid = False
 
     dut_valid = False
