@@ -16,7 +16,7 @@ finding, and each finding is covered by a test or a run. Where the covering
 feature is not built yet, the table says which feature it waits for, and the
 known-issues list carries the same line. Tests are named as
 ``suite::test``. A star stands for both builds: ``top_*`` is ``top_small``
-and the ``top_large_a`` to ``top_large_d`` suite that holds the test.
+and the large-build suite of the test, ``top_large_<test>``.
 
 2 First Review
 ==============

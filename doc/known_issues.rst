@@ -51,7 +51,23 @@ The features below are not in this release.
 2 Failing Tests
 ===============
 
-No test in ``dv/known_failures.txt`` fails at present.
+The failing tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``hx_compute_large``, all eight tests
+     - The run stops at the first clock edge (1 ns) on
+       ``assert_quiet_in_reset`` of ``hx_compute_checker``
+       (``rst |=> !rd_valid``). Verilator keeps the previous ``rst`` of the
+       property in a register that ``--x-initial unique`` starts at a random
+       value, so the property can fire before any reset has been seen. The
+       outcome depends on the random start values, which differ between
+       model builds. The property needs the ``reset_seen`` guard of the
+       properties next to it.
 
 3 Missed or Unmeasured Figures
 ==============================

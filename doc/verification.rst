@@ -13,13 +13,14 @@ The top-level tests drive ``hx_xeng`` through its four ports only, and every
 expected value comes from a Python transaction model written from the
 Interface Specification. The testbench is cocotb 2.1 with cocotbext-axi, built
 with Verilator through ``dv/run_tests.py`` (``make test``). Both builds run the
-same tests, as the suites ``top_small`` and ``top_large_a`` to ``top_large_e``
-of ``dv/tests/test_top.py``. The large build simulates about a thousand cycles
-a second, so its tests are split over five suites that run side by side, and
-the cover points, which need every test in one process, are checked on the
-small build. Flops start random (Verilator ``--x-initial unique``)
-and the memory model is filled with random bytes before every test, so the
-first reset of a run leaves genuinely random state behind it.
+same tests of ``dv/tests/test_top.py``. The small build runs them all in one
+suite, ``top_small``. Each test of the large build is a suite of its own,
+``top_large_<test>`` without the ``test_`` prefix, and these suites share one
+Verilator model and run side by side. The cover points need every test in
+one process, so they are checked on the small build. Flops start random
+(Verilator ``--x-initial unique``) and the memory model is filled with
+random bytes before every test, so the first reset of a run leaves genuinely
+random state behind it.
 
 The components are listed below.
 
@@ -240,4 +241,4 @@ build, ``test_write_responses_held`` ran out of its stop limit, because with
 every write response held for more than a frame period the accumulator
 works through only as many bursts per hold as it keeps in flight, and two
 large-build frames then take about half a million cycles. The test now has
-its own suite (``top_large_e``, 460 s) and limits that fit this.
+its own suite (``top_large_write_responses_held``) and limits that fit this.

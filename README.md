@@ -59,7 +59,7 @@ coverage target.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Engine busy at full rate, large build | 75.0% within 3 points | 75.00% on each engine | `make test` (`top_large_d::test_target1_throughput`) |
+| Engine busy at full rate, large build | 75.0% within 3 points | 75.00% on each engine | `make test` (`top_large_target1_throughput`) |
 | Engine busy at full rate, small build | 83.3% within 3 points | 83.33% | `make test` (`top_small::test_target1_throughput`) |
 | Input backpressure, dropped or late frames over 8 frames | none | none | `make test` (`top_*::test_target1_throughput`) |
 | Memory traffic per cell, channel and frame | 8 bytes read, 8 written | exact | `make test` (`top_*::test_target2_traffic`) |
