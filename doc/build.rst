@@ -121,10 +121,10 @@ memory is available per worker. The cores are those the process may run on
 under ``taskset`` or in a small container sizes itself. A suite's run starts
 as soon as its model is built, and the ready task with the longest limit
 goes first. The C++ compilers of all builds take their jobs from one make
-jobserver with a token per core. The Verilator runtime objects, which are
-the same for every model, are compiled once and kept in
-``build/verilator_runtime/``. The later builds, including those of the
-mutant runs, copy them in.
+jobserver, so that all builds together run about one compiler per core. The
+Verilator runtime objects, which are the same for every model, are compiled
+once and kept in ``build/verilator_runtime/``. The later builds, including
+those of the mutant runs, copy them in.
 
 4.3 Results
 -----------
@@ -137,13 +137,14 @@ suite that fails to build, crashes or leaves no ``results.xml`` fails every
 selected test. A test module that cannot be imported fails as
 ``<module>::<import>``. A run in which no test ran fails.
 
-The limit ``timeout_s`` applies to a suite's run, not to its build. A suite
-killed at its limit keeps the result of every test that had finished, read
-from the cocotb log because ``results.xml`` is written only at the end. The
-test that was running is reported as ``TIMEOUT`` and the tests after it as
-``NOTRUN``, and both fail the run. The closing line counts the passes that
-came from suites that timed out. A suite that takes more than half of its
-limit is flagged ``NEAR LIMIT`` and listed in a warning at the end.
+The limit ``timeout_s`` applies to a suite's run, not to its build, and a
+model build has a limit of 2,400 s. A suite killed at its limit keeps the
+result of every test that had finished, read from the cocotb log because
+``results.xml`` is written only at the end. The test that was running is
+reported as ``TIMEOUT`` and the tests after it as ``NOTRUN``, and both fail
+the run. The closing line counts the passes that came from suites that timed
+out. A suite that takes more than half of its limit is flagged
+``NEAR LIMIT`` and listed in a warning at the end.
 
 A test listed in ``dv/known_failures.txt`` as ``suite::test  reason`` is
 reported as ``XFAIL`` with its reason when it fails and does not fail the

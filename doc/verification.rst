@@ -220,7 +220,7 @@ run times are wall-clock times of that run.
 Figure                                       Large           Small
 ===========================================  ==============  ==============
 Tests passed                                 20 of 20        21 of 21
-Slowest suite run time                       1,332 s         540 s
+Slowest suite run time                       242 s           544 s
 Engine busy, target 1 (computed load)        75.00% on each  83.33% (83.3%)
                                              engine (75.0%)
 RMW reads, region 0, target 2 (bytes)        884,736         245,760

@@ -91,3 +91,32 @@ The test command, which `.ci/run` calls after installing its tools, is:
 ```
 make ci
 ```
+
+`make test` builds each distinct Verilator model once and runs every suite
+in its own process from it, as many at a time as the cores and memory allow
+(Build and Test, section 4.2). Each large-build top-level test is a suite of
+its own on one shared model.
+
+## CI time
+
+CI has a limit of 120 minutes, and `.ci/run` must finish within 60 minutes
+on 2 cores. `make lint`, `make test` and `make elab` together aim at ten
+minutes on 8 cores. The runs below were measured on the project's shared
+8-core, 24 GB machine while other simulation and synthesis jobs ran on it
+(load average 15 to 70), so their wall-clock times are pessimistic. The CPU
+time is the sum over every process of the run.
+
+| Run | Make target | Cores | Wall-clock | CPU | Result |
+|---|---|---|---|---|---|
+| Previous runner (one build per suite, five large-build suites) | `make test` | 8 | 36.7 min | not recorded | 141 passed, 58 failed: the five large-build suites, `top_small`, `hx_compute_large` and `hx_output_large` reached their limits |
+| Shared builds, one suite per large-build test | `make test` | 8 | 16.8 min | 49.4 min | 191 passed, 8 known failures (`hx_compute_large`), no suite above half its limit |
+| Lint and elaboration | `make lint`, `make elab` | 8 | 0.5 and 1.2 min | 0.5 and 1.1 min | passed |
+| Clean clone, empty `HOME`, `taskset -c 0,1` | `.ci/run` (`make ci`) | 2 | 60.1 min | 79.3 min | passed (`make test` 33.2 min, 191 passed, 8 known failures) |
+
+The 2-core run got 132% of its two cores, because the shared machine was
+loaded for its first half, and it missed the 60-minute limit by a few
+seconds. Its CPU time alone would need about 40 minutes on two free cores.
+The 8-core `make test` run, with lint and elaboration, misses the ten-minute
+aim. Its longest path is the large-build model (273 s of CPU time) followed
+by its longest test, and `top_small`, which runs its 21 tests in one process
+because the cover points need them all.
