@@ -14,8 +14,8 @@ revision, by readers who had only the requirements and the plan. They worked
 concrete cases through it and reported only faults they could show with a
 failing case. The plan was fixed for each finding, and each finding is covered
 by a test or a run. Tests are named as ``suite::test``. A star stands for both
-builds: ``top_*`` is ``top_small`` and the ``top_large_a`` to ``top_large_e``
-suite that holds the test.
+builds: ``top_*`` is ``top_small`` and the large-build suite of the test,
+``top_large_<test>``.
 
 2 First Review
 ==============
