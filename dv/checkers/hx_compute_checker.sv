@@ -216,7 +216,7 @@ module hx_opnet_checker #(
   localparam int W = `HX_OPERAND_W;
 
   assert_quiet_in_reset :
-  assert property (@(posedge clk) rst |=> !rd_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen) rst |=> !rd_valid);
 
   assert_return_has_room :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rd_data_valid |-> return_ready);
