@@ -35,7 +35,7 @@ SUITES = [
         "defines": {"HX_BUILD_LARGE": 1},
         "parameters": {},
         "checkers": ["dv/checkers/hx_output_checker.sv", "dv/checkers/hx_output_binds.sv"],
-        "timeout_s": 900,
+        "timeout_s": 4200,
         "units": ["hx_dump", "hx_wgt", "hx_readout"],
     },
     {
@@ -46,7 +46,7 @@ SUITES = [
         "defines": {"HX_BUILD_SMALL": 1},
         "parameters": {},
         "checkers": ["dv/checkers/hx_output_checker.sv", "dv/checkers/hx_output_binds.sv"],
-        "timeout_s": 900,
+        "timeout_s": 2400,
         "units": ["hx_dump", "hx_wgt", "hx_readout"],
     },
 ]

@@ -43,6 +43,9 @@ LARGE_SHARES = [
     ["test_write_responses_held"],
 ]
 TIMEOUT_S = 1800
+# top_small runs all its tests in one process for the cover points, and took
+# 1,237 s on the loaded shared machine
+SMALL_TIMEOUT_S = 3000
 
 SUITES = [
     {"name": f"top_large_{test[len('test_'):]}", "toplevel": "hx_xeng",
@@ -52,7 +55,7 @@ SUITES = [
     for share, tests in zip("abcde", LARGE_SHARES) for test in tests
 ] + [
     {"name": "top_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
-     "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"]},
+     "checkers": True, "timeout_s": SMALL_TIMEOUT_S, "units": ["hx_xeng"]},
 ]
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
