@@ -205,23 +205,64 @@ Column      Content
 
 ``dv/mutants/draw.py`` draws the rows. It shuffles the candidate lines of
 each unit with ``shuf``, whose random source is derived from
-``dv/mutants/seed.txt``, takes three rows per unit with half of all rows on
-control lines, and gives each line the first matching operator of
-``dv/mutants/operators.txt``. A line is control when it holds an ``if``,
+``dv/mutants/seed.txt``, takes three rows per unit, of which two and one
+are on control lines in alternate units, and gives each line the first
+matching operator of ``dv/mutants/operators.txt``. A line is control when it holds an ``if``,
 ``case`` or ``?`` condition or assigns a valid, ready, enable, counter,
 pointer or state signal, and data otherwise. A later draw keeps every row
-and only adds rows for units below their share.
+and only adds rows for units below their share. A line is taken when a row
+names it or holds its old text, so a row whose line has moved is not drawn
+twice.
+
+After an RTL edit a row follows its line. Where the statement survives with
+new text, the row's old and new text are rewritten so that the same operator
+is applied at the same place, and a note in the table names the row. A row
+whose line is removed leaves the table, and the next draw adds a row for its
+unit.
 
 ``make mutants`` runs ``dv/mutants/run.py`` for the units listed in
 ``dv/mutants/enabled.txt``. It first runs every named test on the unchanged
 RTL and stops unless all pass. Each row is then applied to
-``build/mutants/<id>/rtl`` after checking that the old text is on its line,
-and its test is run against that copy. A row is killed when the test fails,
+``build/mutants/<id>/rtl`` and its test is run against that copy. The fault
+replaces the row's line when that line still holds the old text. Otherwise
+the old text must be found on exactly one line of the file, which is then
+used and printed with the result so that the table can be brought up to
+date. A row whose old text is found nowhere (``line gone``) or on several
+lines (``ambiguous``) fails the run. A row is killed when the test fails,
 including by an assertion or by the testbench's cycle watchdog. A build
 error, a simulation crash without results or a wall-clock time-out is not a
 kill and fails the run. A surviving row fails the run unless its status
 records an equivalence proof (eqy or mcy) or a waiver. At most two rows may
-be waived, each with a reason.
+be waived, each with a reason. A row marked ``active`` may carry a note after
+a colon, and it must still be killed.
+
+``dv/mutants/eqy/prove.py`` proves the rows marked equivalent. It applies
+each row to ``build/mutants/eqy/<id>/rtl`` and runs every
+``dv/mutants/eqy/<id>_*.eqy`` with eqy, and a row passes only when every
+file ends in ``PASS``.
+
+6.1 Results
+-----------
+
+The table holds 33 rows over eleven units (hx_ingest, hx_ftbuf, hx_opnet,
+hx_tile, hx_tsched, hx_lta, hx_wgt, hx_dump, hx_readout, hx_csr and
+hx_tpg), of which 17 are on control lines. Every unit is enabled. The
+outcome of ``make mutants`` on the RTL with the revised compute, output and
+test pattern units is given in the following table.
+
+=========================  =====  ==========================================
+Outcome                    Rows   Rows by id
+=========================  =====  ==========================================
+killed                     29     every row not listed below
+survived, waived           2      m07, m26
+survived, eqy not current  2      m15, m18
+=========================  =====  ==========================================
+
+The run took 42 minutes of wall time with four rows at once on eight cores
+that other jobs were also using. The eqy proofs of m15 and m18 passed on
+the earlier RTL, but their reruns on the revised RTL did not finish, so
+both rows are marked ``active`` and fail ``make mutants`` until
+``prove.py`` passes again.
 
 7 Protocol Models and Formal
 ============================
@@ -299,19 +340,30 @@ The layout figures time them in full.
 The settings of ``syn/config.mk`` that differ from the flow defaults are
 listed below.
 
-========================  =================================  ==============================
-Setting                   Value                              Reason
-========================  =================================  ==============================
-``SYNTH_HDL_FRONTEND``    ``slang``                          Verilog-2005 through slang
-``SYNTH_ARGS``            ``-noabc``                         gates mapped once by the flow
-``ADDER_MAP_FILE``        empty                              no adder cell mapping
-``CORNER``, ``CORNERS``   ``WC``, ``WC BC``                  setup at slow, hold at both
-``VERILOG_DEFINES``       ``HX_ASAP7``, ``HX_USE_MACROS``    ICG cell, SRAM macros
-``ADDITIONAL_LEFS/LIBS``  six ``fakeram7`` macros            sizes of ``hx_ram_macro``
-``MACRO_PLACE_HALO``      2 2                                platform macros
-``GDS_ALLOW_EMPTY``       ``fake.*``                         macros have no layout
-``HOLD_SLACK_MARGIN``     30 ps                              see below
-========================  =================================  ==============================
+========================  =====================================  ==============================
+Setting                   Value                                  Reason
+========================  =====================================  ==============================
+``SYNTH_HDL_FRONTEND``    ``slang`` for ``hx_lta``               Verilog-2005 through slang
+``SYNTH_HDL_FRONTEND``    empty for ``hx_tile`` and ``hx_xeng``  cell module mapped once
+``SYNTH_HIERARCHICAL``    1 for ``hx_tile`` and ``hx_xeng``      cell module mapped once
+``SYNTH_ARGS``            ``-noabc``                             gates mapped once by the flow
+``ADDER_MAP_FILE``        empty                                  no adder cell mapping
+``CORNER``, ``CORNERS``   ``WC``, ``WC BC``                      setup at slow, hold at both
+``VERILOG_DEFINES``       ``HX_ASAP7``, ``HX_USE_MACROS``        ICG cell, SRAM macros
+``ADDITIONAL_LEFS/LIBS``  ``fakeram7`` and ``fakeregfile``       sizes of ``hx_ram_macro``
+``MACRO_PLACE_HALO``      2 2                                    platform macros
+``GDS_ALLOW_EMPTY``       ``fake.*``                             macros have no layout
+``HOLD_SLACK_MARGIN``     30 ps                                  see below
+========================  =====================================  ==============================
+
+``hx_tile`` and ``hx_xeng`` are read with the Yosys Verilog frontend and
+synthesized hierarchically, with ``hx_tile_cell`` kept as a module by its
+``keep_hierarchy`` attribute. slang elaborates with ``--keep-hierarchy`` and
+gives every instance a module of its own, so abc would map each of the 256
+cells of a tile (1,024 in the large build) separately. A flat synthesis of
+the tile at ``DIM`` = 16 through slang did not finish abc within 50 minutes.
+The Yosys frontend maps the cell module once, and the other modules above
+the platform keep size are kept as well. ``hx_lta`` is still read by slang.
 
 Hold is repaired with 30 ps to spare. Without the margin, the first
 ``hx_tile`` layout met hold after global routing but missed it by 11.3 ps at
@@ -341,55 +393,86 @@ wires. Hold before clock tree synthesis is printed but not judged.
 8.5 Results
 -----------
 
-The figures measured in this release are given in the following table. Slack is the
-worst at the corner, in picoseconds, and each row names the target that
-produced it. The ``hx_xeng`` and ``hx_lta`` rows were taken with
-``SYNTH_MOCK_LARGE_MEMORIES=1``, which cuts every inferred array above
-4,096 bits to one row, so they leave out the arrays listed in 8.6.
+The figures measured in this release are given in the following table.
+Slack is the worst at the corner, in picoseconds, and each row names the
+target that produced it. No array was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
 
-==========================================  ========  ==========  ========  ========  ========  ========  =====  ======
-Target                                      Cells     Area (um²)  WC setup  WC hold   BC setup  BC hold   DRC    Result
-==========================================  ========  ==========  ========  ========  ========  ========  =====  ======
-``make pnr DESIGN=hx_tile``                 35,029    4,414.1     193.6     82.2      519.0     20.2      0      pass
-``make pnr DESIGN=hx_tile``, no margin      31,478    4,155.3     251.0     37.4      545.1     -11.3     0      fail
-``make synth BUILDS=small`` (mocked)        607,874   355,144.7   -4,161.6  n/j       -573.6    n/j       n/a    fail
-``make synth UNIT=hx_lta`` (mocked)         71,554    10,507.3    537.3     n/j       664.9     n/j       n/a    pass
-==========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+=========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+Target                                     Cells     Area (um²)  WC setup  WC hold   BC setup  BC hold   DRC    Result
+=========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+``make pnr DESIGN=hx_tile``                35,029    4,414.1     193.6     82.2      519.0     20.2      0      pass
+``make pnr DESIGN=hx_tile``, no margin     31,478    4,155.3     251.0     37.4      545.1     -11.3     0      fail
+``make synth BUILDS=small``                763,937   396,641.3   657.8     n/j       1,046.7   n/j       n/a    pass
+``make synth BUILDS=large``                not run
+=========================================  ========  ==========  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
 judged. The second row is the same layout before ``HOLD_SLACK_MARGIN`` was
-set. The layout area is standard-cell area, and the synthesis area includes
-the SRAM macros (406 in the small build). Both layout runs routed every net.
+set. Both layout rows were taken before ``hx_tile_cell`` registered its own
+first flag and shift, and the layout was not repeated afterwards. The layout
+area is standard-cell area, and the synthesis area includes the macros.
+Every ``hx_xeng`` build holds its tiles at ``DIM`` = 16. The small build row
+was taken with ``READOUT_BEATS`` = 80 in ``hx_lta``, before the read data
+buffer partition was changed to 208 readout beats, and was not repeated.
+OpenSTA ``check_setup`` on that netlist reported no unclocked register pin
+and no unconstrained endpoint, so the gated stage clocks of the tiles are
+timed.
 
-8.6 Open Findings
------------------
+The macros of the small build are given in the following table.
 
-The following findings stand against the RTL and are not yet fixed.
+======================  =====  =========================================
+Macro                   Count  Unit
+======================  =====  =========================================
+``fakeram7_256x256``    52     ``hx_ftbuf`` slots (48), ``hx_readout``
+                               data buffer (4)
+``fakeram7_2048x39``    32     ``hx_wgt`` regions
+``fakeram7_256x34``     96     ``hx_wgt`` regions
+``fakeram7_256x32``     2      ``hx_dump`` counts
+``fakeregfile_128x64``  16     ``hx_lta`` datapath
+``fakeregfile_64x64``   8      ``hx_lta`` pack buffers
+Total                   206
+======================  =====  =========================================
 
-* ``hx_wgt`` drives the address of each region RAM (176 ``fakeram7_256x34``
-  macros per region in the small build) from one gate. After synthesis the
-  worst WC path runs from ``wgt.read_clear_reg`` through 507 ps of address
-  logic to ``addr_in[0]`` of every macro of ``g_region[1]``, at -4,161.6 ps
-  before buffering, and all 3,168 failing endpoints at WC are ``hx_wgt``
-  macro pins. A buffer tree over that many macros leaves little of the
-  period, so the address and enables should be registered and copied next
-  to each group of macros.
-* ``hx_lta`` holds its read-data buffer (``u_datapath.u_rdb``, 192 x 512
-  bits) and each pack buffer (``u_pack.u_cb``, 64 x 512 bits) in
-  ``hx_lta_ram``, a two-port flop array that bypasses ``hx_ram_sp``. Both are
-  above 4,096 bits, so ``make synth`` and ``make synth UNIT=hx_lta`` stop at
-  the flow memory check. Even with the arrays cut, ``hx_lta`` is 71,554
-  cells, above the size for a whole-unit layout.
-* ``m_drain_valid`` and ``shadow_free`` of ``hx_tile`` are gated by ``rst``
-  without a register. The worst setup path of the tile layout runs from
-  port ``rst`` through the reset buffer tree to ``m_drain_valid``. It meets
-  timing at ``DIM`` = 4, but the tree grows with the 16 times larger flop
-  count at full size.
+The ten worst setup path groups of the small build at WC are given in the
+following table. A group holds the paths between one start register (or
+port) and one end register, with bit and array indices merged. The groups
+are formed by ``syn/report.py`` from the 2,000 worst endpoints.
+
+=====  ========================  ==================================  ==========  =====
+Rank   Start                     End                                 Slack (ps)  Paths
+=====  ========================  ==================================  ==========  =====
+1      ``m_axi_arready``         ``readout.burst_addr_reg``          657.8       8
+2      ``tpg.wait_reg``          ``tpg.lanes_reg``                   727.4       512
+3      ``tpg.wait_reg``          ``tpg.t_reg``                       730.0       32
+4      ``tpg.wait_reg``          ``tpg.out_data_reg``                732.6       512
+5      ``tpg.wait_reg``          ``tpg.out_valid_reg``               737.8       1
+6      ``tpg.wait_reg``          ``tpg.group_reg``                   742.9       9
+7      ``tpg.wait_reg``          ``tpg.ant_reg``                     745.8       5
+8      ``tpg.wait_reg``          ``tpg.in_packet_reg``               755.1       1
+9      ``tpg.wait_reg``          ``tpg.last_beat_reg``               759.2       1
+10     ``tpg.wait_reg``          ``tpg.out_header_reg``              761.8       1
+=====  ========================  ==================================  ==========  =====
+
+8.6 Timing Fixes and Findings
+-----------------------------
+
+Synthesis is timed with ideal clocks, no wires and no buffering, so a net
+with a large fanout is slow in these figures. ``hx_tile`` at ``DIM`` = 16
+failed by 591.2 ps at WC when one combine-stage flop drove the accumulator
+select of all 256 cells (1,792 gate inputs). Each cell now registers the
+first flag in its combine stage and the shift in its multiply stage, so
+the tile flops drive only cell flop inputs. The cell latency and the tile
+port timing are unchanged.
+
+Note that Yosys merges flops with the same inputs (``opt_merge``), so copies
+of a register written in the RTL to split a fanout are merged back into one
+flop. A copy survives only inside a module kept with ``keep_hierarchy``, as
+the per-cell registers of ``hx_tile_cell`` do.
 
 8.7 Not Run
 -----------
 
 The following checks were not run in this release and count as not passed:
-``make synth`` of the large build, a layout of ``hx_lta``, and the
-gate-level netlist test (one top-level test on the synthesized netlist, and
+``make synth BUILDS=large``, ``make synth UNIT=hx_lta`` on the present
+``hx_lta``, a layout of ``hx_lta``, and the gate-level netlist test (one top-level test on the synthesized netlist, and
 a reset from X in Icarus with every control output known).

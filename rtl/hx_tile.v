@@ -125,14 +125,14 @@ module hx_tile #(
   // --------------------------------------------------------------------------
   // Multiply stage control
   // --------------------------------------------------------------------------
-  reg                   multiply_first_reg;
-  reg                   multiply_last_reg;
-  reg [`HX_SHIFT_W-1:0] multiply_shift_reg;
-  reg [      TAG_W-1:0] multiply_tag_reg;
+  // Every cell registers the shift and the first flag itself in the next
+  // stage, so these flops drive only flop inputs of the cells.
+  reg             multiply_first_reg;
+  reg             multiply_last_reg;
+  reg [TAG_W-1:0] multiply_tag_reg;
 
   always @(posedge multiply_clk) begin
-    multiply_shift_reg <= operand_shift_reg;
-    multiply_tag_reg   <= operand_tag_reg;
+    multiply_tag_reg <= operand_tag_reg;
   end
 
   always @(posedge multiply_clk) begin
@@ -148,7 +148,6 @@ module hx_tile #(
   // --------------------------------------------------------------------------
   // Combine stage control
   // --------------------------------------------------------------------------
-  reg             combine_first_reg;
   reg             combine_last_reg;
   reg [TAG_W-1:0] combine_tag_reg;
 
@@ -158,11 +157,9 @@ module hx_tile #(
 
   always @(posedge combine_clk) begin
     if (rst) begin
-      combine_first_reg <= 1'b0;
-      combine_last_reg  <= 1'b0;
+      combine_last_reg <= 1'b0;
     end else begin
-      combine_first_reg <= multiply_first_reg;
-      combine_last_reg  <= multiply_last_reg;
+      combine_last_reg <= multiply_last_reg;
     end
   end
 
@@ -193,8 +190,8 @@ module hx_tile #(
             .row_im        (row_im_reg[r*`HX_OPERAND_W+:`HX_OPERAND_W]),
             .col_re        (col_re_reg[c*`HX_OPERAND_W+:`HX_OPERAND_W]),
             .col_im        (col_im_reg[c*`HX_OPERAND_W+:`HX_OPERAND_W]),
-            .multiply_shift(multiply_shift_reg),
-            .combine_first (combine_first_reg),
+            .operand_shift (operand_shift_reg),
+            .multiply_first(multiply_first_reg),
             .sum_re        (sum_re[(r*DIM+c)*ACC_W+:ACC_W]),
             .sum_im        (sum_im[(r*DIM+c)*ACC_W+:ACC_W])
         );

@@ -4,6 +4,9 @@
 `include "hx_defs.vh"
 `default_nettype none
 
+// Kept as its own module in synthesis, so that abc maps the cell once and not
+// once per instance.
+(* keep_hierarchy *)
 module hx_tile_cell #(
     parameter ACC_W = `HX_ACC_W
 ) (
@@ -18,8 +21,8 @@ module hx_tile_cell #(
     input  wire [`HX_OPERAND_W-1:0] row_im,
     input  wire [`HX_OPERAND_W-1:0] col_re,
     input  wire [`HX_OPERAND_W-1:0] col_im,
-    input  wire [  `HX_SHIFT_W-1:0] multiply_shift,
-    input  wire                     combine_first,
+    input  wire [  `HX_SHIFT_W-1:0] operand_shift,
+    input  wire                     multiply_first,
     output wire [        ACC_W-1:0] sum_re,
     output wire [        ACC_W-1:0] sum_im
 );
@@ -66,17 +69,19 @@ module hx_tile_cell #(
   // --------------------------------------------------------------------------
   // Multiply stage
   // --------------------------------------------------------------------------
-  reg signed [PRODUCT_W-1:0] re_re_reg;
-  reg signed [PRODUCT_W-1:0] im_im_reg;
-  reg signed [PRODUCT_W-1:0] im_re_reg;
-  reg signed [PRODUCT_W-1:0] re_im_reg;
-  reg                        multiply_valid_reg;
+  reg signed [  PRODUCT_W-1:0] re_re_reg;
+  reg signed [  PRODUCT_W-1:0] im_im_reg;
+  reg signed [  PRODUCT_W-1:0] im_re_reg;
+  reg signed [  PRODUCT_W-1:0] re_im_reg;
+  reg                          multiply_valid_reg;
+  reg        [`HX_SHIFT_W-1:0] multiply_shift_reg;
 
   always @(posedge multiply_clk) begin
-    re_re_reg <= row_re_reg * col_re_reg;
-    im_im_reg <= row_im_reg * col_im_reg;
-    im_re_reg <= row_im_reg * col_re_reg;
-    re_im_reg <= row_re_reg * col_im_reg;
+    re_re_reg          <= row_re_reg * col_re_reg;
+    im_im_reg          <= row_im_reg * col_im_reg;
+    im_re_reg          <= row_im_reg * col_re_reg;
+    re_im_reg          <= row_re_reg * col_im_reg;
+    multiply_shift_reg <= operand_shift;
   end
 
   always @(posedge multiply_clk) begin
@@ -98,7 +103,7 @@ module hx_tile_cell #(
   reg signed  [TERM_W-1:0] shifted_im;
 
   always @(*) begin
-    case (multiply_shift)
+    case (multiply_shift_reg)
       `HX_SHIFT_4: begin
         shifted_re = wide_re <<< `HX_NIBBLE_W;
         shifted_im = wide_im <<< `HX_NIBBLE_W;
@@ -116,6 +121,7 @@ module hx_tile_cell #(
 
   reg signed [TERM_W-1:0] term_re_reg;
   reg signed [TERM_W-1:0] term_im_reg;
+  reg                     combine_first_reg;
 
   always @(posedge combine_clk) begin
     if (multiply_valid_reg) begin
@@ -127,17 +133,27 @@ module hx_tile_cell #(
     end
   end
 
+  always @(posedge combine_clk) begin
+    if (rst) begin
+      combine_first_reg <= 1'b0;
+    end else begin
+      combine_first_reg <= multiply_first;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Accumulate stage
   // --------------------------------------------------------------------------
   // The first sample of a unit reloads the accumulator, and the sum feeds the
-  // shadow bank directly so the last sample needs no extra cycle.
+  // shadow bank directly so the last sample needs no extra cycle. The first
+  // flag and the shift are registered in every cell, because one flop driving
+  // the accumulator select of all cells misses the clock.
   reg signed  [ACC_W-1:0] acc_re_reg;
   reg signed  [ACC_W-1:0] acc_im_reg;
   wire signed [ACC_W-1:0] term_re = {{(ACC_W - TERM_W) {term_re_reg[TERM_W-1]}}, term_re_reg};
   wire signed [ACC_W-1:0] term_im = {{(ACC_W - TERM_W) {term_im_reg[TERM_W-1]}}, term_im_reg};
-  wire signed [ACC_W-1:0] base_re = combine_first ? {ACC_W{1'b0}} : acc_re_reg;
-  wire signed [ACC_W-1:0] base_im = combine_first ? {ACC_W{1'b0}} : acc_im_reg;
+  wire signed [ACC_W-1:0] base_re = combine_first_reg ? {ACC_W{1'b0}} : acc_re_reg;
+  wire signed [ACC_W-1:0] base_im = combine_first_reg ? {ACC_W{1'b0}} : acc_im_reg;
 
   assign sum_re = base_re + term_re;
   assign sum_im = base_im + term_im;

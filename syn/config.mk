@@ -60,6 +60,15 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# The tile and the whole block are read with the Yosys Verilog frontend and
+# synthesized hierarchically. slang uniquifies every instance, so each of the
+# 1,024 cells of the large build would be mapped by abc on its own, while
+# hx_tile_cell (kept by its RTL attribute) is mapped here once.
+ifneq ($(filter hx_tile hx_xeng,$(DESIGN)),)
+export SYNTH_HDL_FRONTEND =
+export SYNTH_HIERARCHICAL = 1
+endif
+
 # ----------------------------------------------------------------------------
 # SRAM macros
 # ----------------------------------------------------------------------------

@@ -10,6 +10,8 @@ from pathlib import Path
 USAGE = "usage: report.py script STAGE | report.py summary STAGE WORK_HOME NAME"
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
+PATH_COUNT = 2000
+GROUP_COUNT = 10
 
 # ----------------------------------------------------------------------------
 # Corner report script
@@ -60,12 +62,16 @@ foreach corner {{{corners}}} {{
     -digits 1 >> $report_file
   report_checks -path_delay min -scenes $corner -digits 1 >> $report_file
 }}
+report_checks -path_delay max -scenes {{{setup_corner}}} -group_path_count {path_count} \\
+  -endpoint_path_count 1 -format summary -digits 1 > $::env(REPORTS_DIR)/{stage}_paths.rpt
 """
 
 
 def corner_script(stage):
     head = {"synth": SYNTH_SCRIPT, "finish": FINISH_SCRIPT}[stage]
-    return head + REPORT_SCRIPT.format(stage=stage, corners=" ".join(CORNERS))
+    return head + REPORT_SCRIPT.format(
+        stage=stage, corners=" ".join(CORNERS), setup_corner=CORNERS[0], path_count=PATH_COUNT
+    )
 
 
 # ----------------------------------------------------------------------------
@@ -95,14 +101,21 @@ def metric(metrics, key, path):
 
 
 def synth_stat(path):
+    """Cell count, area and macros of the whole design.
+
+    A hierarchical run lists each kept module and then the totals under
+    "design hierarchy", so only that last section is read.
+    """
     text = read_text(path)
+    text = text.split("=== design hierarchy ===")[-1]
     cells = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.MULTILINE)
     area = re.search(r"Chip area for (?:module|top module) '\\?\S+': ([\d.]+)", text)
     if not cells or not area:
         raise ReportError(f"{path}: no cell count or chip area")
     macros = {}
-    for name, count in re.findall(r"^\s*(\d+)\s+\S+\s+(fakeram7_\w+)\s*$", text, re.MULTILINE):
-        macros[count] = int(name)
+    pattern = r"^\s*(\d+)\s+\S+\s+(fake(?:ram7|regfile)_\w+)\s*$"
+    for count, macro in re.findall(pattern, text, re.MULTILINE):
+        macros[macro] = int(count)
     return int(cells.group(1)), float(area.group(1)), macros
 
 
@@ -147,6 +160,34 @@ def worst_paths(path):
     return paths
 
 
+def path_group(pin):
+    """Register or port name of a path pin, without bit and instance indices."""
+    name = re.sub(r"/[^/]+$", "", pin) if "/" in pin else pin
+    name = re.sub(r"\$_\w+$", "", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
+
+
+def worst_groups(path):
+    """Worst slack per start and end group in the setup path summary."""
+    groups = {}
+    for line in read_text(path).splitlines():
+        fields = line.split()
+        if not fields or fields[0] in ("Startpoint", "Endpoint") or set(fields[0]) == {"-"}:
+            continue
+        if len(fields) != 5:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        try:
+            slack = float(fields[4])
+        except ValueError as error:
+            raise ReportError(f"{path}: unparsed line '{line}'") from error
+        key = (path_group(fields[0]), path_group(fields[2]))
+        worst, count = groups.get(key, (slack, 0))
+        groups[key] = (min(worst, slack), count + 1)
+    if not groups:
+        raise ReportError(f"{path}: no paths")
+    return sorted(groups.items(), key=lambda item: item[1][0])[:GROUP_COUNT]
+
+
 # ----------------------------------------------------------------------------
 # Summaries
 # ----------------------------------------------------------------------------
@@ -175,6 +216,10 @@ def summary_synth(reports, logs, name):
     # but does not fail the run.
     failed = print_timing(reports / "synth_corners.rpt", judge_hold=False)
     print("  hold slack before clock tree synthesis is not judged")
+    print(f"  worst setup path groups at {CORNERS[0]} ({PATH_COUNT} worst endpoints)")
+    print(f"  {'slack (ps)':>12}{'paths':>7}  start -> end")
+    for (start, end), (slack, count) in worst_groups(reports / "synth_paths.rpt"):
+        print(f"  {slack:>12.1f}{count:>7}  {start} -> {end}")
     return failed
 
 
