@@ -34,7 +34,7 @@ endef
 # CI
 # ----------------------------------------------------------------------------
 ci:
-	@for target in lint test elab mutants; do \
+	@for target in lint test elab formal mutants; do \
 	  echo "==== make $$target"; \
 	  $(MAKE) --no-print-directory $$target || { echo "==== make $$target failed"; exit 1; }; \
 	done
@@ -161,7 +161,7 @@ synth:
 	@$(PYTHON) syn/report.py script synth > $(SYN_DIR)/synth_corners.tcl
 	@for target in $(if $(UNIT),$(UNIT):$(firstword $(BUILDS)),$(addprefix hx_xeng:,$(BUILDS))); do \
 	  design=$${target%:*}; build=$${target#*:}; \
-	  case $$design in hx_xeng) name=$${design}_$$build ;; *) name=$$design ;; esac; \
+	  case $$design in hx_xeng) name=$${design}_$$build ;; hx_tile) name=hx_tile_dim$(TILE_DIM) ;; *) name=$$design ;; esac; \
 	  echo "synth: $$name"; \
 	  log=$(SYN_DIR)/$$name.log; \
 	  { $(ORFS) DESIGN=$$design BUILD=$$build synth && \
