@@ -209,7 +209,7 @@ buffer space. An RMW read reserves 8 beats of the RMW ring at issue (3.3), and
 a beat is released when the add path reads it. A readout request is granted
 only when ``s_rd_len`` + 1 beats of the readout ring are unreserved, and a beat
 is released when it is read out of the ring. A readout request longer than the
-ring (80 beats) is never granted. hx_readout issues 8-beat bursts.
+ring (208 beats) is never granted. hx_readout issues 8-beat bursts.
 
 The RDB has one read port. The add path takes it for the select of an RMW beat,
 and the readout ring takes it whenever the ring holds a beat. When both want it
@@ -344,13 +344,16 @@ RDB RMW ring           176 beats          Reserved from issue to the select stag
                                           cycles or 139 beats at 0.5 beats per cycle. 176 beats cover
                                           read latency up to about 350 cycles, and at least 144 beats
                                           are in flight
-RDB readout ring       80 beats           Reserved from grant to the read out of the ring: AR
-                       (10 bursts)        register 1, read latency 256, R register 1, RDB write 1,
-                                          port wait up to 2, about 261 cycles or 66 beats at 0.25
-                                          beats per cycle (interval n = 0). 80 beats allow 0.3 beats
-                                          per cycle at that latency
-RDB                    256 beats, 1R1W    Both rings, 0.75 beats per cycle over about 270 cycles is
-                                          about 205 beats
+RDB readout ring       208 beats          Reserved from grant to the read out of the ring: AR
+                       (26 bursts)        register 1, read latency 256, R register 1, RDB write 1,
+                                          port wait up to 2, about 261 cycles. At interval n = 0 the
+                                          large build reads a whole region (4,608 beats) per frame
+                                          period of 12,288 cycles, 0.375 beats per cycle or about 98
+                                          beats in flight. An 80-beat ring allowed only 0.3 beats
+                                          per cycle and failed target 1 at n = 0 in the large build
+                                          (busy 62.7%). 208 beats fill the third row of macros
+RDB                    384 beats, 1R1W    Both rings. 0.375 beats per cycle each way over about
+                                          270 cycles needs about 205 beats
 Tracker                32 entries         An entry lives about 290 cycles without write latency, or
                                           18 bursts. 32 entries leave about 200 cycles for the write
                                           response
@@ -380,14 +383,14 @@ Yosys after ``hierarchy`` and ``flatten`` of hx_lta with ``HX_USE_MACROS``.
 Array                  Macro                      Large       Small
 =====================  =========================  ==========  ==========
 CB partition           ``fakeregfile_64x64``      4 x 8       1 x 8
-RDB (2 rows)           ``fakeregfile_128x64``     16          16
-Total                                             48          24
+RDB (3 rows)           ``fakeregfile_128x64``     24          24
+Total                                             56          32
 =====================  =========================  ==========  ==========
 
 The flop arrays that remain are all below 4,096 bits: the issue queue
 (``NUM_ENG`` x 8 descriptors of 48 bits, 1,536 bits in the large build), the
 tracker (32 addresses of 23 bits and 32 descriptors of 17 bits), the W FIFO
-(4 x 513 bits) and the readout ring's RLAST flags (80 bits).
+(4 x 513 bits) and the readout ring's RLAST flags (208 bits).
 
 5 Pipeline Stages
 =================
@@ -790,7 +793,7 @@ test_sustained_throughput                Read latency fixed at 256 cycles, RMW t
 =======================================  ==============================================================
 
 The testbench also fails when more RMW read beats are outstanding than the RMW
-ring holds (176) or more readout beats than the readout ring holds (80).
+ring holds (176) or more readout beats than the readout ring holds (208).
 
 The deliberate test bugs below were applied to copies of the RTL under a
 temporary folder, never to the repository, and run against the named tests of
@@ -803,8 +806,9 @@ ready_in_burst        ``ready_next`` without the open-burst term          Missed
                                                                           test_room_ready_random, see below
 ready_drop_full       Ready falls after the last lane of a beat while     test_reserve_every_position (ready low for a
                       the partition is full                               reserved cell) and ``a_covered_ready``
-readout_no_reserve    Readout grant without readout ring room             test_sustained_throughput (more than 80
-                                                                          readout beats outstanding) and
+readout_no_reserve    Readout grant without readout ring room             test_sustained_throughput (more readout beats
+                                                                          outstanding than the ring held, run with
+                                                                          the earlier 80-beat ring) and
                                                                           ``a_readout_reserved``
 port_conflict         Add path selects while the readout ring reads       ``a_port_shared`` in test_sustained_throughput
                                                                           and test_dt7_readout_interleave

@@ -82,7 +82,7 @@ module hx_lta #(
   localparam CB_SLOTS = 8;
   localparam TRACK_ENTRIES = 32;
   localparam RMW_BEATS = 176;
-  localparam READOUT_BEATS = 80;
+  localparam READOUT_BEATS = 208;
   localparam WFIFO_DEPTH = 4;
 
   localparam BURST_W = `HX_AXI_ADDR_W - $clog2(`HX_RMW_BURST_BEATS * `HX_BEAT_BYTES);

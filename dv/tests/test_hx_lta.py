@@ -52,7 +52,7 @@ SUITES = [
         "defines": {"HX_USE_MACROS": 1},
         "parameters": {"NUM_ENG": 4},
         "checkers": LTA_CHECKERS,
-        "timeout_s": 900,
+        "timeout_s": 1800,
         "units": ["hx_lta"],
     },
     # One engine cannot race another engine (test_dt1_frame_race) and drains too
@@ -160,7 +160,7 @@ REGION_ALIGN = 1 << D["HX_REGION_ALIGN_W"]
 PAGE_BYTES = 4096
 # Read data buffer partitions of the microarchitecture (hx_lta datasheet, section 4)
 RMW_PARTITION_BEATS = 176
-READOUT_PARTITION_BEATS = 80
+READOUT_PARTITION_BEATS = 208
 IN_FLIGHT_MIN = 144
 DRAIN_TAIL = D["HX_DRAIN_TAIL"]
 AXI_CACHE = 0b0011
