@@ -163,6 +163,7 @@ class HxEnv:
     async def reset(self, low_cycles=8, wait_sweep=True):
         await self.assert_reset()
         await self.cycles(low_cycles)
+        self.regs.drop_stale_responses()
         await self.release_reset()
         await self.cycles(SYNC_EDGES + 1)
         if wait_sweep:
