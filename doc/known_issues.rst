@@ -22,52 +22,20 @@ The features below are not in this release.
 
    * - Feature
      - State and reason
-   * - 8-bit samples
-     - The tile engine computes the four 8-bit passes (unit tests pass), but
-       ingest writes only 4-bit payloads, the two-slot frame layout is not
-       specified, and hx_tsched and hx_opnet issue one pass per sample. A
-       START with WIDTH 1 is refused with CONFIG_ERROR.
-   * - Commit at integration boundaries
-     - COMMIT while running has no effect and ``STATUS.COMMIT_PENDING`` reads
-       zero. hx_ingest has no port for a pending configuration. The shadow
-       registers take effect at the next START. Design review finding 6 and
-       second-review case 2 wait for this.
-   * - hx_tpg test-pattern sources
-     - Not written. Because this unit does not run at the top level, CI still
-       runs lint, test, elab and mutants only, without coverage and formal.
    * - Coverage target
-     - No ``make coverage`` target. The 90% line and branch figure is not
-       measured.
-   * - Target 3 (parallel-hand clock enables and operand toggles)
-     - Parallel-hand mode runs end to end and is bit-exact at the top level,
-       and the tile unit tests count zero operand toggles on cells with a
-       flagged lane, but the enable fraction and toggle count at the top
-       level in parallel-hand mode at full rate are not measured.
-   * - Release layout and synthesis
-     - ``make pnr DESIGN=hx_tile`` passes at ``DIM`` = 4. ``make synth``
-       fails on both builds (section 3), no layout of hx_lta was run, and the
-       gate-level top-level test and the Icarus reset from X were not run.
+     - No ``make coverage`` target. The 90% line and branch figure and the
+       test plan's cover points under coverage are not measured, so CI runs
+       lint, test, elab, formal and mutants without coverage.
+   * - Release layout and gate-level checks
+     - ``make pnr DESIGN=hx_tile`` passed at ``DIM`` = 4 before this
+       release's cell change and synthesis settings, and was not rerun. No
+       layout of hx_lta was run. The gate-level top-level test and the
+       Icarus reset from X were not run.
 
 2 Failing Tests
 ===============
 
-The failing tests are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - Reason
-   * - ``hx_compute_large``, all eight tests
-     - The run stops at the first clock edge (1 ns) on
-       ``assert_quiet_in_reset`` of ``hx_compute_checker``
-       (``rst |=> !rd_valid``). Verilator keeps the previous ``rst`` of the
-       property in a register that ``--x-initial unique`` starts at a random
-       value, so the property can fire before any reset has been seen. The
-       outcome depends on the random start values, which differ between
-       model builds. The property needs the ``reset_seen`` guard of the
-       properties next to it.
+No test in ``dv/known_failures.txt`` fails at present.
 
 3 Missed or Unmeasured Figures
 ==============================
@@ -78,33 +46,39 @@ The failing tests are listed below.
 
    * - Figure
      - State
-   * - CI time
-     - The requirements aim at ten minutes. ``.ci/run`` on a clean clone
-       with an empty compiler cache took about 36 minutes on this 8-core
-       machine, mostly in the five top-level large-build suites (17 to 22
-       minutes each, side by side), which simulate about a thousand cycles
-       a second.
-   * - Synthesis of the small build at 480 MHz
-     - ``make synth BUILDS=small`` stops because the hx_lta buffers are flop
-       arrays above the flow's 4,096-bit limit. With those arrays cut to one
-       row, setup fails by 4,161.6 ps at the slow corner on the hx_wgt
-       macro address and enables, which one gate drives into 176 macros. The
-       address and enables must be registered and replicated next to each
-       group of macros.
-   * - Weight storage size
-     - Weights per baseline and per group take 176 macros of 256x34 per
-       region in the small build and about 11.9 Mbit in the large build.
-       The storage needs an architecture review.
-   * - Formal proofs of hx_lta
+   * - Large build synthesis
+     - ``make synth BUILDS=large`` did not finish within the session on the
+       shared machine (the small build's Yosys step alone took 35 minutes
+       there), so the large build's worst setup slack, cell count and macro
+       count are not measured, and no path of the large build has been
+       fixed. The small build meets 480 MHz at the slow corner
+       (``make synth BUILDS=small``, WC setup +657.8 ps).
+   * - Small build synthesis after the last hx_lta change
+     - The small build figures were taken with the 80-beat readout ring of
+       hx_lta. The 208-beat ring (one more row of register-file macros) was
+       not synthesized.
+   * - CI time on two cores
+     - ``.ci/run`` restricted to two cores took 60.1 minutes before this
+       release's new tests, 3 s over the 60-minute limit. The new top-level
+       suites (8-bit samples, commits, test patterns, flow and target 3 on
+       both builds) add about 73 minutes of CPU time, so a two-core run now
+       needs well over 60 minutes. ``make test`` on 8 cores took 53.7
+       minutes of wall-clock time and 173 minutes of CPU time on the loaded
+       shared machine, which also misses the ten-minute aim.
+   * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). An unbounded attempt did not
        finish.
+   * - Protocol model of the drain credits
+     - The drain reservation between hx_tsched and hx_lta was not
+       model-checked, because rumur is not installed on the project's
+       machine. The Murphi models in ``dv/protocol`` predate it.
 
 4 Weaknesses Found
 ==================
 
-The weaknesses below were found by the designers or by reasoning, and have
-no failing test.
+The weaknesses below were found by the designers, by the verifiers or by
+reasoning, and have no failing test.
 
 .. list-table::
    :header-rows: 1
@@ -112,27 +86,55 @@ no failing test.
 
    * - Area
      - Weakness
-   * - Freeze path
-     - The stall decision in hx_tsched depends combinationally on every
-       engine's ``shadow_free``, which depends on the accumulator's drain
-       ready, and fans out to about 3,000 flop enables and 33 clock-gate
-       enables. It has not been timed.
-   * - hx_lta buffers
-     - The contribution and read-data buffers use a one-write one-read RAM
-       wrapper (``hx_lta_ram``) that is a flop model and is not mapped to the
-       platform's register-file macros.
-   * - hx_wgt selects
-     - The 48 pair-mask selects of 64:1 and the 512:1 saturation-flag select
-       in hx_dump are the likeliest long paths of the output path and have
-       not been timed.
-   * - hx_tile reset gating
-     - ``m_drain_valid`` and ``shadow_free`` are gated by reset without a
-       register. This meets timing at ``DIM`` = 4, but the reset tree grows
-       about sixteen times at full size.
-   * - Mutant rows on moved lines
-     - ``dv/mutants/run.py`` reports a row whose old text has moved to
-       another line as gone. A later RTL edit above a drawn line needs the
-       row's line number brought along by hand, as was done for m27.
+   * - Head hold at full rate
+     - With a 24-cell tail and a drain at exactly one cell per cycle, the
+       head holds about 2 cycles per 4-bit unit (0.8%). Target 1 still
+       measures 75.00% and 83.33% busy.
+   * - Untimed front-end paths in the large build
+     - The ``flow`` term of hx_opnet (one AND-OR from the drain flag flops
+       to about 33 front-end clock gates), the 2,048-bit signal vector with
+       its 8-bit unpack, the hx_ingest decision stage (commit resolution, a
+       32-bit compare of t with t_c, the choice of configuration and the
+       reject chain) and the second free-slot pick are timed only in the
+       small build.
+   * - Drain tail in the reduced tile
+     - ``hx_tile_fast`` (``DIM`` = 4) cannot exercise ``drain_tail``, because
+       a 16-cell tile is always within the 24-cell tail.
+   * - Readout latency
+     - Readout data now passes through its ring in hx_lta, which adds about
+       3 cycles of latency to ``m_rd``.
+   * - Credit test bug not caught
+     - The deliberate test bug that drops the open-burst term of hx_lta's
+       ready was not caught, because for the covered cells it behaves like
+       the design (doc/hx_lta.rst).
+   * - Commit time of older frames
+     - hx_ingest keeps only the newest commit time. A packet older than the
+       commit before it is checked against the wrong configuration. Such a
+       packet is always late, so only its reject reason can differ. The
+       model has the same limit.
+   * - Tokens of an earlier run
+     - If tokens of a previous run are still queued after a start, their
+       leaving sets ``ACTIVE_CONFIG`` to their configuration. The commit
+       countdown is immune to them.
+   * - Weight storage boundaries
+     - The boundary between two 2048x39 macros of the large build's weight
+       storage (group 69) is not tested.
+   * - Pattern source timing rules
+     - No top-level test reaches the rule that a pattern frame longer than
+       its period starts straight after the previous one (the model
+       self-check covers it). The first pattern frame's cycle is taken from
+       the START write response, so a start delay wrong by a few cycles
+       would not be caught.
+   * - 8-bit saturation
+     - The 8-bit saturation test checks the exact negative limit only. The
+       positive limit word is pushed over by the third frame, so an
+       off-by-one there would go unseen.
+   * - Power-on state in simulation
+     - Before the first clock edge the synchronous-reset flops hold random
+       values, so ``s_axil_bvalid`` can be high at that edge. The register
+       master of the testbench drops such beats, and the reset checker
+       starts at the second edge. A hardware port held quiet from power-on
+       would need its valids gated by the reset.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.

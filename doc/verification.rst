@@ -191,25 +191,57 @@ its comparison, and ``test_cover_points`` fails if any was missed. They are:
 * a held token and a dropped frame (from the counters),
 * reset in traffic, reset in readout, write responses held.
 
-5 Not Tested
+5 Tests of This Release's Features
+==================================
+
+The top-level tests of 8-bit samples, commits, the test-pattern source and
+the head-only flow control are in their own modules and suites. Each module
+has a small-build suite that runs all its tests and large-build suites that
+share them out. Their expected values come from the model (with
+``dv/model/hx_tpg_model.py`` for the pattern packets) and NumPy. The modules
+are listed below.
+
+======================  =====================================  ==================================================
+Module                  Suites                                 Checks
+======================  =====================================  ==================================================
+``test_top_width.py``   ``width_small``, ``width_large_a``     8-bit samples in both modes with -128 in both
+                        to ``_c``                              components, the accumulator worst case, target 1
+                                                               at 49,152 cycles per frame, target 2, and 8-bit
+                                                               saturation at interval 10
+``test_top_commit.py``  ``commit_small_a``, ``_b``,            Mode, interval, group count, enable and width
+                        ``commit_large_a`` to ``_e``           commits under traffic, the epoch case with t_c =
+                                                               2^n, a commit held at the region handover, stop
+                                                               and restart, a stuck counter after a start, the
+                                                               output held past the slot count, and the
+                                                               COMMIT_PENDING, COMMIT_REFUSED and interrupt rules
+``test_top_tpg.py``     ``top_tpg_small``,                     Both patterns and widths bit-exact, the rotation
+                        ``top_tpg_large_a`` and ``_b``         rule checked from the output alone, antenna
+                                                               enables, external packets discarded and counted,
+                                                               reset in a pattern run
+``test_top_flow.py``    ``top_flow_small``,                    Target 3 in parallel hand with two antennas
+                        ``top_flow_large_a`` to ``_c``         missing, target 1 at a fixed 256-cycle read
+                                                               latency at n = 0 and n = 2, and memory
+                                                               backpressure with frames dropped and recovery
+======================  =====================================  ==================================================
+
+Target 3 reads the counters of ``hx_tile_power_monitor``, which is bound into
+every engine and counts, per stage, the cycles with the stage clock enable
+high, and the bit changes at the multiplier operand inputs of every cell in
+cycles where that cell's product is not taken. The test takes their
+differences over the 8 frame periods after the first frame closes.
+
+6 Not Tested
 ============
 
 The items below are not covered by these tests.
 
-* 8-bit samples, COMMIT and shadow configuration changes under traffic. The
-  model supports both widths, but no test drives them yet. Both features are on
-  the known-issues list of this release.
-* Target 3 (clock enables and multiplier operand toggles) is not visible at the
-  ports and is left to the unit tests of the compute path.
-* The test-pattern source (hx_tpg) has no register in the register map and is
-  not tested here.
 * A register read and write meeting in one cycle, and START with STOP written
   while running, are not driven at the top level.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.
 
-6 Results
+7 Results
 =========
 
 The results below were measured with ``make test`` (``dv/run_tests.py``, bound
