@@ -22,15 +22,15 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 DEFAULT_UNITS = [
     "hx_ingest", "hx_ftbuf", "hx_opnet", "hx_tile", "hx_tsched",
-    "hx_lta", "hx_wgt", "hx_dump", "hx_readout", "hx_csr",
+    "hx_lta", "hx_wgt", "hx_dump", "hx_readout", "hx_csr", "hx_tpg",
 ]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 TABLE_HEADER = [
     "# Mutant table: deliberate test bugs, each applied to a copy of rtl/ by",
     "# dv/mutants/run.py and never to the shipped RTL. Rows are drawn by",
     "# dv/mutants/draw.py. The test column names the suite::test that must",
-    "# fail with the fault in place. Status is active, equivalent: <proof> or",
-    "# waived: <reason>.",
+    "# fail with the fault in place. Status is active (with an optional note),",
+    "# equivalent: <proof> or waived: <reason>.",
 ]
 
 # Lines that declare rather than compute
@@ -214,8 +214,16 @@ def read_table(path):
     return rows
 
 
-def write_table(path, rows):
-    lines = TABLE_HEADER + ["\t".join(COLUMNS)]
+def read_notes(path):
+    """Comment lines of the table other than its fixed header."""
+    if not path.exists():
+        return []
+    return [line for line in path.read_text().splitlines()
+            if line.startswith("#") and line not in TABLE_HEADER]
+
+
+def write_table(path, rows, notes=()):
+    lines = TABLE_HEADER + list(notes) + ["\t".join(COLUMNS)]
     for row in rows:
         lines.append("\t".join(str(row[column]) for column in COLUMNS))
     path.write_text("\n".join(lines) + "\n")
@@ -236,11 +244,14 @@ def main():
     operators = read_operators(Path(args.operators))
     table = Path(args.table)
     rows = read_table(table)
+    notes = read_notes(table)
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
     seed_file = Path(args.seed_file)
 
+    # A row whose line has moved still holds its text, so both are taken
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], row["old"]) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     added = 0
     missing = []
@@ -268,6 +279,8 @@ def main():
                 if (file, line) in taken:
                     continue
                 text = (rtl_root / file[len("rtl/"):]).read_text().splitlines()[int(line) - 1]
+                if (file, text.strip()) in taken_text:
+                    continue
                 name, new = apply_operator(text, operators)
                 rows.append({
                     "id": f"m{next_id:02d}", "unit": unit, "file": file, "line": line,
@@ -276,13 +289,14 @@ def main():
                 })
                 print(f"m{next_id:02d}  {unit:12} {kind:7} {file}:{line}  ({name})")
                 taken.add((file, line))
+                taken_text.add((file, text.strip()))
                 next_id += 1
                 added += 1
                 need[kind] -= 1
             if need[kind] > 0:
                 print(f"{unit}: only {len(found[kind])} {kind} lines, {need[kind]} rows short")
 
-    write_table(table, rows)
+    write_table(table, rows, notes)
     print(f"{added} rows added, {len(rows)} in {table}")
     if missing:
         print(f"units without RTL, not drawn: {' '.join(missing)}")

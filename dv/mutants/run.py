@@ -68,6 +68,25 @@ def run_tests(test, rtl_root, build_root, report, make_jobs):
     return "error", f"{record['kind']}: {record['message']}"
 
 
+def locate_line(row, lines):
+    """Index of the row's line, or None and the result and reason.
+
+    The row's own line is used when it still holds the old text. Otherwise
+    the old text must occur on exactly one line of the file, because a text
+    found twice cannot be told apart from a different statement."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index, None
+    matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0], None
+    if not matches:
+        return None, ("line gone", f"{row['file']} no longer holds the old text")
+    found = ", ".join(str(number + 1) for number in matches)
+    return None, ("ambiguous", f"{row['file']}:{row['line']} moved and the old text "
+                               f"is on lines {found}")
+
+
 def run_row(row, work, make_jobs):
     folder = work / row["id"]
     if folder.exists():
@@ -79,19 +98,23 @@ def run_row(row, work, make_jobs):
     if not target.exists():
         return "line gone", f"{row['file']} is missing"
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", f"{row['file']}:{row['line']} no longer holds the old text"
+    index, problem = locate_line(row, lines)
+    if index is None:
+        return problem
+    moved = ""
+    if index != int(row["line"]) - 1:
+        moved = f"old text moved to line {index + 1}"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
     outcome, message = run_tests(row["test"], rtl_copy, folder / "test",
                                  folder / "report.json", make_jobs)
+    message = "; ".join(part for part in (moved, message) if part)
     if outcome == "fail":
         return "killed", message
     if outcome == "pass":
-        return "survived", ""
+        return "survived", moved
     return "not judged", message
 
 

@@ -24,6 +24,7 @@ ROOT = HERE.parents[2]
 sys.path.insert(0, str(HERE.parent))
 
 from draw import read_table  # noqa: E402
+from run import locate_line  # noqa: E402
 
 
 def apply_row(row, work):
@@ -33,9 +34,9 @@ def apply_row(row, work):
     shutil.copytree(ROOT / "rtl", rtl_copy)
     target = rtl_copy / row["file"][len("rtl/"):]
     lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        raise SystemExit(f"{row['id']}: {row['file']}:{row['line']} no longer holds the old text")
+    index, problem = locate_line(row, lines)
+    if index is None:
+        raise SystemExit(f"{row['id']}: {problem[0]}, {problem[1]}")
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
