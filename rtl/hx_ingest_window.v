@@ -275,12 +275,13 @@ module hx_ingest_window #(
     end
   end
 
+  integer s2;
   always @(*) begin
     slot_pick2  = {SLOT_W{1'b0}};
     slot_found2 = 1'b0;
-    for (s = NUM_SLOTS - 1; s >= 0; s = s - 1) begin
-      if (slot_free[s] && s[SLOT_W-1:0] != slot_pick) begin
-        slot_pick2  = s[SLOT_W-1:0];
+    for (s2 = NUM_SLOTS - 1; s2 >= 0; s2 = s2 - 1) begin
+      if (slot_free[s2] && s2[SLOT_W-1:0] != slot_pick) begin
+        slot_pick2  = s2[SLOT_W-1:0];
         slot_found2 = 1'b1;
       end
     end

@@ -469,7 +469,9 @@ module hx_opnet #(
 
   // Bytes {X real, X imaginary, Y real, Y imaginary} from the lowest up, as
   // two 16-bit signal fields of {real, imaginary}
-  function [TIME8_BITS-1:0] byte_swap;
+  // Automatic, because Yosys takes a static function's input, written only in
+  // the 8-bit branch, for a latch
+  function automatic [TIME8_BITS-1:0] byte_swap;
     input [TIME8_BITS-1:0] bytes;
     byte_swap = {bytes[23:16], bytes[31:24], bytes[7:0], bytes[15:8]};
   endfunction

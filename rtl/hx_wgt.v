@@ -414,7 +414,8 @@ module hx_wgt #(
       wire                   read_here = (read_region_reg == REGION);
       wire                   update_here = (update_region_reg == REGION);
 
-      reg  [     MACROS-1:0] select;
+      wire [     MACROS-1:0] select;
+      wire                   request;
       reg                    we;
       reg                    sum;
       reg  [     ADDR_W-1:0] addr;
@@ -441,10 +442,9 @@ module hx_wgt #(
 
       // Request of this cycle
       always @(*) begin
-        select = {MACROS{1'b0}};
-        we     = 1'b0;
-        sum    = 1'b0;
-        addr   = update_addr_reg;
+        we   = 1'b0;
+        sum  = 1'b0;
+        addr = update_addr_reg;
         if (sweep_reg) begin
           we   = 1'b1;
           addr = sweep_addr_reg;
@@ -460,11 +460,13 @@ module hx_wgt #(
         end else if (update_here && update_read) begin
           addr = update_addr_reg;
         end
-        if (sweep_reg || (read_here && (read_word || read_clear_reg)) ||
-            (update_here && (update_write || update_read))) begin
-          select = decoded;
-        end
       end
+
+      // The select is formed outside the process above, because Yosys reads a
+      // process that both drives addr and reads decoded as a logic loop
+      assign request = sweep_reg || (read_here && (read_word || read_clear_reg)) ||
+          (update_here && (update_write || update_read));
+      assign select = request ? decoded : {MACROS{1'b0}};
 
       always @(posedge clk) begin
         if (rst) begin
