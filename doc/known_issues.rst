@@ -65,6 +65,15 @@ No test in ``dv/known_failures.txt`` fails at present.
        needs well over 60 minutes. ``make test`` on 8 cores took 53.7
        minutes of wall-clock time and 173 minutes of CPU time on the loaded
        shared machine, which also misses the ten-minute aim.
+   * - Mutant run time
+     - ``make mutants`` took 42 minutes with four rows at once on the shared
+       8-core machine (load average 20 to 40). A compute-path row takes about
+       8.5 minutes. This is above the half hour that CI aims at.
+   * - Mutant table size
+     - The table holds 33 rows, 17 of them on control lines, where the
+       requirements give 30 with half on control lines, because the share of
+       hx_tpg was drawn when it joined and rows leave only when their line is
+       gone or they do not build.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). An unbounded attempt did not
@@ -135,6 +144,10 @@ reasoning, and have no failing test.
        master of the testbench drops such beats, and the reset checker
        starts at the second edge. A hardware port held quiet from power-on
        would need its valids gated by the reset.
+   * - Mutant proofs
+     - The eqy proofs of m15 and m18 took about 70 minutes on the shared
+       machine. They are not part of ``make mutants`` and must be rerun by
+       hand (``dv/mutants/eqy/prove.py``) after an RTL edit near their lines.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.
