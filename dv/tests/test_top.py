@@ -227,6 +227,25 @@ async def check_all(session, dropped_keys=(), pokes=(), loose=("TOKEN_HELD",), a
     return ingest, integration, seen
 
 
+def check_traffic(env, integration, label):
+    """Target 2: bytes per region and ID against the model's complete integrations."""
+    build = env.build
+    expected = integration.memory_traffic(build, env.bases)
+    traffic = env.memory.traffic
+    for region in (0, 1):
+        rmw, readout, written = expected[region]
+        seen = (traffic.total("read", 0, region), traffic.total("read", 1, region),
+                traffic.total("write", 0, region))
+        env.log.info(f"{label} ({build.name}) region {region}: RMW reads {seen[0]}, "
+                     f"readout reads {seen[1]}, writes {seen[2]} bytes")
+        assert seen == (rmw, readout, written), (
+            f"region {region}: (RMW reads, readout reads, writes) {seen}, expected {(rmw, readout, written)}")
+        assert seen[0] + seen[1] == seen[2]
+    assert sum(expected[0]) > 0, "no traffic expected, the test checks nothing"
+    assert traffic.total("write", 1) == 0, "writes with ID 1"
+    assert traffic.total("read", None, "outside") == 0 and traffic.total("write", None, "outside") == 0
+
+
 def frame_keys(first_t, count_t, groups):
     return [((first_t + i) & 0xFFFF_FFFF, g) for i in range(count_t) for g in range(groups)]
 
@@ -769,7 +788,6 @@ async def test_target1_throughput(dut):
 async def test_target2_traffic(dut):
     """Target 2: 8 bytes each way per cell, channel and accepted frame, credited by region."""
     env = await new_env(dut, 130)
-    build = env.build
     runs = ((2, 0, 0, 2, (1, 1)), (1, 2, 4, 4, None))
     session = None
     for groups, interval, first_t, count_t, skip in runs:
@@ -784,19 +802,7 @@ async def test_target2_traffic(dut):
         await session.finish()
     _, integration, _ = await check_all(session)
 
-    expected = integration.memory_traffic(build, env.bases)
-    traffic = env.memory.traffic
-    for region in (0, 1):
-        rmw, readout, written = expected[region]
-        seen = (traffic.total("read", 0, region), traffic.total("read", 1, region),
-                traffic.total("write", 0, region))
-        env.log.info(f"target 2 ({build.name}) region {region}: RMW reads {seen[0]}, readout reads {seen[1]}, "
-                     f"writes {seen[2]} bytes")
-        assert seen == (rmw, readout, written), (
-            f"region {region}: (RMW reads, readout reads, writes) {seen}, expected {(rmw, readout, written)}")
-        assert seen[0] + seen[1] == seen[2]
-    assert traffic.total("write", 1) == 0, "writes with ID 1"
-    assert traffic.total("read", None, "outside") == 0 and traffic.total("write", None, "outside") == 0
+    check_traffic(env, integration, "target 2")
 
 
 # ----------------------------------------------------------------------------

@@ -21,7 +21,7 @@ from hx_regs import IRQ_BITS  # noqa: E402
 from hx_top_config import (  # noqa: E402
     FRAME_PERIOD8, PARALLEL, ConfigSession, check_all, full_rate_spacing, new_env, random_samples,
 )
-from test_top import frame_keys  # noqa: E402
+from test_top import check_traffic, frame_keys  # noqa: E402
 
 # An 8-bit frame keeps a large-build engine busy for 36,864 cycles, and the
 # large build simulates about a thousand cycles a second, so the large-build
@@ -157,25 +157,12 @@ async def test_width8_target1(dut):
 async def test_width8_target2(dut):
     """Target 2 at 8 bits: 8 bytes each way per cell, channel and accepted frame."""
     env, session, begin = await width_session(dut, 211, dict(groups=2, interval=1))
-    build = env.build
     keys = [k for k in frame_keys(2, 2, 2) if k != (3, 1)]
     session.frames_at_rate(keys, begin, period=0, spacing=0)
     await session.finish()
     _, integration, _ = await check_all(session)
 
-    expected = integration.memory_traffic(build, env.bases)
-    traffic = env.memory.traffic
-    for region in (0, 1):
-        rmw, readout, written = expected[region]
-        seen = (traffic.total("read", 0, region), traffic.total("read", 1, region),
-                traffic.total("write", 0, region))
-        env.log.info(f"target 2 at 8 bits ({build.name}) region {region}: RMW reads {seen[0]}, "
-                     f"readout reads {seen[1]}, writes {seen[2]} bytes")
-        assert seen == (rmw, readout, written), (
-            f"region {region}: (RMW reads, readout reads, writes) {seen}, expected {(rmw, readout, written)}")
-    assert sum(expected[0]) > 0, "no traffic expected, the test checks nothing"
-    assert traffic.total("write", 1) == 0, "writes with ID 1"
-    assert traffic.total("read", None, "outside") == 0 and traffic.total("write", None, "outside") == 0
+    check_traffic(env, integration, "target 2 at 8 bits")
 
 
 # ----------------------------------------------------------------------------
