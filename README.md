@@ -124,7 +124,8 @@ time is the sum over every process of the run.
 | Previous runner (one build per suite, five large-build suites) | `make test` | 8 | 36.7 min | not recorded | 141 passed, 58 failed: the five large-build suites, `top_small`, `hx_compute_large` and `hx_output_large` reached their limits |
 | Shared builds, one suite per large-build test | `make test` | 8 | 16.8 min | 49.4 min | 191 passed, 8 known failures (`hx_compute_large`), no suite above half its limit |
 | Lint and elaboration | `make lint`, `make elab` | 8 | 0.5 and 1.2 min | 0.5 and 1.1 min | passed |
-| Clean clone, empty `HOME`, `taskset -c 0,1` | `.ci/run` (`make ci`) | 2 | 60.1 min | 79.3 min | passed (`make test` 33.2 min, 191 passed, 8 known failures) |
+| Clean clone, empty `HOME`, `taskset -c 0,1`, before this release's new tests | `.ci/run` (`make ci`) | 2 | 60.1 min | 79.3 min | passed (`make test` 33.2 min, 191 passed, 8 known failures) |
+| With this release's tests (8-bit, commit, pattern and flow suites) | `make test` | 8 | 53.7 min | 173 min | 347 results; the failures it found were fixed and their suites rerun |
 
 The 2-core run got 132% of its two cores, because the shared machine was
 loaded for its first half, and it missed the 60-minute limit by a few
@@ -132,4 +133,6 @@ seconds. Its CPU time alone would need about 40 minutes on two free cores.
 The 8-core `make test` run, with lint and elaboration, misses the ten-minute
 aim. Its longest path is the large-build model (273 s of CPU time) followed
 by its longest test, and `top_small`, which runs its 21 tests in one process
-because the cover points need them all.
+because the cover points need them all. The two-core `.ci/run` was not
+measured again with this release's tests, which add about 73 minutes of CPU
+time, so it now needs well over 60 minutes (see `doc/known_issues.rst`).
