@@ -126,6 +126,7 @@ time is the sum over every process of the run.
 | Lint and elaboration | `make lint`, `make elab` | 8 | 0.5 and 1.2 min | 0.5 and 1.1 min | passed |
 | Clean clone, empty `HOME`, `taskset -c 0,1`, before this release's new tests | `.ci/run` (`make ci`) | 2 | 60.1 min | 79.3 min | passed (`make test` 33.2 min, 191 passed, 8 known failures) |
 | With this release's tests (8-bit, commit, pattern and flow suites) | `make test` | 8 | 53.7 min | 173 min | 347 results; the failures it found were fixed and their suites rerun |
+| Clean clone, empty `HOME`, this release | `.ci/run` (`make ci`), test stage | 8 | 27.1 min | not recorded | 347 passed, 0 failed; the run was still in its later stages when these figures were written |
 
 The 2-core run got 132% of its two cores, because the shared machine was
 loaded for its first half, and it missed the 60-minute limit by a few
