@@ -68,42 +68,7 @@ module hx_wgt #(
   localparam [ADDR_W-1:0] ROWS_PER_GROUP = ROWS[ADDR_W-1:0];
   localparam [QUEUE_COUNT_W-1:0] QUEUE_LIMIT = QUEUE_DEPTH[QUEUE_COUNT_W-1:0];
 
-  // --------------------------------------------------------------------------
-  // Pair table
-  // --------------------------------------------------------------------------
-  // Pair m in row-major order (0,0), (0,1) ... (0,N-1), (1,1) ...
-  function integer pair_row;
-    input integer index;
-    integer row;
-    integer first;
-    begin
-      pair_row = 0;
-      first = 0;
-      for (row = 0; row < NUM_ANT; row = row + 1) begin
-        if (index >= first) begin
-          pair_row = row;
-        end
-        first = first + NUM_ANT - row;
-      end
-    end
-  endfunction
-
-  function integer pair_column;
-    input integer index;
-    integer row;
-    integer first;
-    begin
-      pair_column = 0;
-      first = 0;
-      for (row = 0; row < NUM_ANT; row = row + 1) begin
-        if (index >= first && index < first + NUM_ANT - row) begin
-          pair_column = row + index - first;
-        end
-        first = first + NUM_ANT - row;
-      end
-    end
-  endfunction
-
+  // First row of a channel group
   function automatic [ADDR_W-1:0] group_base;
     input [`HX_GROUP_W-1:0] group;
     begin
@@ -215,16 +180,20 @@ module hx_wgt #(
   reg  [ROWS*SLOTS-1:0] present_reg;
   wire [ROWS*SLOTS-1:0] present_next;
 
+  // Pairs in row-major order (0,0), (0,1) ... (0,N-1), (1,1) ...
+  genvar row;
+  genvar column;
   genvar pair;
   generate
-    for (pair = 0; pair < ROWS * SLOTS; pair = pair + 1) begin : g_pair
-      if (pair < PAIRS) begin : g_used
-        localparam integer ROW_ANT = pair_row(pair);
-        localparam integer COLUMN_ANT = pair_column(pair);
-        assign present_next[pair] = update_mask_reg[ROW_ANT] && update_mask_reg[COLUMN_ANT];
-      end else begin : g_unused
-        assign present_next[pair] = 1'b0;
+    for (row = 0; row < NUM_ANT; row = row + 1) begin : g_row
+      for (column = row; column < NUM_ANT; column = column + 1) begin : g_column
+        localparam integer PAIR = row * NUM_ANT - row * (row - 1) / 2 + column - row;
+        assign present_next[PAIR] = update_mask_reg[row] && update_mask_reg[column];
       end
+    end
+
+    for (pair = PAIRS; pair < ROWS * SLOTS; pair = pair + 1) begin : g_unused
+      assign present_next[pair] = 1'b0;
     end
   endgenerate
 
