@@ -74,6 +74,9 @@ and ``*valid`` follow the AXI handshake: a transfer happens on a rising edge at
 which both valid and ready are high, and a valid, once raised, stays high with
 its payload unchanged until the transfer.
 
+Every output is driven from a register, so no input reaches an output in the
+same cycle. ``make elab`` checks this on both builds.
+
 2.1 Clock, reset and interrupt
 ------------------------------
 

@@ -41,4 +41,16 @@ yosys select -clear
 yosys log "elab: $build loops, conflicting drivers and undriven nets"
 yosys check -assert
 
+# ----------------------------------------------------------------------------
+# Registered outputs
+# ----------------------------------------------------------------------------
+# The testbench samples the outputs at the falling clock edge, which holds
+# only while no input reaches an output without passing a register.
+set stops {$dff,$adff,$sdff,$sdffe,$sdffce,$dffe,$adffe,$aldff,$aldffe,$dffsr,$dffsre,$dlatch,$adlatch,$dlatchsr,$mem_v2,$memrd,$memrd_v2}
+yosys select -set output_cone o:* %ci*:-$stops
+yosys log "elab: $build inputs with a combinational path to an output"
+yosys select -list @output_cone i:* %i
+yosys select -assert-none @output_cone i:* %i
+yosys select -clear
+
 yosys log "elab: $build passed"
