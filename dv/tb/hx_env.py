@@ -7,11 +7,13 @@ import logging
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 
 from hx_memory import HxMemory
 from hx_model import CHANNELS, EVENTS, POLS, TIMES, Build, Config, expected_counts
 from hx_packets import DEFS, parse_output_header
+from hx_ports import Input, Output
 from hx_regs import CTRL_START, CTRL_STOP, RUN_STOPPED, Registers
 from hx_sink import OutputSink
 from hx_source import PacketSource
@@ -20,6 +22,7 @@ CLOCK_NS = 2
 MEMORY_BYTES = 1 << 22
 REGION_BASES = (0x0000_0000, 0x0020_0000)
 SYNC_EDGES = 2
+TIMER_MARGIN = 2
 PAUSE_STRIDE = 4
 
 QUIET_IN_RESET = (
@@ -52,19 +55,25 @@ class HxEnv:
         self.tready_edges = []
         self.irq_high_cycles = 0
         self.reset_request = None
+        self.reset_request_cycle = 0
         self.reset_applied = Event()
+        self.rising = RisingEdge(dut.clk)
 
-        for port in ("s_axil", "m_axi", "m_axis"):
-            logging.getLogger(f"cocotb.{dut._name}.{port}").setLevel(logging.WARNING)
-        dut.rst_n.value = 0
-        dut.m_axis_tready.value = 0
+        logging.getLogger(f"cocotb.{dut._name}.s_axil").setLevel(logging.WARNING)
+        self.rst_n = Output(dut.rst_n)
+        self.rst_n.set(0)
         self.ranges = {}
         self.bases = REGION_BASES
         self.memory = HxMemory(dut, MEMORY_BYTES, self.ranges, seed)
         self.source = PacketSource(dut, self)
         self.regs = Registers(dut)
         self.sink = OutputSink(dut, self, seed)
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # The clock edge is written at once. With the default inertial write
+        # the edge lands only after an evaluation that has nothing to do,
+        # which doubles the evaluations per cycle.
+        self.clock = Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi", set_action=Immediate)
+        self.clock.start(start_high=False)
+        self.counter = cocotb.start_soon(self._count())
         self.ticker = cocotb.start_soon(self._tick())
 
     # ------------------------------------------------------------------------
@@ -73,30 +82,46 @@ class HxEnv:
     def in_reset(self):
         return self.reset_low or self.release_edge is None or self.cycle <= self.release_edge + SYNC_EDGES
 
-    async def _tick(self):
-        dut = self.dut
-        edge = RisingEdge(dut.clk)
-        source = self.source
-        # Raw reads, because a Logic object per signal and cycle costs more
-        # than the rest of this loop. Verilator has no X or Z to lose.
-        tready = dut.s_axis_tready._handle.get_signal_val_long
-        rready = dut.m_axi_rready._handle.get_signal_val_long
-        bready = dut.m_axi_bready._handle.get_signal_val_long
-        irq = dut.irq._handle.get_signal_val_long
+    async def _count(self):
         while True:
-            await edge
+            await self.rising
             self.cycle += 1
+
+    async def _tick(self):
+        """Every port model, once a cycle at the falling edge.
+
+        Inputs written here are in place before the falling edge is
+        evaluated, so a cycle costs two evaluations of the model. Edge
+        numbers are those of _count: the work for rising edge k is done at
+        the falling edge that follows it, with the outputs read at the
+        previous falling edge, which every registered output keeps until k.
+        """
+        falling = FallingEdge(self.dut.clk)
+        source = self.source
+        memory = self.memory
+        sink = self.sink
+        tready = Input(self.dut.s_axis_tready).read
+        rready = Input(self.dut.m_axi_rready).read
+        bready = Input(self.dut.m_axi_bready).read
+        irq = Input(self.dut.irq).read
+        quiet = [(name, Input(getattr(self.dut, name)).read) for name in QUIET_IN_RESET]
+        ready = 0
+        ports_ready = True
+        irq_high = 0
+        quiet_seen = ()
+        while True:
+            await falling
             cycle = self.cycle
-            if self.reset_request is not None:
+            if self.reset_request is not None and self.reset_request_cycle < cycle:
                 self._apply_reset(self.reset_request)
             in_reset = self.in_reset()
-            ready = tready()
             source.step(cycle, in_reset, ready)
 
+            # Checks on the outputs at edge cycle
             if in_reset:
                 if self.reset_low and cycle > self.reset_low_since + 1:
-                    for name in QUIET_IN_RESET:
-                        if int(getattr(dut, name).value):
+                    for name, value in quiet_seen:
+                        if value:
                             self._error(f"{name} high in reset at cycle {cycle}")
                 if not self.reset_low and self.release_edge is not None:
                     self.tready_edges.append(ready)
@@ -105,14 +130,22 @@ class HxEnv:
             else:
                 if not ready:
                     self.tready_low += 1
-                if not rready() or not bready():
+                if not ports_ready:
                     self._error(f"m_axi rready or bready low at cycle {cycle}")
-                if irq():
+                if irq_high:
                     self.irq_high_cycles += 1
 
             if not cycle % PAUSE_STRIDE:
-                self.memory.draw()
-                self.sink.draw()
+                memory.draw()
+                sink.draw()
+            memory.step(cycle, self.rst_n.value)
+            sink.step(cycle, self.rst_n.value)
+
+            # Outputs at edge cycle + 1
+            ready = tready()
+            ports_ready = rready() and bready()
+            irq_high = irq()
+            quiet_seen = [(name, read()) for name, read in quiet] if self.reset_low else ()
 
             if self.watchdog_limit is not None and cycle > self.watchdog_limit:
                 raise WatchdogExpired(f"watchdog: cycle {cycle} reached")
@@ -125,17 +158,27 @@ class HxEnv:
         self.watchdog_limit = self.cycle + cycles
 
     async def cycles(self, count):
-        await ClockCycles(self.dut.clk, count)
+        await self.until(self.cycle + count)
 
     async def until(self, cycle):
-        if cycle > self.cycle:
-            await ClockCycles(self.dut.clk, cycle - self.cycle)
+        """Return at rising edge cycle, or at once if it has passed.
+
+        A long wait sleeps on one timer up to two edges short of the target,
+        because ClockCycles resumes its task at every edge. The last edges
+        are counted one by one against _count, so the timer's place relative
+        to an edge does not matter.
+        """
+        remaining = cycle - self.cycle
+        if remaining > TIMER_MARGIN:
+            await Timer((remaining - TIMER_MARGIN) * CLOCK_NS, unit="ns")
+        while self.cycle < cycle:
+            await self.rising
 
     # ------------------------------------------------------------------------
     # Reset
     # ------------------------------------------------------------------------
     def _apply_reset(self, level):
-        self.dut.rst_n.value = level
+        self.rst_n.set(level)
         if level:
             self.reset_low = False
             self.release_edge = self.cycle
@@ -144,12 +187,14 @@ class HxEnv:
             self.reset_low_since = self.cycle
             self.source.flush()
             self.sink.clear()
+            self.memory.reset()
         self.reset_request = None
         self.reset_applied.set()
 
     async def _request_reset(self, level):
         self.reset_applied.clear()
         self.reset_request = level
+        self.reset_request_cycle = self.cycle
         await self.reset_applied.wait()
 
     async def assert_reset(self):

@@ -5,17 +5,19 @@
 import mmap
 import random
 from collections import deque
+from types import SimpleNamespace
 
-from cocotb.triggers import RisingEdge
-from cocotbext.axi import AxiBus
-from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.memory import Memory
 
 from hx_packets import DEFS
+from hx_ports import Input, Output
 
 BEAT_BYTES = DEFS["HX_AXI_DATA_W"] // 8
 STRB_ALL = (1 << DEFS["HX_AXI_STRB_W"]) - 1
 CACHE_VALUE = 0b0011
+RESP_OKAY = DEFS["HX_AXI_RESP_OKAY"]
+W_QUEUE_BEATS = 2 * DEFS["HX_RMW_BURST_BEATS"]
+REQUEST_FIELDS = ("id", "addr", "len", "size", "burst", "lock", "cache", "prot")
 
 
 class Traffic:
@@ -36,6 +38,10 @@ class Traffic:
     def add(self, direction, ident, address, length):
         key = (direction, ident, self.name_of(address, length))
         self.bytes[key] = self.bytes.get(key, 0) + length
+
+    def count_beat(self, direction, ident):
+        key = (direction, ident)
+        self.data_beats[key] = self.data_beats.get(key, 0) + 1
 
     def total(self, direction, ident=None, name=None):
         return sum(v for (d, i, n), v in self.bytes.items()
@@ -73,102 +79,39 @@ def check_burst(traffic, kind, request, prefix):
 
 
 # ----------------------------------------------------------------------------
-# Read and write halves
+# Channels
 # ----------------------------------------------------------------------------
-class _ReadPort(AxiRamRead):
-    """Reads answered in order after a random latency, several in flight."""
+class Channel:
+    """Pause flag of one channel: ready low on AR, AW and W, a valid gap on R and B."""
 
-    def __init__(self, owner, *args, **kwargs):
-        self.owner = owner
-        super().__init__(*args, **kwargs)
-
-    async def _process_read(self):
-        owner = self.owner
-        pending = deque()
-        cycle = 0
-        last_due = 0
-        clock = RisingEdge(self.clock)
-        while True:
-            await clock
-            cycle += 1
-            while not self.ar_channel.empty():
-                request = self.ar_channel.recv_nowait()
-                address, beats = check_burst(owner.traffic, "read", request, "ar")
-                ident = int(request.arid)
-                owner.traffic.add("read", ident, address, beats * BEAT_BYTES)
-                last_due = max(last_due, cycle + owner.read_latency())
-                pending.append([last_due, ident, address, beats, 0])
-            if pending and pending[0][0] <= cycle and not self.r_channel.full():
-                due, ident, address, beats, sent = pending[0]
-                response = self.r_channel._transaction_obj()
-                response.rid = ident
-                response.rdata = int.from_bytes(self.mem_read(address + sent * BEAT_BYTES), "little")
-                response.rresp = DEFS["HX_AXI_RESP_OKAY"]
-                response.rlast = int(sent == beats - 1)
-                self.r_channel.send_nowait(response)
-                owner.traffic.data_beats[("read", ident)] = owner.traffic.data_beats.get(("read", ident), 0) + 1
-                pending[0][4] += 1
-                if pending[0][4] == beats:
-                    pending.popleft()
-
-    def mem_read(self, address):
-        return self.mem[address:address + BEAT_BYTES]
+    def __init__(self, name):
+        self.name = name
+        self.pause = False
 
 
-class _WritePort(AxiRamWrite):
-    """Writes applied as data arrives, responses sent after a random delay."""
+class ReadChannels:
+    def __init__(self):
+        self.ar_channel = Channel("ar")
+        self.r_channel = Channel("r")
 
-    def __init__(self, owner, *args, **kwargs):
-        self.owner = owner
-        super().__init__(*args, **kwargs)
-        self.w_channel.queue_occupancy_limit = 2 * DEFS["HX_RMW_BURST_BEATS"]
 
-    async def _process_write(self):
-        owner = self.owner
-        bursts = deque()
-        responses = deque()
-        cycle = 0
-        last_due = 0
-        clock = RisingEdge(self.clock)
-        while True:
-            await clock
-            cycle += 1
-            while not self.aw_channel.empty():
-                request = self.aw_channel.recv_nowait()
-                address, beats = check_burst(owner.traffic, "write", request, "aw")
-                ident = int(request.awid)
-                owner.traffic.add("write", ident, address, beats * BEAT_BYTES)
-                bursts.append([ident, address, beats, 0])
-            while bursts and not self.w_channel.empty():
-                beat = self.w_channel.recv_nowait()
-                ident, address, beats, done = bursts[0]
-                strobe = int(beat.wstrb)
-                if strobe != STRB_ALL:
-                    owner.traffic.errors.append(f"write 0x{address:08x}: wstrb 0x{strobe:x}")
-                if int(beat.wlast) != int(done == beats - 1):
-                    owner.traffic.errors.append(f"write 0x{address:08x}: wlast on beat {done}")
-                offset = address + done * BEAT_BYTES
-                self.mem[offset:offset + BEAT_BYTES] = int(beat.wdata).to_bytes(BEAT_BYTES, "little")
-                owner.traffic.data_beats[("write", ident)] = owner.traffic.data_beats.get(("write", ident), 0) + 1
-                bursts[0][3] += 1
-                if bursts[0][3] == beats:
-                    bursts.popleft()
-                    last_due = max(last_due, cycle + owner.write_delay())
-                    responses.append((last_due, ident))
-            if responses and responses[0][0] <= cycle and not self.b_channel.full() and not owner.hold_responses:
-                due, ident = responses.popleft()
-                response = self.b_channel._transaction_obj()
-                response.bid = ident
-                response.bresp = DEFS["HX_AXI_RESP_OKAY"]
-                self.b_channel.send_nowait(response)
-                owner.responses_sent += 1
+class WriteChannels:
+    def __init__(self):
+        self.aw_channel = Channel("aw")
+        self.w_channel = Channel("w")
+        self.b_channel = Channel("b")
 
 
 # ----------------------------------------------------------------------------
 # Memory
 # ----------------------------------------------------------------------------
 class HxMemory(Memory):
-    """AxiRam halves on the m_axi port, reset with the block."""
+    """AXI4 slave on the m_axi port, stepped once a cycle by the env.
+
+    Reads are answered in order after a random latency with several in
+    flight. Write data is applied as it arrives and each response follows
+    after a random delay, in order.
+    """
 
     def __init__(self, dut, size, ranges, seed=0):
         super().__init__(size, mmap.mmap(-1, size))
@@ -179,10 +122,51 @@ class HxMemory(Memory):
         self.hold_responses = False
         self.fraction = 0.0
         self.responses_sent = 0
-        bus = AxiBus.from_prefix(dut, "m_axi")
-        self.write_if = _WritePort(self, bus.write, dut.clk, dut.rst_n, False, mem=self.mem)
-        self.read_if = _ReadPort(self, bus.read, dut.clk, dut.rst_n, False, mem=self.mem)
+        self.read_if = ReadChannels()
+        self.write_if = WriteChannels()
 
+        # Ports
+        self.ar_fields = {name: Input(getattr(dut, "m_axi_ar" + name)) for name in REQUEST_FIELDS}
+        self.aw_fields = {name: Input(getattr(dut, "m_axi_aw" + name)) for name in REQUEST_FIELDS}
+        self.arvalid = Input(dut.m_axi_arvalid).read
+        self.awvalid = Input(dut.m_axi_awvalid).read
+        self.wvalid = Input(dut.m_axi_wvalid).read
+        self.wdata = Input(dut.m_axi_wdata).read_bytes
+        self.wstrb = Input(dut.m_axi_wstrb).read
+        self.wlast = Input(dut.m_axi_wlast).read
+        self.rready = Input(dut.m_axi_rready).read
+        self.bready = Input(dut.m_axi_bready).read
+        self.arready = Output(dut.m_axi_arready)
+        self.awready = Output(dut.m_axi_awready)
+        self.wready = Output(dut.m_axi_wready)
+        self.rvalid = Output(dut.m_axi_rvalid)
+        self.rid = Output(dut.m_axi_rid)
+        self.rdata = Output(dut.m_axi_rdata)
+        self.rresp = Output(dut.m_axi_rresp)
+        self.rlast = Output(dut.m_axi_rlast)
+        self.bvalid = Output(dut.m_axi_bvalid)
+        self.bid = Output(dut.m_axi_bid)
+        self.bresp = Output(dut.m_axi_bresp)
+        self.rresp.set(RESP_OKAY)
+        self.bresp.set(RESP_OKAY)
+        self.reset()
+
+    def reset(self):
+        """Forget every request, beat and response, as the block's own reset does."""
+        self.pending = deque()
+        self.bursts = deque()
+        self.write_beats = deque()
+        self.responses = deque()
+        self.read_due = 0
+        self.write_due = 0
+        self.r_taken = False
+        self.b_taken = False
+        for port in (self.arready, self.awready, self.wready, self.rvalid, self.bvalid):
+            port.set(0)
+
+    # ------------------------------------------------------------------------
+    # Random timing
+    # ------------------------------------------------------------------------
     def read_latency(self):
         return self.rng.randint(*self.latency_range)
 
@@ -205,6 +189,109 @@ class HxMemory(Memory):
             for channel in self.channels():
                 channel.pause = self.rng.random() < self.fraction
 
+    # ------------------------------------------------------------------------
+    # Cycle step
+    # ------------------------------------------------------------------------
+    def step(self, cycle, active):
+        """Drive the inputs for edge cycle + 1, then take that edge's transfers.
+
+        The block's m_axi outputs are registered, so the values read here,
+        half a cycle ahead, are the ones sampled at that edge.
+        """
+        if not active:
+            return
+        self._drive_read(cycle)
+        self._drive_write(cycle)
+        self._take(cycle + 1)
+
+    def _drive_read(self, cycle):
+        if self.rvalid.value and not self.r_taken:
+            return
+        pending = self.pending
+        if pending and pending[0][0] <= cycle and not self.read_if.r_channel.pause:
+            _, ident, address, beats, sent = pending[0]
+            offset = address + sent * BEAT_BYTES
+            self.rid.set(ident)
+            self.rdata.set_bytes(self.mem[offset:offset + BEAT_BYTES])
+            self.rlast.set(int(sent == beats - 1))
+            self.rvalid.set(1)
+        else:
+            self.rvalid.set(0)
+
+    def _drive_write(self, cycle):
+        if not self.bvalid.value or self.b_taken:
+            responses = self.responses
+            if (responses and responses[0][0] <= cycle and not self.hold_responses
+                    and not self.write_if.b_channel.pause):
+                self.bid.set(responses[0][1])
+                self.bvalid.set(1)
+            else:
+                self.bvalid.set(0)
+        self.arready.set(int(not self.read_if.ar_channel.pause))
+        self.awready.set(int(not self.write_if.aw_channel.pause))
+        self.wready.set(int(not self.write_if.w_channel.pause and len(self.write_beats) < W_QUEUE_BEATS))
+
+    def _take(self, edge):
+        traffic = self.traffic
+
+        # R and B
+        self.r_taken = self.rvalid.value and self.rready()
+        if self.r_taken:
+            head = self.pending[0]
+            traffic.count_beat("read", head[1])
+            head[4] += 1
+            if head[4] == head[3]:
+                self.pending.popleft()
+        self.b_taken = self.bvalid.value and self.bready()
+        if self.b_taken:
+            self.responses.popleft()
+            self.responses_sent += 1
+
+        # AR
+        if self.arready.value and self.arvalid():
+            request = self._request(self.ar_fields, "ar")
+            address, beats = check_burst(traffic, "read", request, "ar")
+            ident = request.arid
+            traffic.add("read", ident, address, beats * BEAT_BYTES)
+            self.read_due = max(self.read_due, edge + self.read_latency())
+            self.pending.append([self.read_due, ident, address, beats, 0])
+
+        # AW and W
+        if self.awready.value and self.awvalid():
+            request = self._request(self.aw_fields, "aw")
+            address, beats = check_burst(traffic, "write", request, "aw")
+            ident = request.awid
+            traffic.add("write", ident, address, beats * BEAT_BYTES)
+            self.bursts.append([ident, address, beats, 0])
+        if self.wready.value and self.wvalid():
+            self.write_beats.append((self.wdata(), self.wstrb(), self.wlast()))
+        while self.bursts and self.write_beats:
+            self._write_beat(edge)
+
+    def _request(self, fields, prefix):
+        return SimpleNamespace(**{prefix + name: port.read() for name, port in fields.items()})
+
+    def _write_beat(self, edge):
+        data, strobe, last = self.write_beats.popleft()
+        burst = self.bursts[0]
+        ident, address, beats, done = burst
+        errors = self.traffic.errors
+        if strobe != STRB_ALL:
+            errors.append(f"write 0x{address:08x}: wstrb 0x{strobe:x}")
+        if last != int(done == beats - 1):
+            errors.append(f"write 0x{address:08x}: wlast on beat {done}")
+        offset = address + done * BEAT_BYTES
+        self.mem[offset:offset + BEAT_BYTES] = data
+        self.traffic.count_beat("write", ident)
+        burst[3] += 1
+        if burst[3] == beats:
+            self.bursts.popleft()
+            self.write_due = max(self.write_due, edge + self.write_delay())
+            self.responses.append((self.write_due, ident))
+
+    # ------------------------------------------------------------------------
+    # Contents
+    # ------------------------------------------------------------------------
     def fill_random(self, rng):
         self.mem[0:self.size] = rng.bytes(self.size)
 

@@ -4,49 +4,8 @@
 
 import random
 
-import cocotb
-from cocotb.triggers import RisingEdge
-from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink
-
 from hx_packets import KEEP_ALL, OutputPacket
-
-
-class _BeatSink(AxiStreamSink):
-    """AxiStreamSink that samples tdata and tkeep once per beat.
-
-    The stock receive loop reads both signals once per byte lane, which is
-    64 reads of 512 bits per beat and dominates the run time of a readout.
-    """
-
-    async def _run(self):
-        frame = None
-        clock_edge_event = RisingEdge(self.clock)
-        wake_event = self.wake_event.wait()
-        bus = self.bus
-        while True:
-            pause_sample = bool(self.pause)
-            await clock_edge_event
-            tready_sample = bus.tready.value
-            tvalid_sample = bus.tvalid.value
-            if tready_sample and tvalid_sample:
-                if frame is None:
-                    frame = AxiStreamFrame(bytearray(), [], [], [], [])
-                    frame.keep_ok = True
-                frame.tdata.extend(int(bus.tdata.value).to_bytes(self.byte_lanes, "little"))
-                if int(bus.tkeep.value) != KEEP_ALL:
-                    frame.keep_ok = False
-                if bus.tlast.value:
-                    self.queue_occupancy_bytes += len(frame.tdata)
-                    self.queue_occupancy_frames += 1
-                    self.queue.put_nowait(frame)
-                    self.active_event.set()
-                    frame = None
-            self.active = frame is not None
-            paused = self.full() or pause_sample
-            bus.tready.value = not paused
-            if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
-                self.wake_event.clear()
-                await wake_event
+from hx_ports import Input, Output
 
 
 class OutputSink:
@@ -54,37 +13,60 @@ class OutputSink:
 
     def __init__(self, dut, env, seed=0):
         self.env = env
-        self.sink = _BeatSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst_n,
-                              reset_active_level=False)
         self.rng = random.Random(seed)
         self.fraction = 0.0
         self.held = False
+        self.pause = False
         self.packets = []
-        self.task = cocotb.start_soon(self._collect())
-
-    async def _collect(self):
-        while True:
-            frame = await self.sink.recv(compact=False)
-            packet = OutputPacket(bytes(frame.tdata), frame.keep_ok)
-            packet.cycle = self.env.cycle
-            self.packets.append(packet)
+        self.tvalid = Input(dut.m_axis_tvalid).read
+        self.tdata = Input(dut.m_axis_tdata).read_bytes
+        self.tkeep = Input(dut.m_axis_tkeep).read
+        self.tlast = Input(dut.m_axis_tlast).read
+        self.tready = Output(dut.m_axis_tready)
+        self.tready.set(0)
+        self.frame = bytearray()
+        self.keep_ok = True
 
     def set_backpressure(self, fraction):
         """Random tready low in this fraction of cycles, redrawn by the env."""
         self.fraction = fraction
         self.held = False
         if not fraction:
-            self.sink.pause = False
+            self.pause = False
 
     def hold(self, held):
         """Hold tready low (True), or release it with no backpressure (False)."""
         self.fraction = 0.0
         self.held = held
-        self.sink.pause = held
+        self.pause = held
 
     def draw(self):
         if self.fraction:
-            self.sink.pause = self.rng.random() < self.fraction
+            self.pause = self.rng.random() < self.fraction
 
     def clear(self):
+        """Drop the packets and any partial packet (used at reset)."""
         self.packets = []
+        self.frame = bytearray()
+        self.keep_ok = True
+        self.tready.set(0)
+
+    def step(self, cycle, active):
+        """Drive tready for edge cycle + 1 and take that edge's beat.
+
+        m_axis is registered in the block, so the beat read here, half a
+        cycle ahead, is the one sampled at that edge.
+        """
+        ready = int(active and not self.pause)
+        self.tready.set(ready)
+        if not ready or not self.tvalid():
+            return
+        self.frame += self.tdata()
+        if self.tkeep() != KEEP_ALL:
+            self.keep_ok = False
+        if self.tlast():
+            packet = OutputPacket(bytes(self.frame), self.keep_ok)
+            packet.cycle = cycle + 1
+            self.packets.append(packet)
+            self.frame = bytearray()
+            self.keep_ok = True

@@ -5,6 +5,7 @@
 from collections import deque
 
 from hx_packets import input_packet
+from hx_ports import Output
 
 
 class PacketSource:
@@ -18,10 +19,10 @@ class PacketSource:
     def __init__(self, dut, env):
         self.dut = dut
         self.env = env
-        self.tdata = dut.s_axis_tdata
-        self.tkeep = dut.s_axis_tkeep
-        self.tlast = dut.s_axis_tlast
-        self.tvalid = dut.s_axis_tvalid
+        self.tdata = Output(dut.s_axis_tdata)
+        self.tkeep = Output(dut.s_axis_tkeep)
+        self.tlast = Output(dut.s_axis_tlast)
+        self.tvalid = Output(dut.s_axis_tvalid)
         self.queue = deque()
         self.current = None
         self.index = 0
@@ -31,10 +32,10 @@ class PacketSource:
         self.idle()
 
     def idle(self):
-        self.tvalid.value = 0
-        self.tlast.value = 0
-        self.tkeep.value = 0
-        self.tdata.value = 0
+        self.tvalid.set(0)
+        self.tlast.set(0)
+        self.tkeep.set(0)
+        self.tdata.set(0)
 
     def send(self, packet, not_before=0):
         """Queue an hx_model InPacket; its start and end are filled when it is sent."""
@@ -80,13 +81,13 @@ class PacketSource:
             self.index = 0
         if self.current is not None:
             data, keep, last = self.current[1][self.index]
-            self.tdata.value = data
-            self.tkeep.value = keep
-            self.tlast.value = last
-            self.tvalid.value = 1
+            self.tdata.set(data)
+            self.tkeep.set(keep)
+            self.tlast.set(last)
+            self.tvalid.set(1)
             self.dut_valid = True
         elif self.dut_valid:
-            self.tvalid.value = 0
+            self.tvalid.set(0)
             self.dut_valid = False
 
     dut_valid = False
