@@ -124,9 +124,14 @@ CLOCK_NS = 2
 HOLD_SLACK = 2
 
 
-def signed(value, width):
-    value &= (1 << width) - 1
-    return value - (1 << width) if value >> (width - 1) else value
+def raw_reader(handle):
+    """Fast read of a signal as an unsigned int, without a LogicArray."""
+    raw = handle._handle
+    width = len(handle)
+    if width <= 32:
+        mask = (1 << width) - 1
+        return lambda: raw.get_signal_val_long() & mask
+    return lambda: int(raw.get_signal_val_binstr(), 2)
 
 
 def tile_table(num_ant, mode):
@@ -241,6 +246,8 @@ class ComputeBench:
         self.slot_freed = Event()
         self.commanded = 0
         self.total_frames = None
+        self.readers = {}
+        self.fire_hooks = []
 
     def units_per_engine(self, mode):
         tiles = len(tile_table(self.num_ant, mode))
@@ -290,18 +297,22 @@ class ComputeBench:
         await RisingEdge(dut.clk)
         dut.load_start.value = 0
         pair_mask = (1 << (2 * WORD_W)) - 1
+        handles = (dut.load_write_slot, dut.load_valid, dut.load_ant, dut.load_ch,
+                   dut.load_pair, dut.load_data)
+        driven = [None] * len(handles)
         for ant in range(self.num_ant):
             for ch in range(CHANNELS):
                 words = frame.words(ant, ch)
                 for pair in range(frame.chunks // 2):
                     # 8-bit chunks 16 to 31 are chunks 0 to 15 of the second slot
                     upper = pair >= CHUNKS // 2
-                    dut.load_write_slot.value = frame.slot2 if upper else frame.slot
-                    dut.load_valid.value = 1
-                    dut.load_ant.value = ant
-                    dut.load_ch.value = ch
-                    dut.load_pair.value = pair % (CHUNKS // 2)
-                    dut.load_data.value = (words >> (2 * WORD_W * pair)) & pair_mask
+                    levels = (frame.slot2 if upper else frame.slot, 1, ant, ch,
+                              pair % (CHUNKS // 2),
+                              (words >> (2 * WORD_W * pair)) & pair_mask)
+                    for index, level in enumerate(levels):
+                        if level != driven[index]:
+                            handles[index].value = level
+                            driven[index] = level
                     await RisingEdge(dut.clk)
         dut.load_valid.value = 0
         dut.load_done.value = 1
@@ -364,54 +375,72 @@ class ComputeBench:
         except SimTimeoutError as error:
             raise AssertionError(f"watchdog: frames not taken after {limit} cycles") from error
 
+    def read(self, name):
+        reader = self.readers.get(name)
+        if reader is None:
+            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
+        return reader()
+
     # Monitor of drains, stage enables and slots
     async def monitor(self):
         dut = self.dut
+        read = self.read
         mask32 = (1 << LTA_W) - 1
+        cell_mask = (1 << CELL_W) - 1
+        tag_mask = (1 << UTAG_W) - 1
+        everyone = (1 << self.num_eng) - 1
+        offered = {"ready": everyone, "room": everyone}
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
+            ready = everyone
             if self.ready_policy is not None:
-                dut.ready_offer.value = self.ready_policy(self)
+                ready = self.ready_policy(self)
             elif self.ready_probability < 1.0:
                 ready = 0
                 for engine in range(self.num_eng):
                     if self.random.random() < self.ready_probability:
                         ready |= 1 << engine
+            if ready != offered["ready"]:
                 dut.ready_offer.value = ready
+                offered["ready"] = ready
             if self.room_probability < 1.0:
                 room = 0
                 for engine in range(self.num_eng):
                     if self.random.random() < self.room_probability:
                         room |= 1 << engine
-                dut.room_offer.value = room
+                if room != offered["room"]:
+                    dut.room_offer.value = room
+                    offered["room"] = room
             await ReadOnly()
 
-            if int(dut.acquire.value):
-                self.acquires.append((self.cycle, int(dut.acquire_slot.value)))
-            if int(dut.release_valid.value):
-                slot = int(dut.release_slot.value)
+            if read("acquire"):
+                self.acquires.append((self.cycle, read("acquire_slot")))
+            if read("release_valid"):
+                slot = read("release_slot")
                 self.releases.append((self.cycle, slot))
                 self.free_slots.append(slot)
-                if int(dut.release_pair.value):
-                    self.free_slots.append(int(dut.release_slot2.value))
+                if read("release_pair"):
+                    self.free_slots.append(read("release_slot2"))
                 self.slot_freed.set()
 
-            fire = int(dut.drain_valid.value) & int(dut.drain_ready.value)
+            fire = read("drain_valid") & read("drain_ready")
             if fire:
-                re_bus = int(dut.drain_re.value)
-                im_bus = int(dut.drain_im.value)
-                cell_bus = int(dut.drain_cell.value)
-                tag_bus = int(dut.drain_tag.value)
-                last_bus = int(dut.drain_last.value)
+                re_bus = read("drain_re")
+                im_bus = read("drain_im")
+                cell_bus = read("drain_cell")
+                tag_bus = read("drain_tag")
+                last_bus = read("drain_last")
+                for hook in self.fire_hooks:
+                    hook(fire, last_bus)
+                # Raw words here; signs and the unit check follow in unit_done
                 for engine in range(self.num_eng):
                     if not fire >> engine & 1:
                         continue
-                    cell = (cell_bus >> (engine * CELL_W)) & ((1 << CELL_W) - 1)
-                    value = complex(signed(re_bus >> (engine * LTA_W) & mask32, LTA_W),
-                                    signed(im_bus >> (engine * LTA_W) & mask32, LTA_W))
-                    tag = (tag_bus >> (engine * UTAG_W)) & ((1 << UTAG_W) - 1)
-                    self.partial[engine][cell] = (value, tag)
+                    cell = (cell_bus >> (engine * CELL_W)) & cell_mask
+                    self.partial[engine][cell] = ((re_bus >> (engine * LTA_W)) & mask32,
+                                                  (im_bus >> (engine * LTA_W)) & mask32,
+                                                  (tag_bus >> (engine * UTAG_W)) & tag_mask)
                     if last_bus >> engine & 1:
                         self.unit_done(engine)
 
@@ -421,7 +450,7 @@ class ComputeBench:
         if sorted(cells) != list(range(DIM * DIM)):
             self.errors.append(f"engine {engine}: unit with {len(cells)} cells")
             return
-        tags = {tag for _, tag in cells.values()}
+        tags = {tag for _, _, tag in cells.values()}
         if len(tags) != 1:
             self.errors.append(f"engine {engine}: tag changes within a unit")
             return
@@ -435,7 +464,9 @@ class ComputeBench:
             return
         expected = self.pending.pop(key)
         frame = self.frames[fields["group"]]
-        got = np.array([[cells[r * DIM + c][0] for c in range(DIM)] for r in range(DIM)])
+        words = np.array([cells[index][:2] for index in range(DIM * DIM)], dtype=np.int64)
+        words = np.where(words >> (LTA_W - 1), words - (1 << LTA_W), words)
+        got = (words[:, 0] + 1j * words[:, 1]).reshape(DIM, DIM)
         if not np.array_equal(got, expected):
             bad = np.argwhere(got != expected)
             r, c = bad[0]
@@ -627,9 +658,14 @@ async def test_parallel_hand(dut):
 async def test_slot_reuse(dut):
     """More frames than slots: each slot is loaded again after its release."""
     bench = await new_bench(dut, 6)
-    frames = [Frame(bench.rng, bench.num_ant, group=10 + g) for g in range(SLOTS + 2)]
+    # Parallel-hand frames have the fewest units, and slot reuse does not
+    # depend on the mode
+    frames = [Frame(bench.rng, bench.num_ant, group=10 + g, mode=PARALLEL)
+              for g in range(SLOTS + 2)]
     cocotb.start_soon(bench.send(frames, load_all_first=False))
     await bench.finish(frames)
+    slots = [slot for _, slot in bench.acquires]
+    assert len(set(slots)) < len(slots), f"no slot was used twice: {slots}"
 
 
 @cocotb.test()
@@ -715,29 +751,25 @@ async def test_drain_held_every_position(dut):
     everyone = (1 << bench.num_eng) - 1
 
     def policy(bench_now):
-        dut_now = bench_now.dut
         if state["low"]:
             state["low"] -= 1
             return everyone & ~1
-        if state["cell"] == (state["drain"] * step) % cells and int(dut_now.drain_valid.value) & 1 \
+        if state["cell"] == (state["drain"] * step) % cells and bench_now.read("drain_valid") & 1 \
                 and not state.get("dropped"):
             state["dropped"] = True
             state["low"] = drop_cycles - 1
             return everyone & ~1
         return everyone
 
-    async def count_cells():
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.drain_valid.value) & int(dut.drain_ready.value) & 1:
-                state["cell"] += 1
-                if int(dut.drain_last.value) & 1:
-                    state["drain"] += 1
-                    state["cell"] = 0
-                    state["dropped"] = False
+    def count_cells(fire, last):
+        if fire & 1:
+            state["cell"] += 1
+            if last & 1:
+                state["drain"] += 1
+                state["cell"] = 0
+                state["dropped"] = False
 
-    cocotb.start_soon(count_cells())
+    bench.fire_hooks.append(count_cells)
     bench.ready_policy = policy
     frames = [Frame(bench.rng, bench.num_ant, group=50 + g) for g in range(frames_needed)]
     cocotb.start_soon(bench.send(frames, load_all_first=False))

@@ -9,7 +9,9 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import (ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge,
+                             SimTimeoutError, Timer, with_timeout)
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
@@ -70,6 +72,79 @@ def value(signal):
     return signal.value.to_unsigned()
 
 
+class InputSource(AxiStreamSource):
+    """AxiStreamSource that packs each beat with one conversion.
+
+    The stock send loop builds TDATA and TKEEP one byte lane at a time, 64
+    steps a beat. The loop below is the stock one for a bus of TDATA, TKEEP,
+    TLAST, TVALID and TREADY, with the beat taken as one slice.
+    """
+
+    async def _run(self):
+        frame = None
+        frame_offset = 0
+        self.active = False
+        bus = self.bus
+        lanes = self.byte_lanes
+        clock_edge_event = RisingEdge(self.clock)
+
+        while True:
+            await clock_edge_event
+
+            tready_sample = bus.tready.value
+            tvalid_sample = bus.tvalid.value
+
+            if (tready_sample and tvalid_sample) or not tvalid_sample:
+                if not frame and not self.queue.empty():
+                    frame = self.queue.get_nowait()
+                    self.dequeue_event.set()
+                    self.queue_occupancy_bytes -= len(frame)
+                    self.queue_occupancy_frames -= 1
+                    self.current_frame = frame
+                    frame.sim_time_start = get_sim_time()
+                    frame.sim_time_end = None
+                    frame.normalize()
+                    self.active = True
+                    frame_offset = 0
+
+                if frame and not self.pause:
+                    end = min(frame_offset + lanes, len(frame.tdata))
+                    data = int.from_bytes(bytes(frame.tdata[frame_offset:end]), "little")
+                    keep = 0
+                    for offset, bit in enumerate(frame.tkeep[frame_offset:end]):
+                        keep |= (bit & 1) << offset
+                    frame_offset = end
+                    last = 0
+                    if frame_offset >= len(frame.tdata):
+                        last = 1
+                        frame.sim_time_end = get_sim_time()
+                        frame.handle_tx_complete()
+                        frame = None
+                        self.current_frame = None
+                    bus.tdata.value = data
+                    bus.tvalid.value = 1
+                    bus.tlast.value = last
+                    bus.tkeep.value = keep
+                else:
+                    bus.tvalid.value = 0
+                    bus.tlast.value = 0
+                    self.active = bool(frame)
+                    if not frame and self.queue.empty():
+                        self.idle_event.set()
+                        self.active_event.clear()
+                        await self.active_event.wait()
+
+
+def raw_reader(handle):
+    """Fast read of a signal as an unsigned int, without a LogicArray."""
+    raw = handle._handle
+    width = len(handle)
+    if width <= 32:
+        mask = (1 << width) - 1
+        return lambda: raw.get_signal_val_long() & mask
+    return lambda: int(raw.get_signal_val_binstr(), 2)
+
+
 # ----------------------------------------------------------------------------
 # Testbench
 # ----------------------------------------------------------------------------
@@ -87,9 +162,12 @@ class Tb:
         self.compute_queue = []
         self.compute_enabled = True
         self.compute_busy = False
-        self.tok_ready_high = True
+        self.readers = {}
+        self.driven = {}
+        self._tok_ready_high = True
         self.model = None
         self.read_checks = 0
+        self.waiters = []
         self.commit_done = 0
         self.pending_seen = 0
 
@@ -99,8 +177,8 @@ class Tb:
         cocotb.start_soon(self._clock())
         self.source = None
         if use_source:
-            self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
-                                          dut.rst)
+            self.source = InputSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
+                                      dut.rst)
             self.source.log.setLevel(logging.WARNING)
         else:
             dut.s_axis_tvalid.value = 0
@@ -108,7 +186,6 @@ class Tb:
             dut.s_axis_tkeep.value = KEEP_ALL
         self.idle_inputs()
         cocotb.start_soon(self._monitor())
-        cocotb.start_soon(self._tok_ready())
         cocotb.start_soon(self._compute())
         cocotb.start_soon(self._watchdog(watchdog_cycles))
 
@@ -151,7 +228,8 @@ class Tb:
         await Clock(self.dut.clk, 2, unit="ns").start()
 
     async def _watchdog(self, cycles):
-        await ClockCycles(self.dut.clk, cycles)
+        # One timer of the whole limit, because the clock period is fixed
+        await Timer(2 * cycles, unit="ns")
         raise AssertionError(f"cycle watchdog expired after {cycles} cycles")
 
     async def reset(self, cycles=4):
@@ -163,47 +241,76 @@ class Tb:
         await RisingEdge(self.dut.clk)
 
     async def _monitor(self):
-        dut = self.dut
+        read = self.read
         while True:
-            await RisingEdge(dut.clk)
+            await RisingEdge(self.dut.clk)
             await ReadOnly()
             self.cycle += 1
-            rst = int(dut.rst.value)
-            tready = int(dut.s_axis_tready.value)
+            rst = read("rst")
+            tready = read("s_axis_tready")
             if rst and tready:
                 self.failures.append(f"cycle {self.cycle}: tready high in reset")
             if not rst and not tready:
                 self.failures.append(f"cycle {self.cycle}: tready low outside reset")
             if rst:
                 continue
-            events = value(dut.events)
-            for index in range(FRAME_EVENTS):
-                if (events >> index) & 1:
-                    self.events[EVENT_NAMES[index]] += 1
-            if int(dut.access_error.value):
+            events = read("events")
+            if events:
+                for index in range(FRAME_EVENTS):
+                    if (events >> index) & 1:
+                        self.events[EVENT_NAMES[index]] += 1
+            if read("access_error"):
                 self.failures.append(f"cycle {self.cycle}: frame buffer access error")
-            self.commit_done += int(dut.commit_done.value)
-            self.pending_seen += int(dut.commit_pending.value)
-            if int(dut.m_tok_valid.value) and int(dut.m_tok_ready.value):
-                token = {"stop": int(dut.m_tok_stop.value)}
+            self.commit_done += read("commit_done")
+            self.pending_seen += read("commit_pending")
+            if read("m_tok_valid") and read("m_tok_ready"):
+                token = {"stop": read("m_tok_stop")}
                 if not token["stop"]:
-                    token.update(t=value(dut.m_tok_t), group=value(dut.m_tok_group),
-                                 mask=value(dut.m_tok_mask), cfg=value(dut.m_tok_cfg),
-                                 epoch=int(dut.m_tok_epoch.value))
-                    slots = (value(dut.m_tok_slot), value(dut.m_tok_slot2))
+                    token.update(t=read("m_tok_t"), group=read("m_tok_group"),
+                                 mask=read("m_tok_mask"), cfg=read("m_tok_cfg"),
+                                 epoch=read("m_tok_epoch"))
+                    slots = (read("m_tok_slot"), read("m_tok_slot2"))
                     wide = (token["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1
                     if (slots[0] != slots[1]) != bool(wide):
                         self.failures.append(f"cycle {self.cycle}: token slots {slots} "
                                              f"at width {wide}")
                     self.compute_queue.append((token, slots))
                 self.tokens.append(token)
-            if int(dut.rd_data_valid.value):
-                self._check_read(value(dut.rd_data))
+            if read("rd_data_valid"):
+                self._check_read(read("rd_data"))
+            if self.waiters:
+                waiters, self.waiters = self.waiters, []
+                for condition, event in waiters:
+                    if condition():
+                        event.set()
+                    else:
+                        self.waiters.append((condition, event))
 
-    async def _tok_ready(self):
-        while True:
-            await RisingEdge(self.dut.clk)
-            self.dut.m_tok_ready.value = 1 if self.tok_ready_high else 0
+    @property
+    def tok_ready_high(self):
+        return self._tok_ready_high
+
+    @tok_ready_high.setter
+    def tok_ready_high(self, high):
+        self._tok_ready_high = high
+        cocotb.start_soon(self._apply_tok_ready())
+
+    async def _apply_tok_ready(self):
+        # The change reaches m_tok_ready at the next edge, as a test expects
+        await RisingEdge(self.dut.clk)
+        self.dut.m_tok_ready.value = 1 if self._tok_ready_high else 0
+
+    def read(self, name):
+        reader = self.readers.get(name)
+        if reader is None:
+            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
+        return reader()
+
+    def drive_input(self, name, level):
+        """Write an input, skipping a write of the value it already holds."""
+        if self.driven.get(name) != level:
+            getattr(self.dut, name).value = level
+            self.driven[name] = level
 
     # Compute side: acquire each token's slots, read every word, release
     async def _compute(self):
@@ -228,14 +335,14 @@ class Tb:
                 for quad in range(self.num_ant // QUADS_PER_ANT):
                     for ch in range(D["HX_CH_PER_FRAME"]):
                         for chunk in range(D["HX_CHUNKS_PER_CH"]):
-                            dut.rd_valid.value = 1
-                            dut.rd_slot.value = read_slot
-                            dut.rd_quad.value = quad
-                            dut.rd_ch.value = ch
-                            dut.rd_chunk.value = chunk
+                            self.drive_input("rd_valid", 1)
+                            self.drive_input("rd_slot", read_slot)
+                            self.drive_input("rd_quad", quad)
+                            self.drive_input("rd_ch", ch)
+                            self.drive_input("rd_chunk", chunk)
                             self.reads.append((token, quad, ch, chunk, expected, wide, second))
                             await RisingEdge(dut.clk)
-            dut.rd_valid.value = 0
+            self.drive_input("rd_valid", 0)
             await ClockCycles(dut.clk, D["HX_FTBUF_RD_LATENCY"] + 1)
             dut.release_valid.value = 1
             dut.release_slot.value = slot
@@ -319,7 +426,8 @@ class Tb:
         # Hold at most one packet in the source queue, so that the model sees
         # each packet no earlier than one packet time before the design does
         while self.source is not None and self.source.queue_occupancy_frames:
-            await RisingEdge(self.dut.clk)
+            self.source.dequeue_event.clear()
+            await self.source.dequeue_event.wait()
         outcome = self.model.packet(packet, self.cycle)
         data = b"".join(beat[0] for beat in packet.beats)
         keep = []
@@ -366,11 +474,14 @@ class Tb:
     async def drain(self, cycles=4000):
         """Wait until every token has been read back."""
         await self.source_idle()
-        for _ in range(cycles):
-            await RisingEdge(self.dut.clk)
-            if not self.compute_queue and not self.compute_busy and not self.reads and \
-                    len(self.tokens) == len(self.model.tokens):
-                break
+        event = Event()
+        self.waiters.append((lambda: not self.compute_queue and not self.compute_busy
+                             and not self.reads and len(self.tokens) == len(self.model.tokens),
+                             event))
+        try:
+            await with_timeout(event.wait(), 2 * cycles, "ns")
+        except SimTimeoutError:
+            pass
         await ClockCycles(self.dut.clk, 50)
 
     def check(self, expect_reads=True):

@@ -12,7 +12,7 @@ import re
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (
     AxiARSink,
@@ -186,6 +186,16 @@ def make_tag(channel, tile, group, region, first, frame_last, mode):
     )
 
 
+def raw_reader(handle):
+    """Fast read of a signal as an unsigned int, without a LogicArray."""
+    raw = handle._handle
+    width = len(handle)
+    if width <= 32:
+        mask = (1 << width) - 1
+        return lambda: raw.get_signal_val_long() & mask
+    return lambda: int(raw.get_signal_val_binstr(), 2)
+
+
 def to_signed(value, width=LTA_W):
     value &= (1 << width) - 1
     return value - (1 << width) if value >> (width - 1) else value
@@ -218,6 +228,8 @@ class Unit:
         self.re = np.asarray(re_part, dtype=np.int64)
         self.im = np.asarray(im_part, dtype=np.int64)
         self.tag = make_tag(channel, tile, group, region, first, frame_last, mode)
+        self.re_words = (self.re & LTA_MASK).tolist()
+        self.im_words = (self.im & LTA_MASK).tolist()
         self.frame = None
         self.engine = None
         self.base = None
@@ -397,6 +409,7 @@ class LtaMemory:
         self.tasks = []
         self.response_gate = None
         self.last_rid = ID_READOUT
+        self.pauses = {}
         self.configure(config)
         self._clear()
 
@@ -409,7 +422,16 @@ class LtaMemory:
             (self.r, config.r_pause),
             (self.b, config.b_pause),
         ):
-            channel.set_pause_generator(pause_pattern(random.Random(self.rng.random()), *setting))
+            self.set_pause(channel, pause_pattern(random.Random(self.rng.random()), *setting))
+
+    def set_pause(self, channel, pattern):
+        """Pause flags of one channel, one a cycle.
+
+        The response loop steps every pattern, in place of one cocotbext-axi
+        pause coroutine per channel, to save four coroutine wakeups a cycle.
+        """
+        channel.clear_pause_generator()
+        self.pauses[channel] = iter(pattern)
 
     def _clear(self):
         self.read_queues = {ID_RMW: collections.deque(), ID_READOUT: collections.deque()}
@@ -467,9 +489,12 @@ class LtaMemory:
             self.write_queue.append((due, int(request.awid), addr, beats))
 
     async def _responses(self):
+        pauses = self.pauses
         while True:
             await RisingEdge(self.clk)
             self.cycle += 1
+            for channel, pattern in pauses.items():
+                channel.pause = next(pattern)
 
             # Write responses in order; the data lands here
             while self.write_queue and self.write_queue[0][0] <= self.cycle:
@@ -549,6 +574,10 @@ class DrainDriver:
         self.reserve_bus = 0
         self.positions_hit = collections.Counter()
         self.reservations = 0
+        dut = self.dut
+        self.drain_handles = (dut.s_drain_valid, dut.s_drain_re, dut.s_drain_im,
+                              dut.s_drain_cell, dut.s_drain_tag, dut.s_drain_last)
+        self.driven = None
 
     def add_frame(self, frame):
         for engine, units in enumerate(frame.per_engine):
@@ -595,9 +624,10 @@ class DrainDriver:
                 bus |= 1 << engine
                 self.zero_owed[engine] = False
                 self.positions_hit[0] += 1
-        self.reserve_bus = bus
         self.reservations += bin(bus).count("1")
-        self.dut.drain_reserve.value = bus
+        if bus != self.reserve_bus:
+            self.dut.drain_reserve.value = bus
+        self.reserve_bus = bus
 
     def _drive(self):
         valid = 0
@@ -613,17 +643,20 @@ class DrainDriver:
             cell = self.cell[engine]
             if self.valid[engine]:
                 valid |= 1 << engine
-            re_bus |= (int(unit.re[cell]) & LTA_MASK) << (engine * LTA_W)
-            im_bus |= (int(unit.im[cell]) & LTA_MASK) << (engine * LTA_W)
+            re_bus |= unit.re_words[cell] << (engine * LTA_W)
+            im_bus |= unit.im_words[cell] << (engine * LTA_W)
             cell_bus |= cell << (engine * CELL_IDX_W)
             tag_bus |= unit.tag << (engine * UTAG_W)
             last_bus |= int(cell == CELLS - 1) << engine
-        self.dut.s_drain_valid.value = valid
-        self.dut.s_drain_re.value = re_bus
-        self.dut.s_drain_im.value = im_bus
-        self.dut.s_drain_cell.value = cell_bus
-        self.dut.s_drain_tag.value = tag_bus
-        self.dut.s_drain_last.value = last_bus
+
+        # Unchanged buses are not written again
+        values = (valid, re_bus, im_bus, cell_bus, tag_bus, last_bus)
+        if values == self.driven:
+            return
+        for handle, value, old in zip(self.drain_handles, values, self.driven or (None,) * 6):
+            if value != old:
+                handle.value = value
+        self.driven = values
 
     def _advance(self):
         for engine in range(self.num_eng):
@@ -689,6 +722,7 @@ class ReadoutDriver:
         self.active = None
         self.period = 0
         self.next_cycle = 0
+        self.driven_valid = None
 
     def request(self, addr, beats):
         assert addr % (beats * BEAT_BYTES) == 0
@@ -699,6 +733,7 @@ class ReadoutDriver:
         self.queue.clear()
         self.active = None
         self.dut.s_rd_valid.value = 0
+        self.driven_valid = 0
 
     def pending(self):
         return bool(self.queue) or self.active is not None
@@ -711,7 +746,10 @@ class ReadoutDriver:
         if self.active is None and self.queue and paced and self.rng.random() >= self.gap_probability:
             self.active = self.queue.popleft()
             self.next_cycle = self.bench.cycle + self.period
-        self.dut.s_rd_valid.value = int(self.active is not None)
+        valid = int(self.active is not None)
+        if valid != self.driven_valid:
+            self.dut.s_rd_valid.value = valid
+            self.driven_valid = valid
         if self.active is not None:
             self.dut.s_rd_addr.value = self.active[0]
             self.dut.s_rd_len.value = self.active[1] - 1
@@ -732,6 +770,7 @@ class LtaBench:
         self.np_rng = np.random.default_rng(seed)
         self.num_eng = len(dut.s_drain_valid)
         self.max_cycles = max_cycles
+        self.readers = {}
         region0 = 0x4000_0000 + self.rng.randrange(0, 64) * REGION_ALIGN
         region1 = 0x8000_0000 + self.rng.randrange(0, 64) * REGION_ALIGN
         self.bases = (region0, region1)
@@ -741,6 +780,7 @@ class LtaBench:
         self.readout = ReadoutDriver(self, readout_gap)
         self.cycle = 0
         self.in_reset = True
+        self.waiters = []
         self._reset_state()
 
     def _reset_state(self):
@@ -814,7 +854,10 @@ class LtaBench:
         raise TestFailure(f"cycle {self.cycle}: {message}")
 
     def signal(self, name):
-        return int(getattr(self.dut, name).value)
+        reader = self.readers.get(name)
+        if reader is None:
+            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
+        return reader()
 
     # Clock, reset and per-cycle loop
     async def start(self):
@@ -867,17 +910,20 @@ class LtaBench:
                 self.reset_release_cycle = self.cycle
             if self.in_reset:
                 self._check_reset_quiet()
-                continue
-            self._monitor()
-            self.drains.sample(self.signal("s_drain_ready"))
-            self.readout.sample(self.signal("s_rd_ready"))
-            self.busy_before = self.open_cells > 0 or self.readout_outstanding > 0
+            else:
+                self._monitor()
+                self.drains.sample(self.signal("s_drain_ready"))
+                self.readout.sample(self.signal("s_rd_ready"))
+                self.busy_before = self.open_cells > 0 or self.readout_outstanding > 0
+            if self.waiters:
+                self._wake_waiters()
 
     async def _reserve_loop(self):
         while True:
             await FallingEdge(self.dut.clk)
             if self.signal("rst"):
                 self.dut.drain_reserve.value = 0
+                self.drains.reserve_bus = 0
                 continue
             self.drains.reserve_step(self.signal("drain_room"))
 
@@ -898,7 +944,6 @@ class LtaBench:
                 self.fail(f"{name} high during reset")
 
     def _monitor(self):
-        dut = self.dut
         if not self.signal("m_axi_rready") or not self.signal("m_axi_bready"):
             self.fail("RREADY and BREADY must stay high outside reset")
 
@@ -919,16 +964,16 @@ class LtaBench:
             if not self.pending_writes:
                 self.fail("write response without an outstanding write")
             addr = self.pending_writes.popleft()
-            if int(dut.m_axi_bid.value) != ID_RMW:
+            if self.signal("m_axi_bid") != ID_RMW:
                 self.fail("write response on the readout ID")
             self.acked[addr] += 1
             self.b_cycles[addr].append(self.cycle)
 
         # Read address
         if self.signal("m_axi_arvalid") and self.signal("m_axi_arready"):
-            arid = int(dut.m_axi_arid.value)
-            addr = int(dut.m_axi_araddr.value)
-            beats = int(dut.m_axi_arlen.value) + 1
+            arid = self.signal("m_axi_arid")
+            addr = self.signal("m_axi_araddr")
+            beats = self.signal("m_axi_arlen") + 1
             self._check_common("ar", addr, beats)
             if arid == ID_RMW:
                 if beats != BURST_BEATS or addr % BURST_BYTES:
@@ -963,10 +1008,10 @@ class LtaBench:
 
         # Write address
         if self.signal("m_axi_awvalid") and self.signal("m_axi_awready"):
-            addr = int(dut.m_axi_awaddr.value)
-            beats = int(dut.m_axi_awlen.value) + 1
+            addr = self.signal("m_axi_awaddr")
+            beats = self.signal("m_axi_awlen") + 1
             self._check_common("aw", addr, beats)
-            if int(dut.m_axi_awid.value) != ID_RMW:
+            if self.signal("m_axi_awid") != ID_RMW:
                 self.fail("write on the readout ID")
             if beats != BURST_BEATS or addr % BURST_BYTES:
                 self.fail(f"write {addr:#x} of {beats} beats is not one aligned burst")
@@ -981,7 +1026,7 @@ class LtaBench:
 
         # Write data
         if self.signal("m_axi_wvalid") and self.signal("m_axi_wready"):
-            if int(dut.m_axi_wstrb.value) != (1 << BEAT_BYTES) - 1:
+            if self.signal("m_axi_wstrb") != (1 << BEAT_BYTES) - 1:
                 self.fail("WSTRB not all ones")
             self.w_beats += 1
             self.w_total += 1
@@ -994,7 +1039,7 @@ class LtaBench:
                 self.w_beats = 0
 
         # RMW read data, in order on ID 0
-        if self.signal("m_axi_rvalid") and int(dut.m_axi_rid.value) == ID_RMW:
+        if self.signal("m_axi_rvalid") and self.signal("m_axi_rid") == ID_RMW:
             if not self.rmw_reads:
                 self.fail("RMW read data without a read")
             self.r_beat += 1
@@ -1005,7 +1050,7 @@ class LtaBench:
                 self.reads_done[self.rmw_reads.popleft()] += 1
                 self.r_beat = 0
 
-        if self.signal("m_axi_rvalid") and int(dut.m_axi_rid.value) == ID_READOUT:
+        if self.signal("m_axi_rvalid") and self.signal("m_axi_rid") == ID_READOUT:
             self.readout_read_beats -= 1
 
         # Readout data out
@@ -1013,7 +1058,7 @@ class LtaBench:
             if not self.readout_expect:
                 self.fail("readout data without a request")
             data, last, addr = self.readout_expect.popleft()
-            if int(dut.m_rd_data.value) != data:
+            if self.signal("m_rd_data") != data:
                 self.fail(f"readout data of {addr:#x} differs from the reference")
             if self.signal("m_rd_last") != int(last):
                 self.fail(f"readout last flag wrong at {addr:#x}")
@@ -1031,17 +1076,17 @@ class LtaBench:
 
 
     def _check_common(self, channel, addr, beats):
-        dut = self.dut
         fields = {
-            "size": (getattr(dut, f"m_axi_{channel}size"), SIZE_64B),
-            "burst": (getattr(dut, f"m_axi_{channel}burst"), BURST_INCR),
-            "lock": (getattr(dut, f"m_axi_{channel}lock"), 0),
-            "cache": (getattr(dut, f"m_axi_{channel}cache"), AXI_CACHE),
-            "prot": (getattr(dut, f"m_axi_{channel}prot"), 0),
+            "size": (f"m_axi_{channel}size", SIZE_64B),
+            "burst": (f"m_axi_{channel}burst", BURST_INCR),
+            "lock": (f"m_axi_{channel}lock", 0),
+            "cache": (f"m_axi_{channel}cache", AXI_CACHE),
+            "prot": (f"m_axi_{channel}prot", 0),
         }
-        for field, (handle, want) in fields.items():
-            if int(handle.value) != want:
-                self.fail(f"{channel.upper()}{field.upper()} is {int(handle.value)}, not {want}")
+        for field, (name, want) in fields.items():
+            value = self.signal(name)
+            if value != want:
+                self.fail(f"{channel.upper()}{field.upper()} is {value}, not {want}")
         if addr % BEAT_BYTES:
             self.fail(f"{channel.upper()} address {addr:#x} not beat aligned")
         if addr % PAGE_BYTES + beats * BEAT_BYTES > PAGE_BYTES:
@@ -1076,18 +1121,34 @@ class LtaBench:
         for _ in range(count):
             await RisingEdge(self.dut.clk)
 
+    async def wait_until(self, condition):
+        """Return at the first edge where condition holds, checked by the cycle loop."""
+        if condition():
+            return
+        event = Event()
+        self.waiters.append((condition, event))
+        await event.wait()
+
+    def _wake_waiters(self):
+        waiters, self.waiters = self.waiters, []
+        for condition, event in waiters:
+            if condition():
+                event.set()
+            else:
+                self.waiters.append((condition, event))
+
     async def wait_frames(self, count):
-        while self.frames_done < count:
-            await RisingEdge(self.dut.clk)
+        await self.wait_until(lambda: self.frames_done >= count)
 
     async def wait_drained(self):
-        while self.drains.pending():
-            await RisingEdge(self.dut.clk)
+        await self.wait_until(lambda: not self.drains.pending())
+
+    async def wait_readout(self):
+        await self.wait_until(lambda: not (self.readout.pending() or self.readout_outstanding))
 
     async def wait_idle(self, limit=2000):
         await self.wait_frames(len(self.frames))
-        while self.readout.pending() or self.readout_outstanding:
-            await RisingEdge(self.dut.clk)
+        await self.wait_readout()
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             if self.signal("idle"):
@@ -1167,8 +1228,8 @@ async def run_integrations(bench, frames, readout_previous=True):
     for position, (index, frame) in enumerate(frames):
         if index not in started:
             # The region of integration index - 2 must be read out first
-            while index - 2 in started and not started[index - 2]:
-                await RisingEdge(bench.dut.clk)
+            if index - 2 in started:
+                await bench.wait_until(lambda: started[index - 2])
             started[index] = False
         bench.add_frame(frame)
         if position == ends[index] and readout_previous:
@@ -1184,8 +1245,7 @@ async def _read_integration(bench, started, index, position, frames):
             addrs.update(addr - addr % BURST_BYTES for addr in frame.touched)
     for addr in sorted(addrs):
         bench.readout.request(addr, READOUT_BEATS)
-    while bench.readout.pending() or bench.readout_outstanding:
-        await RisingEdge(bench.dut.clk)
+    await bench.wait_readout()
     started[index] = True
 
 
@@ -1577,7 +1637,7 @@ async def test_dt5_read_buffer_full(dut):
     bench = LtaBench(dut, seed_of("dt5_read_buffer_full"), memory_config=config, gap_probability=0.0, max_cycles=80000)
     await bench.start()
     stall = itertools.chain(itertools.repeat(True, 3000), pause_pattern(random.Random(1), 0.1, 4))
-    bench.memory.w.set_pause_generator(stall)
+    bench.memory.set_pause(bench.memory.w, stall)
     rng = bench.np_rng
     tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
     for group in range(3):
@@ -1663,8 +1723,8 @@ async def test_reserve_every_position(dut):
     await bench.start()
 
     # Write stalls long enough to fill the CB partitions
-    bench.memory.aw.set_pause_generator(_stall_pattern(random.Random(bench.rng.random()), 500, 150))
-    bench.memory.w.set_pause_generator(_stall_pattern(random.Random(bench.rng.random()), 500, 150))
+    bench.memory.set_pause(bench.memory.aw, _stall_pattern(random.Random(bench.rng.random()), 500, 150))
+    bench.memory.set_pause(bench.memory.w, _stall_pattern(random.Random(bench.rng.random()), 500, 150))
     rng = bench.np_rng
     tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 2)
     units_per_engine = 0
@@ -1690,8 +1750,8 @@ async def test_reserve_no_drain(dut):
     await bench.start()
 
     # Stop the write channels so that the CB partitions fill
-    bench.memory.aw.set_pause_generator(itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
-    bench.memory.w.set_pause_generator(itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
+    bench.memory.set_pause(bench.memory.aw, itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
+    bench.memory.set_pause(bench.memory.w, itertools.chain(itertools.repeat(True, 4000), itertools.repeat(False)))
     rng = bench.np_rng
     tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
     bench.add_frame(build_frame(rng, bench.num_eng, 8, 0, True, MODE_FULL, tiles))
@@ -1736,8 +1796,8 @@ async def test_long_write_stalls_held_responses(dut):
     bench = LtaBench(dut, seed_of("long_write_stalls"), memory_config=config, gap_probability=0.05, max_cycles=250000)
     await bench.start()
     stall_rng = random.Random(bench.rng.random())
-    bench.memory.aw.set_pause_generator(_stall_pattern(stall_rng, 2000, 200))
-    bench.memory.w.set_pause_generator(_stall_pattern(random.Random(bench.rng.random()), 2000, 200))
+    bench.memory.set_pause(bench.memory.aw, _stall_pattern(stall_rng, 2000, 200))
+    bench.memory.set_pause(bench.memory.w, _stall_pattern(random.Random(bench.rng.random()), 2000, 200))
     rng = bench.np_rng
     tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
 
@@ -1748,8 +1808,8 @@ async def test_long_write_stalls_held_responses(dut):
     await bench.wait_frames(len(bench.frames))
 
     # Recovery: open write channels, prompt responses, then one more frame
-    bench.memory.aw.set_pause_generator(itertools.repeat(False))
-    bench.memory.w.set_pause_generator(itertools.repeat(False))
+    bench.memory.set_pause(bench.memory.aw, itertools.repeat(False))
+    bench.memory.set_pause(bench.memory.w, itertools.repeat(False))
     bench.memory.configure(MemoryConfig())
     bench.add_frame(build_frame(rng, bench.num_eng, 1, 0, False, MODE_FULL, tiles, channels=2))
     await bench.finish()

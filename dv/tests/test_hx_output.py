@@ -9,8 +9,9 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
-from cocotbext.axi import AxiStreamBus, AxiStreamSink
+from cocotb.triggers import ClockCycles, Event, RisingEdge, SimTimeoutError, Timer, with_timeout
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink
 
 OUTPUT_SOURCES = [
     "rtl/hx_dump.v",
@@ -86,6 +87,70 @@ def cfg_fields(cfg):
         "interval": (cfg >> 2) & 0xF,
         "groups": (cfg >> 6) & 0x1FF,
     }
+
+
+def raw_reader(handle):
+    """Fast read of a signal as an unsigned int, without a LogicArray."""
+    raw = handle._handle
+    width = len(handle)
+    if width <= 32:
+        mask = (1 << width) - 1
+        return lambda: raw.get_signal_val_long() & mask
+    return lambda: int(raw.get_signal_val_binstr(), 2)
+
+
+class OutputSink(AxiStreamSink):
+    """AxiStreamSink that samples TDATA and TKEEP once a beat.
+
+    The stock receive loop reads both buses once per byte lane, 128 reads of
+    a 512-bit bus a beat, which was most of this suite's run time. The loop
+    below is the stock one with a single read of each bus per beat.
+    """
+
+    async def _run(self):
+        frame = None
+        self.active = False
+        bus = self.bus
+        data_handle = bus.tdata._handle
+        keep_handle = bus.tkeep._handle
+        lanes = self.byte_lanes
+        clock_edge_event = RisingEdge(self.clock)
+        wake_event = self.wake_event.wait()
+
+        while True:
+            pause_sample = bool(self.pause)
+
+            await clock_edge_event
+
+            tready_sample = bus.tready.value
+            tvalid_sample = bus.tvalid.value
+
+            if tready_sample and tvalid_sample:
+                if not frame:
+                    frame = AxiStreamFrame(bytearray(), [], [], [], [])
+                    frame.sim_time_start = get_sim_time()
+                    self.active = True
+
+                data = int(data_handle.get_signal_val_binstr(), 2)
+                keep = int(keep_handle.get_signal_val_binstr(), 2)
+                frame.tdata.extend(data.to_bytes(lanes, "little"))
+                frame.tkeep.extend((keep >> offset) & 1 for offset in range(lanes))
+
+                if bus.tlast.value:
+                    frame.sim_time_end = get_sim_time()
+                    self.queue_occupancy_bytes += len(frame)
+                    self.queue_occupancy_frames += 1
+                    self.queue.put_nowait(frame)
+                    self.active_event.set()
+                    frame = None
+            else:
+                self.active = bool(frame)
+
+            paused = self.full() or pause_sample
+            bus.tready.value = not paused
+            if (not tvalid_sample or paused) and (pause_sample == bool(self.pause)):
+                self.wake_event.clear()
+                await wake_event
 
 
 def memory_words(addr, count):
@@ -243,21 +308,54 @@ class Bench:
         self.region_log = []
         self.errors = []
         self.epoch = 0
-        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst)
+        self.readers = {}
+        self.driven = {}
+        self.waiters = []
+        self.current_token = None
+        self.sink = OutputSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst)
         self.sink.log.setLevel("WARNING")
+        self.out_pause = 0.0
         self.set_out_pause(out_pause)
 
     def set_out_pause(self, probability):
-        rng = self.rng
+        """Pause the output sink at random, stepped by the environment loop."""
+        self.out_pause = probability
+        if probability <= 0:
+            self.sink.pause = False
 
-        def pauses():
-            while True:
-                yield rng.random() < probability
+    def read(self, name):
+        reader = self.readers.get(name)
+        if reader is None:
+            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
+        return reader()
 
-        if probability > 0:
-            self.sink.set_pause_generator(pauses())
-        else:
-            self.sink.clear_pause_generator()
+    def drive(self, name, value):
+        """Write an input, skipping a write of the value it already holds."""
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
+
+    async def wait_until(self, condition, limit=None, what="condition"):
+        """Return at the first edge where condition holds, checked by the environment loop."""
+        if condition():
+            return
+        event = Event()
+        self.waiters.append((condition, event))
+        if limit is None:
+            await event.wait()
+            return
+        try:
+            await with_timeout(event.wait(), limit * CLOCK_NS, "ns")
+        except SimTimeoutError as error:
+            raise AssertionError(f"{what} not reached within {limit} cycles") from error
+
+    def wake_waiters(self):
+        waiters, self.waiters = self.waiters, []
+        for condition, event in waiters:
+            if condition():
+                event.set()
+            else:
+                self.waiters.append((condition, event))
 
     async def start(self, watchdog_cycles):
         dut = self.dut
@@ -287,11 +385,11 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self.watchdog(watchdog_cycles))
         cocotb.start_soon(self.environment())
-        cocotb.start_soon(self.token_driver())
         await self.reset()
 
     async def watchdog(self, limit):
-        await ClockCycles(self.dut.clk, limit)
+        # One timer of the whole limit, because the clock period is fixed
+        await Timer(limit * CLOCK_NS, unit="ns")
         raise AssertionError(f"cycle watchdog: test ran past {limit} cycles")
 
     async def reset(self, cycles=4):
@@ -307,34 +405,31 @@ class Bench:
         self.frames_seen.clear()
         dut.rst.value = 0
         await RisingEdge(dut.clk)
-        while int(dut.sweep_busy.value):
-            await RisingEdge(dut.clk)
+        await self.wait_until(lambda: not self.read("sweep_busy"))
 
     # Token source, one token at a time with random gaps
-    async def token_driver(self):
-        dut = self.dut
-        current = None
-        while True:
-            await RisingEdge(dut.clk)
-            if int(dut.rst.value):
-                current = None
-                dut.s_tok_valid.value = 0
-                continue
-            if current is not None and int(dut.s_tok_ready.value):
-                current = None
-                dut.s_tok_valid.value = 0
-            if current is None and self.tokens and self.rng.random() < 0.5:
-                current = self.tokens.pop(0)
-                self.model.token(current)
-                dut.s_tok_stop.value = int(bool(current.get("stop")))
-                dut.s_tok_t.value = current.get("t", 0)
-                dut.s_tok_group.value = current.get("group", 0)
-                dut.s_tok_slot.value = current.get("slot", 0)
-                dut.s_tok_slot2.value = current.get("slot2", 0)
-                dut.s_tok_epoch.value = current.get("epoch", 0)
-                dut.s_tok_mask.value = current.get("mask", 0)
-                dut.s_tok_cfg.value = current.get("cfg", 0)
-                dut.s_tok_valid.value = 1
+    def token_step(self, in_reset):
+        read = self.read
+        drive = self.drive
+        if in_reset:
+            self.current_token = None
+            drive("s_tok_valid", 0)
+            return
+        if self.current_token is not None and read("s_tok_ready"):
+            self.current_token = None
+            drive("s_tok_valid", 0)
+        if self.current_token is None and self.tokens and self.rng.random() < 0.5:
+            current = self.current_token = self.tokens.pop(0)
+            self.model.token(current)
+            drive("s_tok_stop", int(bool(current.get("stop"))))
+            drive("s_tok_t", current.get("t", 0))
+            drive("s_tok_group", current.get("group", 0))
+            drive("s_tok_slot", current.get("slot", 0))
+            drive("s_tok_slot2", current.get("slot2", 0))
+            drive("s_tok_epoch", current.get("epoch", 0))
+            drive("s_tok_mask", current.get("mask", 0))
+            drive("s_tok_cfg", current.get("cfg", 0))
+            drive("s_tok_valid", 1)
 
     def send(self, t, group, cfg, mask=None, slot=None, sat=False, epoch=None):
         if mask is None:
@@ -362,24 +457,32 @@ class Bench:
     async def environment(self):
         dut = self.dut
         rng = self.rng
+        read = self.read
+        drive = self.drive
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
-            if int(dut.rst.value):
-                dut.frame_done.value = 0
-                dut.sat_event.value = 0
-                dut.s_rd_valid.value = 0
-                dut.m_frm_ready.value = 0
-                dut.m_rd_ready.value = 0
+            if self.out_pause > 0:
+                self.sink.pause = rng.random() < self.out_pause
+            if read("rst"):
+                self.token_step(True)
+                drive("frame_done", 0)
+                drive("sat_event", 0)
+                drive("s_rd_valid", 0)
+                drive("m_frm_ready", 0)
+                drive("m_rd_ready", 0)
+                if self.waiters:
+                    self.wake_waiters()
                 continue
+            self.token_step(False)
 
             # Frame commands
-            if int(dut.m_frm_valid.value) and int(dut.m_frm_ready.value):
+            if read("m_frm_valid") and read("m_frm_ready"):
                 command = {
-                    "slot": int(dut.m_frm_slot.value), "slot2": int(dut.m_frm_slot2.value),
-                    "group": int(dut.m_frm_group.value),
-                    "mask": int(dut.m_frm_mask.value), "cfg": int(dut.m_frm_cfg.value),
-                    "region": int(dut.m_frm_region.value), "first": int(dut.m_frm_first.value),
+                    "slot": read("m_frm_slot"), "slot2": read("m_frm_slot2"),
+                    "group": read("m_frm_group"),
+                    "mask": read("m_frm_mask"), "cfg": read("m_frm_cfg"),
+                    "region": read("m_frm_region"), "first": read("m_frm_first"),
                 }
                 position = len(self.frames_seen)
                 self.frames_seen.append(command)
@@ -394,7 +497,7 @@ class Bench:
                 self.done_queue.append(due)
                 if position < len(self.model.command_sat) and self.model.command_sat[position]:
                     self.sat_pending.append((command["region"], command["group"]))
-            dut.m_frm_ready.value = int(rng.random() >= self.frm_pause)
+            drive("m_frm_ready", int(rng.random() >= self.frm_pause))
 
             # Frame completion in order
             fire = (self.done_allowance != 0 and self.done_queue
@@ -403,21 +506,21 @@ class Bench:
                 self.done_queue.pop(0)
                 if self.done_allowance is not None:
                     self.done_allowance -= 1
-            dut.frame_done.value = int(bool(fire))
+            drive("frame_done", int(bool(fire)))
 
             # Saturation events for flagged tokens
             if self.sat_pending:
                 region, group = self.sat_pending.pop(0)
-                dut.sat_event.value = 1
-                dut.sat_region.value = region
-                dut.sat_group.value = group
+                drive("sat_event", 1)
+                drive("sat_region", region)
+                drive("sat_group", group)
             else:
-                dut.sat_event.value = 0
+                drive("sat_event", 0)
 
             # Read requests, returned in order after a random latency
-            if int(dut.m_rd_valid.value) and int(dut.m_rd_ready.value):
-                addr = int(dut.m_rd_addr.value)
-                length = int(dut.m_rd_len.value) + 1
+            if read("m_rd_valid") and read("m_rd_ready"):
+                addr = read("m_rd_addr")
+                length = read("m_rd_len") + 1
                 if addr % (length * BEAT_BYTES) != 0:
                     self.errors.append(f"read address {addr:#x} not burst aligned")
                 start = self.cycle + rng.randint(*self.read_latency)
@@ -426,24 +529,26 @@ class Bench:
                 for beat in range(length):
                     self.read_beats.append((start + beat, addr + beat * BEAT_BYTES,
                                             beat == length - 1))
-            dut.m_rd_ready.value = int(rng.random() < 0.7)
+            drive("m_rd_ready", int(rng.random() < 0.7))
             if self.read_beats and self.read_beats[0][0] <= self.cycle:
                 _, addr, last = self.read_beats.pop(0)
                 data = int.from_bytes(memory_bytes(addr, BEAT_BYTES), "little")
-                dut.s_rd_valid.value = 1
-                dut.s_rd_data.value = data
-                dut.s_rd_last.value = int(last)
+                drive("s_rd_valid", 1)
+                drive("s_rd_data", data)
+                drive("s_rd_last", int(last))
             else:
-                dut.s_rd_valid.value = 0
-                dut.s_rd_last.value = 0
+                drive("s_rd_valid", 0)
+                drive("s_rd_last", 0)
 
             # Events and region states
-            self.token_held_pulses += int(dut.token_held.value)
-            self.stop_done_pulses += int(dut.stop_done.value)
-            self.sent_pulses += int(dut.integration_sent.value)
-            state = int(dut.region_state.value)
+            self.token_held_pulses += read("token_held")
+            self.stop_done_pulses += read("stop_done")
+            self.sent_pulses += read("integration_sent")
+            state = read("region_state")
             if not self.region_log or self.region_log[-1][1] != state:
                 self.region_log.append((self.cycle, state))
+            if self.waiters:
+                self.wake_waiters()
 
     # Output checks
     async def expect_integrations(self, integrations, timeout_cycles=400_000):
@@ -471,27 +576,20 @@ class Bench:
         assert not self.errors, "; ".join(self.errors[:5])
 
     async def receive(self, timeout_cycles):
-        for _ in range(timeout_cycles):
-            if not self.sink.empty():
-                return self.sink.recv_nowait()
-            await RisingEdge(self.dut.clk)
-        raise AssertionError("no output packet within the time limit")
+        await self.wait_until(lambda: not self.sink.empty(), timeout_cycles, "an output packet")
+        return self.sink.recv_nowait()
 
     async def idle(self, cycles):
         await ClockCycles(self.dut.clk, cycles)
 
     async def wait_tokens(self):
-        while self.tokens:
-            await RisingEdge(self.dut.clk)
+        await self.wait_until(lambda: not self.tokens)
 
     async def wait_all_free(self, limit=400_000):
-        for _ in range(limit):
-            if int(self.dut.region_state.value) == 0 and not self.tokens:
-                # Let the stop_done pulse that follows the last FREE pass
-                await ClockCycles(self.dut.clk, 10)
-                return
-            await RisingEdge(self.dut.clk)
-        raise AssertionError("regions did not return FREE")
+        await self.wait_until(lambda: self.read("region_state") == 0 and not self.tokens,
+                              limit, "regions FREE")
+        # Let the stop_done pulse that follows the last FREE pass
+        await ClockCycles(self.dut.clk, 10)
 
 
 # ----------------------------------------------------------------------------

@@ -11,7 +11,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer, with_timeout
+from cocotb.triggers import Event, FallingEdge, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotb.utils import get_sim_time
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -124,6 +124,7 @@ class Pass:
         self.first = first
         self.last = last
         self.tag = tag
+        self.words = None
 
 
 class Unit:
@@ -268,6 +269,16 @@ class TileBench:
         self.current = []
         self.drained = []
         self.errors = []
+        self.waiters = []
+        self.stage_en_driven = None
+        self.ready_driven = None
+        self.lane_handles = (dut.s_row_re, dut.s_row_im, dut.s_col_re, dut.s_col_im,
+                             dut.s_row_valid, dut.s_col_valid, dut.s_first, dut.s_last,
+                             dut.s_shift, dut.s_tag)
+        raw_valid = dut.m_drain_valid._handle
+        raw_tail = dut.drain_tail._handle
+        self.drain_valid = lambda: raw_valid.get_signal_val_long() & 1
+        self.drain_tail = lambda: raw_tail.get_signal_val_long() & 1
 
     def next_tag(self):
         return self.rng.randrange(1, 1 << TAG_W)
@@ -297,21 +308,19 @@ class TileBench:
         dut.s_tag.value = self.rng.getrandbits(TAG_W)
 
     def drive_pass(self, item):
-        dut = self.dut
-        dut.s_row_re.value = pack_lanes(item.row.real)
-        dut.s_row_im.value = pack_lanes(item.row.imag)
-        dut.s_col_re.value = pack_lanes(item.col.real)
-        dut.s_col_im.value = pack_lanes(item.col.imag)
-        dut.s_row_valid.value = pack_bits(item.row_valid)
-        dut.s_col_valid.value = pack_bits(item.col_valid)
-        dut.s_first.value = int(item.first)
-        dut.s_last.value = int(item.last)
-        dut.s_shift.value = item.shift
-        dut.s_tag.value = item.tag
+        if item.words is None:
+            item.words = (
+                pack_lanes(item.row.real), pack_lanes(item.row.imag),
+                pack_lanes(item.col.real), pack_lanes(item.col.imag),
+                pack_bits(item.row_valid), pack_bits(item.col_valid),
+                int(item.first), int(item.last), item.shift, item.tag,
+            )
+        for handle, word in zip(self.lane_handles, item.words):
+            handle.value = word
 
     def monitor(self, ready):
         dut = self.dut
-        if not (int(dut.m_drain_valid.value) and ready):
+        if not (self.drain_valid() and ready):
             return
         self.handshake_cycles.append(self.cycle)
         cell = int(dut.m_drain_cell.value)
@@ -356,7 +365,7 @@ class TileBench:
             if any(other is not None and other.last for other in earlier):
                 self.flight_holds += 1
                 return None
-            if not int(dut.drain_tail.value):
+            if not self.drain_tail():
                 self.tail_holds += 1
                 return None
             if not room:
@@ -385,7 +394,10 @@ class TileBench:
             self.drive_junk()
         for stage, enable in enumerate(stage_en):
             self.stage_counts[stage] += enable
-        self.dut.stage_en.value = pack_bits(stage_en)
+        word = pack_bits(stage_en)
+        if word != self.stage_en_driven:
+            self.dut.stage_en.value = word
+            self.stage_en_driven = word
 
     async def run(self):
         dut = self.dut
@@ -397,24 +409,34 @@ class TileBench:
             else:
                 ready = self.rng.random() < self.ready_probability
             ready = bool(ready) or self.reserved
-            dut.m_drain_ready.value = int(ready)
+            if ready != self.ready_driven:
+                dut.m_drain_ready.value = int(ready)
+                self.ready_driven = ready
             if self.reset_cycles:
                 self.reset_cycles -= 1
                 # The scheduler's registered enables may still be high in reset
                 dut.rst.value = 1
-                dut.stage_en.value = self.rng.getrandbits(NUM_STAGES)
+                self.stage_en_driven = self.rng.getrandbits(NUM_STAGES)
+                dut.stage_en.value = self.stage_en_driven
                 self.drive_junk()
                 await Timer(1, "ns")
                 # The drain valid is a flop, cleared by the first reset edge
-                if self.reset_elapsed and int(dut.m_drain_valid.value):
+                if self.reset_elapsed and self.drain_valid():
                     self.errors.append(f"cycle {self.cycle}: drain valid in reset")
                 self.reset_elapsed += 1
-                continue
-            self.reset_elapsed = 0
-            dut.rst.value = 0
-            await Timer(1, "ns")
-            self.monitor(ready)
-            self.schedule()
+            else:
+                self.reset_elapsed = 0
+                dut.rst.value = 0
+                await Timer(1, "ns")
+                self.monitor(ready)
+                self.schedule()
+            if self.waiters:
+                waiters, self.waiters = self.waiters, []
+                for condition, event in waiters:
+                    if condition():
+                        event.set()
+                    else:
+                        self.waiters.append((condition, event))
 
     async def start(self, reset_cycles=4):
         # The assertions and toggle counters are part of every test
@@ -442,11 +464,19 @@ class TileBench:
         self.current = []
 
     async def wait_for(self, condition, limit):
-        for _ in range(limit):
-            if condition():
-                return
-            await RisingEdge(self.dut.clk)
-        raise AssertionError(f"condition not reached within {limit} cycles")
+        """Return at the first rising edge at which condition holds."""
+        if condition():
+            return
+        # The state behind every condition changes only in the falling-edge
+        # loop, which checks the waiters, so the rising edge after the wakeup
+        # is the first one at which the condition holds
+        event = Event()
+        self.waiters.append((condition, event))
+        try:
+            await with_timeout(event.wait(), limit * CLOCK_NS, "ns")
+        except SimTimeoutError as error:
+            raise AssertionError(f"condition not reached within {limit} cycles") from error
+        await RisingEdge(self.dut.clk)
 
     async def wait_drained(self, count, limit):
         await self.wait_for(lambda: len(self.drained) >= count and self.idle(), limit)
