@@ -64,8 +64,8 @@ FRAME_PERIOD = 12_288
 BACK_TO_BACK = 0
 SHORT_TIMEOUT = 6_000
 WATCHDOG = 600_000
-HELD_WATCHDOG = 2_000_000
-HELD_STOP_LIMIT = 1_500_000
+HELD_TAIL_BURSTS = 16
+BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * DEFS["HX_BEAT_BYTES"]
 
 
 # ----------------------------------------------------------------------------
@@ -253,6 +253,16 @@ def frame_keys(first_t, count_t, groups):
 async def run_keys(session, keys, begin, period=FRAME_PERIOD, spacing=0):
     for index, (t, group) in enumerate(keys):
         session.frame(t, group, begin + index * period, spacing=spacing)
+
+
+async def wait_for(env, condition, limit, what, poll=8):
+    """Wait until condition() holds, failing after limit cycles."""
+    begin = env.cycle
+    while not condition():
+        if env.cycle - begin > limit:
+            raise AssertionError(f"{what}: not reached within {limit} cycles")
+        await env.cycles(poll)
+    return env.cycle
 
 
 # ----------------------------------------------------------------------------
@@ -810,19 +820,44 @@ async def test_target2_traffic(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_write_responses_held(dut):
-    """Write responses held past the revisit time of one group: RMW order kept."""
-    # Every write response waits more than a frame period, and responses of
-    # one ID return in order, so the accumulator works through only as many
-    # bursts per hold as it keeps in flight. Two large-build frames take
-    # about half a million cycles, hence the longer limits.
-    env = await new_env(dut, 140, watchdog=HELD_WATCHDOG)
+    """Write responses of a frame's last bursts held past the next frame's RMW reads of its group."""
+    # Only the tail of the first frame is held. With every response held, the
+    # tracker retires one batch of bursts per hold and two large-build frames
+    # take about half a million cycles.
+    env = await new_env(dut, 140)
+    memory = env.memory
+    traffic = memory.traffic
+    config = env.full_config(groups=1, interval=2)
+    frame_bursts = env.build.group_bytes(config.mode) // BURST_BYTES
+    normal = memory.delay_range
     held = FRAME_PERIOD + 1_000
-    env.memory.delay_range = (held, held + 200)
-    session = Session(env, env.full_config(groups=1, interval=2))
+    session = Session(env, config)
     await session.configure()
     begin = await session.start() + 200
     await run_keys(session, frame_keys(4, 2, 1), begin)
-    await session.finish(limit=HELD_STOP_LIMIT)
+
+    # Hold from the tail of the first frame
+    tail = (frame_bursts - HELD_TAIL_BURSTS) * BURST_BYTES
+    await wait_for(env, lambda: traffic.total("write", 0) >= tail, 2 * FRAME_PERIOD, "tail of the first frame")
+    memory.delay_range = (held, held + 200)
+    held_from = traffic.total("write", 0) // BURST_BYTES
+    assert held_from < frame_bursts and traffic.total("read", 0) == 0, (
+        f"hold started late: {held_from} of {frame_bursts} bursts written, "
+        f"{traffic.total('read', 0)} RMW read bytes")
+
+    # Second frame reads while the held writes are outstanding
+    first_read = await wait_for(env, lambda: traffic.total("read", 0) > 0, 3 * FRAME_PERIOD,
+                                "RMW read of the second frame")
+    memory.delay_range = normal
+    written = traffic.total("write", 0) // BURST_BYTES
+    outstanding = written - memory.responses_sent
+    env.log.info(f"first RMW read at cycle {first_read}: {outstanding} writes outstanding, "
+                 f"responses held from burst {held_from} of {frame_bursts}")
+    assert written > held_from and outstanding > 0, (
+        f"second frame read with no held write outstanding ({written} written, "
+        f"{memory.responses_sent} acknowledged, held from {held_from})")
+
+    await session.finish()
     _, _, seen = await check_all(session)
     assert seen["FRAME_DROPPED"] == 0
     cover("write responses held")

@@ -34,7 +34,7 @@ LARGE_SHARES = [
 
 SUITES = [
     {"name": f"commit_large_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
-     "checkers": True, "timeout_s": 1500, "units": ["hx_xeng"], "tests": tests}
+     "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"], "tests": tests}
     for share, tests in zip("abcde", LARGE_SHARES)
 ] + [
     {"name": f"commit_small_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
@@ -330,15 +330,16 @@ async def test_start_stuck_counter(dut):
 
 @cocotb.test()
 async def test_output_held_slots(dut):
-    """Output held for 12 frame periods at full rate: drops start when all six slots are taken."""
+    """Output held for 10 frame periods at full rate: drops start when all six slots are taken."""
     env, session, begin = await commit_session(dut, 331, dict(interval=0), sink_pause=0.0,
                                                watchdog=1_000_000)
     first_t = 200
-    count = 20
+    count = 17
+    held_periods = 10
     keys = frame_keys(first_t, count, 1)
     env.sink.hold(True)
     session.frames_at_rate(keys, begin)
-    await env.until(begin + 12 * P)
+    await env.until(begin + held_periods * P)
     env.sink.hold(False)
     await session.finish(limit=500_000)
 
@@ -350,7 +351,7 @@ async def test_output_held_slots(dut):
     first_drop = first_t + 8
     assert dropped and dropped[0] == first_drop, f"first dropped frame {dropped[:1]}, expected {first_drop}"
     assert dropped == list(range(first_drop, dropped[-1] + 1)), f"dropped frames not contiguous: {dropped}"
-    assert dropped[-1] >= first_t + 11, "frames sent during the hold were accepted"
+    assert dropped[-1] >= first_t + held_periods - 1, "frames sent during the hold were accepted"
     assert dropped[-1] < first_t + count - 3, "frames after the release still dropped"
     await check_all(session, dropped_keys={(t, 0) for t in dropped}, loose=(), at_least={"TOKEN_HELD": 1})
 

@@ -21,7 +21,7 @@ from hx_regs import IRQ_BITS  # noqa: E402
 from hx_top_config import (  # noqa: E402
     FRAME_PERIOD8, PARALLEL, ConfigSession, check_all, full_rate_spacing, new_env, random_samples,
 )
-from test_top import check_traffic, frame_keys  # noqa: E402
+from test_top import check_traffic, frame_keys, wait_for  # noqa: E402
 
 # An 8-bit frame keeps a large-build engine busy for 36,864 cycles, and the
 # large build simulates about a thousand cycles a second, so the large-build
@@ -32,10 +32,13 @@ LARGE_SHARES = [
     ["test_width8_target1"],
 ]
 
+# Target 1 alone runs about 500,000 cycles
+LARGE_TIMEOUTS_S = (1500, 1500, 2400)
+
 SUITES = [
     {"name": f"width_large_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
-     "checkers": True, "timeout_s": 1500, "units": ["hx_xeng"], "tests": tests}
-    for share, tests in zip("abc", LARGE_SHARES)
+     "checkers": True, "timeout_s": timeout, "units": ["hx_xeng"], "tests": tests}
+    for share, tests, timeout in zip("abc", LARGE_SHARES, LARGE_TIMEOUTS_S)
 ] + [
     {"name": "width_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
      "checkers": True, "timeout_s": 2400, "units": ["hx_xeng"]},
@@ -85,9 +88,15 @@ async def test_width8_full(dut):
 async def test_width8_parallel(dut):
     """Parallel hand at 8 bits, two groups, one full integration."""
     env, session, begin = await width_session(dut, 201, dict(groups=2, interval=1, mode=PARALLEL))
-    # Four two-slot frames sent back to back need eight slots, so the frames
-    # are sent one 8-bit frame period apart to stay within the six slots
-    session.frames_at_rate(frame_keys(10, 2, 2), begin, spacing=0)
+    traffic = env.memory.traffic
+    keys = frame_keys(10, 2, 2)
+
+    # Three two-slot frames fill the six slots. The fourth is sent once the
+    # first frame is in memory, because its slots are free by then.
+    session.frames_at_rate(keys[:3], begin, period=0, spacing=0)
+    size = env.build.group_bytes(PARALLEL)
+    await wait_for(env, lambda: traffic.total("write", 0) >= size, 2 * FRAME_PERIOD8, "first frame written")
+    session.frames_at_rate(keys[3:], env.cycle + 100, period=0, spacing=0)
     await session.finish()
     _, integration, _ = await check_all(session)
     assert [g.frames for g in integration.integrations()[0].groups] == [2, 2]
@@ -228,7 +237,7 @@ async def test_width8_saturation(dut):
 
     second_at = env.cycle + 200
     session.frame(first_t + 1, 0, second_at, data=second)
-    session.frame(first_t + 2, 0, second_at + FRAME_PERIOD8, data=third)
+    session.frame(first_t + 2, 0, second_at, data=third)
     await session.finish()
     _, integration, seen = await check_all(session, pokes=pokes, diagonal=False)
 
