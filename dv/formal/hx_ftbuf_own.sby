@@ -15,6 +15,7 @@ prep -top hx_ftbuf_formal
 rtl/hx_defs.vh
 rtl/hx_ram_macro.v
 rtl/hx_ram_sp.v
+rtl/hx_ram_tiling.vh
 rtl/hx_ftbuf.v
 dv/checkers/hx_ftbuf_checker.sv
 dv/formal/hx_ftbuf_formal.sv
