@@ -28,17 +28,59 @@ define require_top
 	@test -f $(TOP_RTL) || { echo "$@: $(TOP_RTL) is missing, so the shipped builds cannot be checked"; exit 1; }
 endef
 
-.PHONY: ci lint test elab mutants model formal synth pnr clean
+.PHONY: ci ci-side lint test elab mutants model formal synth pnr clean
 
 # ----------------------------------------------------------------------------
 # CI
 # ----------------------------------------------------------------------------
+# Every stage runs and reports, and make ci fails at the end if any stage
+# failed. elab and formal run at nice 19 beside the test stage, so they take
+# only the cores that the test stage leaves idle, and go back to normal
+# priority when it ends. Their output is printed after the test stage.
+# Mutants run last on their own, because their runs have wall-clock limits
+# that a shared core could break.
 ci:
-	@for target in lint test elab formal mutants; do \
+	@mkdir -p $(BUILD_DIR)/ci; rm -f $(BUILD_DIR)/ci/*.status; failed=""; \
+	stage() { \
+	  local start=$$(date +%s); \
+	  echo "==== make $$1$${2:-}"; \
+	  if $(MAKE) --no-print-directory $$1; then \
+	    echo "==== make $$1 passed in $$(($$(date +%s) - start)) s"; \
+	  else \
+	    echo "==== make $$1 failed in $$(($$(date +%s) - start)) s"; failed="$$failed $$1"; \
+	  fi; \
+	}; \
+	stage lint; \
+	setsid $(MAKE) --no-print-directory ci-side > /dev/null 2>&1 & \
+	side=$$!; \
+	stage test " (make elab and make formal run beside it at nice 19)"; \
+	echo 0 > /proc/$$side/autogroup 2> /dev/null || true; \
+	renice -n 0 -g $$side > /dev/null 2>&1 || true; \
+	wait $$side || true; \
+	for target in elab formal; do \
 	  echo "==== make $$target"; \
-	  $(MAKE) --no-print-directory $$target || { echo "==== make $$target failed"; exit 1; }; \
+	  cat $(BUILD_DIR)/ci/$$target.log 2>/dev/null || echo "$$target: no log"; \
+	  read status seconds 2>/dev/null < $(BUILD_DIR)/ci/$$target.status || { status=missing; seconds=0; }; \
+	  if [ "$$status" = 0 ]; then \
+	    echo "==== make $$target passed in $$seconds s"; \
+	  else \
+	    echo "==== make $$target failed ($$status)"; failed="$$failed $$target"; \
+	  fi; \
+	done; \
+	stage mutants; \
+	if [ -n "$$failed" ]; then echo "==== make ci failed:$$failed"; exit 1; fi; \
+	echo "==== make ci passed"
+
+# The side stages get a session of their own, because the kernel's autogroup
+# scheduling shares the cores between sessions before it looks at nice values.
+ci-side:
+	@echo 19 > /proc/self/autogroup 2> /dev/null || true; \
+	renice -n 19 -p $$$$ > /dev/null 2>&1 || true; \
+	for target in elab formal; do \
+	  start=$$(date +%s); status=0; \
+	  $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/ci/$$target.log 2>&1 || status=$$?; \
+	  echo "$$status $$(($$(date +%s) - start))" > $(BUILD_DIR)/ci/$$target.status; \
 	done
-	@echo "==== make ci passed"
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -188,5 +230,5 @@ pnr:
 # Clean
 # ----------------------------------------------------------------------------
 clean:
-	rm -rf $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/verilator_runtime $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
+	rm -rf $(BUILD_DIR)/ci $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/verilator_runtime $(BUILD_DIR)/ccache $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
 	  $(BUILD_DIR)/model $(BUILD_DIR)/formal

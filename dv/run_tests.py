@@ -38,6 +38,7 @@ PUBLIC_RULES = ROOT / "dv" / "hx_public.vlt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
 RUNTIME_CACHE = ROOT / "build" / "verilator_runtime"
+CCACHE_DIR = ROOT / "build" / "ccache"
 RUNTIME_OBJECTS = ("verilated", "verilated_dpi", "verilated_vpi", "verilated_threads")
 
 SUITE_KEYS = {
@@ -47,6 +48,9 @@ SUITE_KEYS = {
 }
 DEFAULT_TIMEOUT_S = 600
 BUILD_TIMEOUT_S = 2400
+SLOW_PATH_OPT = "-O0"
+RUNTIME_OPT = "-O2"
+FAST_PATH_OPT = ((3600, "-O2"), (600, "-O1"), (0, "-O0"))
 MEMORY_PER_JOB_GB = 1.5
 KILL_GRACE_S = 10
 
@@ -211,7 +215,7 @@ def suite_seed(suite):
     return int(suite.get("seed", zlib.crc32(suite["name"].encode()) & 0x7FFFFFFF))
 
 
-def model_spec(suite, build_root, rtl_root):
+def model_spec(suite, build_root, rtl_root, opt):
     """Everything that decides the Verilator model of a suite, and its folder."""
     sources = []
     includes = []
@@ -233,13 +237,29 @@ def model_spec(suite, build_root, rtl_root):
         "includes": includes,
         "defines": defines,
         "parameters": suite.get("parameters", {}),
-        "opt": suite.get("opt", "-O1"),
+        "opt": suite.get("opt", opt),
         "build_args": list(suite.get("build_args", [])),
     }
     key = hashlib.sha1(json.dumps(model, sort_keys=True).encode()).hexdigest()[:10]
     model["key"] = key
     model["build_dir"] = str(Path(build_root) / "models" / f"{suite['toplevel']}-{key}")
     return model
+
+
+def model_opt(suites, build_root, rtl_root):
+    """Per-cycle C++ optimization of each model, from the limits of all its suites.
+
+    The limits stand in for the run time, which is not known before the run.
+    Code that runs once (Verilator's slow path) is always built at -O0.
+    """
+    limits = {}
+    for suite in suites:
+        key = model_spec(suite, build_root, rtl_root, None)["key"]
+        limits[key] = limits.get(key, 0) + int(suite.get("timeout_s", DEFAULT_TIMEOUT_S))
+    chosen = {}
+    for key, limit in limits.items():
+        chosen[key] = next(opt for threshold, opt in FAST_PATH_OPT if limit >= threshold)
+    return chosen
 
 
 def run_spec(suite, tests, model, build_root):
@@ -267,7 +287,7 @@ def runtime_folder(build_dir):
     makefile = (build_dir / "Vtop.mk").read_text()
     flags = re.search(r"^VM_USER_CFLAGS = \\\n(?:[ \t].*\n)*", makefile, flags=re.M)
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
-    text = "\n".join([version, os.environ.get("CXX", "c++"), flags.group(0) if flags else ""]
+    text = "\n".join([version, os.environ.get("CXX", "c++"), RUNTIME_OPT, flags.group(0) if flags else ""]
                      + [line for line in classes.splitlines() if "Vtop" not in line])
     return RUNTIME_CACHE / hashlib.sha1(text.encode()).hexdigest()[:12]
 
@@ -305,6 +325,11 @@ def build_worker(spec_path):
     spec = json.loads(Path(spec_path).read_text())
     build_dir = Path(spec["build_dir"])
     rules = build_dir / "public.vlt"
+
+    # Compiler cache shared by the test and mutant builds
+    os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
+    os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    os.environ.setdefault("CCACHE_NOHASHDIR", "1")
     rules.write_text(public_rules(spec["toplevel"]))
 
     class ModelVerilator(Verilator):
@@ -316,6 +341,9 @@ def build_worker(spec_path):
             verilate.remove("--public-flat-rw")
             index = make.index("-j")
             del make[index:index + 2]
+            make += [f"OPT_FAST={spec['opt']}", f"OPT_SLOW={SLOW_PATH_OPT}", f"OPT_GLOBAL={RUNTIME_OPT}"]
+            if shutil.which("ccache"):
+                make.append("OBJCACHE=ccache")
             helper = [sys.executable, str(Path(__file__).resolve()), "--runtime"]
             return [verilate, helper + ["seed", str(build_dir)], make,
                     helper + ["store", str(build_dir)]]
@@ -331,7 +359,6 @@ def build_worker(spec_path):
             "-Wno-fatal",
             "--x-assign", "unique",
             "--x-initial", "unique",
-            "-CFLAGS", spec["opt"],
         ] + spec["build_args"],
         hdl_toplevel=spec["toplevel"],
         build_dir=build_dir,
@@ -684,6 +711,8 @@ def main():
                         help="folder that holds the models and one run folder per suite")
     parser.add_argument("--make-jobs", type=int, default=0,
                         help="C++ compile jobs shared by all builds (default: cores)")
+    parser.add_argument("--opt", help="C++ optimization of the per-cycle code of every model "
+                        "(default: from the limits of its suites)")
     parser.add_argument("--json", help="also write the results to this file")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     parser.add_argument("--build-worker", help=argparse.SUPPRESS)
@@ -701,6 +730,7 @@ def main():
         return 0
 
     suites, broken = discover()
+    every_suite = suites
     if args.suite:
         suites = [s for s in suites
                   if any(fnmatch.fnmatchcase(s["name"], pattern) for pattern in args.suite)]
@@ -733,10 +763,12 @@ def main():
     cores = available_cores()
     jobs = args.jobs if args.jobs > 0 else default_jobs(cores)
 
+    opts = model_opt(every_suite, build_root, rtl_root)
     models = {}
     runs = []
     for suite, tests in selected:
-        model = model_spec(suite, build_root, rtl_root)
+        opt = args.opt or opts[model_spec(suite, build_root, rtl_root, None)["key"]]
+        model = model_spec(suite, build_root, rtl_root, opt)
         models.setdefault(model["build_dir"], model)
         runs.append(run_spec(suite, tests, model, build_root))
     jobs = min(jobs, len(runs) + len(models))

@@ -14,10 +14,10 @@ more than two rows are waived.
 
 import argparse
 import json
-import os
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -27,7 +27,14 @@ sys.path.insert(0, str(HERE))
 
 from draw import read_table  # noqa: E402
 
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import available_cores, default_jobs  # noqa: E402
+
 MAX_WAIVED = 2
+
+# A mutant copy runs one short test, so its model is built without C++
+# optimization. Assertions stay on, because --assert is part of every build.
+MUTANT_OPT = "-O0"
 
 
 def read_enabled(path):
@@ -40,14 +47,16 @@ def read_enabled(path):
     return units
 
 
-def run_tests(test, rtl_root, build_root, report, make_jobs):
-    suite, name = test.split("::", 1)
+def run_tests(suite, names, rtl_root, build_root, report, make_jobs):
+    """Outcome of each named test of one suite: {name: (outcome, message)}."""
     command = [
         sys.executable, str(ROOT / "dv" / "run_tests.py"),
-        "--suite", suite, "--test", name, "-j", "1",
+        "--suite", suite, "-j", "1", f"--opt={MUTANT_OPT}",
         "--make-jobs", str(make_jobs),
         "--build-root", str(build_root), "--json", str(report),
     ]
+    for name in names:
+        command += ["--test", name]
     if rtl_root is not None:
         command += ["--rtl-root", str(rtl_root)]
     log = build_root.parent / "run_tests.log"
@@ -55,17 +64,20 @@ def run_tests(test, rtl_root, build_root, report, make_jobs):
     with open(log, "w") as output:
         subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
     if not report.exists():
-        return "error", f"no report from run_tests.py, see {log}"
-    records = [r for r in json.loads(report.read_text())
-               if r["suite"] == suite and r["test"] == name]
-    if not records:
-        return "error", f"{test} did not run, see {log}"
-    record = records[0]
-    if record["status"] == "pass":
-        return "pass", ""
-    if record["kind"] == "test":
-        return "fail", record["message"]
-    return "error", f"{record['kind']}: {record['message']}"
+        return {name: ("error", f"no report from run_tests.py, see {log}") for name in names}
+    records = json.loads(report.read_text())
+    outcome = {}
+    for name in names:
+        found = [r for r in records if r["suite"] == suite and r["test"] == name]
+        if not found:
+            outcome[name] = ("error", f"{suite}::{name} did not run, see {log}")
+        elif found[0]["status"] == "pass":
+            outcome[name] = ("pass", "")
+        elif found[0]["kind"] == "test":
+            outcome[name] = ("fail", found[0]["message"])
+        else:
+            outcome[name] = ("error", f"{found[0]['kind']}: {found[0]['message']}")
+    return outcome
 
 
 def locate_line(row, lines):
@@ -108,8 +120,9 @@ def run_row(row, work, make_jobs):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    outcome, message = run_tests(row["test"], rtl_copy, folder / "test",
-                                 folder / "report.json", make_jobs)
+    suite, name = row["test"].split("::", 1)
+    outcome, message = run_tests(suite, [name], rtl_copy, folder / "test",
+                                 folder / "report.json", make_jobs)[name]
     message = "; ".join(part for part in (moved, message) if part)
     if outcome == "fail":
         return "killed", message
@@ -157,27 +170,46 @@ def main():
 
     work = Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
-    cores = os.cpu_count() or 1
-    jobs = args.jobs or max(1, cores // 2)
+    cores = available_cores()
+    jobs = args.jobs or default_jobs(cores)
     make_jobs = max(1, cores // jobs)
 
     # Baseline: every named test must pass on the unchanged RTL
-    tests = sorted({row["test"] for row in rows})
-    print(f"mutants: baseline of {len(tests)} tests on the unchanged RTL")
+    suites = {}
+    for row in rows:
+        suite, name = row["test"].split("::", 1)
+        suites.setdefault(suite, set()).add(name)
+    tests = sum(len(names) for names in suites.values())
+    print(f"mutants: baseline of {tests} tests in {len(suites)} suites on the unchanged RTL, "
+          f"{jobs} at once on {cores} cores")
+    cost = {}
+
+    def baseline_suite(suite):
+        start = time.monotonic()
+        folder = work / f"baseline_{suite}"
+        outcome = run_tests(suite, sorted(suites[suite]), None, folder / "test",
+                            folder / "report.json", make_jobs)
+        cost[suite] = time.monotonic() - start
+        return outcome
+
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = list(pool.map(
-            lambda item: run_tests(item[1], None, work / f"baseline_{item[0]}" / "test",
-                                   work / f"baseline_{item[0]}" / "report.json", make_jobs),
-            enumerate(tests)))
-    failed = [(test, result) for test, result in zip(tests, baseline) if result[0] != "pass"]
-    for test, (outcome, message) in failed:
-        print(f"mutants: baseline {test} does not pass ({outcome}: {message})")
+        baseline = list(pool.map(baseline_suite, sorted(suites)))
+    failed = 0
+    for suite, outcome in zip(sorted(suites), baseline):
+        for name, (result, message) in sorted(outcome.items()):
+            if result != "pass":
+                print(f"mutants: baseline {suite}::{name} does not pass ({result}: {message})")
+                failed += 1
     if failed:
         return 1
 
+    # Rows of the slowest baseline suites first, so the last rows to run are short
     print(f"mutants: {len(rows)} rows of {' '.join(units)}")
+    order = sorted(rows, key=lambda row: -cost[row["test"].split("::", 1)[0]])
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, work, make_jobs), rows))
+        finished = dict(zip((row["id"] for row in order),
+                            pool.map(lambda row: run_row(row, work, make_jobs), order)))
+    results = [finished[row["id"]] for row in rows]
 
     bad = 0
     counts = {}
