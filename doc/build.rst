@@ -27,12 +27,15 @@ Target         Check                                          In CI
 ``elab``       Yosys structural check of each build           yes
 ``mutants``    mutant rows of the enabled units               yes
 ``model``      Murphi protocol models with rumur              no
-``formal``     SymbiYosys proofs in ``dv/formal/``            no
+``formal``     SymbiYosys proofs in ``dv/formal/``            yes
 ``clean``      removes the target folders under ``build/``    no
 =============  =============================================  ================
 
-``make ci`` runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order
-and stops at the first failure.
+``make ci`` runs ``lint``, ``test``, ``elab``, ``formal`` and ``mutants``.
+``elab`` and ``formal`` run at nice 19 beside ``test``, so that they use the
+cores that the test stage leaves idle, and their output is printed after it.
+Every stage runs and prints its result and time, and ``make ci`` fails at
+the end when any stage failed.
 
 2 Builds
 ========
@@ -90,7 +93,7 @@ Key             Meaning
 ``seed``        fixed seed (default a hash of the suite name)
 ``build_args``  extra Verilator arguments
 ``plusargs``    extra simulation plusargs
-``opt``         C++ optimization flag (default ``-O1``)
+``opt``         per-cycle C++ flag (default from section 4.2)
 ==============  =====================================================
 
 The parameters and defines of the running suite are passed to the tests in
@@ -101,12 +104,12 @@ its name in ``HX_SUITE``.
 -----------------
 
 Every distinct model is built once into ``build/test/models/<top>-<hash>/``
-with ``--assert``, ``-Wno-fatal``, ``--x-assign unique --x-initial unique``
-and ``-CFLAGS -O1``. Each suite then runs in its own folder
-``build/test/<suite>/`` from that model. The simulation gets
-``+verilator+seed+<seed>`` and ``+verilator+rand+reset+2``, so every
-variable starts from a random value and no test relies on initial state.
-The seed is also the cocotb random seed.
+with ``--assert``, ``-Wno-fatal`` and ``--x-assign unique --x-initial
+unique``. Each suite then runs in its own folder ``build/test/<suite>/`` from
+that model. The simulation gets ``+verilator+seed+<seed>`` and
+``+verilator+rand+reset+2``, so every variable starts from a random value
+and no test relies on initial state. The seed is also the cocotb random
+seed.
 
 Only the signals that the tests read are public to VPI. The control file
 ``dv/hx_public.vlt`` makes every signal of the checker and monitor modules
@@ -115,16 +118,53 @@ suite's toplevel and any module under ``dv/checkers`` that those patterns
 miss. The cocotb default ``--public-flat-rw`` is removed, because it keeps
 every signal of the design and blocks most of Verilator's optimization.
 
+Verilator writes a large model as per-cycle files (``OPT_FAST``) and
+files that run once at start-up (``OPT_SLOW``), and a small one as a single
+file that is compiled with the per-cycle flag. The start-up files are always
+compiled at ``-O0``. The per-cycle flag of a model is chosen from the sum of
+the limits of every suite that shares it, because a limit is the only
+measure of run time known before the run. The classes are given in the
+following table.
+
+=====================  ========  ============================================
+Sum of suite limits    Flag      Models of this release
+=====================  ========  ============================================
+3,600 s and more       ``-O2``   ``hx_xeng`` (both builds),
+                                 ``hx_compute_harness`` and
+                                 ``hx_output_harness`` (large build)
+600 s to 3,599 s       ``-O1``   the other harness models, ``hx_lta``,
+                                 ``hx_ftbuf`` and ``hx_tile`` at ``DIM`` 16
+below 600 s            ``-O0``   ``hx_fifo``, ``hx_reg_slice``,
+                                 ``hx_ram_sp``, ``hx_reset_sync``,
+                                 ``hx_clock_gate``, ``hx_csr`` and
+                                 ``hx_tile`` at ``DIM`` 4
+=====================  ========  ============================================
+
+The classes follow single-test runs with ``dv/run_tests.py`` on the loaded
+shared machine. ``test_random_g1_n0`` of the large build took 164 s of CPU
+time at ``-O0``, 68 s at ``-O1`` and 42 s at ``-O2`` with the start-up files
+at ``-O0``, and its ``-O2`` compile took 603 s of CPU time against 424 s at
+``-O1``. The small builds of ``hx_output_harness`` and
+``hx_compute_harness`` ran one test with 1.6 and 1.9 times the CPU time of
+``-O1`` at ``-O0``, so only the models whose suites run for seconds are
+built without optimization.
+
+A suite can set the flag with ``opt``, and ``--opt`` sets it for every model
+of a run. The Verilator runtime objects, which are the same for every model,
+are compiled once at ``-O2`` and kept in ``build/verilator_runtime/``. The
+later builds, including those of the mutant runs, copy them in. When
+``ccache`` is on ``PATH`` (``.ci/run`` installs it), every compile goes
+through it with its cache in ``build/ccache/``. This saves little within
+``make test``, where no two models are alike, but a mutant copy compiles only
+the files that its changed line alters.
+
 Builds and runs share one pool of workers, one per core as long as 1.5 GB of
 memory is available per worker. The cores are those the process may run on
 (``sched_getaffinity``, and the cgroup CPU quota where one is set), so a run
 under ``taskset`` or in a small container sizes itself. A suite's run starts
 as soon as its model is built, and the ready task with the longest limit
 goes first. The C++ compilers of all builds take their jobs from one make
-jobserver, so that all builds together run about one compiler per core. The
-Verilator runtime objects, which are the same for every model, are compiled
-once and kept in ``build/verilator_runtime/``. The later builds, including
-those of the mutant runs, copy them in.
+jobserver, so that all builds together run about one compiler per core.
 
 4.3 Results
 -----------
@@ -164,6 +204,8 @@ Option                 Effect
 ``--build-root DIR``   models and runs under ``DIR`` in place of
                        ``build/test``
 ``--make-jobs N``      C++ compile jobs of all builds together
+``--opt=FLAG``         per-cycle C++ flag of every model (for example
+                       ``--opt=-O0``)
 ``--json FILE``        writes the per-test results as JSON
 =====================  ==============================================
 
@@ -221,9 +263,15 @@ whose line is removed leaves the table, and the next draw adds a row for its
 unit.
 
 ``make mutants`` runs ``dv/mutants/run.py`` for the units listed in
-``dv/mutants/enabled.txt``. It first runs every named test on the unchanged
-RTL and stops unless all pass. Each row is then applied to
-``build/mutants/<id>/rtl`` and its test is run against that copy. The fault
+``dv/mutants/enabled.txt``. It first runs the named tests of each suite on
+the unchanged RTL, one model per suite, and stops unless all pass. Each row
+is then applied to ``build/mutants/<id>/rtl`` and its test is run against
+that copy. Every model of the mutant run, the unchanged ones included, is
+built with ``--opt=-O0``, because each runs one short test, and assertions
+stay on. The compiles go through ``ccache`` where it is installed, so a
+mutant copy recompiles only the files that its changed line alters. Rows
+run as many at a time as the cores and memory allow (as in ``make test``),
+and the rows whose suites took longest in the baseline start first. The fault
 replaces the row's line when that line still holds the old text. Otherwise
 the old text must be found on exactly one line of the file, which is then
 used and printed with the result so that the table can be brought up to
@@ -258,8 +306,16 @@ survived, equivalent       2      m15, m18
 survived, waived           2      m07, m26
 =========================  =====  ==========================================
 
-The run took 42 minutes of wall time with four rows at once on eight cores
-that other jobs were also using. ``prove.py`` passed for m15 and m18 on the
+``dv/mutants/run.py -j 4`` took 26.1 minutes of wall time and 19.5 minutes
+of CPU time on eight cores that other jobs were also using, against 38.5
+minutes of CPU time for the rows alone in the earlier run with ``-O1``
+builds and no ccache. ccache served 61% of its compiles, and a row of the
+``hx_compute_harness`` build now costs 13 to 33 s of CPU time to build in
+place of about 170 s. Row m24 costs most (130 s of CPU time), because with
+its fault no output packet leaves the block and every ``hx_output_small``
+test waits out its packet limit of 400,000 cycles (``test_weights_per_group``
+and ``test_stop`` were run with the fault and failed that way), so its test
+was not changed. ``prove.py`` passed for m15 and m18 on the
 same RTL in both builds (2,341 and 634 partitions for m15, 689 for m18 in
 each build).
 

@@ -30,7 +30,7 @@ Component          File                           Job
 Packet source      ``dv/tb/hx_source.py``         Drives ``s_axis`` one beat per cycle from a
                                                   start cycle per packet, and stamps the cycle
                                                   of each packet's first and last beat
-Memory             ``dv/tb/hx_memory.py``         AxiRam read and write halves on ``m_axi``
+Memory             ``dv/tb/hx_memory.py``         Read and write halves on ``m_axi``
                                                   with random read latency, random write
                                                   response delay, random gaps on all five
                                                   channels and byte counts per direction, ID
@@ -38,7 +38,7 @@ Memory             ``dv/tb/hx_memory.py``         AxiRam read and write halves o
                                                   type, cache, strobes and 4 KB boundaries.
 Register master    ``dv/tb/hx_regs.py``           AxiLiteMaster with helpers named after the
                                                   register map
-Output sink        ``dv/tb/hx_sink.py``           AxiStreamSink with a random or held
+Output sink        ``dv/tb/hx_sink.py``           Stream sink with a random or held
                                                   ``m_axis_tready``, and the packet parser
 Environment        ``dv/tb/hx_env.py``            Clock, reset, cycle watchdog, port rules and
                                                   the comparison of packets and counters
@@ -47,6 +47,14 @@ Model              ``dv/model/hx_model.py``       Ingest, integration, accumulat
 Packets            ``dv/model/hx_packets.py``     Input packet builder and output packet
                                                   parser, using the names of ``hx_defs.vh``
 =================  =============================  ==============================================
+
+The source, the memory and the sink are served by one task at the falling
+clock edge, which reads the outputs and writes the next inputs through the
+simulator handles directly. The clock and these writes take effect at once,
+so a cycle costs two evaluations of the model. Reading at the falling edge
+gives the values of the next rising edge because every output of the block
+is driven from a register, which ``make elab`` checks. The register master
+is cocotbext-axi's ``AxiLiteMaster``.
 
 The environment also checks the port rules of the Interface Specification in
 every cycle. While ``rst_n`` is low, from the second edge on, no ready or valid
@@ -274,3 +282,36 @@ every write response held for more than a frame period the accumulator
 works through only as many bursts per hold as it keeps in flight, and two
 large-build frames then take about half a million cycles. The test now has
 its own suite (``top_large_write_responses_held``) and limits that fit this.
+
+8 Run Time
+==========
+
+Every suite runs in each CI run through ``make test`` (Build and Test,
+section 4). A suite must finish within half of its wall-clock limit
+(``timeout_s``), so that a loaded or smaller CI machine still has a factor
+of two in hand. The runner flags a suite above half as ``NEAR LIMIT`` and
+lists it at the end. A suite killed at its limit reports the test that was
+running as ``TIMEOUT`` and the tests after it as ``NOTRUN``, and keeps the
+results of the tests that had already finished.
+
+The CPU time of one ``make test`` run on 8 cores of the shared machine,
+before the build changes of Build and Test, section 4.2, divides as given
+in the following table.
+
+=================================  ======  ============================================
+Part                               Count   CPU time
+=================================  ======  ============================================
+Model builds                       26      31.4 min (``hx_xeng`` large 7.9,
+                                           ``hx_compute_harness`` large 6.4,
+                                           ``hx_xeng`` small 3.4,
+                                           ``hx_compute_harness`` small 2.7,
+                                           the other 22 models 11.0)
+Unit suites                        24      33.4 min
+Small-build top-level suites       6       26.6 min
+Large-build top-level suites       33      87.8 min
+=================================  ======  ============================================
+
+In that run nine suites took more than half of their limit:
+``ingest_large``, ``top_large_write_responses_held``, ``commit_large_b`` to
+``_e`` and ``width_large_a`` to ``_c``. The machine was loaded to about three
+times its cores, so these suites got about a third of a core each.

@@ -114,26 +114,37 @@ its own on one shared model.
 
 CI has a limit of 120 minutes, and `.ci/run` must finish within 60 minutes
 on 2 cores. `make lint`, `make test` and `make elab` together aim at ten
-minutes on 8 cores. The runs below were measured on the project's shared
-8-core, 24 GB machine while other simulation and synthesis jobs ran on it
-(load average 15 to 70), so their wall-clock times are pessimistic. The CPU
-time is the sum over every process of the run.
+minutes on 8 cores. `.ci/run` installs ccache with the other system
+packages and runs `make ci`, which runs lint, then the tests with `make elab`
+and `make formal` beside them at nice 19, and the mutants last. Every stage
+prints its result and wall-clock time, and `make ci` fails at the end when
+any stage failed. The build options and the ccache use are given in Build
+and Test, section 4.2.
 
-| Run | Make target | Cores | Wall-clock | CPU | Result |
+The runs below were measured on the project's shared 8-core, 24 GB machine
+under load from other simulation and synthesis jobs (load average 30 to 65),
+so their wall-clock times are pessimistic and the CPU times are the figures
+to compare. The CPU time is the sum over every process of the run.
+
+| Run | Command | Cores | Wall-clock | CPU | Result |
 |---|---|---|---|---|---|
-| Previous runner (one build per suite, five large-build suites) | `make test` | 8 | 36.7 min | not recorded | 141 passed, 58 failed: the five large-build suites, `top_small`, `hx_compute_large` and `hx_output_large` reached their limits |
-| Shared builds, one suite per large-build test | `make test` | 8 | 16.8 min | 49.4 min | 191 passed, 8 known failures (`hx_compute_large`), no suite above half its limit |
-| Lint and elaboration | `make lint`, `make elab` | 8 | 0.5 and 1.2 min | 0.5 and 1.1 min | passed |
-| Clean clone, empty `HOME`, `taskset -c 0,1`, before this release's new tests | `.ci/run` (`make ci`) | 2 | 60.1 min | 79.3 min | passed (`make test` 33.2 min, 191 passed, 8 known failures) |
-| With this release's tests (8-bit, commit, pattern and flow suites) | `make test` | 8 | 53.7 min | 173 min | 347 results; the failures it found were fixed and their suites rerun |
-| Clean clone, empty `HOME`, this release | `.ci/run` (`make ci`), test stage | 8 | 27.1 min | not recorded | 347 passed, 0 failed; the run was still in its later stages when these figures were written |
+| Before the build changes | `make test` | 8 | 61.8 min | 179 min (builds 31.4, suites 147.9) | 347 passed, 0 failed, 9 suites above half their limit |
+| Before the build changes | `make lint` | 8 | 2.1 min | 0.6 min | passed |
+| Before the build changes | `make elab` | 8 | 24.4 min | 1.7 min | passed |
+| Before the build changes | `make formal` | 8 | 0.2 min | 0.01 min | failed: `hx_ftbuf_own` cannot find `hx_ram_tiling.vh` |
+| Before the build changes, previous full run | `make mutants` | 8 | 42 min | 38.5 min for the 33 rows, baseline not recorded | 29 killed, 2 equivalent, 2 waived |
+| Mutant builds at `-O0` through ccache | `make mutants` (`dv/mutants/run.py -j 4`) | 8 | 26.1 min | 19.5 min | 29 killed, 2 equivalent, 2 waived |
+| Clean copy, empty `HOME`, `taskset -c 0,1`, first 24 minutes | `.ci/run` (`make ci`) | 2 | not finished | builds 31.0 min | lint passed in 27 s; all 26 models built in 22 minutes; 49 tests passed, 0 failed when these figures were written |
 
-The 2-core run got 132% of its two cores, because the shared machine was
-loaded for its first half, and it missed the 60-minute limit by a few
-seconds. Its CPU time alone would need about 40 minutes on two free cores.
-The 8-core `make test` run, with lint and elaboration, misses the ten-minute
-aim. Its longest path is the large-build model (273 s of CPU time) followed
-by its longest test, and `top_small`, which runs its 21 tests in one process
-because the cover points need them all. The two-core `.ci/run` was not
-measured again with this release's tests, which add about 73 minutes of CPU
-time, so it now needs well over 60 minutes (see `doc/known_issues.rst`).
+The two-core run had not finished when this section was written, so the
+60-minute limit is not yet shown to be met. Its model builds took 31.0
+minutes of CPU time, about the same as before: the `-O0` start-up files and
+the `-O0` and `-O1` unit models saved what the `-O2` builds of the four
+largest models cost. The `-O2` builds are meant to pay off in the run time
+of the top-level suites, as one large-build test did (Build and Test,
+section 4.2), but that was not yet measured over a whole run. `make formal` fails at HEAD before it reaches the hx_lta
+proof, because `dv/formal/hx_ftbuf_own.sby` does not list
+`rtl/hx_ram_tiling.vh`. Run by hand with `sby` and that file listed, the
+ftbuf proof passed in 12.5 s and the hx_lta proof in 254 s of CPU time, so the formal stage adds
+about 4.5 minutes of CPU time once it is fixed.
+
