@@ -452,61 +452,86 @@ The figures measured in this release are given in the following table.
 Slack is the worst at the corner, in picoseconds, and each row names the
 target that produced it. No array was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
 
-=========================================  ========  ==========  ========  ========  ========  ========  =====  ======
-Target                                     Cells     Area (um²)  WC setup  WC hold   BC setup  BC hold   DRC    Result
-=========================================  ========  ==========  ========  ========  ========  ========  =====  ======
-``make pnr DESIGN=hx_tile``                35,029    4,414.1     193.6     82.2      519.0     20.2      0      pass
-``make pnr DESIGN=hx_tile``, no margin     31,478    4,155.3     251.0     37.4      545.1     -11.3     0      fail
-``make synth BUILDS=small``                763,937   396,641.3   657.8     n/j       1,046.7   n/j       n/a    pass
-``make synth BUILDS=large``                not run
-=========================================  ========  ==========  ========  ========  ========  ========  =====  ======
+=========================================  =========  ============  ========  ========  ========  ========  =====  ======
+Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
+=========================================  =========  ============  ========  ========  ========  ========  =====  ======
+``make pnr DESIGN=hx_tile``                35,029     4,414.1       193.6     82.2      519.0     20.2      0      pass
+``make pnr DESIGN=hx_tile``, no margin     31,478     4,155.3       251.0     37.4      545.1     -11.3     0      fail
+``make synth BUILDS=small``                765,789    398,983.1     530.0     n/j       986.1     n/j       n/a    pass
+``make synth BUILDS=large``                2,445,249  1,201,276.3   638.0     n/j       1,036.6   n/j       n/a    pass
+=========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged. The second row is the same layout before ``HOLD_SLACK_MARGIN`` was
-set. Both layout rows were taken before ``hx_tile_cell`` registered its own
-first flag and shift, and the layout was not repeated afterwards. The layout
-area is standard-cell area, and the synthesis area includes the macros.
-Every ``hx_xeng`` build holds its tiles at ``DIM`` = 16. The small build row
-was taken with ``READOUT_BEATS`` = 80 in ``hx_lta``, before the read data
-buffer partition was changed to 208 readout beats, and was not repeated.
-OpenSTA ``check_setup`` on that netlist reported no unclocked register pin
-and no unconstrained endpoint, so the gated stage clocks of the tiles are
-timed.
+judged (the worst is -7.4 ps at WC and -46.2 ps at BC in both builds). The
+second row is the same layout before ``HOLD_SLACK_MARGIN`` was set. Both
+layout rows were taken before ``hx_tile_cell`` registered its own first flag
+and shift, and the layout was not repeated afterwards. The layout area is
+standard-cell area, and the synthesis area includes the macros. Every
+``hx_xeng`` build holds its tiles at ``DIM`` = 16. The Yosys step took 13.5
+minutes for the small build and 44.5 minutes for the large build on the
+shared machine, and the corner timing about 8 minutes each.
 
-The macros of the small build are given in the following table.
+The macros of each build are given in the following table.
 
-======================  =====  =========================================
-Macro                   Count  Unit
-======================  =====  =========================================
-``fakeram7_256x256``    52     ``hx_ftbuf`` slots (48), ``hx_readout``
-                               data buffer (4)
-``fakeram7_2048x39``    32     ``hx_wgt`` regions
-``fakeram7_256x34``     96     ``hx_wgt`` regions
-``fakeram7_256x32``     2      ``hx_dump`` counts
-``fakeregfile_128x64``  16     ``hx_lta`` datapath
-``fakeregfile_64x64``   8      ``hx_lta`` pack buffers
-Total                   206
-======================  =====  =========================================
+======================  =====  =====  ===========================================
+Macro                   Small  Large  Unit
+======================  =====  =====  ===========================================
+``fakeram7_256x256``    48     96     ``hx_ftbuf`` slots
+``fakeram7_256x256``    4      4      ``hx_readout`` data buffer
+``fakeram7_2048x39``    32     160    ``hx_wgt`` banks, deep part
+``fakeram7_256x34``     96     128    ``hx_wgt`` banks, shallow part
+``fakeram7_256x32``     2      2      ``hx_dump`` counts
+``fakeregfile_128x64``  24     24     ``hx_lta`` read data buffer
+``fakeregfile_64x64``   8      32     ``hx_lta`` contribution buffers
+Total                   214    446
+======================  =====  =====  ===========================================
 
-The ten worst setup path groups of the small build at WC are given in the
-following table. A group holds the paths between one start register (or
-port) and one end register, with bit and array indices merged. The groups
-are formed by ``syn/report.py`` from the 2,000 worst endpoints.
+The ten worst setup path groups of each build at WC are given in the two
+tables below. A group holds the paths between one start register (or port)
+and one end register, with bit and array indices merged. The groups are
+formed by ``syn/report.py`` from the 20,000 worst endpoints. The small build
+comes first.
 
-=====  ========================  ==================================  ==========  =====
-Rank   Start                     End                                 Slack (ps)  Paths
-=====  ========================  ==================================  ==========  =====
-1      ``m_axi_arready``         ``readout.burst_addr_reg``          657.8       8
-2      ``tpg.wait_reg``          ``tpg.lanes_reg``                   727.4       512
-3      ``tpg.wait_reg``          ``tpg.t_reg``                       730.0       32
-4      ``tpg.wait_reg``          ``tpg.out_data_reg``                732.6       512
-5      ``tpg.wait_reg``          ``tpg.out_valid_reg``               737.8       1
-6      ``tpg.wait_reg``          ``tpg.group_reg``                   742.9       9
-7      ``tpg.wait_reg``          ``tpg.ant_reg``                     745.8       5
-8      ``tpg.wait_reg``          ``tpg.in_packet_reg``               755.1       1
-9      ``tpg.wait_reg``          ``tpg.last_beat_reg``               759.2       1
-10     ``tpg.wait_reg``          ``tpg.out_header_reg``              761.8       1
-=====  ========================  ==================================  ==========  =====
+=====  ========================  ====================================  ==========  =====
+Rank   Start                     End                                   Slack (ps)  Paths
+=====  ========================  ====================================  ==========  =====
+1      ``m_axi_arready``         ``readout.burst_addr_reg``            530.0       23
+2      ``lta.u_datapath.         ``lta.u_datapath.u_rdb`` macros       666.0       192
+       l1_valid_reg``
+3      ``tpg.wait_reg``          ``tpg.group_reg``                     721.3       9
+4      ``tpg.wait_reg``          ``tpg.t_reg``                         730.7       32
+5      ``tpg.wait_reg``          ``tpg.out_data_reg``                  741.3       512
+6      ``tpg.wait_reg``          ``tpg.lanes_reg``                     751.6       512
+7      ``tpg.wait_reg``          ``tpg.out_header_reg``                755.3       1
+8      ``tpg.wait_reg``          ``tpg.last_beat_reg``                 763.0       1
+9      ``tpg.wait_reg``          ``tpg.turn_reg``                      764.1       2
+10     ``tpg.wait_reg``          ``tpg.frame_active_reg``              793.6       1
+=====  ========================  ====================================  ==========  =====
+
+In the large build the weight banks enter the list. Ranks 3 to 6 are the
+registered address and write enable of each ``hx_wgt`` bank into its deep
+(2048x39) and shallow (256x34) macros.
+
+=====  ==============================  ====================================  ==========  =====
+Rank   Start                           End                                   Slack (ps)  Paths
+=====  ==============================  ====================================  ==========  =====
+1      ``m_axi_arready``               ``readout.burst_addr_reg``            638.0       23
+2      ``lta.u_datapath.               ``lta.u_datapath.u_rdb`` macros       669.0       192
+       l1_valid_reg``
+3      ``wgt`` bank ``addr_reg``       ``wgt`` bank deep macros              716.9       1,760
+4      ``wgt`` bank ``we_reg``         ``wgt`` bank deep macros              716.9       160
+5      ``wgt`` bank ``addr_reg``       ``wgt`` bank shallow macros           716.9       1,024
+6      ``wgt`` bank ``we_reg``         ``wgt`` bank shallow macros           716.9       128
+7      ``tpg.wait_reg``                ``tpg.lanes_reg``                     740.1       512
+8      ``tpg.wait_reg``                ``tpg.out_data_reg``                  746.1       512
+9      ``tpg.wait_reg``                ``tpg.wait_reg``                      754.5       32
+10     ``tpg.wait_reg``                ``tpg.last_beat_reg``                 763.8       1
+=====  ==============================  ====================================  ==========  =====
+
+OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
+-multiple_clock -loops -generated_clocks``, run by hand on each build's
+netlist from ``make synth``, reported nothing, so the gated stage clocks of
+the tiles are timed and every endpoint is constrained.
 
 8.6 Timing Fixes and Findings
 -----------------------------
@@ -518,6 +543,14 @@ select of all 256 cells (1,792 gate inputs). Each cell now registers the
 first flag in its combine stage and the shift in its multiply stage, so
 the tile flops drive only cell flop inputs. The cell latency and the tile
 port timing are unchanged.
+
+Yosys evaluates a constant function again at every call, and slowly. The
+pair table of ``hx_wgt`` first named the two antennas of each pair by two
+such functions with a loop over the antennas, called once per pair (4,160
+calls in the large build), and the large build's synthesis had not left
+elaboration after 20 minutes. The pairs now come from nested row and column
+generate loops with a closed-form index, and ``hx_wgt`` alone elaborates in
+5 s where it took over five minutes.
 
 Note that Yosys merges flops with the same inputs (``opt_merge``), so copies
 of a register written in the RTL to split a fanout are merged back into one

@@ -46,17 +46,6 @@ No test in ``dv/known_failures.txt`` fails at present.
 
    * - Figure
      - State
-   * - Large build synthesis
-     - ``make synth BUILDS=large`` did not finish within the session on the
-       shared machine (the small build's Yosys step alone took 35 minutes
-       there), so the large build's worst setup slack, cell count and macro
-       count are not measured, and no path of the large build has been
-       fixed. The small build meets 480 MHz at the slow corner
-       (``make synth BUILDS=small``, WC setup +657.8 ps).
-   * - Small build synthesis after the last hx_lta change
-     - The small build figures were taken with the 80-beat readout ring of
-       hx_lta. The 208-beat ring (one more row of register-file macros) was
-       not synthesized.
    * - CI time on two cores
      - ``.ci/run`` restricted to two cores took 60.1 minutes before this
        release's new tests, 3 s over the 60-minute limit. The new top-level
@@ -66,9 +55,12 @@ No test in ``dv/known_failures.txt`` fails at present.
        minutes of wall-clock time and 173 minutes of CPU time on the loaded
        shared machine, which also misses the ten-minute aim.
    * - Mutant run time
-     - ``make mutants`` took 42 minutes with four rows at once on the shared
-       8-core machine (load average 20 to 40). A compute-path row takes about
-       8.5 minutes. This is above the half hour that CI aims at.
+     - ``make mutants`` took 26.1 minutes of wall-clock time and 19.5
+       minutes of CPU time with four rows at once on the shared 8-core
+       machine under load. Every mutant copy is built at ``-O0`` through
+       ccache. Row m24 is the costliest (130 s of CPU time), because its
+       test runs to the 400,000-cycle packet limit with the fault in place,
+       and no faster test of hx_dump that fails with it is known.
    * - Mutant table size
      - The table holds 33 rows, 17 of them on control lines, where the
        requirements give 30 with half on control lines, because the share of
@@ -99,13 +91,6 @@ reasoning, and have no failing test.
      - With a 24-cell tail and a drain at exactly one cell per cycle, the
        head holds about 2 cycles per 4-bit unit (0.8%). Target 1 still
        measures 75.00% and 83.33% busy.
-   * - Untimed front-end paths in the large build
-     - The ``flow`` term of hx_opnet (one AND-OR from the drain flag flops
-       to about 33 front-end clock gates), the 2,048-bit signal vector with
-       its 8-bit unpack, the hx_ingest decision stage (commit resolution, a
-       32-bit compare of t with t_c, the choice of configuration and the
-       reject chain) and the second free-slot pick are timed only in the
-       small build.
    * - Drain tail in the reduced tile
      - ``hx_tile_fast`` (``DIM`` = 4) cannot exercise ``drain_tail``, because
        a 16-cell tile is always within the 24-cell tail.
@@ -144,6 +129,18 @@ reasoning, and have no failing test.
        master of the testbench drops such beats, and the reset checker
        starts at the second edge. A hardware port held quiet from power-on
        would need its valids gated by the reset.
+   * - RMW hazard at the top level
+     - hx_lta's tracker holds 32 bursts and frames keep their order at the
+       issue queue, so one group's address is read again only 160 (small)
+       or 576 (large) bursts after its write. No top-level test can make a
+       tracker compare match. ``top_*::test_write_responses_held`` shows
+       only that the next frame's RMW reads start while writes of the
+       previous frame are unanswered. The hazard itself is tested by the
+       hx_lta unit suites.
+   * - Slot reuse in the compute tests
+     - ``hx_compute_*::test_slot_reuse`` reuses frame-buffer slots with
+       parallel-hand frames only, to keep it short. It asserts that a slot
+       was used twice.
    * - Mutant proofs
      - The eqy proofs of m15 and m18 took about 70 minutes on the shared
        machine. They are not part of ``make mutants`` and must be rerun by

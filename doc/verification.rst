@@ -159,8 +159,9 @@ Test                             Stimulus and checks                            
                                  over 8 frame periods after the first frame closes
 ``test_target2_traffic``         Complete integrations at n = 0 (one group without frames)   Target 2, review 8
                                  and n = 2, each stopped and read out; bytes per region
-``test_write_responses_held``    Write responses held for more than one frame period, one     Hazard ordering
-                                 group, n = 2, two frames one period apart
+``test_write_responses_held``    Responses of the first frame's last 16 bursts held for more  RMW order
+                                 than one frame period, one group, n = 2, two frames one
+                                 period apart; writes unanswered at the next RMW read
 ``test_cover_points``            Every cover point of section 4 was hit                       Section 4
 ===============================  ==========================================================  ==========================
 
@@ -280,8 +281,10 @@ packet ended: the readout restarted its group index from zero. In the large
 build, ``test_write_responses_held`` ran out of its stop limit, because with
 every write response held for more than a frame period the accumulator
 works through only as many bursts per hold as it keeps in flight, and two
-large-build frames then take about half a million cycles. The test now has
-its own suite (``top_large_write_responses_held``) and limits that fit this.
+large-build frames then take about half a million cycles. The test now
+holds only the responses of the first frame's last 16 bursts, past the
+second frame's first RMW read, and asserts that writes are still unanswered
+at that read. It runs in about 51,000 cycles on the large build.
 
 8 Run Time
 ==========

@@ -10,7 +10,7 @@ from pathlib import Path
 USAGE = "usage: report.py script STAGE | report.py summary STAGE WORK_HOME NAME"
 PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
-PATH_COUNT = 2000
+PATH_COUNT = 20000
 GROUP_COUNT = 10
 
 # ----------------------------------------------------------------------------

@@ -79,8 +79,8 @@ Every figure below names the make target and the test that measured it.
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
 | Protocol models of hx_lta | no error | no error (394 and 531,418 states), before the drain credits | `make model` |
-| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +657.8 ps, 763,937 cells, 206 macros | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | not finished (see known issues) | `make synth BUILDS=large` |
+| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +530.0 ps, 765,789 cells, 214 macros | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +638.0 ps, 2,445,249 cells, 446 macros | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | routed, no negative slack | routed, 0 DRC, setup +193.6 ps, hold +20.2 ps (BC), before this release's cell change | `make pnr DESIGN=hx_tile` |
 
 The layout runs outside CI. `hx_tile` is laid out at a reduced size
