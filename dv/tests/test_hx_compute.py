@@ -16,6 +16,7 @@ import numpy as np
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Event, ReadOnly, RisingEdge, SimTimeoutError, with_timeout
+from unit_ports import NamedPorts
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 
@@ -122,16 +123,6 @@ CLOCK_NS = 2
 # hold pass comes up (the hold lead plus the flag and output register), so it
 # holds for 2 cycles per unit (datasheet, head flow control).
 HOLD_SLACK = 2
-
-
-def raw_reader(handle):
-    """Fast read of a signal as an unsigned int, without a LogicArray."""
-    raw = handle._handle
-    width = len(handle)
-    if width <= 32:
-        mask = (1 << width) - 1
-        return lambda: raw.get_signal_val_long() & mask
-    return lambda: int(raw.get_signal_val_binstr(), 2)
 
 
 def tile_table(num_ant, mode):
@@ -246,7 +237,8 @@ class ComputeBench:
         self.slot_freed = Event()
         self.commanded = 0
         self.total_frames = None
-        self.readers = {}
+        self.ports = NamedPorts(dut)
+        self.read = self.ports.read
         self.fire_hooks = []
 
     def units_per_engine(self, mode):
@@ -374,12 +366,6 @@ class ComputeBench:
             await with_timeout(self.send(frames), limit * CLOCK_NS, "ns")
         except SimTimeoutError as error:
             raise AssertionError(f"watchdog: frames not taken after {limit} cycles") from error
-
-    def read(self, name):
-        reader = self.readers.get(name)
-        if reader is None:
-            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
-        return reader()
 
     # Monitor of drains, stage enables and slots
     async def monitor(self):

@@ -15,6 +15,7 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
+from unit_ports import NamedPorts
 
 HARNESS_SOURCES = [
     "rtl/hx_fifo.v",
@@ -135,16 +136,6 @@ class InputSource(AxiStreamSource):
                         await self.active_event.wait()
 
 
-def raw_reader(handle):
-    """Fast read of a signal as an unsigned int, without a LogicArray."""
-    raw = handle._handle
-    width = len(handle)
-    if width <= 32:
-        mask = (1 << width) - 1
-        return lambda: raw.get_signal_val_long() & mask
-    return lambda: int(raw.get_signal_val_binstr(), 2)
-
-
 # ----------------------------------------------------------------------------
 # Testbench
 # ----------------------------------------------------------------------------
@@ -162,8 +153,9 @@ class Tb:
         self.compute_queue = []
         self.compute_enabled = True
         self.compute_busy = False
-        self.readers = {}
-        self.driven = {}
+        self.ports = NamedPorts(dut)
+        self.read = self.ports.read
+        self.drive_input = self.ports.drive
         self._tok_ready_high = True
         self.model = None
         self.read_checks = 0
@@ -299,18 +291,6 @@ class Tb:
         # The change reaches m_tok_ready at the next edge, as a test expects
         await RisingEdge(self.dut.clk)
         self.dut.m_tok_ready.value = 1 if self._tok_ready_high else 0
-
-    def read(self, name):
-        reader = self.readers.get(name)
-        if reader is None:
-            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
-        return reader()
-
-    def drive_input(self, name, level):
-        """Write an input, skipping a write of the value it already holds."""
-        if self.driven.get(name) != level:
-            getattr(self.dut, name).value = level
-            self.driven[name] = level
 
     # Compute side: acquire each token's slots, read every word, release
     async def _compute(self):

@@ -21,6 +21,7 @@ from cocotbext.axi.axi_channels import (
     AxiRSource,
     AxiWSink,
 )
+from unit_ports import NamedPorts
 
 LTA_SOURCES = [
     "rtl/hx_fifo.v",
@@ -184,16 +185,6 @@ def make_tag(channel, tile, group, region, first, frame_last, mode):
         | (int(frame_last) << D["HX_UTAG_FRAME_LAST_LSB"])
         | (mode << D["HX_UTAG_MODE_LSB"])
     )
-
-
-def raw_reader(handle):
-    """Fast read of a signal as an unsigned int, without a LogicArray."""
-    raw = handle._handle
-    width = len(handle)
-    if width <= 32:
-        mask = (1 << width) - 1
-        return lambda: raw.get_signal_val_long() & mask
-    return lambda: int(raw.get_signal_val_binstr(), 2)
 
 
 def to_signed(value, width=LTA_W):
@@ -770,7 +761,8 @@ class LtaBench:
         self.np_rng = np.random.default_rng(seed)
         self.num_eng = len(dut.s_drain_valid)
         self.max_cycles = max_cycles
-        self.readers = {}
+        self.ports = NamedPorts(dut)
+        self.signal = self.ports.read
         region0 = 0x4000_0000 + self.rng.randrange(0, 64) * REGION_ALIGN
         region1 = 0x8000_0000 + self.rng.randrange(0, 64) * REGION_ALIGN
         self.bases = (region0, region1)
@@ -852,12 +844,6 @@ class LtaBench:
 
     def fail(self, message):
         raise TestFailure(f"cycle {self.cycle}: {message}")
-
-    def signal(self, name):
-        reader = self.readers.get(name)
-        if reader is None:
-            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
-        return reader()
 
     # Clock, reset and per-cycle loop
     async def start(self):

@@ -12,6 +12,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink
+from unit_ports import NamedPorts
 
 OUTPUT_SOURCES = [
     "rtl/hx_dump.v",
@@ -87,16 +88,6 @@ def cfg_fields(cfg):
         "interval": (cfg >> 2) & 0xF,
         "groups": (cfg >> 6) & 0x1FF,
     }
-
-
-def raw_reader(handle):
-    """Fast read of a signal as an unsigned int, without a LogicArray."""
-    raw = handle._handle
-    width = len(handle)
-    if width <= 32:
-        mask = (1 << width) - 1
-        return lambda: raw.get_signal_val_long() & mask
-    return lambda: int(raw.get_signal_val_binstr(), 2)
 
 
 class OutputSink(AxiStreamSink):
@@ -308,8 +299,9 @@ class Bench:
         self.region_log = []
         self.errors = []
         self.epoch = 0
-        self.readers = {}
-        self.driven = {}
+        self.ports = NamedPorts(dut)
+        self.read = self.ports.read
+        self.drive = self.ports.drive
         self.waiters = []
         self.current_token = None
         self.sink = OutputSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst)
@@ -322,18 +314,6 @@ class Bench:
         self.out_pause = probability
         if probability <= 0:
             self.sink.pause = False
-
-    def read(self, name):
-        reader = self.readers.get(name)
-        if reader is None:
-            reader = self.readers[name] = raw_reader(getattr(self.dut, name))
-        return reader()
-
-    def drive(self, name, value):
-        """Write an input, skipping a write of the value it already holds."""
-        if self.driven.get(name) != value:
-            getattr(self.dut, name).value = value
-            self.driven[name] = value
 
     async def wait_until(self, condition, limit=None, what="condition"):
         """Return at the first edge where condition holds, checked by the environment loop."""
