@@ -125,7 +125,7 @@ elab:
 	@for build in $(BUILDS); do \
 	  echo "elab: $$build build"; \
 	  status=0; \
-	  HX_BUILD=$$build yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl >/dev/null 2>&1 || status=$$?; \
+	  HX_BUILD=$$build HX_ELAB_DIR=$(BUILD_DIR)/elab yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl >/dev/null 2>&1 || status=$$?; \
 	  grep -E '^(elab:|hx_xeng/|Warning:|ERROR:)' $(BUILD_DIR)/elab/$$build.log || true; \
 	  if [ $$status -ne 0 ]; then echo "elab: $$build failed, see $(BUILD_DIR)/elab/$$build.log"; exit 1; fi; \
 	done

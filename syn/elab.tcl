@@ -53,4 +53,48 @@ yosys select -list @output_cone i:* %i
 yosys select -assert-none @output_cone i:* %i
 yosys select -clear
 
+# ----------------------------------------------------------------------------
+# Flop arrays
+# ----------------------------------------------------------------------------
+# Read again as synthesis reads it, with the RAM wrappers on macros. The
+# macros are black boxes, so every memory left is a flop array, and none may
+# hold more than 4,096 bits. Arrays that read_slang splits into single
+# registers (those with a reset) are not memories and are not seen here.
+set macro_files [lsort [glob syn/macros/*.v]]
+set macros {}
+foreach path $macro_files {
+  lappend macros --blackboxed-module [file rootname [file tail $path]]
+}
+yosys design -reset
+yosys read_slang -f $filelist --top hx_xeng -D HX_USE_MACROS {*}$macros {*}$macro_files
+yosys proc
+yosys memory_collect
+set mem_list $::env(HX_ELAB_DIR)/$build.mems
+yosys tee -q -o $mem_list select -list t:\$mem_v2
+set handle [open $mem_list]
+set lines [split [read $handle] "\n"]
+close $handle
+set arrays 0
+set too_large 0
+set largest 0
+foreach line $lines {
+  if {$line eq ""} continue
+  set slash [string first / $line]
+  set module [string range $line 0 [expr {$slash - 1}]]
+  set cell [string range $line [expr {$slash + 1}] end]
+  set bits [expr {[rtlil::get_param -int $module $cell SIZE] * [rtlil::get_param -int $module $cell WIDTH]}]
+  incr arrays
+  if {$bits > $largest} {
+    set largest $bits
+  }
+  if {$bits > 4096} {
+    yosys log "elab: $build flop array $cell holds $bits bits, above 4,096"
+    incr too_large
+  }
+}
+yosys log "elab: $build flop arrays $arrays, largest $largest bits, above 4,096 bits $too_large"
+if {$too_large != 0} {
+  error "elab: $build has flop arrays above 4,096 bits"
+}
+
 yosys log "elab: $build passed"

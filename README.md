@@ -93,7 +93,7 @@ the hierarchy at `hx_tile_cell`, so the 256 cells of a tile are mapped once.
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on both builds |
 | `make test` | Every cocotb suite under `dv/tests` with Verilator |
-| `make elab` | Yosys reads both builds and checks for latches, loops and driver faults |
+| `make elab` | Yosys reads both builds and checks for latches, loops, driver faults, input-to-output paths and flop arrays above 4,096 bits |
 | `make mutants` | The mutant rows of the units listed in `dv/mutants/enabled.txt` |
 | `make model` | The Murphi protocol models in `dv/protocol` (outside CI) |
 | `make formal` | The SymbiYosys proofs in `dv/formal` |
