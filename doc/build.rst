@@ -212,30 +212,32 @@ Option                 Effect
 5 Elaboration Check
 ===================
 
-``syn/elab.tcl`` reads each whole build with ``read_slang``, runs
-``hierarchy -check -top hx_xeng`` and ``proc``, and fails on:
+``syn/elab.tcl`` reads each whole build with ``read_slang`` as synthesis reads
+it: ``HX_USE_MACROS`` is defined, so that the RAM wrappers place every RAM
+above 4,096 bits on macros, and the macro models of ``syn/macros`` are black
+boxes. It then runs ``hierarchy -check -top hx_xeng`` and ``proc``, and fails
+on:
 
 - any latch other than the enable latch of ``hx_clock_gate``;
 - any combinational loop, found by ``scc`` on the flattened design;
 - any conflicting driver, undriven used net or loop reported by
   ``check -assert``;
 - any input port with a combinational path to an output port (Interface,
-  section 2);
+  section 2); flops, memories and the macros, which read synchronously, end
+  a path;
 - any flop array above 4,096 bits.
 
 ``read_slang`` flattens the design, so the clock gate latch is recognised by
 the ``hx_intended_latch`` attribute on its enable register.
 
-For the flop arrays the script reads the build a second time as synthesis
-does, with ``HX_USE_MACROS`` defined so that the RAM wrappers place every RAM
-above 4,096 bits on macros, and with the macro models of ``syn/macros`` as
-black boxes. After ``memory_collect`` every memory left is a flop array; the
-script prints their number and the largest, and fails if one holds more than
-4,096 bits. The list is written to ``build/elab/<build>.mems``. An array that
-``read_slang`` splits into single registers, as it does for an array with a
-reset, is not a memory and is not seen by this check. Without
-``HX_USE_MACROS`` the same check finds 180 arrays above 4,096 bits in the
-small build (the wrappers' flop branches), which shows that it can fail.
+After ``memory_collect`` every memory left is a flop array, since the macros
+are black boxes. The script prints their number and the largest, fails if
+one holds more than 4,096 bits, and writes the list to
+``build/elab/<build>.mems``. An array that ``read_slang`` splits into single
+registers, as it does for an array with a reset, is not a memory and is not
+seen by this check. Run without ``HX_USE_MACROS``, the check finds 180 of
+210 arrays above 4,096 bits in the small build (the wrappers' flop
+branches), which shows that it can fail.
 
 Each finding is printed, and the full log is in ``build/elab/<build>.log``.
 

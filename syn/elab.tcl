@@ -1,7 +1,8 @@
 # ============================================================================
 # elab.tcl : Yosys structural check of one shipped build
 # ============================================================================
-# Run from the repository root as HX_BUILD=large yosys -c syn/elab.tcl
+# Run from the repository root as
+#   HX_BUILD=large HX_ELAB_DIR=build/elab yosys -c syn/elab.tcl
 
 set build $::env(HX_BUILD)
 set filelist rtl/hx_xeng_$build.f
@@ -12,7 +13,18 @@ if {[info exists ::env(HX_FILELIST)]} {
 # ----------------------------------------------------------------------------
 # Read and elaborate
 # ----------------------------------------------------------------------------
-yosys read_slang -f $filelist --top hx_xeng
+# The build is read as synthesis reads it: HX_USE_MACROS puts every RAM above
+# 4,096 bits behind the wrappers on macros, and the macro models of
+# syn/macros are black boxes.
+set macro_files [lsort [glob syn/macros/*.v]]
+set macro_types {}
+set macro_args {}
+foreach path $macro_files {
+  set name [file rootname [file tail $path]]
+  lappend macro_types $name
+  lappend macro_args --blackboxed-module $name
+}
+yosys read_slang -f $filelist --top hx_xeng -D HX_USE_MACROS {*}$macro_args {*}$macro_files
 yosys hierarchy -check -top hx_xeng
 yosys proc
 
@@ -45,8 +57,10 @@ yosys check -assert
 # Registered outputs
 # ----------------------------------------------------------------------------
 # The testbench samples the outputs at the falling clock edge, which holds
-# only while no input reaches an output without passing a register.
-set stops {$dff,$adff,$sdff,$sdffe,$sdffce,$dffe,$adffe,$aldff,$aldffe,$dffsr,$dffsre,$dlatch,$adlatch,$dlatchsr,$mem_v2,$memrd,$memrd_v2}
+# only while no input reaches an output without passing a register. The
+# macros read synchronously, so they end a path as a register does.
+set stops [join [concat {$dff $adff $sdff $sdffe $sdffce $dffe $adffe $aldff $aldffe $dffsr $dffsre
+  $dlatch $adlatch $dlatchsr $mem_v2 $memrd $memrd_v2} $macro_types] ,]
 yosys select -set output_cone o:* %ci*:-$stops
 yosys log "elab: $build inputs with a combinational path to an output"
 yosys select -list @output_cone i:* %i
@@ -56,18 +70,9 @@ yosys select -clear
 # ----------------------------------------------------------------------------
 # Flop arrays
 # ----------------------------------------------------------------------------
-# Read again as synthesis reads it, with the RAM wrappers on macros. The
-# macros are black boxes, so every memory left is a flop array, and none may
-# hold more than 4,096 bits. Arrays that read_slang splits into single
+# With the macros as black boxes every memory left is a flop array, and none
+# may hold more than 4,096 bits. Arrays that read_slang splits into single
 # registers (those with a reset) are not memories and are not seen here.
-set macro_files [lsort [glob syn/macros/*.v]]
-set macros {}
-foreach path $macro_files {
-  lappend macros --blackboxed-module [file rootname [file tail $path]]
-}
-yosys design -reset
-yosys read_slang -f $filelist --top hx_xeng -D HX_USE_MACROS {*}$macros {*}$macro_files
-yosys proc
 yosys memory_collect
 set mem_list $::env(HX_ELAB_DIR)/$build.mems
 yosys tee -q -o $mem_list select -list t:\$mem_v2
