@@ -9,13 +9,13 @@ from collections import Counter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import (ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge,
+from cocotb.triggers import (ClockCycles, FallingEdge, ReadOnly, RisingEdge,
                              SimTimeoutError, Timer, with_timeout)
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
-from unit_ports import NamedPorts
+from unit_ports import NamedPorts, Waiters
 
 HARNESS_SOURCES = [
     "rtl/hx_fifo.v",
@@ -159,7 +159,7 @@ class Tb:
         self._tok_ready_high = True
         self.model = None
         self.read_checks = 0
-        self.waiters = []
+        self.waiters = Waiters()
         self.commit_done = 0
         self.pending_seen = 0
 
@@ -271,12 +271,7 @@ class Tb:
             if read("rd_data_valid"):
                 self._check_read(read("rd_data"))
             if self.waiters:
-                waiters, self.waiters = self.waiters, []
-                for condition, event in waiters:
-                    if condition():
-                        event.set()
-                    else:
-                        self.waiters.append((condition, event))
+                self.waiters.wake()
 
     @property
     def tok_ready_high(self):
@@ -454,10 +449,8 @@ class Tb:
     async def drain(self, cycles=4000):
         """Wait until every token has been read back."""
         await self.source_idle()
-        event = Event()
-        self.waiters.append((lambda: not self.compute_queue and not self.compute_busy
-                             and not self.reads and len(self.tokens) == len(self.model.tokens),
-                             event))
+        event = self.waiters.add(lambda: not self.compute_queue and not self.compute_busy
+                                 and not self.reads and len(self.tokens) == len(self.model.tokens))
         try:
             await with_timeout(event.wait(), 2 * cycles, "ns")
         except SimTimeoutError:

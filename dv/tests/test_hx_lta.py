@@ -12,7 +12,7 @@ import re
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (
     AxiARSink,
@@ -21,7 +21,7 @@ from cocotbext.axi.axi_channels import (
     AxiRSource,
     AxiWSink,
 )
-from unit_ports import NamedPorts
+from unit_ports import NamedPorts, Waiters
 
 LTA_SOURCES = [
     "rtl/hx_fifo.v",
@@ -772,7 +772,7 @@ class LtaBench:
         self.readout = ReadoutDriver(self, readout_gap)
         self.cycle = 0
         self.in_reset = True
-        self.waiters = []
+        self.waiters = Waiters()
         self._reset_state()
 
     def _reset_state(self):
@@ -902,7 +902,7 @@ class LtaBench:
                 self.readout.sample(self.signal("s_rd_ready"))
                 self.busy_before = self.open_cells > 0 or self.readout_outstanding > 0
             if self.waiters:
-                self._wake_waiters()
+                self.waiters.wake()
 
     async def _reserve_loop(self):
         while True:
@@ -1111,17 +1111,7 @@ class LtaBench:
         """Return at the first edge where condition holds, checked by the cycle loop."""
         if condition():
             return
-        event = Event()
-        self.waiters.append((condition, event))
-        await event.wait()
-
-    def _wake_waiters(self):
-        waiters, self.waiters = self.waiters, []
-        for condition, event in waiters:
-            if condition():
-                event.set()
-            else:
-                self.waiters.append((condition, event))
+        await self.waiters.add(condition).wait()
 
     async def wait_frames(self, count):
         await self.wait_until(lambda: self.frames_done >= count)

@@ -9,10 +9,10 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Event, RisingEdge, SimTimeoutError, Timer, with_timeout
+from cocotb.triggers import ClockCycles, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink
-from unit_ports import NamedPorts
+from unit_ports import NamedPorts, Waiters
 
 OUTPUT_SOURCES = [
     "rtl/hx_dump.v",
@@ -302,7 +302,7 @@ class Bench:
         self.ports = NamedPorts(dut)
         self.read = self.ports.read
         self.drive = self.ports.drive
-        self.waiters = []
+        self.waiters = Waiters()
         self.current_token = None
         self.sink = OutputSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk, dut.rst)
         self.sink.log.setLevel("WARNING")
@@ -319,8 +319,7 @@ class Bench:
         """Return at the first edge where condition holds, checked by the environment loop."""
         if condition():
             return
-        event = Event()
-        self.waiters.append((condition, event))
+        event = self.waiters.add(condition)
         if limit is None:
             await event.wait()
             return
@@ -329,13 +328,6 @@ class Bench:
         except SimTimeoutError as error:
             raise AssertionError(f"{what} not reached within {limit} cycles") from error
 
-    def wake_waiters(self):
-        waiters, self.waiters = self.waiters, []
-        for condition, event in waiters:
-            if condition():
-                event.set()
-            else:
-                self.waiters.append((condition, event))
 
     async def start(self, watchdog_cycles):
         dut = self.dut
@@ -452,7 +444,7 @@ class Bench:
                 drive("m_frm_ready", 0)
                 drive("m_rd_ready", 0)
                 if self.waiters:
-                    self.wake_waiters()
+                    self.waiters.wake()
                 continue
             self.token_step(False)
 
@@ -528,7 +520,7 @@ class Bench:
             if not self.region_log or self.region_log[-1][1] != state:
                 self.region_log.append((self.cycle, state))
             if self.waiters:
-                self.wake_waiters()
+                self.waiters.wake()
 
     # Output checks
     async def expect_integrations(self, integrations, timeout_cycles=400_000):

@@ -11,8 +11,9 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge, SimTimeoutError, Timer, with_timeout
+from cocotb.triggers import FallingEdge, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotb.utils import get_sim_time
+from unit_ports import Waiters
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -269,7 +270,7 @@ class TileBench:
         self.current = []
         self.drained = []
         self.errors = []
-        self.waiters = []
+        self.waiters = Waiters()
         self.stage_en_driven = None
         self.ready_driven = None
         self.lane_handles = (dut.s_row_re, dut.s_row_im, dut.s_col_re, dut.s_col_im,
@@ -431,12 +432,7 @@ class TileBench:
                 self.monitor(ready)
                 self.schedule()
             if self.waiters:
-                waiters, self.waiters = self.waiters, []
-                for condition, event in waiters:
-                    if condition():
-                        event.set()
-                    else:
-                        self.waiters.append((condition, event))
+                self.waiters.wake()
 
     async def start(self, reset_cycles=4):
         # The assertions and toggle counters are part of every test
@@ -470,8 +466,7 @@ class TileBench:
         # The state behind every condition changes only in the falling-edge
         # loop, which checks the waiters, so the rising edge after the wakeup
         # is the first one at which the condition holds
-        event = Event()
-        self.waiters.append((condition, event))
+        event = self.waiters.add(condition)
         try:
             await with_timeout(event.wait(), limit * CLOCK_NS, "ns")
         except SimTimeoutError as error:
