@@ -323,12 +323,14 @@ survived, equivalent       2      m15, m18
 survived, waived           2      m07, m26
 =========================  =====  ==========================================
 
-``dv/mutants/run.py -j 4`` took 26.1 minutes of wall time and 19.5 minutes
-of CPU time on eight cores that other jobs were also using, against 38.5
-minutes of CPU time for the rows alone in the earlier run with ``-O1``
-builds and no ccache. ccache served 61% of its compiles, and a row of the
-``hx_compute_harness`` build now costs 13 to 33 s of CPU time to build in
-place of about 170 s. Row m24 costs most (130 s of CPU time), because with
+In the two-core ``.ci/run`` (README, CI time) ``make mutants`` took 7.0
+minutes of wall time; its 41 builds (8 baselines, 33 rows) took 483 s of CPU
+time and their tests 248 s, and ccache served 398 of the 844 compiles of
+the whole run (test and mutant builds together). In the eight-core ``.ci/run`` it took 3.7 minutes. The earlier run with
+``-O1`` builds and no ccache took 38.5 minutes of CPU time for the rows
+alone. A row of the ``hx_compute_harness`` build costs 16 to 23 s of CPU
+time to build in place of about 170 s. Row m24 has the costliest test (75 s
+of CPU time at ``-O0``), because with
 its fault no output packet leaves the block and every ``hx_output_small``
 test waits out its packet limit of 400,000 cycles (``test_weights_per_group``
 and ``test_stop`` were run with the fault and failed that way), so its test

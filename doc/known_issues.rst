@@ -47,20 +47,32 @@ No test in ``dv/known_failures.txt`` fails at present.
    * - Figure
      - State
    * - CI time on two cores
-     - ``.ci/run`` restricted to two cores took 60.1 minutes before this
-       release's new tests, 3 s over the 60-minute limit. The new top-level
-       suites (8-bit samples, commits, test patterns, flow and target 3 on
-       both builds) add about 73 minutes of CPU time, so a two-core run now
-       needs well over 60 minutes. ``make test`` on 8 cores took 53.7
-       minutes of wall-clock time and 173 minutes of CPU time on the loaded
-       shared machine, which also misses the ten-minute aim.
+     - ``.ci/run`` on a clean clone, restricted to two cores with
+       ``taskset -c 0,1``, took 64.9 minutes and passed, 4.9 minutes over
+       the 60-minute limit (README, CI time). This is the best figure after
+       two attempts: an earlier release took 60.1 minutes before that
+       release's new top-level suites, and this release cut the CPU time of
+       the testbenches and builds but added those suites. The run used
+       126.9 minutes of CPU time: model builds 30.7, unit suites 14.1,
+       small-build top-level suites 14.6, large-build top-level suites 48.6,
+       mutants about 12, formal and elaboration about 6. About three
+       quarters of a large-build top-level test's time is spent in the
+       Verilator model (Verification, section 8), so faster port models
+       alone cannot close the gap. Closing it needs fewer simulated cycles
+       in the commit and width suites or a cheaper model evaluation.
+   * - Test time on eight cores
+     - ``make lint``, ``make test`` and ``make elab`` took 20.7 minutes of
+       wall-clock time in the eight-core ``.ci/run`` (lint 33 s, the tests
+       20.2 minutes with elab beside them), against the ten-minute aim.
+       The whole ``.ci/run`` took 25.4 minutes there.
    * - Mutant run time
-     - ``make mutants`` took 26.1 minutes of wall-clock time and 19.5
-       minutes of CPU time with four rows at once on the shared 8-core
-       machine under load. Every mutant copy is built at ``-O0`` through
-       ccache. Row m24 is the costliest (130 s of CPU time), because its
-       test runs to the 400,000-cycle packet limit with the fault in place,
-       and no faster test of hx_dump that fails with it is known.
+     - ``make mutants`` took 7.0 minutes in the two-core ``.ci/run`` and
+       3.7 minutes in the eight-core one. Of its CPU time in the two-core
+       run, the 41 builds (8 baselines and 33 rows, each at ``-O0`` through
+       ccache) took 483 s and their tests 248 s. Row m24 has the costliest
+       test (75 s of CPU time), because it runs to the 400,000-cycle packet
+       limit with the fault in place, and no faster test of hx_dump that
+       fails with it is known.
    * - Mutant table size
      - The table holds 33 rows, 17 of them on control lines, where the
        requirements give 30 with half on control lines, because the share of
@@ -141,6 +153,11 @@ reasoning, and have no failing test.
      - ``hx_compute_*::test_slot_reuse`` reuses frame-buffer slots with
        parallel-hand frames only, to keep it short. It asserts that a slot
        was used twice.
+   * - Flop-array check
+     - ``make elab`` finds flop arrays above 4,096 bits only where Yosys
+       keeps them as memories. An array that ``read_slang`` splits into
+       single registers, as it does for an array with a reset, is not seen
+       (Build and Test, section 5).
    * - Mutant proofs
      - The eqy proofs of m15 and m18 took about 70 minutes on the shared
        machine. They are not part of ``make mutants`` and must be rerun by

@@ -159,9 +159,9 @@ Test                             Stimulus and checks                            
                                  over 8 frame periods after the first frame closes
 ``test_target2_traffic``         Complete integrations at n = 0 (one group without frames)   Target 2, review 8
                                  and n = 2, each stopped and read out; bytes per region
-``test_write_responses_held``    Responses of the first frame's last 16 bursts held for more  RMW order
-                                 than one frame period, one group, n = 2, two frames one
-                                 period apart; writes unanswered at the next RMW read
+``test_write_responses_held``    Responses of the first frame's last 16 bursts held for      RMW order
+                                 more than one frame period, one group, n = 2, two frames
+                                 one period apart; writes unanswered at the next RMW read
 ``test_cover_points``            Every cover point of section 4 was hit                       Section 4
 ===============================  ==========================================================  ==========================
 
@@ -297,24 +297,50 @@ lists it at the end. A suite killed at its limit reports the test that was
 running as ``TIMEOUT`` and the tests after it as ``NOTRUN``, and keeps the
 results of the tests that had already finished.
 
-The CPU time of one ``make test`` run on 8 cores of the shared machine,
-before the build changes of Build and Test, section 4.2, divides as given
-in the following table.
+The CPU time of ``make test`` in the two-core run of ``.ci/run`` on a clean
+clone (Build and Test, section 4.2; README, CI time) divides as given in the
+following table. The run took 55.4 minutes of wall-clock time on 2 cores and
+passed 347 tests.
 
 =================================  ======  ============================================
 Part                               Count   CPU time
 =================================  ======  ============================================
-Model builds                       26      31.4 min (``hx_xeng`` large 7.9,
-                                           ``hx_compute_harness`` large 6.4,
-                                           ``hx_xeng`` small 3.4,
-                                           ``hx_compute_harness`` small 2.7,
-                                           the other 22 models 11.0)
-Unit suites                        24      33.4 min
-Small-build top-level suites       6       26.6 min
-Large-build top-level suites       33      87.8 min
+Model builds                       26      30.7 min (``hx_xeng`` large 9.2 at
+                                           ``-O2``, ``hx_compute_harness`` large
+                                           7.1 at ``-O2``, ``hx_xeng`` small 3.5,
+                                           ``hx_compute_harness`` small 1.8, the
+                                           other 22 models 9.1)
+Unit suites                        24      14.1 min
+Small-build top-level suites       6       14.6 min
+Large-build top-level suites       33      48.6 min
 =================================  ======  ============================================
 
-In that run nine suites took more than half of their limit:
-``ingest_large``, ``top_large_write_responses_held``, ``commit_large_b`` to
-``_e`` and ``width_large_a`` to ``_c``. The machine was loaded to about three
-times its cores, so these suites got about a third of a core each.
+No suite came near half of its limit: the largest share was
+``commit_large_c`` with 236 s of its 1,800 s (13%). In the eight-core run of
+``.ci/run`` the same suites took 88.6 minutes of CPU time and the builds
+39.3, more than on two cores; eight processes sharing the memory
+bandwidth and caches is the likely reason, which was not checked.
+``make test`` took 20.2 minutes of wall-clock time there, and the
+largest share of a limit was 16% (``commit_large_c``). The costliest suites were
+``hx_compute_large`` (284 s of CPU time), ``width_large_c`` (264 s),
+``commit_large_c`` (233 s), ``top_small`` (230 s) and ``commit_large_d`` and
+``_e`` (about 200 s each).
+
+Where the time of a large-build top-level test goes was read from one run of
+``top_large_target1_throughput`` (106 s of CPU time, 138,000 cycles) on an
+idle machine. cocotb's profiler (``COCOTB_ENABLE_PROFILING``) counted 28 s in
+Python, of which the per-cycle task of ``dv/tb/hx_env.py`` with the port
+models took 14 s and cocotb's scheduling of the falling-edge trigger about
+10 s; the profiler inflates these figures. ``perf`` on the simulator process
+put about three quarters of the samples in the Verilator model and its
+runtime: the input-change evaluation (Verilator's ``ico`` functions) of the
+tiles and the top, about 12% (the latch of ``hx_clock_gate``, which follows
+the clock input, is the likely reason, which was not checked), Verilator's
+assertion-enable lookup (``VerilatedContext::assertCtlGet``) 8%, and the rest
+spread over the tile cells and the other units. Building the large
+``hx_xeng`` model at ``-O1`` in place of ``-O2`` saved 209 s of build CPU
+time but cost 5% to 10% more in ``commit_large_c`` and ``width_large_c``, so
+the two are about even over the 33 large-build suites; for the large
+``hx_compute_harness`` ``-O1`` saved 159 s of build time and cost 44 s in its
+suite. These comparisons were one run each, on an idle 8-core machine
+against the two-core CI run.

@@ -121,30 +121,32 @@ prints its result and wall-clock time, and `make ci` fails at the end when
 any stage failed. The build options and the ccache use are given in Build
 and Test, section 4.2.
 
-The runs below were measured on the project's shared 8-core, 24 GB machine
-under load from other simulation and synthesis jobs (load average 30 to 65),
-so their wall-clock times are pessimistic and the CPU times are the figures
-to compare. The CPU time is the sum over every process of the run.
+Both runs below are `.ci/run` on a clean clone of main with an empty `HOME`
+(`env -i PATH=$PATH HOME=$(mktemp -d) bash .ci/run`), on an 8-core, 24 GB
+machine; the two-core run was restricted with `taskset -c 0,1`. The machine
+was otherwise idle, except for about four minutes of Yosys runs on two of
+the other six cores during the two-core run. The system and Python packages were already installed on
+that machine, so the install step took seconds; on a fresh CI machine it
+adds the download and install time. CPU time is user plus system time of
+the whole run.
 
-| Run | Command | Cores | Wall-clock | CPU | Result |
-|---|---|---|---|---|---|
-| Before the build changes | `make test` | 8 | 61.8 min | 179 min (builds 31.4, suites 147.9) | 347 passed, 0 failed, 9 suites above half their limit |
-| Before the build changes | `make lint` | 8 | 2.1 min | 0.6 min | passed |
-| Before the build changes | `make elab` | 8 | 24.4 min | 1.7 min | passed |
-| Before the build changes | `make formal` | 8 | 0.2 min | 0.01 min | failed: `hx_ftbuf_own` cannot find `hx_ram_tiling.vh` |
-| Before the build changes, previous full run | `make mutants` | 8 | 42 min | 38.5 min for the 33 rows, baseline not recorded | 29 killed, 2 equivalent, 2 waived |
-| Mutant builds at `-O0` through ccache | `make mutants` (`dv/mutants/run.py -j 4`) | 8 | 26.1 min | 19.5 min | 29 killed, 2 equivalent, 2 waived |
-| Clean copy, empty `HOME`, `taskset -c 0,1`, first 24 minutes | `.ci/run` (`make ci`) | 2 | not finished | builds 31.0 min | lint passed in 27 s; all 26 models built in 22 minutes; 49 tests passed, 0 failed when these figures were written |
+| Stage | 2 cores (`taskset -c 0,1`) | 8 cores |
+|---|---|---|
+| `make lint` | 28 s, passed | 33 s, passed |
+| `make test` | 55.4 min, 347 passed, 0 failed | 20.2 min, 347 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | passed | passed |
+| `make formal` (beside the tests, nice 19) | 219 s, passed | 191 s, passed |
+| `make mutants` | 7.0 min, 29 killed, 2 equivalent, 2 waived | 3.7 min, same rows |
+| `.ci/run` in all | **64.9 min**, passed | 25.4 min, passed |
+| CPU time | 126.9 min | 149.4 min |
+| Model builds (CPU time) | 30.7 min, 26 models | 39.3 min, 26 models |
+| Suites (CPU time) | 77.4 min, 63 suites | 88.6 min, 63 suites |
+| Largest share of a suite's limit | 13% (`commit_large_c`) | 16% (`commit_large_c`) |
 
-The two-core run had not finished when this section was written, so the
-60-minute limit is not yet shown to be met. Its model builds took 31.0
-minutes of CPU time, about the same as before: the `-O0` start-up files and
-the `-O0` and `-O1` unit models saved what the `-O2` builds of the four
-largest models cost. The `-O2` builds are meant to pay off in the run time
-of the top-level suites, as one large-build test did (Build and Test,
-section 4.2), but that was not yet measured over a whole run. `make formal` fails at HEAD before it reaches the hx_lta
-proof, because `dv/formal/hx_ftbuf_own.sby` does not list
-`rtl/hx_ram_tiling.vh`. Run by hand with `sby` and that file listed, the
-ftbuf proof passed in 12.5 s and the hx_lta proof in 254 s of CPU time, so the formal stage adds
-about 4.5 minutes of CPU time once it is fixed.
-
+The two-core run is of commit 764381c and the eight-core run of de97d20;
+between them only the unit testbenches' helpers and the elaboration check
+changed. The two-core run misses the 60-minute limit by 4.9 minutes, and
+`make lint`, `make test` and `make elab` on 8 cores take 20.7 minutes
+against the ten-minute aim. Both are listed in `doc/known_issues.rst` with
+where the time goes (Verification, section 8). No suite came within a
+factor of two of its limit in either run.
