@@ -336,7 +336,10 @@ put about three quarters of the samples in the Verilator model and its
 runtime: the input-change evaluation (Verilator's ``ico`` functions) of the
 tiles and the top, about 12% (the latch of ``hx_clock_gate``, which follows
 the clock input, is the likely reason, which was not checked), Verilator's
-assertion-enable lookup (``VerilatedContext::assertCtlGet``) 8%, and the rest
+assertion-enable lookup (``VerilatedContext::assertCtlGet``, a call into the
+runtime for each assertion check in Verilator 5.052; Verilator's change
+"Inline VerilatedContext::assertCtlGet", merged after 5.052 was released,
+makes it inline) 8%, and the rest
 spread over the tile cells and the other units. Building the large
 ``hx_xeng`` model at ``-O1`` in place of ``-O2`` saved 209 s of build CPU
 time but cost 5% to 10% more in ``commit_large_c`` and ``width_large_c``, so
