@@ -1,8 +1,8 @@
 # ============================================================================
 # elab.tcl : Yosys structural check of one shipped build
 # ============================================================================
-# Run from the repository root as
-#   HX_BUILD=large HX_ELAB_DIR=build/elab yosys -c syn/elab.tcl
+# Run from the repository root as HX_BUILD=large yosys -c syn/elab.tcl;
+# HX_ELAB_DIR sets the folder of the memory list (default build/elab).
 
 set build $::env(HX_BUILD)
 set filelist rtl/hx_xeng_$build.f
@@ -74,7 +74,12 @@ yosys select -clear
 # may hold more than 4,096 bits. Arrays that read_slang splits into single
 # registers (those with a reset) are not memories and are not seen here.
 yosys memory_collect
-set mem_list $::env(HX_ELAB_DIR)/$build.mems
+set elab_dir build/elab
+if {[info exists ::env(HX_ELAB_DIR)]} {
+  set elab_dir $::env(HX_ELAB_DIR)
+}
+file mkdir $elab_dir
+set mem_list $elab_dir/$build.mems
 yosys tee -q -o $mem_list select -list t:\$mem_v2
 set handle [open $mem_list]
 set lines [split [read $handle] "\n"]

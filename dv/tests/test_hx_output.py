@@ -328,7 +328,6 @@ class Bench:
         except SimTimeoutError as error:
             raise AssertionError(f"{what} not reached within {limit} cycles") from error
 
-
     async def start(self, watchdog_cycles):
         dut = self.dut
         dut.clk.value = 0
