@@ -330,8 +330,9 @@ Where the time of a large-build top-level test goes was read from one run of
 ``top_large_target1_throughput`` (106 s of CPU time, 138,000 cycles) on an
 idle machine. cocotb's profiler (``COCOTB_ENABLE_PROFILING``) counted 28 s in
 Python, of which the per-cycle task of ``dv/tb/hx_env.py`` with the port
-models took 14 s and cocotb's scheduling of the falling-edge trigger about
-10 s; the profiler inflates these figures. ``perf`` on the simulator process
+models took 14 s and cocotb's scheduling of the two tasks resumed every
+cycle (that falling-edge task and the rising-edge cycle counter of
+``hx_env``) about 10 s; the profiler inflates these figures. ``perf`` on the simulator process
 put about three quarters of the samples in the Verilator model and its
 runtime: the input-change evaluation (Verilator's ``ico`` functions) of the
 tiles and the top, about 12% (the latch of ``hx_clock_gate``, which follows
