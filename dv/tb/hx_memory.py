@@ -89,19 +89,6 @@ class Channel:
         self.pause = False
 
 
-class ReadChannels:
-    def __init__(self):
-        self.ar_channel = Channel("ar")
-        self.r_channel = Channel("r")
-
-
-class WriteChannels:
-    def __init__(self):
-        self.aw_channel = Channel("aw")
-        self.w_channel = Channel("w")
-        self.b_channel = Channel("b")
-
-
 # ----------------------------------------------------------------------------
 # Memory
 # ----------------------------------------------------------------------------
@@ -122,8 +109,13 @@ class HxMemory(Memory):
         self.hold_responses = False
         self.fraction = 0.0
         self.responses_sent = 0
-        self.read_if = ReadChannels()
-        self.write_if = WriteChannels()
+        self.ar_channel = Channel("ar")
+        self.r_channel = Channel("r")
+        self.aw_channel = Channel("aw")
+        self.w_channel = Channel("w")
+        self.b_channel = Channel("b")
+        self.channels = (self.ar_channel, self.r_channel, self.aw_channel, self.w_channel,
+                         self.b_channel)
 
         # Ports
         self.ar_fields = {name: Input(getattr(dut, "m_axi_ar" + name)) for name in REQUEST_FIELDS}
@@ -177,16 +169,12 @@ class HxMemory(Memory):
         """Random ready low on AR, AW and W, and valid gaps on R and B, redrawn by the env."""
         self.fraction = fraction
         if not fraction:
-            for channel in self.channels():
+            for channel in self.channels:
                 channel.pause = False
-
-    def channels(self):
-        return (self.read_if.ar_channel, self.read_if.r_channel, self.write_if.aw_channel,
-                self.write_if.w_channel, self.write_if.b_channel)
 
     def draw(self):
         if self.fraction:
-            for channel in self.channels():
+            for channel in self.channels:
                 channel.pause = self.rng.random() < self.fraction
 
     # ------------------------------------------------------------------------
@@ -202,13 +190,14 @@ class HxMemory(Memory):
             return
         self._drive_read(cycle)
         self._drive_write(cycle)
+        self._drive_ready()
         self._take(cycle + 1)
 
     def _drive_read(self, cycle):
         if self.rvalid.value and not self.r_taken:
             return
         pending = self.pending
-        if pending and pending[0][0] <= cycle and not self.read_if.r_channel.pause:
+        if pending and pending[0][0] <= cycle and not self.r_channel.pause:
             _, ident, address, beats, sent = pending[0]
             offset = address + sent * BEAT_BYTES
             self.rid.set(ident)
@@ -222,14 +211,16 @@ class HxMemory(Memory):
         if not self.bvalid.value or self.b_taken:
             responses = self.responses
             if (responses and responses[0][0] <= cycle and not self.hold_responses
-                    and not self.write_if.b_channel.pause):
+                    and not self.b_channel.pause):
                 self.bid.set(responses[0][1])
                 self.bvalid.set(1)
             else:
                 self.bvalid.set(0)
-        self.arready.set(int(not self.read_if.ar_channel.pause))
-        self.awready.set(int(not self.write_if.aw_channel.pause))
-        self.wready.set(int(not self.write_if.w_channel.pause and len(self.write_beats) < W_QUEUE_BEATS))
+
+    def _drive_ready(self):
+        self.arready.set(int(not self.ar_channel.pause))
+        self.awready.set(int(not self.aw_channel.pause))
+        self.wready.set(int(not self.w_channel.pause and len(self.write_beats) < W_QUEUE_BEATS))
 
     def _take(self, edge):
         traffic = self.traffic

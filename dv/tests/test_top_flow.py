@@ -210,7 +210,7 @@ async def test_memory_backpressure(dut):
         session.frame(t, group, begin + index * FRAME_PERIOD, spacing=spacing)
 
     release = begin + held_frames * FRAME_PERIOD
-    write_channels = (env.memory.write_if.aw_channel, env.memory.write_if.w_channel)
+    write_channels = (env.memory.aw_channel, env.memory.w_channel)
     holds = cocotb.start_soon(hold_channels(env, write_channels, 20_000, 300, release))
     held_b = cocotb.start_soon(hold_responses(env, begin + 3 * FRAME_PERIOD, begin + 6 * FRAME_PERIOD))
     await env.until(release)
