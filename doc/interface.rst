@@ -85,7 +85,7 @@ Port         Dir  Width  Description
 ===========  ===  =====  =======================================================
 ``clk``      in   1      Block clock, 480 MHz
 ``rst_n``    in   1      Reset, active low. Asserted asynchronously, released
-                         two ``clk`` edges after it rises (section 7.1)
+                         through a synchronizer and per-unit copies (7.1)
 ``irq``      out  1      Interrupt, active high, level (section 5.5)
 ===========  ===  =====  =======================================================
 
@@ -142,12 +142,12 @@ Port                                  Dir  Width  Value or use
 ``m_axi_wlast``                       out  1      Last beat of a burst
 ``m_axi_wvalid/wready``               o/i  1      Write data handshake
 ``m_axi_bid``                         in   1      Write response ID
-``m_axi_bresp``                       in   2      Treated as OKAY (a checker flags others)
+``m_axi_bresp``                       in   2      SLVERR and DECERR are counted and flagged (7.3)
 ``m_axi_bvalid/bready``               i/o  1      ``bready`` high outside reset
 ``m_axi_arvalid/arready``             o/i  1      Read address handshake
 ``m_axi_rid``                         in   1      Read data ID
 ``m_axi_rdata``                       in   512    Read data
-``m_axi_rresp``                       in   2      Treated as OKAY (a checker flags others)
+``m_axi_rresp``                       in   2      SLVERR and DECERR are counted and flagged (7.3)
 ``m_axi_rlast``                       in   1      Last beat of a burst
 ``m_axi_rvalid/rready``               i/o  1      ``rready`` high outside reset
 ====================================  ===  =====  ========================================
@@ -398,6 +398,7 @@ MODE            48        0 full polarization, 1 parallel hand
 WIDTH           49        0 4-bit, 1 8-bit
 SATURATED       50        A component of this group saturated in this integration
 PARTIAL         51        FRAMES is less than 2^n
+ERROR           52        A memory error response belongs to this integration (7.3)
 INTERVAL        59:56     n
 GROUP           79:64     g
 GROUPS          95:80     G
@@ -467,7 +468,7 @@ Address     Name                Access  Reset               Fields
 0x05C       ``TPG_T0``          RWS     0                   t of the first pattern frame after a start
 0x060       ``TPG_ANT_LO``      RWS     all ones            Pattern antennas 31:0 that send
 0x064       ``TPG_ANT_HI``      RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
-0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 22 (5.4)
+0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 25 (5.4)
 0x180       ``CYCLES``          RO      0                   Cycles spent running or stopping
 0x184+4k    ``ENGINE_BUSY[k]``  RO      0                   Cycles in which engine k takes a sample,
                                                             k = 0 to 3 (zero beyond ``NUM_ENG``)
@@ -590,6 +591,9 @@ e     Name                      Counts
 21    ``TOKEN_HELD``            Tokens held because their integration's region was not FREE
 22    ``EXT_DISCARDED``         Packets on ``s_axis`` discarded because the test pattern source
                                 is enabled, counted at their ``tlast`` beat
+23    ``MEM_WRITE_ERROR``       Write responses with ``m_axi_bresp`` SLVERR or DECERR
+24    ``MEM_RMW_ERROR``         RMW read beats (ID 0) with ``m_axi_rresp`` SLVERR or DECERR
+25    ``MEM_READ_ERROR``        Readout read beats (ID 1) with ``m_axi_rresp`` SLVERR or DECERR
 ====  ========================  ==============================================================
 
 5.5 Interrupt
@@ -610,6 +614,7 @@ Bit  Name                  Set by
 4    ``STOPPED``           The block became stopped after a STOP
 5    ``COMMIT_DONE``       A pending commit took effect, or a COMMIT took effect at once
 6    ``COMMIT_REFUSED``    A COMMIT was refused (5.3)
+7    ``MEM_ERROR``         Any of events 23 to 25
 ===  ====================  ====================================================
 
 5.6 Test patterns
@@ -718,17 +723,47 @@ It sends at full rate while ``m_axis_tready`` is high.
 7.1 Reset
 ---------
 
-``rst_n`` is synchronized by ``hx_reset_sync``: its assertion takes effect at
-once and its release two ``clk`` edges after ``rst_n`` rises. While reset is in
-effect no port accepts a transfer and no valid is driven: ``s_axis_tready``,
-``m_axis_tvalid``, every ``m_axi`` valid, ``m_axi_bready``, ``m_axi_rready``,
-every ``s_axil`` ready and valid, and ``irq`` are low. Reset returns all control
-state to its defaults and the block to stopped, clears the counters and
-registers, and abandons outstanding AXI transactions, so the memory's responder
-must be reset with the block. A packet in progress on ``s_axis`` at reset is
-lost; the first beat after reset is taken as a header. The block accepts a
-transfer on every port in the first cycle after reset ends, but the sweep
-(6.1) must finish before a start is accepted.
+``rst_n`` is synchronized by ``hx_reset_sync``, which asserts its output at
+once when ``rst_n`` falls and releases it at the second rising edge of ``clk``
+after ``rst_n`` rises. Every unit takes its own registered copy of that output,
+and every tile engine registers its copy again inside the engine (one flop for
+its control and drain, one per row of cells), so no reset flop drives the whole
+block.
+
+The ports are gated by the reset. Every valid and ready that the block drives
+(``s_axis_tready``, ``m_axis_tvalid``, every ``m_axi`` valid, ``m_axi_bready``,
+``m_axi_rready``, every ``s_axil`` ready and valid) and ``irq`` are low
+whenever ``rst_n`` is low, from time 0 and before any clock edge, and stay low
+while the unit behind the port is still in reset. The gate is the OR of
+``rst_n`` low, the synchronizer's output and the registered reset copy of that
+unit, so ``rst_n`` is the one input that reaches outputs without a register. An
+incoming valid or ready is gated the same way before it reaches the unit, so
+the unit and the port agree on every transfer.
+
+The reset latency is counted in rising edges of ``clk`` after ``rst_n`` rises.
+The table below gives it for every port.
+
+====================================  ========================  ==========================
+Port                                  Unit behind it            First edge with a transfer
+====================================  ========================  ==========================
+``s_axis``                            hx_tpg, hx_ingest         4th
+``m_axis``                            hx_readout                4th (no valid before a
+                                                                start)
+``m_axi``                             hx_lta                    4th (no valid before a
+                                                                start)
+``s_axil``                            hx_csr                    4th
+``irq``                               hx_csr                    low until a cause is set
+====================================  ========================  ==========================
+
+Each unit's reset is released at the 3rd edge and each tile engine's at the
+4th. A reset asserted in mid-traffic reaches every unit at the first edge after
+``rst_n`` falls and every tile engine at the second; the ports are quiet from
+the moment ``rst_n`` falls. Reset returns all control state to its defaults and
+the block to stopped, clears the counters and registers, and abandons
+outstanding AXI transactions, so the memory's responder must be reset with the
+block. A packet in progress on ``s_axis`` at reset is lost. The first beat
+after reset is taken as a header. The sweep (6.1) must finish before a start is
+accepted.
 
 7.2 Where requests meet
 -----------------------
@@ -754,6 +789,11 @@ Stop and a token in flight                     Tokens already issued are integra
 Commit and a boundary                          Frames before t_c keep the old configuration, frames at
                                                or after it take the new one (5.3)
 Register read and write in one cycle           The read returns the old value
+Memory error response and region handover      The error is recorded in its region before the region
+                                               leaves CLOSING, because CLOSING waits for every write
+                                               response and every RMW read precedes its write (7.3)
+Reset with a memory response outstanding       The response is abandoned with the transaction; no
+                                               counter, flag or interrupt cause survives the reset
 W1C and a new event on one bit                 The bit stays set
 START and STOP in one write                    STOP wins
 =============================================  ============================================================
@@ -762,8 +802,8 @@ START and STOP in one write                    STOP wins
 =================
 
 This section fixes the signals between units. All units take ``clk`` and a
-synchronous active-high ``rst`` from ``hx_reset_sync``. Handshakes are
-valid/ready as in section 2.
+synchronous active-high ``rst``, each unit its own registered copy of the
+output of ``hx_reset_sync`` (7.1). Handshakes are valid/ready as in section 2.
 
 8.1 Frame token (hx_ingest to hx_dump)
 --------------------------------------
@@ -916,6 +956,13 @@ Signal                     From, to                      Meaning
 ``sat_group``
 ``rd_*``                   hx_readout to hx_lta          Region reads on ID 1 (address, length,
                                                          data, last); no data ready
+``rd_error``               hx_lta to hx_readout          With each ``rd_*`` data beat: its
+                                                         ``m_axi_rresp`` was SLVERR or DECERR
+``err_valid``,             hx_lta to hx_dump             Pulse: a write response or RMW read
+``err_region``                                           beat of that region had an error; never
+                                                         later than the ``frame_done`` pulse of
+                                                         its frame
+``mem_errors``             hx_lta to hx_csr              Event pulses 23 to 25 (5.4)
 ``stop_done``              hx_dump to hx_csr             Stop finished: every region FREE
 =========================  ============================  =======================================
 

@@ -111,6 +111,7 @@
 `define HX_OUT_WIDTH_LSB       49
 `define HX_OUT_SAT_LSB         50
 `define HX_OUT_PARTIAL_LSB     51
+`define HX_OUT_ERROR_LSB       52
 `define HX_OUT_INTERVAL_LSB    56
 `define HX_OUT_INTERVAL_W      4
 `define HX_OUT_GROUP_LSB       64
@@ -271,6 +272,9 @@
 `define HX_EV_INTEGRATION_SENT 20
 `define HX_EV_TOKEN_HELD       21
 `define HX_EV_EXT_DISCARDED    22
-`define HX_NUM_EVENTS          23
+`define HX_EV_MEM_WRITE_ERROR  23
+`define HX_EV_MEM_RMW_ERROR    24
+`define HX_EV_MEM_READ_ERROR   25
+`define HX_NUM_EVENTS          26
 
 `endif

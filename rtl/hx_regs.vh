@@ -86,6 +86,8 @@
 `define HX_IRQ_STATUS_COMMIT_DONE_W       1
 `define HX_IRQ_STATUS_COMMIT_REFUSED_LSB  6
 `define HX_IRQ_STATUS_COMMIT_REFUSED_W    1
+`define HX_IRQ_STATUS_MEM_ERROR_LSB       7
+`define HX_IRQ_STATUS_MEM_ERROR_W         1
 `define HX_REG_IRQ_ENABLE                 12'h044
 `define HX_IRQ_ENABLE_INTEGRATION_SENT_LSB 0
 `define HX_IRQ_ENABLE_INTEGRATION_SENT_W  1
@@ -101,6 +103,8 @@
 `define HX_IRQ_ENABLE_COMMIT_DONE_W       1
 `define HX_IRQ_ENABLE_COMMIT_REFUSED_LSB  6
 `define HX_IRQ_ENABLE_COMMIT_REFUSED_W    1
+`define HX_IRQ_ENABLE_MEM_ERROR_LSB       7
+`define HX_IRQ_ENABLE_MEM_ERROR_W         1
 `define HX_REG_TPG_CTRL                   12'h050
 `define HX_TPG_CTRL_ENABLE_LSB            0
 `define HX_TPG_CTRL_ENABLE_W              1
@@ -138,6 +142,9 @@
 `define HX_REG_COUNT_INTEGRATION_SENT     12'h150
 `define HX_REG_COUNT_TOKEN_HELD           12'h154
 `define HX_REG_COUNT_EXT_DISCARDED        12'h158
+`define HX_REG_COUNT_MEM_WRITE_ERROR      12'h15C
+`define HX_REG_COUNT_MEM_RMW_ERROR        12'h160
+`define HX_REG_COUNT_MEM_READ_ERROR       12'h164
 `define HX_REG_CYCLES                     12'h180
 `define HX_REG_ENGINE_BUSY0               12'h184
 `define HX_REG_ENGINE_BUSY1               12'h188

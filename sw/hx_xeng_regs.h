@@ -127,6 +127,8 @@
 #define HX_IRQ_STATUS_COMMIT_DONE_MASK  0x00000020u
 #define HX_IRQ_STATUS_COMMIT_REFUSED_SHIFT 6u
 #define HX_IRQ_STATUS_COMMIT_REFUSED_MASK 0x00000040u
+#define HX_IRQ_STATUS_MEM_ERROR_SHIFT   7u
+#define HX_IRQ_STATUS_MEM_ERROR_MASK    0x00000080u
 
 /* Interrupt enables (RW) */
 #define HX_IRQ_ENABLE                   0x044u
@@ -145,6 +147,8 @@
 #define HX_IRQ_ENABLE_COMMIT_DONE_MASK  0x00000020u
 #define HX_IRQ_ENABLE_COMMIT_REFUSED_SHIFT 6u
 #define HX_IRQ_ENABLE_COMMIT_REFUSED_MASK 0x00000040u
+#define HX_IRQ_ENABLE_MEM_ERROR_SHIFT   7u
+#define HX_IRQ_ENABLE_MEM_ERROR_MASK    0x00000080u
 
 /* Test pattern source control (RWS) */
 #define HX_TPG_CTRL                     0x050u
@@ -268,6 +272,18 @@
 /* Input packets discarded while the test pattern source runs (RO) */
 #define HX_COUNT_EXT_DISCARDED          0x158u
 #define HX_COUNT_EXT_DISCARDED_RESET    0x00000000u
+
+/* Write responses other than OKAY or EXOKAY (RO) */
+#define HX_COUNT_MEM_WRITE_ERROR        0x15Cu
+#define HX_COUNT_MEM_WRITE_ERROR_RESET  0x00000000u
+
+/* RMW read beats other than OKAY or EXOKAY (RO) */
+#define HX_COUNT_MEM_RMW_ERROR          0x160u
+#define HX_COUNT_MEM_RMW_ERROR_RESET    0x00000000u
+
+/* Readout read beats other than OKAY or EXOKAY (RO) */
+#define HX_COUNT_MEM_READ_ERROR         0x164u
+#define HX_COUNT_MEM_READ_ERROR_RESET   0x00000000u
 
 /* Cycles spent running or stopping (RO) */
 #define HX_CYCLES                       0x180u
