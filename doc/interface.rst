@@ -798,6 +798,40 @@ W1C and a new event on one bit                 The bit stays set
 START and STOP in one write                    STOP wins
 =============================================  ============================================================
 
+7.3 Memory errors
+-----------------
+
+A response with bit 1 of ``m_axi_bresp`` or ``m_axi_rresp`` set (SLVERR 2 or
+DECERR 3) is a memory error. OKAY and EXOKAY are not. The block neither retries
+nor stops, and its data path is unchanged. An RMW read beat in error is
+accumulated as returned and its burst is written as usual, a write response in
+error acknowledges its write, and a readout beat in error is sent as returned.
+Each error is counted once per write response or read beat in events 23 to 25
+(5.4), and each count sets the interrupt cause ``MEM_ERROR`` (5.5).
+
+The ERROR header bit (4.2) marks the packets whose data may be affected. The
+table below gives the packets that carry it.
+
+======================================  ==============================================================
+Memory error                            Packets with ERROR set
+======================================  ==============================================================
+Write response or RMW read beat (ID 0)  Every data and weight packet of the integration held in the
+                                        region of that burst
+Readout read beat (ID 1) of the data    The weight packet of group g and every later packet of the
+of group g                              same integration
+======================================  ==============================================================
+
+The ID 0 errors are kept as one flag per region. The flag is cleared when the
+region starts an integration and set by an error of any burst of that region.
+Every such error reaches the flag before the region leaves CLOSING (7.2), so
+the flag is final before the first packet of the integration is sent.
+
+A readout error takes effect when the errored beat is sent on ``m_axis``. A
+header sent after that beat carries ERROR and a header sent before it does not,
+however far the readout has read ahead. The readout error is cleared when the
+next integration's readout starts. A group with FRAMES = 0 reads no memory and
+cannot cause a readout error.
+
 8 Unit Interfaces
 =================
 
@@ -963,6 +997,8 @@ Signal                     From, to                      Meaning
                                                          later than the ``frame_done`` pulse of
                                                          its frame
 ``mem_errors``             hx_lta to hx_csr              Event pulses 23 to 25 (5.4)
+``region_error``           hx_dump to hx_readout         With the region in READOUT: its memory
+                                                         error flag (7.3)
 ``stop_done``              hx_dump to hx_csr             Stop finished: every region FREE
 =========================  ============================  =======================================
 

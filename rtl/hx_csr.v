@@ -464,7 +464,7 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   // Interrupt
   // --------------------------------------------------------------------------
-  localparam IRQ_W = `HX_IRQ_STATUS_COMMIT_REFUSED_LSB + 1;
+  localparam IRQ_W = `HX_IRQ_STATUS_MEM_ERROR_LSB + 1;
 
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
@@ -485,6 +485,7 @@ module hx_csr #(
   assign irq_set[`HX_IRQ_STATUS_STOPPED_LSB] = stopped_event_reg;
   assign irq_set[`HX_IRQ_STATUS_COMMIT_DONE_LSB] = commit_done_reg;
   assign irq_set[`HX_IRQ_STATUS_COMMIT_REFUSED_LSB] = commit_refuse_reg;
+  assign irq_set[`HX_IRQ_STATUS_MEM_ERROR_LSB] = |events_reg[`HX_EV_MEM_READ_ERROR:`HX_EV_MEM_WRITE_ERROR];
 
   always @(posedge clk) begin
     if (rst) begin

@@ -31,6 +31,8 @@ module hx_dump #(
     input  wire                            sat_event,
     input  wire                            sat_region,
     input  wire [         `HX_GROUP_W-1:0] sat_group,
+    input  wire                            err_valid,
+    input  wire                            err_region,
     output wire                            m_update_valid,
     input  wire                            m_update_ready,
     output wire                            m_update_region,
@@ -42,6 +44,7 @@ module hx_dump #(
     output wire                            m_region_id,
     output wire [             `HX_T_W-1:0] m_region_index,
     output wire [           `HX_CFG_W-1:0] m_region_cfg,
+    output wire                            m_region_error,
     input  wire                            region_done,
     input  wire                            s_info_valid,
     output wire                            s_info_ready,
@@ -312,6 +315,26 @@ module hx_dump #(
   assign stop_done = stop_done_reg;
 
   // --------------------------------------------------------------------------
+  // Memory error flags
+  // --------------------------------------------------------------------------
+  // Every error of a region arrives before its last frame_done, so the flag
+  // is final when the region reaches READOUT.
+  reg [`HX_NUM_REGIONS-1:0] error_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      error_reg <= {`HX_NUM_REGIONS{1'b0}};
+    end else begin
+      if (decide_start) begin
+        error_reg[next_region_reg] <= 1'b0;
+      end
+      if (err_valid) begin
+        error_reg[err_region] <= 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Saturation flags
   // --------------------------------------------------------------------------
   reg  [ENTRIES-1:0] saturated_reg;
@@ -518,5 +541,6 @@ module hx_dump #(
   assign m_region_id     = readout_turn_reg;
   assign m_region_index  = record_index_reg[readout_turn_reg];
   assign m_region_cfg    = record_cfg_reg[readout_turn_reg];
+  assign m_region_error  = error_reg[readout_turn_reg];
 
 endmodule

@@ -36,6 +36,11 @@ module hx_lta #(
     output wire                              m_rd_valid,
     output wire [        `HX_AXI_DATA_W-1:0] m_rd_data,
     output wire                              m_rd_last,
+    output wire                              m_rd_error,
+    // Memory errors
+    output wire                              err_valid,
+    output wire                              err_region,
+    output wire [                       2:0] mem_errors,
     // Status
     output wire                              idle,
     // AXI4 master
@@ -88,6 +93,7 @@ module hx_lta #(
   localparam BURST_W = `HX_AXI_ADDR_W - $clog2(`HX_RMW_BURST_BEATS * `HX_BEAT_BYTES);
   localparam SLOT_W = $clog2(CB_SLOTS);
   localparam ENG_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
+  localparam TRACK_W = $clog2(TRACK_ENTRIES);
   localparam CB_ADDR_W = $clog2(CB_SLOTS * `HX_RMW_BURST_BEATS);
   localparam [3:0] AXI_CACHE = 4'b0011;
 
@@ -178,6 +184,10 @@ module hx_lta #(
   wire [     SLOT_W-1:0] write_slot;
   wire                   write_region;
   wire [`HX_GROUP_W-1:0] write_group;
+  wire [    TRACK_W-1:0] write_entry;
+  wire                   rmw_error_valid;
+  wire [    TRACK_W-1:0] rmw_error_entry;
+  wire                   err_valid_int;
   wire                   rdb_release;
   wire                   issue_busy;
   wire                   frame_done_int;
@@ -212,8 +222,14 @@ module hx_lta #(
       .m_write_slot   (write_slot),
       .m_write_region (write_region),
       .m_write_group  (write_group),
+      .m_write_entry  (write_entry),
       .rdb_release    (rdb_release),
       .b_valid        (m_axi_bvalid && !rst),
+      .b_error        (m_axi_bresp[1]),
+      .rmw_error_valid(rmw_error_valid),
+      .rmw_error_entry(rmw_error_entry),
+      .err_valid      (err_valid_int),
+      .err_region     (err_region),
       .busy           (issue_busy)
   );
 
@@ -224,6 +240,7 @@ module hx_lta #(
   wire                      rdb_wr_readout;
   wire [`HX_AXI_DATA_W-1:0] rdb_wr_data;
   wire                      rdb_wr_last;
+  wire                      rdb_wr_error;
   wire                      readout_release;
   wire                      rd_valid;
   wire                      awvalid;
@@ -236,7 +253,8 @@ module hx_lta #(
       .CB_SLOTS     (CB_SLOTS),
       .RMW_BEATS    (RMW_BEATS),
       .READOUT_BEATS(READOUT_BEATS),
-      .WFIFO_DEPTH  (WFIFO_DEPTH)
+      .WFIFO_DEPTH  (WFIFO_DEPTH),
+      .TRACK_ENTRIES(TRACK_ENTRIES)
   ) u_datapath (
       .clk            (clk),
       .rst            (rst),
@@ -248,6 +266,7 @@ module hx_lta #(
       .s_write_slot   (write_slot),
       .s_write_region (write_region),
       .s_write_group  (write_group),
+      .s_write_entry  (write_entry),
       .cb_rd_en       (cb_rd_en),
       .cb_rd_addr     (cb_rd_addr),
       .cb_rd_data     (cb_rd_data),
@@ -256,11 +275,15 @@ module hx_lta #(
       .rdb_wr_readout (rdb_wr_readout),
       .rdb_wr_data    (rdb_wr_data),
       .rdb_wr_last    (rdb_wr_last),
+      .rdb_wr_error   (rdb_wr_error),
       .rdb_release    (rdb_release),
       .readout_release(readout_release),
       .m_rd_valid     (rd_valid),
       .m_rd_data      (m_rd_data),
       .m_rd_last      (m_rd_last),
+      .m_rd_error     (m_rd_error),
+      .rmw_error_valid(rmw_error_valid),
+      .rmw_error_entry(rmw_error_entry),
       .m_axi_awvalid  (awvalid),
       .m_axi_awready  (m_axi_awready && !rst),
       .m_axi_awaddr   (m_axi_awaddr),
@@ -303,12 +326,30 @@ module hx_lta #(
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rerror   (m_axi_rresp[1]),
       .rdb_wr_valid   (rdb_wr_valid),
       .rdb_wr_readout (rdb_wr_readout),
       .rdb_wr_data    (rdb_wr_data),
       .rdb_wr_last    (rdb_wr_last),
+      .rdb_wr_error   (rdb_wr_error),
       .busy           (axi_busy)
   );
+
+  // --------------------------------------------------------------------------
+  // Memory error events
+  // --------------------------------------------------------------------------
+  // SLVERR and DECERR both have bit 1 set, OKAY and EXOKAY do not
+  reg [2:0] mem_errors_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mem_errors_reg <= 3'd0;
+    end else begin
+      mem_errors_reg[0] <= m_axi_bvalid && m_axi_bresp[1];
+      mem_errors_reg[1] <= m_axi_rvalid && (m_axi_rid == `HX_AXI_ID_RMW) && m_axi_rresp[1];
+      mem_errors_reg[2] <= m_axi_rvalid && (m_axi_rid == `HX_AXI_ID_READOUT) && m_axi_rresp[1];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Outputs, quiet in reset
@@ -318,6 +359,8 @@ module hx_lta #(
   assign m_rd_valid    = rd_valid && !rst;
   assign frame_done    = frame_done_int && !rst;
   assign sat_event     = sat_event_int && !rst;
+  assign err_valid     = err_valid_int && !rst;
+  assign mem_errors    = mem_errors_reg & {3{!rst}};
   assign m_axi_awvalid = awvalid && !rst;
   assign m_axi_wvalid  = wvalid && !rst;
   assign m_axi_arvalid = arvalid && !rst;
@@ -338,8 +381,8 @@ module hx_lta #(
   assign m_axi_arcache = AXI_CACHE;
   assign m_axi_arprot  = 3'd0;
 
-  // Response codes are checked by the bound checker only
-  wire unused_responses = &{1'b0, m_axi_bid, m_axi_bresp, m_axi_rresp};
+  // Only bit 1 of a response code matters, and every ID is 0 on writes
+  wire unused_responses = &{1'b0, m_axi_bid, m_axi_bresp[0], m_axi_rresp[0]};
 
   // A reservation needs no state here, see hx_lta_pack
   wire unused_reserve = &{1'b0, drain_reserve};

@@ -30,11 +30,13 @@ module hx_lta_axi #(
     input  wire [                                             `HX_AXI_ID_W-1:0] m_axi_rid,
     input  wire [                                           `HX_AXI_DATA_W-1:0] m_axi_rdata,
     input  wire                                                                 m_axi_rlast,
+    input  wire                                                                 m_axi_rerror,
     // Read data buffer write
     output wire                                                                 rdb_wr_valid,
     output wire                                                                 rdb_wr_readout,
     output wire [                                           `HX_AXI_DATA_W-1:0] rdb_wr_data,
     output wire                                                                 rdb_wr_last,
+    output wire                                                                 rdb_wr_error,
     // Status
     output wire                                                                 busy
 );
@@ -115,6 +117,7 @@ module hx_lta_axi #(
   reg  [  `HX_AXI_ID_W-1:0] r_id_reg;
   reg  [`HX_AXI_DATA_W-1:0] r_data_reg;
   reg                       r_last_reg;
+  reg                       r_error_reg;
 
   wire                      r_readout = r_valid_reg && (r_id_reg == `HX_AXI_ID_READOUT);
 
@@ -128,9 +131,10 @@ module hx_lta_axi #(
 
   always @(posedge clk) begin
     if (m_axi_rvalid) begin
-      r_id_reg   <= m_axi_rid;
+      r_id_reg <= m_axi_rid;
       r_data_reg <= m_axi_rdata;
       r_last_reg <= m_axi_rlast;
+      r_error_reg <= m_axi_rerror;
     end
   end
 
@@ -138,6 +142,7 @@ module hx_lta_axi #(
   assign rdb_wr_readout = (r_id_reg == `HX_AXI_ID_READOUT);
   assign rdb_wr_data    = r_data_reg;
   assign rdb_wr_last    = r_last_reg;
+  assign rdb_wr_error   = r_error_reg;
 
   // --------------------------------------------------------------------------
   // Outstanding readout bursts

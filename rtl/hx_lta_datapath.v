@@ -9,7 +9,8 @@ module hx_lta_datapath #(
     parameter CB_SLOTS      = 8,
     parameter RMW_BEATS     = 176,
     parameter READOUT_BEATS = 80,
-    parameter WFIFO_DEPTH   = 4
+    parameter WFIFO_DEPTH   = 4,
+    parameter TRACK_ENTRIES = 32
 ) (
     input  wire                                                                 clk,
     input  wire                                                                 rst,
@@ -22,6 +23,7 @@ module hx_lta_datapath #(
     input  wire [                                         $clog2(CB_SLOTS)-1:0] s_write_slot,
     input  wire                                                                 s_write_region,
     input  wire [                                              `HX_GROUP_W-1:0] s_write_group,
+    input  wire [                                    $clog2(TRACK_ENTRIES)-1:0] s_write_entry,
     // Contribution buffer read ports
     output wire [                                                  NUM_ENG-1:0] cb_rd_en,
     output wire [                     $clog2(CB_SLOTS*`HX_RMW_BURST_BEATS)-1:0] cb_rd_addr,
@@ -32,12 +34,17 @@ module hx_lta_datapath #(
     input  wire                                                                 rdb_wr_readout,
     input  wire [                                           `HX_AXI_DATA_W-1:0] rdb_wr_data,
     input  wire                                                                 rdb_wr_last,
+    input  wire                                                                 rdb_wr_error,
     output wire                                                                 rdb_release,
     output wire                                                                 readout_release,
     // Readout data
     output wire                                                                 m_rd_valid,
     output wire [                                           `HX_AXI_DATA_W-1:0] m_rd_data,
     output wire                                                                 m_rd_last,
+    output wire                                                                 m_rd_error,
+    // RMW read errors by tracker entry
+    output wire                                                                 rmw_error_valid,
+    output wire [                                    $clog2(TRACK_ENTRIES)-1:0] rmw_error_entry,
     // Write address and data
     output wire                                                                 m_axi_awvalid,
     input  wire                                                                 m_axi_awready,
@@ -62,8 +69,10 @@ module hx_lta_datapath #(
   localparam BEAT_W = $clog2(`HX_RMW_BURST_BEATS);
   localparam SLOT_W = $clog2(CB_SLOTS);
   localparam ENG_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
+  localparam TRACK_W = $clog2(TRACK_ENTRIES);
   localparam RDB_BEATS = RMW_BEATS + READOUT_BEATS;
   localparam RDB_ADDR_W = $clog2(RDB_BEATS);
+  localparam RMW_W = $clog2(RMW_BEATS);
   localparam RMW_COUNT_W = $clog2(RMW_BEATS + 1);
   localparam READOUT_W = $clog2(READOUT_BEATS);
   localparam READOUT_COUNT_W = $clog2(READOUT_BEATS + 1);
@@ -86,6 +95,8 @@ module hx_lta_datapath #(
   reg  [      READOUT_W-1:0] readout_read_ptr_reg;
   reg  [READOUT_COUNT_W-1:0] readout_filled_reg;
   reg  [  READOUT_BEATS-1:0] readout_last_reg;
+  reg  [  READOUT_BEATS-1:0] readout_error_reg;
+  reg  [      RMW_BEATS-1:0] rmw_error_reg;
   reg                        last_readout_reg;
   wire [ `HX_AXI_DATA_W-1:0] rdb_rd_data;
   wire                       rdb_read;
@@ -142,9 +153,14 @@ module hx_lta_datapath #(
     end
   end
 
+  // Response codes ride beside the ring in flops, not in the macro
   always @(posedge clk) begin
     if (readout_write) begin
-      readout_last_reg[readout_write_ptr_reg] <= rdb_wr_last;
+      readout_last_reg[readout_write_ptr_reg]  <= rdb_wr_last;
+      readout_error_reg[readout_write_ptr_reg] <= rdb_wr_error;
+    end
+    if (rmw_write) begin
+      rmw_error_reg[rmw_write_ptr_reg[RMW_W-1:0]] <= rdb_wr_error;
     end
   end
 
@@ -174,9 +190,11 @@ module hx_lta_datapath #(
   // --------------------------------------------------------------------------
   reg                      readout_ram_valid_reg;
   reg                      readout_ram_last_reg;
+  reg                      readout_ram_error_reg;
   reg                      rd_valid_reg;
   reg [`HX_AXI_DATA_W-1:0] rd_data_reg;
   reg                      rd_last_reg;
+  reg                      rd_error_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -190,17 +208,20 @@ module hx_lta_datapath #(
 
   always @(posedge clk) begin
     if (readout_read) begin
-      readout_ram_last_reg <= readout_last_reg[readout_read_ptr_reg];
+      readout_ram_last_reg  <= readout_last_reg[readout_read_ptr_reg];
+      readout_ram_error_reg <= readout_error_reg[readout_read_ptr_reg];
     end
     if (readout_ram_valid_reg) begin
-      rd_data_reg <= rdb_rd_data;
-      rd_last_reg <= readout_ram_last_reg;
+      rd_data_reg  <= rdb_rd_data;
+      rd_last_reg  <= readout_ram_last_reg;
+      rd_error_reg <= readout_ram_error_reg;
     end
   end
 
   assign m_rd_valid = rd_valid_reg;
   assign m_rd_data  = rd_data_reg;
   assign m_rd_last  = rd_last_reg;
+  assign m_rd_error = rd_error_reg;
 
   // --------------------------------------------------------------------------
   // L0 start and select
@@ -212,6 +233,7 @@ module hx_lta_datapath #(
   reg [SLOT_W-1:0] select_slot_reg;
   reg select_region_reg;
   reg [`HX_GROUP_W-1:0] select_group_reg;
+  reg [TRACK_W-1:0] select_entry_reg;
   reg aw_valid_reg;
   reg [BURST_W-1:0] aw_burst_reg;
   reg ram_valid_reg;
@@ -260,6 +282,7 @@ module hx_lta_datapath #(
       select_slot_reg   <= s_write_slot;
       select_region_reg <= s_write_region;
       select_group_reg  <= s_write_group;
+      select_entry_reg  <= s_write_entry;
       aw_burst_reg      <= s_write_burst;
     end
   end
@@ -275,6 +298,29 @@ module hx_lta_datapath #(
   assign cb_rd_addr    = {select_slot_reg, select_beat_reg};
   assign m_axi_awvalid = aw_valid_reg;
   assign m_axi_awaddr  = {aw_burst_reg, {BURST_LSB{1'b0}}};
+
+  // --------------------------------------------------------------------------
+  // RMW read errors
+  // --------------------------------------------------------------------------
+  reg               rmw_error_valid_reg;
+  reg [TRACK_W-1:0] rmw_error_entry_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rmw_error_valid_reg <= 1'b0;
+    end else begin
+      rmw_error_valid_reg <= rdb_read && rmw_error_reg[rmw_read_ptr_reg[RMW_W-1:0]];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rdb_read) begin
+      rmw_error_entry_reg <= select_entry_reg;
+    end
+  end
+
+  assign rmw_error_valid = rmw_error_valid_reg;
+  assign rmw_error_entry = rmw_error_entry_reg;
 
   // --------------------------------------------------------------------------
   // L1 macro output

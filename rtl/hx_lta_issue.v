@@ -40,10 +40,16 @@ module hx_lta_issue #(
     output wire [                 $clog2(CB_SLOTS)-1:0] m_write_slot,
     output wire                                         m_write_region,
     output wire [                      `HX_GROUP_W-1:0] m_write_group,
+    output wire [            $clog2(TRACK_ENTRIES)-1:0] m_write_entry,
     // Read data buffer beats consumed by the add path
     input  wire                                         rdb_release,
-    // Write response
+    // Write response and memory errors
     input  wire                                         b_valid,
+    input  wire                                         b_error,
+    input  wire                                         rmw_error_valid,
+    input  wire [            $clog2(TRACK_ENTRIES)-1:0] rmw_error_entry,
+    output wire                                         err_valid,
+    output wire                                         err_region,
     // Status
     output wire                                         busy
 );
@@ -327,6 +333,44 @@ module hx_lta_issue #(
   assign m_write_slot   = write_info[SLOT_LSB+:SLOT_W];
   assign m_write_region = write_info[REGION_LSB];
   assign m_write_group  = write_info[GROUP_LSB+:`HX_GROUP_W];
+  assign m_write_entry  = track_write_reg;
+
+  // --------------------------------------------------------------------------
+  // Memory errors by region, reported as each entry retires
+  // --------------------------------------------------------------------------
+  // An entry collects the errors of its RMW read beats and of its write
+  // response, so the region is known and the report comes one cycle after the
+  // retire, ahead of the frame_done that the retire can cause.
+  reg [TRACK_ENTRIES-1:0] track_error_reg;
+  reg                     b_error_reg;
+  reg                     err_valid_reg;
+  reg                     err_region_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      track_error_reg <= {TRACK_ENTRIES{1'b0}};
+      b_error_reg     <= 1'b0;
+      err_valid_reg   <= 1'b0;
+    end else begin
+      if (issue) begin
+        track_error_reg[track_tail_reg] <= 1'b0;
+      end
+      if (rmw_error_valid) begin
+        track_error_reg[rmw_error_entry] <= 1'b1;
+      end
+      b_error_reg   <= b_valid && b_error;
+      err_valid_reg <= retire && (b_error_reg || track_error_reg[track_head_reg]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (retire) begin
+      err_region_reg <= head_info[REGION_LSB];
+    end
+  end
+
+  assign err_valid  = err_valid_reg;
+  assign err_region = err_region_reg;
 
   // --------------------------------------------------------------------------
   // Frame counter sets and done frame

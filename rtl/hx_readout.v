@@ -20,12 +20,14 @@ module hx_readout #(
     input  wire                         s_rd_valid,
     input  wire [   `HX_AXI_DATA_W-1:0] s_rd_data,
     input  wire                         s_rd_last,
+    input  wire                         s_rd_error,
     input  wire [   `HX_AXI_ADDR_W-1:0] region0_base,
     input  wire [   `HX_AXI_ADDR_W-1:0] region1_base,
     input  wire                         s_region_valid,
     input  wire                         s_region_id,
     input  wire [          `HX_T_W-1:0] s_region_index,
     input  wire [        `HX_CFG_W-1:0] s_region_cfg,
+    input  wire                         s_region_error,
     output wire                         region_done,
     output wire                         m_info_valid,
     input  wire                         m_info_ready,
@@ -91,6 +93,7 @@ module hx_readout #(
   reg  [   `HX_AXI_ADDR_W-1:0] base_reg;
   reg  [          `HX_T_W-1:0] index_reg;
   reg  [        `HX_CFG_W-1:0] cfg_reg;
+  reg                          region_error_reg;
   reg  [          `HX_T_W-1:0] start_t_reg;
   reg  [`HX_FRAME_COUNT_W-1:0] full_frames_reg;
   reg  [     BEAT_COUNT_W-1:0] data_beats_reg;
@@ -130,10 +133,11 @@ module hx_readout #(
 
   always @(posedge clk) begin
     if (start) begin
-      region_id_reg <= s_region_id;
-      base_reg      <= s_region_id ? region1_base : region0_base;
-      index_reg     <= s_region_index;
-      cfg_reg       <= s_region_cfg;
+      region_id_reg    <= s_region_id;
+      base_reg         <= s_region_id ? region1_base : region0_base;
+      index_reg        <= s_region_index;
+      cfg_reg          <= s_region_cfg;
+      region_error_reg <= s_region_error;
     end
     if (setup_reg) begin
       start_t_reg     <= index_reg << interval;
@@ -304,6 +308,59 @@ module hx_readout #(
 
   wire unused_queue = &{1'b0, info_full, info_empty, info_count, data_ready, data_full,
       data_empty, data_count, s_rd_last};
+
+  // --------------------------------------------------------------------------
+  // Read errors
+  // --------------------------------------------------------------------------
+  // Only the first errored beat of an integration matters, so its place in
+  // the data queue is kept instead of a flag per queued beat. The error
+  // counts from the moment that beat is sent.
+  localparam PLACE_W = $clog2(DATA_DEPTH);
+
+  reg  [PLACE_W-1:0] push_place_reg;
+  reg  [PLACE_W-1:0] pop_place_reg;
+  reg                mark_valid_reg;
+  reg  [PLACE_W-1:0] mark_place_reg;
+  reg                read_error_reg;
+
+  wire               mark_sent = mark_valid_reg && data_pop && (pop_place_reg == mark_place_reg);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      push_place_reg <= {PLACE_W{1'b0}};
+      pop_place_reg  <= {PLACE_W{1'b0}};
+      mark_valid_reg <= 1'b0;
+      read_error_reg <= 1'b0;
+    end else begin
+      if (s_rd_valid) begin
+        push_place_reg <= push_place_reg + 1'b1;
+      end
+      if (data_pop) begin
+        pop_place_reg <= pop_place_reg + 1'b1;
+      end
+      if (start) begin
+        mark_valid_reg <= 1'b0;
+        read_error_reg <= 1'b0;
+      end else begin
+        if (s_rd_valid && s_rd_error && !mark_valid_reg && !read_error_reg) begin
+          mark_valid_reg <= 1'b1;
+        end else if (mark_sent) begin
+          mark_valid_reg <= 1'b0;
+        end
+        if (mark_sent) begin
+          read_error_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rd_valid && !mark_valid_reg) begin
+      mark_place_reg <= push_place_reg;
+    end
+  end
+
+  wire header_error = region_error_reg || read_error_reg;
 
   // --------------------------------------------------------------------------
   // Headers
@@ -485,6 +542,7 @@ module hx_readout #(
     case (seq_state_reg)
       SEQ_DATA_HEADER: begin
         out_valid = 1'b1;
+        out_data[`HX_OUT_ERROR_LSB] = header_error;
       end
       SEQ_DATA: begin
         out_valid = seq_zero_reg || data_valid;
@@ -493,7 +551,8 @@ module hx_readout #(
       end
       SEQ_WEIGHT_HEADER: begin
         out_valid = 1'b1;
-        out_data  = weight_header_reg;
+        out_data = weight_header_reg;
+        out_data[`HX_OUT_ERROR_LSB] = header_error;
       end
       SEQ_WEIGHT: begin
         out_valid = s_weight_valid;

@@ -277,6 +277,10 @@ module hx_xeng #(
   wire                                          ro_data_valid;
   wire [                    `HX_AXI_DATA_W-1:0] ro_data;
   wire                                          ro_data_last;
+  wire                                          ro_data_error;
+  wire                                          err_valid;
+  wire                                          err_region;
+  wire [                                   2:0] mem_errors;
   wire                                          lta_idle;
 
   // Integration control, weights and readout
@@ -292,6 +296,7 @@ module hx_xeng #(
   wire                                          region_id;
   wire [                           `HX_T_W-1:0] region_index;
   wire [                         `HX_CFG_W-1:0] region_cfg;
+  wire                                          region_error;
   wire                                          region_done;
   wire                                          info_valid;
   wire                                          info_ready;
@@ -524,6 +529,8 @@ module hx_xeng #(
       .sat_event      (sat_event),
       .sat_region     (sat_region),
       .sat_group      (sat_group),
+      .err_valid      (err_valid),
+      .err_region     (err_region),
       .m_update_valid (update_valid),
       .m_update_ready (update_ready),
       .m_update_region(update_region),
@@ -535,6 +542,7 @@ module hx_xeng #(
       .m_region_id    (region_id),
       .m_region_index (region_index),
       .m_region_cfg   (region_cfg),
+      .m_region_error (region_error),
       .region_done    (region_done),
       .s_info_valid   (info_valid),
       .s_info_ready   (info_ready),
@@ -741,6 +749,10 @@ module hx_xeng #(
       .m_rd_valid   (ro_data_valid),
       .m_rd_data    (ro_data),
       .m_rd_last    (ro_data_last),
+      .m_rd_error   (ro_data_error),
+      .err_valid    (err_valid),
+      .err_region   (err_region),
+      .mem_errors   (mem_errors),
       .idle         (lta_idle),
       .m_axi_awid   (m_axi_awid),
       .m_axi_awaddr (m_axi_awaddr),
@@ -799,12 +811,14 @@ module hx_xeng #(
       .s_rd_valid      (ro_data_valid),
       .s_rd_data       (ro_data),
       .s_rd_last       (ro_data_last),
+      .s_rd_error      (ro_data_error),
       .region0_base    (region0_base),
       .region1_base    (region1_base),
       .s_region_valid  (region_valid),
       .s_region_id     (region_id),
       .s_region_index  (region_index),
       .s_region_cfg    (region_cfg),
+      .s_region_error  (region_error),
       .region_done     (region_done),
       .m_info_valid    (info_valid),
       .m_info_ready    (info_ready),
@@ -830,6 +844,9 @@ module hx_xeng #(
   assign events[`HX_EV_INTEGRATION_SENT] = integration_sent;
   assign events[`HX_EV_TOKEN_HELD]       = token_held;
   assign events[`HX_EV_EXT_DISCARDED]    = ext_discarded;
+  assign events[`HX_EV_MEM_WRITE_ERROR]  = mem_errors[0];
+  assign events[`HX_EV_MEM_RMW_ERROR]    = mem_errors[1];
+  assign events[`HX_EV_MEM_READ_ERROR]   = mem_errors[2];
 
   // Status outputs used only by the bound checkers and the tests
   wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,

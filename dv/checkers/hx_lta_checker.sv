@@ -33,6 +33,10 @@ module hx_lta_checker #(
     input logic                              m_rd_valid,
     input logic [        `HX_AXI_DATA_W-1:0] m_rd_data,
     input logic                              m_rd_last,
+    input logic                              m_rd_error,
+    input logic                              err_valid,
+    input logic                              err_region,
+    input logic [                       2:0] mem_errors,
     input logic                              idle,
     input logic [          `HX_AXI_ID_W-1:0] m_axi_awid,
     input logic [        `HX_AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -472,13 +476,79 @@ module hx_lta_checker #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen) idle |-> write_head_reg == write_tail_reg)
   else $error("idle with a write unacknowledged");
 
-  a_rresp_okay :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) r_fire |-> m_axi_rresp == `HX_AXI_RESP_OKAY)
-  else $error("read response is not OKAY");
+  // --------------------------------------------------------------------------
+  // Memory errors: SLVERR and DECERR are legal, counted one cycle later
+  // --------------------------------------------------------------------------
+  wire b_error = b_fire && m_axi_bresp[1];
+  wire rmw_error = r_fire && (m_axi_rid == `HX_AXI_ID_RMW) && m_axi_rresp[1];
+  wire readout_error = r_fire && (m_axi_rid == `HX_AXI_ID_READOUT) && m_axi_rresp[1];
 
-  a_bresp_okay :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen) b_fire |-> m_axi_bresp == `HX_AXI_RESP_OKAY)
-  else $error("write response is not OKAY");
+  a_write_error_event :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      !rst
+  ) |-> mem_errors[0] == $past(
+      b_error
+  ))
+  else $error("write error event does not match the write responses");
+
+  a_rmw_error_event :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      !rst
+  ) |-> mem_errors[1] == $past(
+      rmw_error
+  ))
+  else $error("RMW read error event does not match the read responses");
+
+  a_read_error_event :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $past(
+      !rst
+  ) |-> mem_errors[2] == $past(
+      readout_error
+  ))
+  else $error("readout read error event does not match the read responses");
+
+  // Region reports never outnumber the errored responses behind them, and
+  // the readout path passes on exactly the errored beats it received.
+  int id0_errors_reg;
+  int region_reports_reg;
+  int readout_errors_in_reg;
+  int readout_errors_out_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      id0_errors_reg         <= 0;
+      region_reports_reg     <= 0;
+      readout_errors_in_reg  <= 0;
+      readout_errors_out_reg <= 0;
+    end else begin
+      id0_errors_reg         <= id0_errors_reg + int'(b_error) + int'(rmw_error);
+      region_reports_reg     <= region_reports_reg + int'(err_valid);
+      readout_errors_in_reg  <= readout_errors_in_reg + int'(readout_error);
+      readout_errors_out_reg <= readout_errors_out_reg + int'(m_rd_valid && m_rd_error);
+    end
+  end
+
+  a_region_report_cause :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) err_valid |->
+      region_reports_reg < id0_errors_reg)
+  else $error("region error report without an errored write response or RMW read beat");
+
+  a_region_report_known :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) err_valid |-> !$isunknown(
+      err_region
+  ))
+  else $error("region error report with an unknown region");
+
+  a_read_error_passed :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_rd_valid |-> !$isunknown(
+      m_rd_error
+  ) && (readout_errors_out_reg + int'(m_rd_error) <= readout_errors_in_reg))
+  else $error("readout beat marked as errored without an errored read beat");
+
+  a_read_errors_idle :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) idle |->
+      readout_errors_out_reg == readout_errors_in_reg)
+  else $error("idle with an errored readout beat not passed on");
 
   a_sat_known :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) sat_event |-> !$isunknown(

@@ -23,6 +23,9 @@ module hx_lta_issue_formal #(
     input wire                                m_write_ready,
     input wire                                rdb_release,
     input wire                                b_valid,
+    input wire                                b_error,
+    input wire                                rmw_error_valid,
+    input wire [   $clog2(TRACK_ENTRIES)-1:0] rmw_error_entry,
     input wire [                         4:0] pick_i,
     input wire [                         4:0] pick_j
 );
@@ -79,8 +82,14 @@ module hx_lta_issue_formal #(
       .m_write_slot   (m_write_slot),
       .m_write_region (m_write_region),
       .m_write_group  (m_write_group),
+      .m_write_entry  (),
       .rdb_release    (rdb_release),
       .b_valid        (b_valid),
+      .b_error        (b_error),
+      .rmw_error_valid(rmw_error_valid),
+      .rmw_error_entry(rmw_error_entry),
+      .err_valid      (),
+      .err_region     (),
       .busy           (busy)
   );
 

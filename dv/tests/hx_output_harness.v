@@ -31,6 +31,8 @@ module hx_output_harness #(
     input  wire                            sat_event,
     input  wire                            sat_region,
     input  wire [         `HX_GROUP_W-1:0] sat_group,
+    input  wire                            err_valid,
+    input  wire                            err_region,
     output wire                            stop_done,
     output wire                            sweep_busy,
     output wire [2*`HX_REGION_STATE_W-1:0] region_state,
@@ -47,6 +49,7 @@ module hx_output_harness #(
     input  wire                            s_rd_valid,
     input  wire [      `HX_AXI_DATA_W-1:0] s_rd_data,
     input  wire                            s_rd_last,
+    input  wire                            s_rd_error,
     input  wire [      `HX_AXI_ADDR_W-1:0] region0_base,
     input  wire [      `HX_AXI_ADDR_W-1:0] region1_base,
     output wire                            integration_sent
@@ -75,6 +78,7 @@ module hx_output_harness #(
   wire                         region_id;
   wire [          `HX_T_W-1:0] region_index;
   wire [        `HX_CFG_W-1:0] region_cfg;
+  wire                         region_error;
   wire                         region_done;
   wire                         info_valid;
   wire                         info_ready;
@@ -110,6 +114,8 @@ module hx_output_harness #(
       .sat_event      (sat_event),
       .sat_region     (sat_region),
       .sat_group      (sat_group),
+      .err_valid      (err_valid),
+      .err_region     (err_region),
       .m_update_valid (update_valid),
       .m_update_ready (update_ready),
       .m_update_region(update_region),
@@ -121,6 +127,7 @@ module hx_output_harness #(
       .m_region_id    (region_id),
       .m_region_index (region_index),
       .m_region_cfg   (region_cfg),
+      .m_region_error (region_error),
       .region_done    (region_done),
       .s_info_valid   (info_valid),
       .s_info_ready   (info_ready),
@@ -173,12 +180,14 @@ module hx_output_harness #(
       .s_rd_valid      (s_rd_valid),
       .s_rd_data       (s_rd_data),
       .s_rd_last       (s_rd_last),
+      .s_rd_error      (s_rd_error),
       .region0_base    (region0_base),
       .region1_base    (region1_base),
       .s_region_valid  (region_valid),
       .s_region_id     (region_id),
       .s_region_index  (region_index),
       .s_region_cfg    (region_cfg),
+      .s_region_error  (region_error),
       .region_done     (region_done),
       .m_info_valid    (info_valid),
       .m_info_ready    (info_ready),
