@@ -32,7 +32,7 @@ SUITES = [
     for build in ("large", "small")
 ]
 
-EVENTS = 23
+EVENTS = 26
 WATCHDOG_CYCLES = 200_000
 
 
@@ -240,7 +240,7 @@ async def read_write_masks(dut):
     assert await env.write("ID", 0) == AxiResp.OKAY
     assert await env.read("ID") == 0x48580100
     # Unmapped addresses answer SLVERR and read zero
-    for a in (0x01C, 0x04C, 0x068, 0x15C, 0x194, 0xFFC):
+    for a in (0x01C, 0x04C, 0x068, 0x168, 0x194, 0xFFC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
         value, resp = await env.read_resp(a)
         assert resp == AxiResp.SLVERR and value == 0, f"address {a:#x}"
@@ -347,9 +347,9 @@ async def counters_and_interrupt(dut):
     for index, name in enumerate(sorted(names, key=addr)):
         assert await env.read(name) == expected[index] + 1, name
     status = await env.read("IRQ_STATUS")
-    assert status == 0xF, f"IRQ_STATUS {status:#x}"
+    assert status == 0x8F, f"IRQ_STATUS {status:#x}"
     await env.write("IRQ_STATUS", 0x5)
-    assert await env.read("IRQ_STATUS") == 0xA
+    assert await env.read("IRQ_STATUS") == 0x8A
     await env.write("CTRL", 0x8)
     await ClockCycles(dut.clk, 2)
     for name in names + ["CYCLES", "ENGINE_BUSY0"]:
@@ -394,6 +394,8 @@ async def irq_cause_per_event(dut):
         expected[index] = 1 << cause_bit["BAD_PACKET"]
     for name in ("FRAME_DROPPED", "SATURATION", "INTEGRATION_SENT"):
         expected[event[name]] = 1 << cause_bit[name]
+    for name in ("MEM_WRITE_ERROR", "MEM_RMW_ERROR", "MEM_READ_ERROR"):
+        expected[event[name]] = 1 << cause_bit["MEM_ERROR"]
 
     await env.write("IRQ_ENABLE", sum(1 << bit for bit in cause_bit.values()))
     for index in range(EVENTS):
@@ -627,3 +629,49 @@ async def irq_clear_meets_commit_done(dut):
     # A clear alone then clears it
     await env.write("IRQ_STATUS", IRQ_COMMIT_DONE)
     assert await env.read("IRQ_STATUS") == 0
+
+
+# ----------------------------------------------------------------------------
+# Memory errors (sections 5.4 and 5.5)
+# ----------------------------------------------------------------------------
+MEM_ERROR_COUNTERS = {23: 0x15C, 24: 0x160, 25: 0x164}
+IRQ_STATUS_ADDR = 0x040
+IRQ_MEM_ERROR = 1 << 7
+
+
+@cocotb.test()
+async def mem_error_counters(dut):
+    """Events 23 to 25 count at 0x15C to 0x164, set MEM_ERROR, and reset clears both."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", IRQ_MEM_ERROR)
+    rng = random.Random(23)
+    expected = {index: 0 for index in MEM_ERROR_COUNTERS}
+    for index in MEM_ERROR_COUNTERS:
+        cycles = rng.randint(1, 4)
+        await env.event(index, cycles)
+        expected[index] += cycles
+        assert await env.read(IRQ_STATUS_ADDR) == IRQ_MEM_ERROR, f"event {index}: IRQ_STATUS"
+        await ReadOnly()
+        assert dut.irq.value == 1, f"event {index}: irq low"
+        await RisingEdge(dut.clk)
+        await env.write(IRQ_STATUS_ADDR, IRQ_MEM_ERROR)
+        assert await env.read(IRQ_STATUS_ADDR) == 0, f"event {index}: MEM_ERROR not cleared"
+
+    # All three in one cycle count once each and set one cause
+    dut.events.value = sum(1 << index for index in MEM_ERROR_COUNTERS)
+    await RisingEdge(dut.clk)
+    dut.events.value = 0
+    await ClockCycles(dut.clk, 3)
+    for index, offset in MEM_ERROR_COUNTERS.items():
+        expected[index] += 1
+        assert await env.read(offset) == expected[index], f"COUNT[{index}] at {offset:#x}"
+    assert await env.read(IRQ_STATUS_ADDR) == IRQ_MEM_ERROR
+
+    # A reset with the cause set leaves neither the counts nor the cause
+    await env.reset()
+    for index, offset in MEM_ERROR_COUNTERS.items():
+        assert await env.read(offset) == 0, f"COUNT[{index}] after reset"
+    assert await env.read(IRQ_STATUS_ADDR) == 0
+    await ReadOnly()
+    assert dut.irq.value == 0

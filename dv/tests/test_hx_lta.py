@@ -88,6 +88,9 @@ SUITES = [
             "test_reserve_no_drain",
             "test_room_ready_random",
             "test_long_write_stalls_held_responses",
+            "test_memory_errors_random",
+            "test_memory_errors_by_region",
+            "test_memory_errors_reset",
         ],
     },
 ]
@@ -155,6 +158,8 @@ ID_READOUT = D["HX_AXI_ID_READOUT"]
 SIZE_64B = D["HX_AXI_SIZE_64B"]
 BURST_INCR = D["HX_AXI_BURST_INCR"]
 RESP_OKAY = D["HX_AXI_RESP_OKAY"]
+# SLVERR and DECERR, the two codes with bit 1 set
+RESP_ERRORS = (2, 3)
 CELL_IDX_W = D["HX_CELL_IDX_W"]
 UTAG_W = D["HX_UTAG_W"]
 REGION_ALIGN = 1 << D["HX_REGION_ALIGN_W"]
@@ -369,6 +374,9 @@ class MemoryConfig:
         self.r_pause = (0.1, 4)
         self.b_pause = (0.1, 4)
         self.interleave = True
+        # Error choices: write_error(burst address), read_error(ID, beat address)
+        self.write_error = None
+        self.read_error = None
         for key, value in kwargs.items():
             assert hasattr(self, key), key
             setattr(self, key, value)
@@ -458,10 +466,21 @@ class LtaMemory:
             rid = int(request.arid)
             addr = int(request.araddr)
             beats = [self.read_beat(addr + n * BEAT_BYTES) for n in range(int(request.arlen) + 1)]
+            resps = [self.read_resp(rid, addr + n * BEAT_BYTES) for n in range(len(beats))]
             low, high = self.config.read_latency
             due = max(self.cycle + self.rng.randint(low, high), self.read_due[rid])
             self.read_due[rid] = due
-            self.read_queues[rid].append([due, rid, beats])
+            self.read_queues[rid].append([due, rid, beats, resps])
+
+    def read_resp(self, rid, addr):
+        if self.config.read_error is not None and self.config.read_error(rid, addr):
+            return self.rng.choice(RESP_ERRORS)
+        return RESP_OKAY
+
+    def write_resp(self, addr):
+        if self.config.write_error is not None and self.config.write_error(addr):
+            return self.rng.choice(RESP_ERRORS)
+        return RESP_OKAY
 
     async def _write_requests(self):
         while True:
@@ -497,7 +516,7 @@ class LtaMemory:
                     self.history[addr + n * BEAT_BYTES].append(beat)
                 response = self.b._transaction_obj()
                 response.bid = bid
-                response.bresp = RESP_OKAY
+                response.bresp = self.write_resp(addr)
                 self.b.send_nowait(response)
 
             # Read data, interleaved between IDs
@@ -519,7 +538,7 @@ class LtaMemory:
                 beat = self.r._transaction_obj()
                 beat.rid = burst[1]
                 beat.rdata = burst[2].pop(0)
-                beat.rresp = RESP_OKAY
+                beat.rresp = burst[3].pop(0)
                 beat.rlast = int(not burst[2])
                 self.r.send_nowait(beat)
                 if not burst[2]:
@@ -812,6 +831,15 @@ class LtaBench:
         self.drain_valid_cycles = 0
         self.open_cells = 0
         self.busy_before = False
+        # Memory errors: bursts by frame, events due next cycle, reports owed
+        self.burst_frames = collections.defaultdict(list)
+        self.events_due = 0
+        self.events_seen = [0, 0, 0]
+        self.error_responses = [0, 0, 0]
+        self.errored_bursts = [set(), set()]
+        self.owed_reports = []
+        self.region_reports = [0, 0]
+        self.rd_errors_seen = 0
 
     # Frames
     def add_frame(self, frame):
@@ -819,6 +847,8 @@ class LtaBench:
         for units in frame.per_engine:
             for unit in units:
                 unit.frame = len(self.frames)
+                for addr in unit.burst_addrs():
+                    self.burst_frames[addr].append((unit.frame, unit.region, unit.first))
         self.frames.append(frame)
         self.drains.add_frame(frame)
 
@@ -838,9 +868,11 @@ class LtaBench:
     def on_readout_request(self, addr, beats):
         self.readout_ar.append((addr, beats))
         self.readout_outstanding += beats
+        read_error = self.memory.config.read_error
         for n in range(beats):
             beat_addr = addr + n * BEAT_BYTES
-            self.readout_expect.append((self.reference.current(beat_addr), n == beats - 1, beat_addr))
+            errored = read_error is not None and read_error(ID_READOUT, beat_addr)
+            self.readout_expect.append((self.reference.current(beat_addr), n == beats - 1, beat_addr, errored))
 
     def fail(self, message):
         raise TestFailure(f"cycle {self.cycle}: {message}")
@@ -920,6 +952,8 @@ class LtaBench:
             "m_rd_valid",
             "frame_done",
             "sat_event",
+            "err_valid",
+            "mem_errors",
             "m_axi_awvalid",
             "m_axi_wvalid",
             "m_axi_arvalid",
@@ -929,9 +963,16 @@ class LtaBench:
             if self.signal(name):
                 self.fail(f"{name} high during reset")
 
+    def _owe_report(self, addr, frame, region, kind):
+        self.error_responses[kind] += 1
+        self.due |= 1 << kind
+        self.errored_bursts[region].add((addr, frame))
+        self.owed_reports.append((frame, region))
+
     def _monitor(self):
         if not self.signal("m_axi_rready") or not self.signal("m_axi_bready"):
             self.fail("RREADY and BREADY must stay high outside reset")
+        self.due = 0
 
         # Idle must be low while anything accepted is unfinished
         if self.busy_before and self.signal("idle"):
@@ -952,6 +993,9 @@ class LtaBench:
             addr = self.pending_writes.popleft()
             if self.signal("m_axi_bid") != ID_RMW:
                 self.fail("write response on the readout ID")
+            if self.signal("m_axi_bresp") & 2:
+                frame, region, _ = self.burst_frames[addr][self.acked[addr]]
+                self._owe_report(addr, frame, region, 0)
             self.acked[addr] += 1
             self.b_cycles[addr].append(self.cycle)
 
@@ -1028,6 +1072,11 @@ class LtaBench:
         if self.signal("m_axi_rvalid") and self.signal("m_axi_rid") == ID_RMW:
             if not self.rmw_reads:
                 self.fail("RMW read data without a read")
+            if self.signal("m_axi_rresp") & 2:
+                addr = self.rmw_reads[0]
+                later = [entry for entry in self.burst_frames[addr] if not entry[2]]
+                frame, region, _ = later[self.reads_done[addr]]
+                self._owe_report(addr, frame, region, 1)
             self.r_beat += 1
             self.rmw_read_beats -= 1
             if self.signal("m_axi_rlast") != int(self.r_beat == BURST_BEATS):
@@ -1038,14 +1087,20 @@ class LtaBench:
 
         if self.signal("m_axi_rvalid") and self.signal("m_axi_rid") == ID_READOUT:
             self.readout_read_beats -= 1
+            if self.signal("m_axi_rresp") & 2:
+                self.error_responses[2] += 1
+                self.due |= 4
 
         # Readout data out
         if self.signal("m_rd_valid"):
             if not self.readout_expect:
                 self.fail("readout data without a request")
-            data, last, addr = self.readout_expect.popleft()
+            data, last, addr, errored = self.readout_expect.popleft()
             if self.signal("m_rd_data") != data:
                 self.fail(f"readout data of {addr:#x} differs from the reference")
+            if self.signal("m_rd_error") != int(errored):
+                self.fail(f"readout beat of {addr:#x} has rd_error {self.signal('m_rd_error')}, its response {int(errored)}")
+            self.rd_errors_seen += int(errored)
             if self.signal("m_rd_last") != int(last):
                 self.fail(f"readout last flag wrong at {addr:#x}")
             self.readout_outstanding -= 1
@@ -1055,9 +1110,28 @@ class LtaBench:
         if self.signal("sat_event"):
             self.sat_seen[(self.signal("sat_region"), self.signal("sat_group"))] += 1
 
+        # Memory error events, one cycle after their responses
+        events = self.signal("mem_errors")
+        if events != self.events_due:
+            self.fail(f"mem_errors {events:03b}, expected {self.events_due:03b} from the last cycle's responses")
+        for bit in range(3):
+            self.events_seen[bit] += (events >> bit) & 1
+        self.events_due = self.due
+
+        # Region reports settle the errors seen before them
+        if self.signal("err_valid"):
+            region = self.signal("err_region")
+            self.region_reports[region] += 1
+            if self.region_reports[region] > len(self.errored_bursts[region]):
+                self.fail(f"err_valid for region {region} beyond its {len(self.errored_bursts[region])} errored bursts")
+            self.owed_reports = [entry for entry in self.owed_reports if entry[1] != region]
+
         # Frame completion
         if self.signal("frame_done"):
             self.frame_done_cycles.append(self.cycle)
+            late = [entry for entry in self.owed_reports if entry[0] <= self.frames_done]
+            if late:
+                self.fail(f"frame_done for frame {self.frames_done} before the error report of region {late[0][1]}")
             self._check_frame_done()
 
 
@@ -1791,3 +1865,114 @@ async def test_long_write_stalls_held_responses(dut):
     await bench.finish()
     if not bench.ready_low:
         bench.fail("the stalls never held a drain back")
+
+
+# ----------------------------------------------------------------------------
+# Memory error responses
+# ----------------------------------------------------------------------------
+def _readout_error_rule(seed, rate):
+    """Readout beats that err, fixed by address so that the bench can expect them."""
+
+    def rule(addr):
+        return random.Random((seed << 40) ^ addr).random() < rate
+
+    return rule
+
+
+def _error_config(bench, write_rate, rmw_rate, readout_rate, write_region=None, rmw_region=None):
+    """Random SLVERR and DECERR responses, optionally only in one region."""
+    rng = random.Random(bench.rng.random())
+    readout_rule = _readout_error_rule(bench.seed, readout_rate)
+
+    def region_of(addr):
+        return int(addr >= bench.bases[1])
+
+    def write_error(addr):
+        if write_region is not None and region_of(addr) != write_region:
+            return False
+        return rng.random() < write_rate
+
+    def read_error(rid, addr):
+        if rid == ID_READOUT:
+            return readout_rule(addr)
+        if rmw_region is not None and region_of(addr) != rmw_region:
+            return False
+        return rng.random() < rmw_rate
+
+    bench.memory.config.write_error = write_error
+    bench.memory.config.read_error = read_error
+
+
+def _check_error_totals(bench, kinds):
+    names = ("write response", "RMW read beat", "readout read beat")
+    for kind in range(3):
+        if bench.events_seen[kind] != bench.error_responses[kind]:
+            bench.fail(f"{bench.events_seen[kind]} {names[kind]} error events for {bench.error_responses[kind]} errored responses")
+        if kind in kinds and not bench.error_responses[kind]:
+            bench.fail(f"no errored {names[kind]} was sent, the test proves nothing")
+    if bench.owed_reports:
+        bench.fail(f"{len(bench.owed_reports)} errors never reported to their region")
+
+
+@cocotb.test()
+async def test_memory_errors_random(dut):
+    """SLVERR and DECERR on all three response kinds; data, events, reports and rd_error."""
+    bench = LtaBench(dut, seed_of("memory_errors_random"), gap_probability=0.2, max_cycles=200000)
+    await bench.start()
+    _error_config(bench, write_rate=0.15, rmw_rate=0.02, readout_rate=0.03)
+    frames = integration_frames(bench, groups=[3, 7], interval=1, integrations=3, rounds=2)
+    await run_integrations(bench, frames)
+    await bench.finish()
+    _check_error_totals(bench, kinds=(0, 1, 2))
+    if not bench.rd_errors_seen:
+        bench.fail("no readout beat carried rd_error")
+    for region in range(2):
+        if bench.errored_bursts[region] and not bench.region_reports[region]:
+            bench.fail(f"region {region} had errors and no report")
+    dut._log.info(
+        "memory errors: %s responses, %s region reports, %d readout beats with rd_error",
+        bench.error_responses,
+        bench.region_reports,
+        bench.rd_errors_seen,
+    )
+
+
+@cocotb.test()
+async def test_memory_errors_by_region(dut):
+    """Every write response of region 1 and some RMW beats of region 0 err; reports name the right region."""
+    bench = LtaBench(dut, seed_of("memory_errors_by_region"), gap_probability=0.1, max_cycles=200000)
+    await bench.start()
+    _error_config(bench, write_rate=1.0, rmw_rate=0.05, readout_rate=0.0, write_region=1, rmw_region=0)
+    frames = integration_frames(bench, groups=[1, 6], interval=1, integrations=4, rounds=1)
+    await run_integrations(bench, frames)
+    await bench.finish()
+    _check_error_totals(bench, kinds=(0, 1))
+    for region in range(2):
+        if not bench.region_reports[region]:
+            bench.fail(f"no error report for region {region}")
+
+
+@cocotb.test()
+async def test_memory_errors_reset(dut):
+    """Reset with errored responses outstanding leaves no event or report behind."""
+    bench = LtaBench(dut, seed_of("memory_errors_reset"), gap_probability=0.1, max_cycles=100000)
+    await bench.start()
+    _error_config(bench, write_rate=0.5, rmw_rate=0.2, readout_rate=0.2)
+    rng = bench.np_rng
+    tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
+    for index in range(3):
+        bench.add_frame(build_frame(rng, bench.num_eng, 2, 1, index == 0, MODE_FULL, tiles))
+    bench.window_reads(10)
+    await bench.wait_until(lambda: bench.error_responses[0] and bench.error_responses[1])
+    await bench.wait_cycles(bench.rng.randrange(0, 50))
+
+    await bench.reset_in_traffic(4)
+    bench.memory.config.write_error = None
+    bench.memory.config.read_error = None
+    bench.add_frame(build_frame(rng, bench.num_eng, 2, 1, True, MODE_FULL, tiles))
+    bench.add_frame(build_frame(rng, bench.num_eng, 2, 1, False, MODE_FULL, tiles))
+    bench.window_reads(4)
+    await bench.release_reset(prime=True)
+    await bench.finish()
+    if any(bench.events_seen) or any(bench.region_reports):
+        bench.fail(f"error events {bench.events_seen} or reports {bench.region_reports} after a clean reset")

@@ -173,6 +173,7 @@ class Integration:
         self.saturated = [False] * groups
         self.weights = {}
         self.first_t = first_t
+        self.mem_error = False
 
 
 class Model:
@@ -189,6 +190,7 @@ class Model:
         self.integrations = []
         self.commands = []
         self.command_sat = []
+        self.command_error = []
 
     def token(self, tok):
         if tok.get("stop"):
@@ -208,6 +210,8 @@ class Model:
         integ.frames[group] += 1
         if tok.get("sat"):
             integ.saturated[group] = True
+        if tok.get("mem_error"):
+            integ.mem_error = True
         counts = integ.weights.setdefault(group, np.zeros(len(self.pairs), dtype=np.int64))
         mask = tok["mask"]
         present = np.array([(mask >> i) & 1 for i in range(self.ants)], dtype=np.int64)
@@ -218,15 +222,22 @@ class Model:
             "region": integ.region, "first": int(first),
         })
         self.command_sat.append(bool(tok.get("sat")))
+        self.command_error.append(bool(tok.get("mem_error")))
 
-    def packets(self, integ, tiles_of_mode):
-        """Expected packets of one integration as (header fields, payload bytes)."""
+    def packets(self, integ, tiles_of_mode, read_error=None):
+        """Expected packets of one integration as (header fields, payload bytes).
+
+        ERROR is set on every packet of an integration with a memory error of
+        its region, and from the weight packet of the first group whose data
+        had a read beat in error (read_error of its beat address) on.
+        """
         fields = integ.fields
         tiles = tiles_of_mode[fields["mode"]]
         base = REGION_BASES[integ.region]
         n = fields["interval"]
         group_bytes = tiles * BEATS_PER_TILE * BEAT_BYTES
         result = []
+        read_failed = False
         for group in range(fields["groups"]):
             frames = integ.frames[group]
             common = {
@@ -236,12 +247,18 @@ class Model:
                 "groups": fields["groups"], "index": integ.index,
                 "start_t": (integ.index << n) & 0xFFFFFFFF, "frames": frames,
                 "tiles": tiles, "antennas": self.ants,
+                "error": int(integ.mem_error or read_failed),
             }
+            group_addr = base + group * group_bytes
             if frames:
-                payload = memory_bytes(base + group * group_bytes, group_bytes)
+                payload = memory_bytes(group_addr, group_bytes)
             else:
                 payload = bytes(group_bytes)
             result.append((dict(common, type=0, beats=tiles * BEATS_PER_TILE), payload))
+            if frames and read_error is not None:
+                if any(read_error(group_addr + beat * BEAT_BYTES) for beat in range(tiles * BEATS_PER_TILE)):
+                    read_failed = True
+                    common["error"] = 1
             counts = integ.weights.get(group, np.zeros(len(self.pairs), dtype=np.int64))
             weights = (counts * WEIGHT_PER_FRAME).astype("<u4").tobytes()
             result.append((dict(common, type=1, beats=len(self.pairs) // 16), weights))
@@ -257,14 +274,14 @@ def parse_header(beat):
     fields = {
         "magic": field(0, 32), "version": field(32, 8), "type": field(40, 8),
         "mode": field(48, 1), "width": field(49, 1), "saturated": field(50, 1),
-        "partial": field(51, 1), "interval": field(56, 4), "group": field(64, 16),
+        "partial": field(51, 1), "error": field(52, 1), "interval": field(56, 4), "group": field(64, 16),
         "groups": field(80, 16), "index": field(96, 32), "start_t": field(128, 32),
         "frames": field(160, 16), "tiles": field(176, 16), "beats": field(192, 32),
         "antennas": field(224, 8),
     }
     # Bits the specification leaves zero
     known = 0
-    for lsb, width in ((0, 48), (48, 4), (56, 4), (64, 168)):
+    for lsb, width in ((0, 48), (48, 5), (56, 4), (64, 168)):
         known |= ((1 << width) - 1) << lsb
     fields["stray"] = value & ~known
     return fields
@@ -298,6 +315,12 @@ class Bench:
         self.sent_pulses = 0
         self.region_log = []
         self.errors = []
+        # Memory error stand-ins: region reports and errored read beats
+        self.err_pending = []
+        self.err_late = 0.5
+        self.frames_done = 0
+        self.read_error = None
+        self.rd_errors_sent = 0
         self.epoch = 0
         self.ports = NamedPorts(dut)
         self.read = self.ports.read
@@ -352,6 +375,9 @@ class Bench:
         dut.s_rd_valid.value = 0
         dut.s_rd_data.value = 0
         dut.s_rd_last.value = 0
+        dut.s_rd_error.value = 0
+        dut.err_valid.value = 0
+        dut.err_region.value = 0
         await Timer(CLOCK_NS // 2, unit="ns")
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self.watchdog(watchdog_cycles))
@@ -372,6 +398,8 @@ class Bench:
         self.read_queue.clear()
         self.read_beats.clear()
         self.sat_pending.clear()
+        self.err_pending.clear()
+        self.frames_done = 0
         self.tokens.clear()
         self.frames_seen.clear()
         dut.rst.value = 0
@@ -402,7 +430,7 @@ class Bench:
             drive("s_tok_cfg", current.get("cfg", 0))
             drive("s_tok_valid", 1)
 
-    def send(self, t, group, cfg, mask=None, slot=None, sat=False, epoch=None):
+    def send(self, t, group, cfg, mask=None, slot=None, sat=False, epoch=None, mem_error=False):
         if mask is None:
             mask = (1 << self.ants) - 1
         if slot is None:
@@ -415,7 +443,8 @@ class Bench:
         if epoch is None:
             epoch = self.epoch
         self.tokens.append({"t": t & 0xFFFFFFFF, "group": group, "cfg": cfg, "mask": mask,
-                            "slot": slot, "slot2": slot2, "sat": sat, "epoch": epoch})
+                            "slot": slot, "slot2": slot2, "sat": sat, "epoch": epoch,
+                            "mem_error": mem_error})
 
     def commit(self):
         """Toggle the configuration epoch, as a start or an applied commit does."""
@@ -439,7 +468,9 @@ class Bench:
                 self.token_step(True)
                 drive("frame_done", 0)
                 drive("sat_event", 0)
+                drive("err_valid", 0)
                 drive("s_rd_valid", 0)
+                drive("s_rd_error", 0)
                 drive("m_frm_ready", 0)
                 drive("m_rd_ready", 0)
                 if self.waiters:
@@ -468,6 +499,10 @@ class Bench:
                 self.done_queue.append(due)
                 if position < len(self.model.command_sat) and self.model.command_sat[position]:
                     self.sat_pending.append((command["region"], command["group"]))
+                # A memory error report lands at or before its frame's frame_done
+                if position < len(self.model.command_error) and self.model.command_error[position]:
+                    when = due if rng.random() < self.err_late else rng.randint(self.cycle + 1, due)
+                    self.err_pending.append((when, position, command["region"]))
             drive("m_frm_ready", int(rng.random() >= self.frm_pause))
 
             # Frame completion in order
@@ -478,6 +513,24 @@ class Bench:
                 if self.done_allowance is not None:
                     self.done_allowance -= 1
             drive("frame_done", int(bool(fire)))
+
+            # Error reports, the one of a frame done now first
+            report = None
+            for entry in self.err_pending:
+                if fire and entry[1] == self.frames_done:
+                    report = entry
+                    break
+            if report is None:
+                ripe = [entry for entry in self.err_pending if entry[0] <= self.cycle]
+                report = min(ripe) if ripe else None
+            if report is not None:
+                self.err_pending.remove(report)
+                drive("err_valid", 1)
+                drive("err_region", report[2])
+            else:
+                drive("err_valid", 0)
+            if fire:
+                self.frames_done += 1
 
             # Saturation events for flagged tokens
             if self.sat_pending:
@@ -504,12 +557,16 @@ class Bench:
             if self.read_beats and self.read_beats[0][0] <= self.cycle:
                 _, addr, last = self.read_beats.pop(0)
                 data = int.from_bytes(memory_bytes(addr, BEAT_BYTES), "little")
+                errored = int(self.read_error is not None and self.read_error(addr))
+                self.rd_errors_sent += errored
                 drive("s_rd_valid", 1)
                 drive("s_rd_data", data)
                 drive("s_rd_last", int(last))
+                drive("s_rd_error", errored)
             else:
                 drive("s_rd_valid", 0)
                 drive("s_rd_last", 0)
+                drive("s_rd_error", 0)
 
             # Events and region states
             self.token_held_pulses += read("token_held")
@@ -522,10 +579,10 @@ class Bench:
                 self.waiters.wake()
 
     # Output checks
-    async def expect_integrations(self, integrations, timeout_cycles=400_000):
+    async def expect_integrations(self, integrations, timeout_cycles=400_000, read_error=None):
         tiles = self.build["tiles"]
         for number, integ in enumerate(integrations):
-            for packet, (fields, payload) in enumerate(self.model.packets(integ, tiles)):
+            for packet, (fields, payload) in enumerate(self.model.packets(integ, tiles, read_error)):
                 frame = await self.receive(timeout_cycles)
                 data = bytes(frame.tdata)
                 where = f"integration {number} (index {integ.index}) packet {packet}"
@@ -954,4 +1011,99 @@ async def test_token_held_records(dut):
     await bench.wait_tokens()
     await bench.expect_integrations(bench.model.integrations, timeout_cycles=1_500_000)
     assert bench.token_held_pulses >= 1, "no token was held at a handover"
+    await bench.wait_all_free()
+
+
+# ----------------------------------------------------------------------------
+# Memory errors
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_error_region_flag(dut):
+    """Region error reports mark every packet of their integration only."""
+    bench = Bench(dut, seed=21, out_pause=0.2)
+    await bench.start(watchdog_cycles=1_500_000)
+    cfg = make_cfg(mode=1, interval=1, groups=2)
+    # Integrations 0 and 3 report an error on one frame each, the first on
+    # its last frame; 1, 2 and 4 reuse the same regions clean
+    errored = {(0, 1, 1), (3, 0, 0)}
+    for index in range(5):
+        for step in range(2):
+            for group in range(2):
+                bench.send(60 + 2 * index + step, group, cfg, mem_error=(index, step, group) in errored)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+    flags = [integ.mem_error for integ in bench.model.integrations]
+    assert flags == [True, False, False, True, False], f"model error flags {flags}"
+    assert not bench.err_pending, f"{len(bench.err_pending)} error reports never driven"
+
+
+@cocotb.test()
+async def test_error_report_at_frame_done(dut):
+    """Reports in the same cycle as the last frame_done of their region still count."""
+    bench = Bench(dut, seed=22, frame_delay=(20, 40))
+    bench.err_late = 1.0
+    await bench.start(watchdog_cycles=900_000)
+    cfg = make_cfg(mode=1, interval=0, groups=1)
+    for index in range(4):
+        bench.send(200 + index, 0, cfg, mem_error=index in (0, 1))
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
+    await bench.wait_all_free()
+
+
+def _group_beat_addr(region, mode, group, beat):
+    tiles = build()["tiles"][mode]
+    return REGION_BASES[region] + group * tiles * BEATS_PER_TILE * BEAT_BYTES + beat * BEAT_BYTES
+
+
+@cocotb.test()
+async def test_error_read_beats(dut):
+    """An errored read beat marks its group's weight packet and every later packet."""
+    bench = Bench(dut, seed=23, read_latency=(20, 60), out_pause=0.6)
+    await bench.start(watchdog_cycles=3_000_000)
+    # Region 0 only, so that the third integration reads the same
+    # addresses clean with a single group
+    errored = {_group_beat_addr(0, 1, 1, 5), _group_beat_addr(0, 1, 2, 100)}
+    bench.read_error = lambda addr: addr in errored
+    three = make_cfg(mode=1, interval=0, groups=3)
+    one = make_cfg(mode=1, interval=0, groups=1)
+    for group in range(3):
+        bench.send(300, group, three)
+    bench.send(301, 0, three)
+    bench.send(302, 0, one)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations, timeout_cycles=1_500_000,
+                                    read_error=bench.read_error)
+    await bench.wait_all_free()
+    assert bench.rd_errors_sent == 2, f"{bench.rd_errors_sent} errored read beats sent"
+    regions = [integ.region for integ in bench.model.integrations]
+    assert regions == [0, 1, 0], f"regions {regions}"
+
+
+@cocotb.test()
+async def test_error_reset(dut):
+    """A reset clears the region flags and the read error of an integration in readout."""
+    bench = Bench(dut, seed=24, out_pause=0.5)
+    await bench.start(watchdog_cycles=2_000_000)
+    errored = {_group_beat_addr(0, 1, 0, 3)}
+    bench.read_error = lambda addr: addr in errored
+    cfg = make_cfg(mode=1, interval=0, groups=2)
+    bench.send(400, 0, cfg, mem_error=True)
+    bench.send(400, 1, cfg)
+    bench.send(401, 0, cfg, mem_error=True)
+    bench.stop()
+    await bench.wait_until(lambda: bench.rd_errors_sent > 0 and not bench.sink.empty(), 400_000,
+                           "an errored beat in readout")
+    await bench.reset()
+    bench.sink.clear()
+    bench.read_error = None
+    bench.send(402, 0, cfg)
+    bench.send(402, 1, cfg)
+    bench.stop()
+    await bench.wait_tokens()
+    await bench.expect_integrations(bench.model.integrations)
     await bench.wait_all_free()
