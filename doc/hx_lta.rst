@@ -64,6 +64,9 @@ Port                                            Dir       Meaning
 ``s_rd_valid/ready``                            in/out    Readout read request
 ``s_rd_addr``, ``s_rd_len``                     in        Burst-aligned byte address, AXI LEN
 ``m_rd_valid``, ``m_rd_data``, ``m_rd_last``    out       Readout read data, registered, no ready (the requester holds room)
+``m_rd_error``                                  out       With ``m_rd_valid``, the beat's RRESP was SLVERR or DECERR (3.11)
+``err_valid``, ``err_region``                   out       Pulse per retired burst whose write response or RMW read had an error, with its region (3.11)
+``mem_errors``                                  out       Registered event pulses: bit 0 write response, bit 1 RMW read beat, bit 2 readout read beat in error
 ``idle``                                        out       Nothing buffered or in flight
 ``m_axi_*``                                               AXI4 master, all five channels
 ==============================================  ========  ====================================================================================
@@ -201,7 +204,8 @@ request is granted.
 written to the read data buffer (RDB), into one of two rings by its RID. Beats
 of ``HX_AXI_ID_RMW`` go to the RMW ring (entries 0 to 175) and beats of
 ``HX_AXI_ID_READOUT`` to the readout ring (entries 176 to 255), which also keeps
-each beat's RLAST in a flag register. Reads return in issue order within an ID,
+each beat's RLAST in a flag register. Both rings keep bit 1 of each beat's
+RRESP in a flag register beside the RAM (3.11). Reads return in issue order within an ID,
 and each ring is consumed in the same order, so the RDB needs no tags.
 
 Each ring has its own reservation, so neither ID can starve the other of
@@ -327,6 +331,31 @@ issue queue, the candidate register, the tracker, the RMW and AR address
 registers, the R and B registers, both RDB rings, the readout output registers,
 the W FIFO and the AW register are empty, and no readout beat is reserved or
 outstanding.
+
+3.11 Memory errors
+------------------
+
+A response with bit 1 set (SLVERR or DECERR) is an error. The data path ignores
+it, so a burst with an errored RMW read is added and written as usual and an
+errored write response retires its entry as usual. Three event flops are
+loaded from the AXI inputs in the cycle of the handshake and drive
+``mem_errors`` in the next cycle, one pulse per write response or read beat.
+
+Each tracker entry has an error flag, cleared when the entry is allocated. The
+add path carries the entry index of the burst it writes. When it reads an RMW
+beat from the RDB it also reads that beat's error flag, and a registered pulse
+then sets the entry's flag. The write response is captured in the B register
+with bit 1 of BRESP. When the response retires the head entry, ``err_valid`` is
+registered if the response or the entry's flag shows an error, with
+``err_region`` from the entry's descriptor. The pulse comes one cycle after the
+retirement, while the ``frame_done`` that the retirement can cause comes two
+cycles after it at the earliest, so hx_dump always sees a frame's errors first.
+An RMW beat is read from the RDB before the burst's write data leaves, so its
+flag is set long before the response arrives.
+
+A readout beat carries its error flag through the readout ring and the two
+output registers to ``m_rd_error``. hx_lta does not decide which packets an
+error marks. hx_dump keeps the region flags and hx_readout the readout error.
 
 4 Sizes
 =======
@@ -620,8 +649,9 @@ The following were decided for this microarchitecture:
 7. Two frame counter sets and a window of two frames.
 8. The write address is issued when all of the burst's data is inside the unit.
 9. AR arbitration is round robin between RMW reads and readout reads.
-10. RRESP and BRESP are not used. Every response is taken as OKAY, and the bound
-    checker reports any other value.
+10. RRESP and BRESP bit 1 is counted and reported (3.11) but never changes the
+    data path. Errors reach hx_dump once per retired burst, which is the first
+    point at which both the region and every error of the burst are known.
 11. In the models, a read takes the memory's data when its address is accepted
     and a write takes effect when its response is sent.
 
@@ -844,3 +874,41 @@ with and without ``HX_USE_MACROS``                             ``ALL_ENGINES`` i
 Yosys ``hierarchy`` and ``flatten`` with ``HX_USE_MACROS``     Macro counts of section 4
 Deliberate test bugs of 9.5                                    As listed there
 =============================================================  ======================================
+
+9.7 Memory errors
+-----------------
+
+The memory model of ``test_hx_lta.py`` can answer any write response or read
+beat with SLVERR or DECERR, chosen by rule. The bench expects from the bus
+alone one ``mem_errors`` pulse per errored response one cycle later, a report
+of the burst's region before the ``frame_done`` of the burst's frame, never
+more reports for a region than it has errored bursts, and ``m_rd_error`` equal
+to the response of each readout beat. The tests are listed below.
+
+=================================  =========================================================
+Test                               Stimulus
+=================================  =========================================================
+``test_memory_errors_random``      Write responses, RMW beats and readout beats in error at
+                                   random over three integrations in both regions
+``test_memory_errors_by_region``   Every write response of region 1 and some RMW beats of
+                                   region 0 in error, so each region's reports can only come
+                                   from one kind of error
+``test_memory_errors_reset``       Reset with errored responses outstanding, then clean
+                                   traffic with no event and no report
+=================================  =========================================================
+
+Both suites pass with these tests (``hx_lta_large`` 23 tests, ``hx_lta_small``
+21). Two deliberate test bugs were applied to copies of ``rtl/`` and run with
+``--rtl-root`` on the small build. They are deliberate test bugs, not switches
+in the product.
+
+=============================================  ==================================
+Change in the copy                             Failing test
+=============================================  ==================================
+``err_valid`` from the write response only     ``test_memory_errors_by_region``
+Event 24 from bit 0 of RRESP                   ``test_memory_errors_random``
+=============================================  ==================================
+
+The formal harness leaves the new error inputs of ``hx_lta_issue`` free, and
+``make formal`` was not run after the change.
+

@@ -89,6 +89,21 @@ The 512 saturation flags are flops, set by ``sat_event`` and cleared by reset.
 The flag of a request is selected in two registered steps, a 16-flag word
 first and then the flag.
 
+2.4 Memory error flags
+----------------------
+
+Each region has one memory error flag, a flop cleared when an integration
+starts in the region and set by ``err_valid`` for ``err_region``. If both
+happen in one cycle for the same region the set wins, although hx_lta cannot
+report an error for a region that is starting. hx_lta reports every error of a
+frame no later than that frame's ``frame_done``, and the region cannot leave
+CLOSING before its last ``frame_done`` has been counted, so the flag is final
+when the region enters READOUT. The flag of the region in readout is passed to
+hx_readout as ``region_error`` with the rest of the region record.
+
+2.5 Sweep
+---------
+
 After reset the count RAM is swept to zero in 512 cycles. ``sweep_busy`` is
 high until both this sweep and the ``hx_wgt`` sweep have finished, and no
 token is handled before then.
@@ -204,6 +219,14 @@ each sent with their own. START_T is formed once per region as the index
 shifted left by n. The output passes through a full-throughput register slice,
 so the stream runs at one beat per cycle while ``m_axis_tready`` is high.
 
+The ERROR bit of both headers is set at the output, not when the headers are
+built, from two registers. The region flag is latched with the region record.
+The read error is set when the first data beat with ``rd_error`` leaves the
+data queue for the output, and both are cleared when the next region record is
+latched. Only the queue position of the first errored beat is kept, as a
+pointer compared with a count of beats taken from the queue, so read-ahead of
+later groups can never mark an earlier header.
+
 After the last weight beat of the last group has left the port and the weight
 read has finished, ``region_done`` and ``integration_sent`` pulse, and
 ``hx_dump`` returns the region to FREE.
@@ -224,9 +247,10 @@ Signal                       From, to               Meaning
 ``wgt_update_busy``          hx_wgt to hx_dump      An update is in progress
 ``wgt_sweep_busy``           hx_wgt to hx_dump      The weight sweep is in progress
 ``region_valid``             hx_dump to hx_readout  Level: the region of the current readout
-``region_id``,                                      turn is in READOUT, with its index and
-``region_index``,                                   configuration
-``region_cfg``
+``region_id``,                                      turn is in READOUT, with its index,
+``region_index``,                                   configuration and memory error flag
+``region_cfg``,
+``region_error``
 ``region_done``              hx_readout to hx_dump  Pulse: every packet of the region is sent
 ``info_valid``,              hx_readout to hx_dump  Request for the count and flag of
 ``info_group``                                      ``info_group`` of the region in readout
@@ -257,38 +281,47 @@ bound to the three units.
 
 The tests are listed below.
 
-============================  ====================================================
-Test                          Checks
-============================  ====================================================
-``test_intervals``            Boundaries at n = 0, 1, 2 with 1 to 3 groups, region
-                              alternation, ``integration_sent`` and ``stop_done``
-``test_weights_per_group``    An antenna missing in one group changes only that
-                              group's weights; a saturation flag in one group
-``test_zero_group``           A group without frames is sent as zeros, PARTIAL set
-``test_token_held``           A token held at the handover under a slow port,
-                              ``token_held`` once, weights of both integrations
-``test_frame_done_counting``  The region stays CLOSING until its last frame is done
-``test_stop``                 Stop with and without an open integration
-``test_time_wrap``            t across the 2^32 wrap, INDEX and START_T
-``test_reset_in_weights``     Reset during a weight packet, then a new integration
-``test_full_rate``            No idle output cycle inside an integration with the
-                              sink always ready and a read latency of 300 to 340
-``test_epoch_interval_step``  n from 0 to 1 at t_c = 2, first without and then with
-                              a mode change: two integrations of index 1, the new
-                              one sent in full
-``test_epoch_same_config``    An epoch change alone, at an equal index and
-                              configuration, starts a new integration
-``test_config_sequence``      Six consecutive integrations with other group
-                              counts, modes, widths and intervals, random masks
-                              and dropped frames
-``test_weights_storage``      Random masks per group on groups whose rows cross a
-                              macro boundary (5, 11, 17, 23 large; 23, 46, 69
-                              small)
-``test_reset_in_update``      Reset during a weight update pass, then a new
-                              integration
-``test_token_held_records``   Held tokens at the handover across configuration
-                              changes under a slow port
-============================  ====================================================
+====================================  ====================================================
+Test                                  Checks
+====================================  ====================================================
+``test_intervals``                    Boundaries at n = 0, 1, 2 with 1 to 3 groups, region
+                                      alternation, ``integration_sent`` and ``stop_done``
+``test_weights_per_group``            An antenna missing in one group changes only that
+                                      group's weights; a saturation flag in one group
+``test_zero_group``                   A group without frames is sent as zeros, PARTIAL set
+``test_token_held``                   A token held at the handover under a slow port,
+                                      ``token_held`` once, weights of both integrations
+``test_frame_done_counting``          The region stays CLOSING until its last frame is done
+``test_stop``                         Stop with and without an open integration
+``test_time_wrap``                    t across the 2^32 wrap, INDEX and START_T
+``test_reset_in_weights``             Reset during a weight packet, then a new integration
+``test_full_rate``                    No idle output cycle inside an integration with the
+                                      sink always ready and a read latency of 300 to 340
+``test_epoch_interval_step``          n from 0 to 1 at t_c = 2, first without and then with
+                                      a mode change: two integrations of index 1, the new
+                                      one sent in full
+``test_epoch_same_config``            An epoch change alone, at an equal index and
+                                      configuration, starts a new integration
+``test_config_sequence``              Six consecutive integrations with other group
+                                      counts, modes, widths and intervals, random masks
+                                      and dropped frames
+``test_weights_storage``              Random masks per group on groups whose rows cross a
+                                      macro boundary (5, 11, 17, 23 large; 23, 46, 69
+                                      small)
+``test_reset_in_update``              Reset during a weight update pass, then a new
+                                      integration
+``test_token_held_records``           Held tokens at the handover across configuration
+                                      changes under a slow port
+``test_error_region_flag``            Region error reports in two of five integrations,
+                                      ERROR on every packet of those two only
+``test_error_report_at_frame_done``  Every report in the same cycle as its frame's
+                                      ``frame_done``, one frame per integration
+``test_error_read_beats``             Errored read beats in groups 1 and 2 under a slow
+                                      port, ERROR from the weight packet of group 1 on,
+                                      then a clean one-group integration in that region
+``test_error_reset``                  Reset while an errored integration is in readout,
+                                      then a clean integration in the same region
+====================================  ====================================================
 
 Every header field, data word and weight is compared in every test. Random
 initial RAM contents come from the simulator's random initialization, so every
@@ -320,6 +353,17 @@ only, and the limit in the test module is unchanged. The suite times on an
 idle machine were not measured. ``test_weights_storage`` is the longest test
 of the small build (349 s of the 650 s of simulation in that run), because
 it reads out 70 groups.
+
+The four memory error tests were added later and both suites were run again
+with all 19 tests, which pass. Two deliberate test bugs of the error path were
+applied to copies of ``rtl/`` in the same way. The table below lists them.
+
+====  ======================================================  ==================================
+Bug   Change in the copy                                      Failing test
+====  ======================================================  ==================================
+7     ERROR set when an errored read beat enters the queue    ``test_error_read_beats``
+8     Region error flag never cleared at a start              ``test_error_region_flag``
+====  ======================================================  ==================================
 
 The three units and the harness were linted with ``verilator --lint-only
 -Wall`` on both builds, with and without ``HX_USE_MACROS``, and formatted with

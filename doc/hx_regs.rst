@@ -149,6 +149,10 @@ registered once before they reach a 32-bit increment or an interrupt bit, so no
 unit output drives an adder directly. CLEAR_COUNTERS clears every counter one
 cycle after its write. ``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
 
+Events 23 to 25 come from hx_lta's ``mem_errors`` and are counted like every
+other event. Cause 7 (``MEM_ERROR``) is the OR of the three registered event
+bits, so it is set in the same cycle as the counters increment.
+
 4 Test Pattern Source
 =====================
 
@@ -244,8 +248,10 @@ Test                                Checks
 ``read_write_masks``                Field masks, byte enables, bases, unmapped addresses
 ``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
                                     running, START with STOP, stop on ``stop_done``, ``running``
-``counters_and_interrupt``          All 23 counters, simultaneous events, clear, busy counters
+``counters_and_interrupt``          All 26 counters, simultaneous events, clear, busy counters
 ``irq_cause_per_event``             Each event sets only its own cause
+``mem_error_counters``              Events 23 to 25 at 0x15C to 0x164, cause 7 and ``irq``, W1C,
+                                    all three in one cycle, reset clears counts and cause
 ``commit_accepted``                 Commit pulse and copy, later shadow writes, cause 5, ``ACTIVE_*``
 ``commit_refused_while_pending``    Refusal, sticky bit, cause 6, cleared by COMMIT and by START
 ``commit_illegal_and_ignored``      CONFIG_ERROR, stopped, stopping, with START, with STOP, pending
@@ -275,11 +281,14 @@ listed below.
 ================  =====  ======
 Suite             Tests  Passed
 ================  =====  ======
-``hx_csr_large``  10     10
-``hx_csr_small``  10     10
+``hx_csr_large``  11     11
+``hx_csr_small``  11     11
 ``tpg_large``     8      8
 ``tpg_small``     8      8
 ================  =====  ======
+
+The ``hx_csr`` rows were taken again after events 23 to 25 and cause 7 were
+added. The ``tpg`` rows are from the earlier run and were not repeated.
 
 The test reference and the transaction model's pattern source
 (``dv/model/hx_tpg_model.py``), written separately from section 5.6, give the
@@ -320,6 +329,7 @@ c5     COMMIT_REFUSED not cleared by an accepted COMMIT              ``commit_re
 c6     Illegal COMMIT does not set CONFIG_ERROR                      ``commit_illegal_and_ignored``
 c7     ``ACTIVE_CONFIG.INTERVAL`` placed one bit high                ``commit_accepted``
 c8     Refusal while pending not flagged for an illegal shadow       ``commit_illegal_and_ignored``
+c9     Cause 7 set by event 23 only                                  ``irq_cause_per_event``, ``mem_error_counters``
 =====  ============================================================  ========================================================
 
 Every one of them made its test fail. Bug c3 first survived, because with one
