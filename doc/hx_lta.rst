@@ -909,6 +909,7 @@ Change in the copy                             Failing test
 Event 24 from bit 0 of RRESP                   ``test_memory_errors_random``
 =============================================  ==================================
 
-The formal harness leaves the new error inputs of ``hx_lta_issue`` free, and
-``make formal`` was not run after the change.
+The formal harness leaves the new error inputs of ``hx_lta_issue`` free. The
+job ``dv/formal/hx_lta_hazard.sby`` was run again with ``sby`` and both tasks
+pass at their depths (17 and 18). The rest of ``make formal`` was not run.
 

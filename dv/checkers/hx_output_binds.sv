@@ -16,6 +16,8 @@ bind hx_dump hx_dump_checker #(
     .frame_done    (frame_done),
     .sat_event     (sat_event),
     .sat_region    (sat_region),
+    .err_valid     (err_valid),
+    .err_region    (err_region),
     .m_frm_valid   (m_frm_valid),
     .m_frm_region  (m_frm_region),
     .s_info_valid  (s_info_valid),

@@ -21,6 +21,8 @@ module hx_dump_checker #(
     input logic                            frame_done,
     input logic                            sat_event,
     input logic                            sat_region,
+    input logic                            err_valid,
+    input logic                            err_region,
     input logic                            m_frm_valid,
     input logic                            m_frm_region,
     input logic                            s_info_valid,
@@ -113,6 +115,15 @@ module hx_dump_checker #(
       sat_region, state0, state1
   ) == `HX_REGION_CLOSING))
   else $error("sat_event for a region neither ACCUM nor CLOSING");
+
+  // Memory errors likewise, so a region's flag is final at READOUT
+  a_err_region :
+  assert property (@(posedge clk) disable iff (rst || !started) err_valid |-> (state_of(
+      err_region, state0, state1
+  ) == `HX_REGION_ACCUM) || (state_of(
+      err_region, state0, state1
+  ) == `HX_REGION_CLOSING))
+  else $error("err_valid for a region neither ACCUM nor CLOSING");
 
   // Group information only for the region in readout
   a_info_in_readout :
