@@ -36,6 +36,19 @@ module hx_tile #(
   localparam SUMS_W = DIM * DIM * ACC_W;
 
   // --------------------------------------------------------------------------
+  // Local reset
+  // --------------------------------------------------------------------------
+  // One registered copy for the stage control and the drain, and one per row
+  // of cells, so that no reset net spans the whole array.
+  reg           tile_rst_reg;
+  reg [DIM-1:0] row_rst_reg;
+
+  always @(posedge clk) begin
+    tile_rst_reg <= rst;
+    row_rst_reg  <= {DIM{rst}};
+  end
+
+  // --------------------------------------------------------------------------
   // Stage clocks
   // --------------------------------------------------------------------------
   // Every stage clock also runs during reset, so that the stage control
@@ -47,7 +60,7 @@ module hx_tile #(
     for (s = 0; s < `HX_NUM_STAGES; s = s + 1) begin : gen_stage
       hx_clock_gate u_stage_gate (
           .clk    (clk),
-          .en     (stage_en[s] | rst),
+          .en     (stage_en[s] | tile_rst_reg),
           .test_en(1'b0),
           .gclk   (stage_clk[s])
       );
@@ -84,7 +97,7 @@ module hx_tile #(
   end
 
   always @(posedge lane_clk) begin
-    if (rst) begin
+    if (tile_rst_reg) begin
       row_valid_reg  <= {DIM{1'b0}};
       col_valid_reg  <= {DIM{1'b0}};
       lane_first_reg <= 1'b0;
@@ -113,7 +126,7 @@ module hx_tile #(
   end
 
   always @(posedge operand_clk) begin
-    if (rst) begin
+    if (tile_rst_reg) begin
       operand_first_reg <= 1'b0;
       operand_last_reg  <= 1'b0;
     end else begin
@@ -136,7 +149,7 @@ module hx_tile #(
   end
 
   always @(posedge multiply_clk) begin
-    if (rst) begin
+    if (tile_rst_reg) begin
       multiply_first_reg <= 1'b0;
       multiply_last_reg  <= 1'b0;
     end else begin
@@ -156,7 +169,7 @@ module hx_tile #(
   end
 
   always @(posedge combine_clk) begin
-    if (rst) begin
+    if (tile_rst_reg) begin
       combine_last_reg <= 1'b0;
     end else begin
       combine_last_reg <= multiply_last_reg;
@@ -183,7 +196,7 @@ module hx_tile #(
             .multiply_clk  (multiply_clk),
             .combine_clk   (combine_clk),
             .accumulate_clk(accumulate_clk),
-            .rst           (rst),
+            .rst           (row_rst_reg[r]),
             .row_load      (row_load[r]),
             .col_valid     (col_valid_reg[c]),
             .row_re        (row_re_reg[r*`HX_OPERAND_W+:`HX_OPERAND_W]),
@@ -208,7 +221,7 @@ module hx_tile #(
       .TAG_W(TAG_W)
   ) u_drain (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (tile_rst_reg),
       .transfer     (shadow_load),
       .sum_re       (sum_re),
       .sum_im       (sum_im),
