@@ -222,9 +222,11 @@ on:
 - any combinational loop, found by ``scc`` on the flattened design;
 - any conflicting driver, undriven used net or loop reported by
   ``check -assert``;
-- any input port with a combinational path to an output port (Interface,
-  section 2); flops, memories and the macros, which read synchronously, end
-  a path;
+- any input port other than ``rst_n`` with a combinational path to an
+  output port (Interface, sections 2 and 7.1); flops, memories and the
+  macros, which read synchronously, end a path. ``rst_n`` is excluded by
+  name because it gates the port valids and readies without a register, and
+  the log lists the outputs it reaches;
 - any flop array above 4,096 bits.
 
 ``read_slang`` flattens the design, so the clock gate latch is recognised by

@@ -75,7 +75,8 @@ which both valid and ready are high, and a valid, once raised, stays high with
 its payload unchanged until the transfer.
 
 Every output is driven from a register, so no input reaches an output in the
-same cycle. ``make elab`` checks this on both builds.
+same cycle. The one exception is ``rst_n``, which gates the valids and readies
+of every port (7.1). ``make elab`` checks this on both builds.
 
 2.1 Clock, reset and interrupt
 ------------------------------

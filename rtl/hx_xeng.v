@@ -98,13 +98,109 @@ module hx_xeng #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  wire rst;
+  localparam RESET_CSR = 0;
+  localparam RESET_TPG = 1;
+  localparam RESET_INGEST = 2;
+  localparam RESET_FTBUF = 3;
+  localparam RESET_DUMP = 4;
+  localparam RESET_WGT = 5;
+  localparam RESET_TSCHED = 6;
+  localparam RESET_OPNET = 7;
+  localparam RESET_LTA = 8;
+  localparam RESET_READOUT = 9;
+  localparam RESET_ENGINE = 10;
+  localparam RESET_COPIES = RESET_ENGINE + NUM_ENG;
+
+  wire                    rst;
+  wire [RESET_COPIES-1:0] unit_rst;
 
   hx_reset_sync reset_sync (
       .clk  (clk),
       .rst_n(rst_n),
       .rst  (rst)
   );
+
+  // Unit copies
+  hx_reset_copy #(
+      .COPIES(RESET_COPIES)
+  ) reset_copy (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out(unit_rst)
+  );
+
+  wire               csr_rst = unit_rst[RESET_CSR];
+  wire               tpg_rst = unit_rst[RESET_TPG];
+  wire               ingest_rst = unit_rst[RESET_INGEST];
+  wire               ftbuf_rst = unit_rst[RESET_FTBUF];
+  wire               dump_rst = unit_rst[RESET_DUMP];
+  wire               wgt_rst = unit_rst[RESET_WGT];
+  wire               tsched_rst = unit_rst[RESET_TSCHED];
+  wire               opnet_rst = unit_rst[RESET_OPNET];
+  wire               lta_rst = unit_rst[RESET_LTA];
+  wire               readout_rst = unit_rst[RESET_READOUT];
+  wire [NUM_ENG-1:0] engine_rst = unit_rst[RESET_ENGINE+:NUM_ENG];
+
+  // --------------------------------------------------------------------------
+  // Port gates
+  // --------------------------------------------------------------------------
+  // rst_n enters the gates without a register, so that every port is quiet
+  // from time 0 and at once when rst_n falls, before the synchronizer has
+  // seen an edge. It is the one input with a path to the outputs.
+  wire               axil_open = rst_n & ~rst & ~csr_rst;
+  wire               input_open = rst_n & ~rst & ~tpg_rst & ~ingest_rst;
+  wire               output_open = rst_n & ~rst & ~readout_rst;
+  wire               memory_open = rst_n & ~rst & ~lta_rst;
+
+  // Register port
+  wire               s_axil_awvalid_unit = s_axil_awvalid & axil_open;
+  wire               s_axil_awready_unit;
+  wire               s_axil_wvalid_unit = s_axil_wvalid & axil_open;
+  wire               s_axil_wready_unit;
+  wire               s_axil_bvalid_unit;
+  wire               s_axil_bready_unit = s_axil_bready & axil_open;
+  wire               s_axil_arvalid_unit = s_axil_arvalid & axil_open;
+  wire               s_axil_arready_unit;
+  wire               s_axil_rvalid_unit;
+  wire               s_axil_rready_unit = s_axil_rready & axil_open;
+  wire               irq_unit;
+
+  assign s_axil_awready = s_axil_awready_unit & axil_open;
+  assign s_axil_wready  = s_axil_wready_unit & axil_open;
+  assign s_axil_bvalid  = s_axil_bvalid_unit & axil_open;
+  assign s_axil_arready = s_axil_arready_unit & axil_open;
+  assign s_axil_rvalid  = s_axil_rvalid_unit & axil_open;
+  assign irq            = irq_unit & axil_open;
+
+  // Input stream
+  wire s_axis_tvalid_unit = s_axis_tvalid & input_open;
+  wire s_axis_tready_unit;
+
+  assign s_axis_tready = s_axis_tready_unit & input_open;
+
+  // Output stream
+  wire m_axis_tvalid_unit;
+  wire m_axis_tready_unit = m_axis_tready & output_open;
+
+  assign m_axis_tvalid = m_axis_tvalid_unit & output_open;
+
+  // Memory port
+  wire m_axi_awvalid_unit;
+  wire m_axi_awready_unit = m_axi_awready & memory_open;
+  wire m_axi_wvalid_unit;
+  wire m_axi_wready_unit = m_axi_wready & memory_open;
+  wire m_axi_bvalid_unit = m_axi_bvalid & memory_open;
+  wire m_axi_bready_unit;
+  wire m_axi_arvalid_unit;
+  wire m_axi_arready_unit = m_axi_arready & memory_open;
+  wire m_axi_rvalid_unit = m_axi_rvalid & memory_open;
+  wire m_axi_rready_unit;
+
+  assign m_axi_awvalid = m_axi_awvalid_unit & memory_open;
+  assign m_axi_wvalid  = m_axi_wvalid_unit & memory_open;
+  assign m_axi_bready  = m_axi_bready_unit & memory_open;
+  assign m_axi_arvalid = m_axi_arvalid_unit & memory_open;
+  assign m_axi_rready  = m_axi_rready_unit & memory_open;
 
   // --------------------------------------------------------------------------
   // Interconnect
@@ -317,27 +413,27 @@ module hx_xeng #(
       .NUM_ENG(NUM_ENG)
   ) csr (
       .clk              (clk),
-      .rst              (rst),
+      .rst              (csr_rst),
       .s_axil_awaddr    (s_axil_awaddr),
       .s_axil_awprot    (s_axil_awprot),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
+      .s_axil_awvalid   (s_axil_awvalid_unit),
+      .s_axil_awready   (s_axil_awready_unit),
       .s_axil_wdata     (s_axil_wdata),
       .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
+      .s_axil_wvalid    (s_axil_wvalid_unit),
+      .s_axil_wready    (s_axil_wready_unit),
       .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
+      .s_axil_bvalid    (s_axil_bvalid_unit),
+      .s_axil_bready    (s_axil_bready_unit),
       .s_axil_araddr    (s_axil_araddr),
       .s_axil_arprot    (s_axil_arprot),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
+      .s_axil_arvalid   (s_axil_arvalid_unit),
+      .s_axil_arready   (s_axil_arready_unit),
       .s_axil_rdata     (s_axil_rdata),
       .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .irq              (irq),
+      .s_axil_rvalid    (s_axil_rvalid_unit),
+      .s_axil_rready    (s_axil_rready_unit),
+      .irq              (irq_unit),
       .run_start        (run_start),
       .run_stop         (run_stop),
       .running          (csr_running),
@@ -375,12 +471,12 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT)
   ) tpg (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (tpg_rst),
       .s_axis_tdata (s_axis_tdata),
       .s_axis_tkeep (s_axis_tkeep),
       .s_axis_tlast (s_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
+      .s_axis_tvalid(s_axis_tvalid_unit),
+      .s_axis_tready(s_axis_tready_unit),
       .m_axis_tdata (in_tdata),
       .m_axis_tkeep (in_tkeep),
       .m_axis_tlast (in_tlast),
@@ -402,7 +498,7 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT)
   ) ingest (
       .clk                 (clk),
-      .rst                 (rst),
+      .rst                 (ingest_rst),
       .s_axis_tdata        (in_tdata),
       .s_axis_tkeep        (in_tkeep),
       .s_axis_tlast        (in_tlast),
@@ -454,7 +550,7 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT)
   ) ftbuf (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (ftbuf_rst),
       .fill_start      (buf_fill_start),
       .fill_start_slot (buf_fill_start_slot),
       .fill_start_pair (buf_fill_start_pair),
@@ -500,7 +596,7 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT)
   ) dump (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (dump_rst),
       .s_tok_valid    (tok_valid),
       .s_tok_ready    (tok_ready),
       .s_tok_stop     (tok_stop),
@@ -551,7 +647,7 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT)
   ) wgt (
       .clk            (clk),
-      .rst            (rst),
+      .rst            (wgt_rst),
       .s_update_valid (update_valid),
       .s_update_ready (update_ready),
       .s_update_region(update_region),
@@ -578,7 +674,7 @@ module hx_xeng #(
       .NUM_ENG(NUM_ENG)
   ) tsched (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (tsched_rst),
       .s_frm_valid       (frm_valid),
       .s_frm_ready       (frm_ready),
       .s_frm_slot        (frm_slot),
@@ -636,7 +732,7 @@ module hx_xeng #(
       .NUM_ENG(NUM_ENG)
   ) opnet (
       .clk               (clk),
-      .rst               (rst),
+      .rst               (opnet_rst),
       .s_chunk_valid     (chunk_valid),
       .s_chunk_ready     (chunk_ready),
       .s_chunk_slot      (chunk_slot),
@@ -687,7 +783,7 @@ module hx_xeng #(
     for (e = 0; e < NUM_ENG; e = e + 1) begin : g_engine
       hx_tile engine (
           .clk          (clk),
-          .rst          (rst),
+          .rst          (engine_rst[e]),
           .stage_en     (stage_en[e*`HX_NUM_STAGES+:`HX_NUM_STAGES]),
           .s_row_re     (row_re[e*LANES_W+:LANES_W]),
           .s_row_im     (row_im[e*LANES_W+:LANES_W]),
@@ -718,7 +814,7 @@ module hx_xeng #(
       .NUM_ENG(NUM_ENG)
   ) lta (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (lta_rst),
       .s_drain_valid(drain_valid),
       .s_drain_ready(drain_ready),
       .s_drain_re   (drain_re),
@@ -750,17 +846,17 @@ module hx_xeng #(
       .m_axi_awlock (m_axi_awlock),
       .m_axi_awcache(m_axi_awcache),
       .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
+      .m_axi_awvalid(m_axi_awvalid_unit),
+      .m_axi_awready(m_axi_awready_unit),
       .m_axi_wdata  (m_axi_wdata),
       .m_axi_wstrb  (m_axi_wstrb),
       .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
+      .m_axi_wvalid (m_axi_wvalid_unit),
+      .m_axi_wready (m_axi_wready_unit),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready),
+      .m_axi_bvalid (m_axi_bvalid_unit),
+      .m_axi_bready (m_axi_bready_unit),
       .m_axi_arid   (m_axi_arid),
       .m_axi_araddr (m_axi_araddr),
       .m_axi_arlen  (m_axi_arlen),
@@ -769,14 +865,14 @@ module hx_xeng #(
       .m_axi_arlock (m_axi_arlock),
       .m_axi_arcache(m_axi_arcache),
       .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid),
-      .m_axi_arready(m_axi_arready),
+      .m_axi_arvalid(m_axi_arvalid_unit),
+      .m_axi_arready(m_axi_arready_unit),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready)
+      .m_axi_rvalid (m_axi_rvalid_unit),
+      .m_axi_rready (m_axi_rready_unit)
   );
 
   // --------------------------------------------------------------------------
@@ -786,12 +882,12 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT)
   ) readout (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (readout_rst),
       .m_axis_tdata    (m_axis_tdata),
       .m_axis_tkeep    (m_axis_tkeep),
       .m_axis_tlast    (m_axis_tlast),
-      .m_axis_tvalid   (m_axis_tvalid),
-      .m_axis_tready   (m_axis_tready),
+      .m_axis_tvalid   (m_axis_tvalid_unit),
+      .m_axis_tready   (m_axis_tready_unit),
       .m_rd_valid      (ro_rd_valid),
       .m_rd_ready      (ro_rd_ready),
       .m_rd_addr       (ro_rd_addr),

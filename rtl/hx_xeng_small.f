@@ -1,6 +1,7 @@
 +incdir+rtl
 +define+HX_BUILD_SMALL
 rtl/hx_reset_sync.v
+rtl/hx_reset_copy.v
 rtl/hx_clock_gate.v
 rtl/hx_ram_macro.v
 rtl/hx_ram_sp.v

@@ -61,10 +61,16 @@ yosys check -assert
 # macros read synchronously, so they end a path as a register does.
 set stops [join [concat {$dff $adff $sdff $sdffe $sdffce $dffe $adffe $aldff $aldffe $dffsr $dffsre
   $dlatch $adlatch $dlatchsr $mem_v2 $memrd $memrd_v2} $macro_types] ,]
+#
+# rst_n is excluded by name and no other input is. It gates every port valid
+# and ready without a register, so that the ports are quiet while rst_n is low
+# from time 0, before the synchronizer has seen an edge.
 yosys select -set output_cone o:* %ci*:-$stops
-yosys log "elab: $build inputs with a combinational path to an output"
-yosys select -list @output_cone i:* %i
-yosys select -assert-none @output_cone i:* %i
+yosys log "elab: $build rst_n reaches the outputs through the port gates"
+yosys select -list @output_cone i:rst_n %i
+yosys log "elab: $build inputs other than rst_n with a combinational path to an output"
+yosys select -list @output_cone i:* %i i:rst_n %d
+yosys select -assert-none @output_cone i:* %i i:rst_n %d
 yosys select -clear
 
 # ----------------------------------------------------------------------------
