@@ -142,7 +142,9 @@ The engines are never stalled. ``stage_en[HX_STAGE_LANE]`` of an engine is
 so every stage is clocked exactly once per sample pass and a pass moves one stage
 per cycle from the lane registers to the accumulators. ``engine_busy`` is
 ``stage_en[HX_STAGE_LANE]`` of each engine. No ready, shadow or drain signal
-enters these enables.
+enters these enables, and neither does the reset. Each engine enters reset one
+edge after hx_tsched (Interface, section 7.1), so the passes in flight keep
+moving in that cycle and the engine's reset clears what they leave.
 
 A drain may wait on hx_lta while the next unit computes, because the shadow
 bank holds the previous unit's cells. The shadow bank must be empty when the

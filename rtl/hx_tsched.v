@@ -403,8 +403,9 @@ module hx_tsched #(
   // waiting_reg[s] marks a sample that left stage s-1 in the previous cycle.
   // The lane stage is fed from the operand network's output registers, and
   // every later stage takes the sample exactly one cycle after the stage
-  // before it. The enables are held low in the first reset cycle, before
-  // the delay line has cleared.
+  // before it. The enables are not masked by rst. Each engine enters reset
+  // one edge after this unit, so the passes in flight must keep moving for
+  // that edge, and the engine clears whatever they leave.
   reg [NUM_ENG-1:0] waiting_reg[1:STAGES-1];
   wire [NUM_ENG-1:0] waiting[0:STAGES-1];
 
@@ -426,7 +427,7 @@ module hx_tsched #(
 
     for (g = 0; g < NUM_ENG; g = g + 1) begin : gen_engine
       for (s = 0; s < STAGES; s = s + 1) begin : gen_stage
-        assign stage_en[g*STAGES+s] = waiting[s][g] & ~rst;
+        assign stage_en[g*STAGES+s] = waiting[s][g];
       end
       assign engine_busy[g] = stage_en[g*STAGES+`HX_STAGE_LANE];
     end
