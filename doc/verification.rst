@@ -53,14 +53,25 @@ clock edge, which reads the outputs and writes the next inputs through the
 simulator handles directly. The clock and these writes take effect at once,
 so a cycle costs two evaluations of the model. Reading at the falling edge
 gives the values of the next rising edge because every output of the block
-is driven from a register, which ``make elab`` checks. The register master
-is cocotbext-axi's ``AxiLiteMaster``.
+is driven from a register, which ``make elab`` checks. The one exception,
+``rst_n``, is written by the environment only at a falling edge. The register
+master is cocotbext-axi's ``AxiLiteMaster``.
 
 The environment also checks the port rules of the Interface Specification in
-every cycle. While ``rst_n`` is low, from the second edge on, no ready or valid
-of the block and no ``irq`` may be high. ``s_axis_tready`` must be low for two
-edges after ``rst_n`` rises and high in every later cycle, and
+every cycle. While ``rst_n`` is low no ready or valid of the block and no
+``irq`` may be high, from the first falling edge after power-on and from the
+second falling edge after a later fall of ``rst_n``, because the values read
+in the cycle of the fall were read before it. ``s_axis_tready`` must be low
+for three edges after ``rst_n`` rises and high in every later cycle, and
 ``m_axi_rready`` and ``m_axi_bready`` must be high outside reset.
+
+The checker ``hx_port_reset_checker``, bound into ``hx_xeng``, checks the
+same reset rules inside the simulation from time 0. The ports must be quiet
+while ``rst_n`` is low, checked without a clock and at both clock edges, and
+at every rising edge at which the synchronizer output or the reset copy of
+the unit behind a port is high. ``s_axis_tready`` must be low at the third
+and high at the fourth rising edge after ``rst_n`` rises. None of these
+checks waits for a first edge or a first reset.
 
 2 Reference Model
 =================
@@ -142,11 +153,13 @@ Test                             Stimulus and checks                            
                                  START with STOP while stopped, and CLEAR_COUNTERS
 ``test_output_held``             ``m_axis_tready`` held for 10 frame periods at n = 0:         Corner case 4, review 7
                                  drops counted, accepted frames exact, input never stalled
-``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat, a       Reset under traffic
-                                 register read and a fresh memory model in the first cycle
-                                 after reset; then a clean integration
+``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat and a    Reset under traffic
+                                 register read address taken at the 4th edge after
+                                 ``rst_n`` rises, a fresh memory model; then a clean
+                                 integration
 ``test_reset_in_readout``        Reset after the first data packet (during the weight         Corner case 5, review 3
-                                 packet), then an integration with the same keys
+                                 packet), the same accesses at the 4th edge, then an
+                                 integration with the same keys
 ``test_time_wrap``               t from 2^32 - 3 across the wrap at n = 1                     Review 5
 ``test_anchor_far_ahead``        QUORUM 2: first frame opened by the second antenna, a        Review (anchor rule)
                                  packet at t + 2^20 in mid-frame is UNANCHORED

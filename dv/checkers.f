@@ -3,8 +3,10 @@ dv/checkers/hx_fifo_checker.sv
 dv/checkers/hx_reg_slice_checker.sv
 dv/checkers/hx_ram_sp_checker.sv
 dv/checkers/hx_reset_sync_checker.sv
+dv/checkers/hx_port_reset_checker.sv
 dv/checkers/hx_clock_gate_checker.sv
 dv/checkers/hx_common_binds.sv
+dv/checkers/hx_top_binds.sv
 dv/checkers/hx_tile_checker.sv
 dv/checkers/hx_tile_power_monitor.sv
 dv/checkers/hx_tile_binds.sv

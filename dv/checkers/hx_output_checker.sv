@@ -30,12 +30,15 @@ module hx_dump_checker #(
     input logic                            stop_done
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
@@ -147,12 +150,15 @@ module hx_wgt_checker (
     input logic queue_ready
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
@@ -184,12 +190,15 @@ module hx_wgt_bank_checker #(
     input logic [MACROS-1:0] read_select
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
@@ -232,12 +241,15 @@ module hx_readout_checker #(
     input logic                       m_info_valid
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end

@@ -21,7 +21,7 @@ from hx_source import PacketSource
 CLOCK_NS = 2
 MEMORY_BYTES = 1 << 22
 REGION_BASES = (0x0000_0000, 0x0020_0000)
-SYNC_EDGES = 2
+RELEASE_EDGES = 3
 TIMER_MARGIN = 2
 PAUSE_STRIDE = 4
 
@@ -48,8 +48,8 @@ class HxEnv:
         self.cycle = 0
         self.watchdog_limit = None
         self.release_edge = None
-        self.reset_low = False
-        self.reset_low_since = 0
+        self.reset_low = True
+        self.reset_low_since = -1
         self.errors = []
         self.tready_low = 0
         self.tready_edges = []
@@ -80,7 +80,7 @@ class HxEnv:
     # Cycle loop
     # ------------------------------------------------------------------------
     def in_reset(self):
-        return self.reset_low or self.release_edge is None or self.cycle <= self.release_edge + SYNC_EDGES
+        return self.reset_low or self.release_edge is None or self.cycle <= self.release_edge + RELEASE_EDGES
 
     async def _count(self):
         while True:
@@ -125,7 +125,7 @@ class HxEnv:
                             self._error(f"{name} high in reset at cycle {cycle}")
                 if not self.reset_low and self.release_edge is not None:
                     self.tready_edges.append(ready)
-                    if ready and cycle <= self.release_edge + SYNC_EDGES:
+                    if ready and cycle <= self.release_edge + RELEASE_EDGES:
                         self._error(f"s_axis_tready high {cycle - self.release_edge} edges after reset release")
             else:
                 if not ready:
@@ -183,8 +183,9 @@ class HxEnv:
             self.reset_low = False
             self.release_edge = self.cycle
         else:
-            self.reset_low = True
-            self.reset_low_since = self.cycle
+            if not self.reset_low:
+                self.reset_low = True
+                self.reset_low_since = self.cycle
             self.source.flush()
             self.sink.clear()
             self.memory.reset()
@@ -208,11 +209,20 @@ class HxEnv:
     async def reset(self, low_cycles=8, wait_sweep=True):
         await self.assert_reset()
         await self.cycles(low_cycles)
-        self.regs.drop_stale_responses()
         await self.release_reset()
-        await self.cycles(SYNC_EDGES + 1)
+        await self.cycles(RELEASE_EDGES + 1)
         if wait_sweep:
             await self.wait_sweep()
+
+    async def transfer_edge(self, valid_name, ready_name):
+        """Rising edge of the next transfer on one handshake, read at falling edges."""
+        valid = Input(getattr(self.dut, valid_name)).read
+        ready = Input(getattr(self.dut, ready_name)).read
+        falling = FallingEdge(self.dut.clk)
+        while True:
+            await falling
+            if valid() and ready():
+                return self.cycle + 1
 
     async def wait_sweep(self, limit=200_000):
         begin = self.cycle

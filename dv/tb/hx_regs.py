@@ -68,16 +68,6 @@ class Registers:
         self.master = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                     reset_active_level=False)
 
-    def drop_stale_responses(self):
-        """Forget B and R beats taken before the first reset took effect.
-
-        rst_n is low from time 0, so the master never sees it fall and is not
-        held in reset at the first edge, where the slave's response registers
-        still hold their power-on values.
-        """
-        self.master.write_if.b_channel.clear()
-        self.master.read_if.r_channel.clear()
-
     async def read(self, name):
         value, _ = await self.read_resp(name)
         return value

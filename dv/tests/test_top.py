@@ -579,12 +579,16 @@ async def first_cycle_access(env):
     """Drive a packet, a register read and an idle memory in the first cycle out of reset."""
     env.source.send(InPacket(0, 0, 5, env.random_frame()[0]), env.cycle + 1)
     read = cocotb.start_soon(env.regs.read_resp("ID"))
+    address = cocotb.start_soon(env.transfer_edge("s_axil_arvalid", "s_axil_arready"))
     await env.release_reset()
     await env.cycles(40)
     value, response = await read
     packet = env.source.sent[-1]
-    assert packet.start == env.release_edge + 3, (
+    assert packet.start == env.release_edge + 4, (
         f"first beat taken {packet.start - env.release_edge} edges after reset release")
+    assert address.done() and address.result() == env.release_edge + 4, (
+        f"ID read address taken {address.result() - env.release_edge} edges after reset release"
+        if address.done() else "ID read address not taken")
     assert value == 0x4858_0100 and response == RESP_OKAY, "ID read in the first cycle after reset"
     await env.wait_sweep()
     counts = await env.read_counts()

@@ -367,7 +367,7 @@ async def test_tpg_reset_in_run(dut):
     await env.cycles(40)
     value, response = await read
     errors = []
-    if stray.start != env.release_edge + 3:
+    if stray.start != env.release_edge + 4:
         errors.append(f"first beat taken {stray.start - env.release_edge} edges after reset release")
     if response != RESP_OKAY or value != reset_values(build.num_ant)["TPG_CTRL"]:
         errors.append(f"TPG_CTRL read in the first cycle after reset: 0x{value:x} ({response})")
