@@ -226,3 +226,34 @@ the small suite and the large suite (``_a`` to ``_e``) that holds the test.
      - Six slots, kept as a written deviation.
      - ``commit_*::test_commit_width_8_to_4``
 
+5 Findings After the Reviews
+============================
+
+The finding below was made after the reviews of the plan and is handled in
+the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - The synchronizer output drives the reset of every unit and engine
+       from one flop. The port valids and readies come from flops that hold
+       random values until the first clock edge, so ``s_axil_bvalid`` can be
+       high while ``rst_n`` is low from power-on, and a reset in mid-traffic
+       leaves the ports active until the next edge.
+     - Medium
+     - Every unit and engine takes its own registered copy of the
+       synchronizer output, and each engine registers it again. Every port
+       valid, ready and ``irq`` is gated by ``rst_n``, the synchronizer
+       output and the copy of the unit behind the port (Interface, section
+       7.1).
+     - ``hx_port_reset_checker`` bound in every top-level test, with
+       ``top_*::test_random_initial_state``, ``top_*::test_reset_in_traffic``
+       and ``top_*::test_reset_in_readout``; ``make elab`` for ``rst_n`` as
+       the one input that reaches an output

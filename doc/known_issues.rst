@@ -135,12 +135,6 @@ reasoning, and have no failing test.
      - The 8-bit saturation test checks the exact negative limit only. The
        positive limit word is pushed over by the third frame, so an
        off-by-one there would go unseen.
-   * - Power-on state in simulation
-     - Before the first clock edge the synchronous-reset flops hold random
-       values, so ``s_axil_bvalid`` can be high at that edge. The register
-       master of the testbench drops such beats, and the reset checker
-       starts at the second edge. A hardware port held quiet from power-on
-       would need its valids gated by the reset.
    * - RMW hazard at the top level
      - hx_lta's tracker holds 32 bursts and frames keep their order at the
        issue queue, so one group's address is read again only 160 (small)
