@@ -5,6 +5,7 @@
 import mmap
 import random
 from collections import deque
+from dataclasses import dataclass
 from types import SimpleNamespace
 
 from cocotbext.axi.memory import Memory
@@ -16,6 +17,8 @@ BEAT_BYTES = DEFS["HX_AXI_DATA_W"] // 8
 STRB_ALL = (1 << DEFS["HX_AXI_STRB_W"]) - 1
 CACHE_VALUE = 0b0011
 RESP_OKAY = DEFS["HX_AXI_RESP_OKAY"]
+RESP_SLVERR = 2
+RESP_DECERR = 3
 W_QUEUE_BEATS = 2 * DEFS["HX_RMW_BURST_BEATS"]
 REQUEST_FIELDS = ("id", "addr", "len", "size", "burst", "lock", "cache", "prot")
 
@@ -79,6 +82,46 @@ def check_burst(traffic, kind, request, prefix):
 
 
 # ----------------------------------------------------------------------------
+# Error responses
+# ----------------------------------------------------------------------------
+@dataclass
+class ErrorRule:
+    """Error code for the write responses or read beats that match every field given.
+
+    The ordinal of a response or beat counts from zero, since the last reset,
+    per direction, ID and region (the range name of its address). A write
+    response takes the address of its burst.
+    """
+
+    direction: str
+    code: int = RESP_SLVERR
+    ident: int = None
+    span: tuple = None
+    region: object = None
+    ordinals: frozenset = None
+
+    def matches(self, direction, ident, address, region, ordinal):
+        return (direction == self.direction
+                and (self.ident is None or ident == self.ident)
+                and (self.span is None or self.span[0] <= address < self.span[1])
+                and (self.region is None or region == self.region)
+                and (self.ordinals is None or ordinal in self.ordinals))
+
+
+@dataclass
+class ErrorResponse:
+    """One error response taken by the block."""
+
+    direction: str
+    ident: int
+    address: int
+    region: object
+    ordinal: int
+    code: int
+    cycle: int
+
+
+# ----------------------------------------------------------------------------
 # Channels
 # ----------------------------------------------------------------------------
 class Channel:
@@ -97,7 +140,9 @@ class HxMemory(Memory):
 
     Reads are answered in order after a random latency with several in
     flight. Write data is applied as it arrives and each response follows
-    after a random delay, in order.
+    after a random delay, in order. Error rules change only the response
+    code: an error beat carries the stored data and an error write has
+    written its data.
     """
 
     def __init__(self, dut, size, ranges, seed=0):
@@ -109,6 +154,7 @@ class HxMemory(Memory):
         self.hold_responses = False
         self.fraction = 0.0
         self.responses_sent = 0
+        self.error_rules = []
         self.ar_channel = Channel("ar")
         self.r_channel = Channel("r")
         self.aw_channel = Channel("aw")
@@ -153,6 +199,9 @@ class HxMemory(Memory):
         self.write_due = 0
         self.r_taken = False
         self.b_taken = False
+        self.ordinals = {}
+        self.error_log = []
+        self.read_code = RESP_OKAY
         for port in (self.arready, self.awready, self.wready, self.rvalid, self.bvalid):
             port.set(0)
 
@@ -178,6 +227,33 @@ class HxMemory(Memory):
                 channel.pause = self.rng.random() < self.fraction
 
     # ------------------------------------------------------------------------
+    # Error responses
+    # ------------------------------------------------------------------------
+    def add_error(self, rule):
+        self.error_rules.append(rule)
+
+    def clear_errors(self):
+        self.error_rules.clear()
+
+    def errors_taken(self, direction=None, ident=None):
+        return [e for e in self.error_log
+                if (direction is None or e.direction == direction) and (ident is None or e.ident == ident)]
+
+    def _place(self, direction, ident, address):
+        """Region and ordinal of the next response or beat; counts it."""
+        region = self.traffic.name_of(address, BEAT_BYTES)
+        key = (direction, ident, region)
+        ordinal = self.ordinals.get(key, 0)
+        self.ordinals[key] = ordinal + 1
+        return region, ordinal
+
+    def _code(self, direction, ident, address, region, ordinal):
+        for rule in self.error_rules:
+            if rule.matches(direction, ident, address, region, ordinal):
+                return rule.code
+        return RESP_OKAY
+
+    # ------------------------------------------------------------------------
     # Cycle step
     # ------------------------------------------------------------------------
     def step(self, cycle, active):
@@ -200,8 +276,12 @@ class HxMemory(Memory):
         if pending and pending[0][0] <= cycle and not self.r_channel.pause:
             _, ident, address, beats, sent = pending[0]
             offset = address + sent * BEAT_BYTES
+            region, ordinal = self._place("read", ident, offset)
+            self.read_code = self._code("read", ident, offset, region, ordinal)
+            self.read_place = (offset, region, ordinal)
             self.rid.set(ident)
             self.rdata.set_bytes(self.mem[offset:offset + BEAT_BYTES])
+            self.rresp.set(self.read_code)
             self.rlast.set(int(sent == beats - 1))
             self.rvalid.set(1)
         else:
@@ -213,6 +293,7 @@ class HxMemory(Memory):
             if (responses and responses[0][0] <= cycle and not self.hold_responses
                     and not self.b_channel.pause):
                 self.bid.set(responses[0][1])
+                self.bresp.set(responses[0][2])
                 self.bvalid.set(1)
             else:
                 self.bvalid.set(0)
@@ -229,13 +310,17 @@ class HxMemory(Memory):
         self.r_taken = self.rvalid.value and self.rready()
         if self.r_taken:
             head = self.pending[0]
+            if self.read_code != RESP_OKAY:
+                self.error_log.append(ErrorResponse("read", head[1], *self.read_place, self.read_code, edge))
             traffic.count_beat("read", head[1])
             head[4] += 1
             if head[4] == head[3]:
                 self.pending.popleft()
         self.b_taken = self.bvalid.value and self.bready()
         if self.b_taken:
-            self.responses.popleft()
+            _, ident, code, place = self.responses.popleft()
+            if code != RESP_OKAY:
+                self.error_log.append(ErrorResponse("write", ident, *place, code, edge))
             self.responses_sent += 1
 
         # AR
@@ -278,7 +363,9 @@ class HxMemory(Memory):
         if burst[3] == beats:
             self.bursts.popleft()
             self.write_due = max(self.write_due, edge + self.write_delay())
-            self.responses.append((self.write_due, ident))
+            region, ordinal = self._place("write", ident, address)
+            code = self._code("write", ident, address, region, ordinal)
+            self.responses.append((self.write_due, ident, code, (address, region, ordinal)))
 
     # ------------------------------------------------------------------------
     # Contents
