@@ -22,13 +22,19 @@ WORD_BYTES = DEFS["HX_WORD_W"] // 8
 UNIT_BYTES = DEFS["HX_UNIT_BYTES"]
 CELLS_PER_BEAT = DEFS["HX_CELLS_PER_BEAT"]
 WEIGHT_PER_FRAME = DEFS["HX_WEIGHT_PER_FRAME"]
+BEAT_BYTES = DEFS["HX_BEAT_BYTES"]
+BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * BEAT_BYTES
+ID_RMW = DEFS["HX_AXI_ID_RMW"]
+ID_READOUT = DEFS["HX_AXI_ID_READOUT"]
+ERROR_EVENTS = {"write": "MEM_WRITE_ERROR", "rmw": "MEM_RMW_ERROR", "readout": "MEM_READ_ERROR"}
 
 EVENTS = [
     "PKT_ACCEPTED", "BAD_MAGIC", "BAD_VERSION", "BAD_WIDTH", "BAD_ANTENNA",
     "BAD_GROUP", "BAD_LENGTH", "BAD_KEEP", "TRUNCATED", "OVERLONG", "LATE",
     "DUPLICATE", "UNANCHORED", "DROPPED_PKT", "STOPPED_PKT", "FRAME_ACCEPTED",
     "FRAME_DROPPED", "FRAME_TIMEOUT", "FRAME_INCOMPLETE", "SATURATION",
-    "INTEGRATION_SENT", "TOKEN_HELD", "EXT_DISCARDED",
+    "INTEGRATION_SENT", "TOKEN_HELD", "EXT_DISCARDED", "MEM_WRITE_ERROR",
+    "MEM_RMW_ERROR", "MEM_READ_ERROR",
 ]
 assert all(DEFS[f"HX_EV_{name}"] == index for index, name in enumerate(EVENTS))
 
@@ -549,6 +555,7 @@ class Integration:
         self.region = region
         self.epoch = epoch
         self.groups = [GroupState(build, config.mode) for _ in range(config.groups)]
+        self.error_from = None
 
     @property
     def start_t(self):
@@ -565,6 +572,7 @@ class IntegrationModel:
         self.finished = []
         self.pokes = {}
         self.saturation_beats = 0
+        self.error_counts = {name: 0 for name in ERROR_EVENTS.values()}
 
     def poke(self, key, tile, channel, cell, real=None, imag=None):
         """Overwrite one word just after frame key was written."""
@@ -612,11 +620,65 @@ class IntegrationModel:
             done.append(self.current)
         return done
 
+    # ------------------------------------------------------------------------
+    # Memory error responses
+    # ------------------------------------------------------------------------
+    def memory_spans(self):
+        """Response and beat ordinals of each integration and group, per kind and region.
+
+        Each region is used by one integration at a time, and an integration's
+        RMW reads, writes and readout reads of a region all end before the
+        next integration in that region starts, so the ordinals since reset
+        of one kind in one region run through the integrations in order.
+        The readout reads the groups with frames in group order.
+        """
+        spans = {}
+        ends = {}
+        for integration in self.integrations():
+            size = self.build.group_bytes(integration.config.mode)
+            for group, state in enumerate(integration.groups):
+                if not state.frames:
+                    continue
+                lengths = {
+                    "write": state.frames * size // BURST_BYTES,
+                    "rmw": (state.frames - 1) * size // BEAT_BYTES,
+                    "readout": size // BEAT_BYTES,
+                }
+                for kind, length in lengths.items():
+                    key = (kind, integration.region)
+                    first = ends.get(key, 0)
+                    ends[key] = first + length
+                    spans.setdefault(key, []).append((first, first + length, integration, group))
+        return spans
+
+    def memory_errors(self, errors):
+        """Apply error responses (kind, region, ordinal): counts, then the ERROR bit.
+
+        A write response or RMW read beat error marks every packet of its
+        integration. A readout read error is seen only after the data
+        packet's header has left, so it marks the weight packet of its group
+        and every later packet of the integration.
+        """
+        spans = self.memory_spans()
+        unplaced = []
+        for kind, region, ordinal in errors:
+            self.error_counts[ERROR_EVENTS[kind]] += 1
+            owner = [s for s in spans.get((kind, region), []) if s[0] <= ordinal < s[1]]
+            if not owner:
+                unplaced.append((kind, region, ordinal))
+                continue
+            _, _, integration, group = owner[0]
+            first = 0 if kind != "readout" else 2 * group + 1
+            if integration.error_from is None or first < integration.error_from:
+                integration.error_from = first
+        return unplaced
+
     def packets(self, integration):
         """Expected (header value, payload array, kind) of one integration, in order."""
         build = self.build
         config = integration.config
         tiles = build.tiles[config.mode]
+        flagged = integration.error_from
         out = []
         for group, state in enumerate(integration.groups):
             fields = {
@@ -638,9 +700,13 @@ class IntegrationModel:
             data_beats = tiles * CHANNELS * CELLS // CELLS_PER_BEAT
             weight_beats = build.pairs // DEFS["HX_WEIGHTS_PER_BEAT"]
             words = state.words.reshape(-1, 2) if state.frames else np.zeros((tiles * CHANNELS * CELLS, 2), dtype=np.int64)
-            out.append((output_header(dict(fields, type=DEFS["HX_OUT_TYPE_DATA"], beats=data_beats)),
+            data_error = int(flagged is not None and 2 * group >= flagged)
+            weight_error = int(flagged is not None and 2 * group + 1 >= flagged)
+            out.append((output_header(dict(fields, type=DEFS["HX_OUT_TYPE_DATA"], beats=data_beats,
+                                           error=data_error)),
                         words, "data"))
-            out.append((output_header(dict(fields, type=DEFS["HX_OUT_TYPE_WEIGHT"], beats=weight_beats)),
+            out.append((output_header(dict(fields, type=DEFS["HX_OUT_TYPE_WEIGHT"], beats=weight_beats,
+                                           error=weight_error)),
                         state.weights, "weight"))
         return out
 
@@ -663,15 +729,29 @@ def expected_counts(ingest, integration_model):
     counts = dict(ingest.counts)
     counts["SATURATION"] = integration_model.saturation_beats
     counts["INTEGRATION_SENT"] = len(integration_model.integrations())
+    counts.update(integration_model.error_counts)
     return counts
 
 
+def error_kind(direction, ident):
+    if direction == "write":
+        return "write"
+    return "rmw" if ident == ID_RMW else "readout"
+
+
+def mem_error_cause(counts):
+    """IRQ_STATUS.MEM_ERROR from the counts of events 23 to 25 since the cause was last cleared."""
+    return int(any(counts[name] for name in ERROR_EVENTS.values()))
+
+
 def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, dropped_keys=(), pokes=(),
-              end_cycle=None, margin=64, first_region=0):
+              end_cycle=None, margin=64, first_region=0, memory_errors=()):
     """Run ingest and integration over packets and controls in cycle order.
 
     controls holds (cycle, "start", config), (cycle, "commit", config) and
-    (cycle, "stop", None).
+    (cycle, "stop", None). memory_errors holds (kind, region, ordinal) of the
+    error responses taken since reset; one that no integration's traffic
+    explains raises AssertionError.
     Returns the ingest model, the integration model and the packet list.
     """
     ingest = IngestModel(build, close_timeout, ahead_limit, quorum, margin, dropped_keys)
@@ -693,4 +773,7 @@ def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, drop
         integration.poke(key, tile, channel, cell, real, imag)
     for token in ingest.tokens:
         integration.token(token)
+    unplaced = integration.memory_errors(memory_errors)
+    if unplaced:
+        raise AssertionError(f"error responses outside the expected memory traffic: {unplaced[:4]}")
     return ingest, integration

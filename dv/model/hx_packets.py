@@ -187,6 +187,7 @@ OUT_BITS = {
     "width":     "HX_OUT_WIDTH_LSB",
     "saturated": "HX_OUT_SAT_LSB",
     "partial":   "HX_OUT_PARTIAL_LSB",
+    "error":     "HX_OUT_ERROR_LSB",
 }
 
 

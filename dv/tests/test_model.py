@@ -338,6 +338,43 @@ def check_commit_control(rng, build):
     assert modes == [(25, parallel, 2), (2, parallel, 2)], modes
 
 
+def check_memory_errors(rng, build):
+    """Error responses placed by region ordinal: counts and the packets that carry ERROR."""
+    config = Config(interval=0, groups=2, enable=build.all_antennas)
+    spacing = 40 * build.num_ant
+    packets = []
+    for index, (t, group) in enumerate([(0, 0), (0, 1), (1, 0), (2, 0), (2, 1)]):
+        packets += frame_packets(build, t, group, random_frame(rng, build), 1000 + index * spacing)
+    controls = [(10, "start", config), (1000 + 6 * spacing, "stop", None)]
+    size = build.group_bytes(config.mode)
+    bursts = size // (DEFS["HX_RMW_BURST_BEATS"] * DEFS["HX_BEAT_BYTES"])
+    beats = size // DEFS["HX_BEAT_BYTES"]
+
+    # Region 0 holds t = 0 and t = 2, region 1 holds t = 1 with group 1 empty
+    errors = [("write", 0, 2 * bursts), ("readout", 1, beats - 1), ("write", 1, 0)]
+    _, integration = run_model(build, packets, controls, 50_000, 4, 1, memory_errors=errors)
+    flags = [[(header >> DEFS["HX_OUT_ERROR_LSB"]) & 1 for header, _, _ in integration.packets(item)]
+             for item in integration.integrations()]
+    assert flags == [[0, 0, 0, 0], [1, 1, 1, 1], [1, 1, 1, 1]], flags
+    counts = integration.error_counts
+    assert (counts["MEM_WRITE_ERROR"], counts["MEM_RMW_ERROR"], counts["MEM_READ_ERROR"]) == (2, 0, 1)
+
+    # A readout error marks the weight packet of its group and the packets after it
+    _, integration = run_model(build, packets, controls, 50_000, 4, 1,
+                               memory_errors=[("readout", 0, beats - 1), ("readout", 0, 3 * beats)])
+    flags = [[(header >> DEFS["HX_OUT_ERROR_LSB"]) & 1 for header, _, _ in integration.packets(item)]
+             for item in integration.integrations()]
+    assert flags == [[0, 1, 1, 1], [0, 0, 0, 0], [0, 0, 0, 1]], flags
+
+    # No RMW read at n = 0, and no write past the last burst of region 1
+    for wrong in (("rmw", 0, 0), ("write", 1, bursts)):
+        try:
+            run_model(build, packets, controls, 50_000, 4, 1, memory_errors=[wrong])
+        except AssertionError:
+            continue
+        raise AssertionError(f"error response {wrong} placed in an integration")
+
+
 def run_all(seed=1):
     rng = np.random.default_rng(seed)
     check_payload(rng)
@@ -356,6 +393,7 @@ def run_all(seed=1):
         check_commit_enable(rng, build)
         check_commit_width(rng, build)
         check_commit_control(rng, build)
+        check_memory_errors(rng, build)
     return True
 
 

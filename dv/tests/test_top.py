@@ -20,7 +20,7 @@ for folder in ("model", "tb", "tests"):
 import test_model  # noqa: E402
 from hx_env import HxEnv  # noqa: E402
 from hx_model import (  # noqa: E402
-    CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, frame_products, later, run_model,
+    CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, error_kind, frame_products, later, run_model,
 )
 from hx_packets import DEFS, KEEP_ALL  # noqa: E402
 from hx_regs import (  # noqa: E402
@@ -197,10 +197,13 @@ class Session:
             self.send(InPacket(int(antenna), group, t, samples[antenna]), at + index * spacing)
         return samples
 
+    def memory_errors(self):
+        return [(error_kind(e.direction, e.ident), e.region, e.ordinal) for e in self.env.memory.error_log]
+
     def model(self, dropped_keys=(), pokes=()):
         return run_model(self.env.build, self.packets, self.controls, self.close_timeout,
                          self.ahead_limit, self.quorum, dropped_keys, pokes, self.env.cycle,
-                         first_region=self.first_region)
+                         first_region=self.first_region, memory_errors=self.memory_errors())
 
     async def finish(self, stop=True, limit=300_000):
         """Stop after the last packet and wait for the whole readout."""
