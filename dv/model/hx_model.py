@@ -733,6 +733,11 @@ def expected_counts(ingest, integration_model):
     return counts
 
 
+def is_memory_error(code):
+    """SLVERR and DECERR have bit 1 set; OKAY and EXOKAY are not errors."""
+    return bool(code & 0b10)
+
+
 def error_kind(direction, ident):
     if direction == "write":
         return "write"

@@ -20,7 +20,8 @@ for folder in ("model", "tb", "tests"):
 import test_model  # noqa: E402
 from hx_env import HxEnv  # noqa: E402
 from hx_model import (  # noqa: E402
-    CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, error_kind, frame_products, later, run_model,
+    CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, error_kind, frame_products, is_memory_error, later,
+    run_model,
 )
 from hx_packets import DEFS, KEEP_ALL  # noqa: E402
 from hx_regs import (  # noqa: E402
@@ -198,7 +199,8 @@ class Session:
         return samples
 
     def memory_errors(self):
-        return [(error_kind(e.direction, e.ident), e.region, e.ordinal) for e in self.env.memory.error_log]
+        return [(error_kind(e.direction, e.ident), e.region, e.ordinal) for e in self.env.memory.error_log
+                if is_memory_error(e.code)]
 
     def model(self, dropped_keys=(), pokes=()):
         return run_model(self.env.build, self.packets, self.controls, self.close_timeout,
