@@ -36,6 +36,9 @@ Memory             ``dv/tb/hx_memory.py``         Read and write halves on ``m_a
                                                   channels and byte counts per direction, ID
                                                   and region. It checks burst size, length,
                                                   type, cache, strobes and 4 KB boundaries.
+                                                  Error rules return SLVERR or DECERR on
+                                                  chosen write responses and read beats
+                                                  (section 5.1) and log those taken.
 Register master    ``dv/tb/hx_regs.py``           AxiLiteMaster with helpers named after the
                                                   register map
 Output sink        ``dv/tb/hx_sink.py``           Stream sink with a random or held
@@ -80,6 +83,15 @@ tiles by the tile table. Accumulation is per frame and per component, with
 arithmetic per cell, the payload layout against a decoder written from the byte
 table, the diagonal-tile symmetry, and hand-worked window and saturation cases.
 It runs as the first test of each suite and also as a plain script.
+
+The model also takes the error responses that the block accepted, each as its
+kind (write response, RMW read beat or readout read beat), region and ordinal.
+The ordinal counts the responses or beats of that kind in that region since
+reset. Because an integration's traffic in its region ends before the next
+integration there begins, the ordinal names the integration, and for readout
+beats the group. From these the model gives the counts of events 23 to 25, the
+MEM_ERROR cause and the ERROR bit of every output packet. An error response
+that no expected traffic explains fails the test.
 
 2.1 Outcomes that depend on timing
 ----------------------------------
@@ -231,6 +243,9 @@ Module                  Suites                                 Checks
                         ``top_flow_large_a`` to ``_c``         missing, target 1 at a fixed 256-cycle read
                                                                latency at n = 0 and n = 2, and memory
                                                                backpressure with frames dropped and recovery
+``test_top_memerr.py``  ``memerr_small``, ``memerr_large_a``   SLVERR and DECERR on RMW read beats, write
+                        and ``_b``                             responses and readout read beats, and a reset
+                                                               with error responses outstanding (5.1)
 ======================  =====================================  ==================================================
 
 Target 3 reads the counters of ``hx_tile_power_monitor``, which is bound into
@@ -238,6 +253,55 @@ every engine and counts, per stage, the cycles with the stage clock enable
 high, and the bit changes at the multiplier operand inputs of every cell in
 cycles where that cell's product is not taken. The test takes their
 differences over the 8 frame periods after the first frame closes.
+
+5.1 Memory error responses
+--------------------------
+
+The memory model holds a list of error rules. A rule names the direction and
+the response code, and any of an ID, an address range, a region and a set of
+ordinals. The first rule that matches a write response or a read beat sets
+its ``bresp`` or ``rresp``, and nothing else changes: an error beat carries
+the stored data and a write answered with an error has written its data.
+Every error response that the block takes is logged with its place, and the
+log and the ordinals are cleared with the memory at reset.
+
+Each test below first checks that its rules produced exactly the planned
+number of error responses, so a rule that matched nothing fails. The first
+three tests run the error integrations and stop, then check ``IRQ_STATUS``
+bit 7 against the model, ``irq`` low with ``IRQ_ENABLE`` clear and equal to
+the cause with bit 7 enabled, and bit 7 and ``irq`` low after its W1C. The
+rules are then removed, one more integration is started, and after it every
+packet (ERROR bit included) and every counter is compared with the model.
+The ERROR bit must be set on exactly the packets listed, and ``IRQ_STATUS``
+bit 7 must still be clear at the end. Every run has at most six frames, sent
+back to back.
+
+The tests are listed below.
+
+=======================================  ==========================================================  ==============================
+Test                                     Stimulus                                                    Packets with ERROR
+=======================================  ==========================================================  ==============================
+``test_rmw_read_error``                  1 group, n = 1, t = 4 to 7 then 10 and 11. SLVERR and       Both packets of integration 2
+                                         DECERR on two beats of one random RMW read burst of
+                                         integration 2 (region 0). Event 24 must be 2
+``test_write_response_error``            2 groups, n = 0, t = 8 to 10 then 11. SLVERR on a random    All four packets of
+                                         write response and DECERR on the last write response of     integration 9
+                                         integration 9 (region 1), the latest an error can come
+                                         before the region leaves CLOSING. Event 23 must be 2
+``test_readout_read_error``              2 groups, n = 0, t = 12 to 14 then 15. SLVERR on a random   Integration 12 from the weight
+                                         readout beat of group 0 of integration 12 and DECERR on     packet of group 0 on, and the
+                                         the last readout beat of integration 13. Event 25 must     weight packet of group 1 of
+                                         be 2                                                        integration 13
+``test_reset_with_error_outstanding``    1 group, n = 1, t = 20 and 21 with DECERR on every write    None after the reset
+                                         response and SLVERR on every RMW read beat of region 0.
+                                         Once four errors are taken the write responses are held,
+                                         ``COUNT[23]``, bit 7 and ``irq`` are checked, and reset is
+                                         asserted with error responses outstanding. After reset
+                                         every counter, ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq``
+                                         must be zero and t = 30, 31 must be exact
+=======================================  ==========================================================  ==============================
+
+The large build runs the four tests in two suites on the shared model.
 
 6 Not Tested
 ============
