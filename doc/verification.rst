@@ -290,18 +290,25 @@ Test                                     Stimulus                               
                                          before the region leaves CLOSING. Event 23 must be 2
 ``test_readout_read_error``              2 groups, n = 0, t = 12 to 14 then 15. SLVERR on a random   Integration 12 from the weight
                                          readout beat of group 0 of integration 12 and DECERR on     packet of group 0 on, and the
-                                         the last readout beat of integration 13. Event 25 must     weight packet of group 1 of
+                                         the last readout beat of integration 13. Event 25 must      weight packet of group 1 of
                                          be 2                                                        integration 13
 ``test_reset_with_error_outstanding``    1 group, n = 1, t = 20 and 21 with DECERR on every write    None after the reset
                                          response and SLVERR on every RMW read beat of region 0.
-                                         Once four errors are taken the write responses are held,
-                                         ``COUNT[23]``, bit 7 and ``irq`` are checked, and reset is
-                                         asserted with error responses outstanding. After reset
+                                         Once four errors are taken the write responses are held
+                                         for 512 cycles, ``COUNT[23]``, bit 7 and ``irq`` are
+                                         checked, and reset is asserted with error responses
+                                         outstanding. After reset
                                          every counter, ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq``
                                          must be zero and t = 30, 31 must be exact
+``test_readout_error_read_ahead``        2 groups, n = 0, t = 40 and 41 (group 0). SLVERR on the     The weight packet of group 1
+                                         first readout beat of group 1 of integration 40. The        of integration 40
+                                         output is held from the end of the first data packet
+                                         until that beat has been read or for 4,000 cycles, so
+                                         the readout can read ahead of the headers that are still
+                                         to be sent. Event 25 must be 1
 =======================================  ==========================================================  ==============================
 
-The large build runs the four tests in two suites on the shared model.
+The large build runs the five tests in two suites on the shared model.
 
 6 Not Tested
 ============

@@ -23,7 +23,7 @@ from test_top import (  # noqa: E402
 
 LARGE_SHARES = [
     ["test_rmw_read_error", "test_write_response_error"],
-    ["test_readout_read_error", "test_reset_with_error_outstanding"],
+    ["test_readout_read_error", "test_reset_with_error_outstanding", "test_readout_error_read_ahead"],
 ]
 
 SUITES = [
@@ -44,6 +44,7 @@ ID_READOUT = DEFS["HX_AXI_ID_READOUT"]
 BEAT_BYTES = DEFS["HX_BEAT_BYTES"]
 BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * BEAT_BYTES
 IRQ_SETTLE = 4
+READ_AHEAD_WAIT = 4_000
 TYPE_NAMES = {DEFS["HX_OUT_TYPE_DATA"]: "data", DEFS["HX_OUT_TYPE_WEIGHT"]: "weight"}
 
 
@@ -203,7 +204,7 @@ async def test_reset_with_error_outstanding(dut):
     await wait_for(env, lambda: len(memory.errors_taken("write")) >= 4, 3 * FRAME_PERIOD,
                    "first error write responses")
     memory.hold_responses = True
-    await env.cycles(64)
+    await env.cycles(512)
     held = [r for r in memory.responses if r[2] != RESP_OKAY]
     assert held, "no error write response outstanding at the reset"
     taken = len(memory.errors_taken("write"))
@@ -245,3 +246,36 @@ async def test_reset_with_error_outstanding(dut):
     assert not memory.error_log and not any(seen[name] for name in ERROR_COUNTS)
     assert not flagged_packets(env), flagged_packets(env)
     assert not await regs.read("IRQ_STATUS") & MEM_ERROR and not int(dut.irq.value)
+
+
+@cocotb.test()
+async def test_readout_error_read_ahead(dut):
+    """Output held after the first data packet while the readout may read the next group's first beat in error."""
+    env = await new_env(dut, 240)
+    memory = env.memory
+    sink = env.sink
+    config = env.full_config(groups=2, interval=0)
+    _, beats = group_sizes(env, config)
+    session = Session(env, config)
+    await session.configure()
+    memory.add_error(ErrorRule("read", RESP_SLVERR, ident=ID_READOUT, region=0, ordinals=frozenset({beats})))
+    begin = await session.start() + 200
+    await run_keys(session, frame_keys(40, 1, 2) + [(41, 0)], begin, BACK_TO_BACK)
+
+    # Hold the output once group 0's data packet is in, while the readout reads on
+    await wait_for(env, lambda: len(sink.packets) >= 1, 200_000, "first data packet", poll=2)
+    sink.hold(True)
+    held_at = env.cycle
+    while not memory.error_log and env.cycle - held_at < READ_AHEAD_WAIT:
+        await env.cycles(8)
+    read_ahead = bool(memory.error_log)
+    sent = len(sink.packets)
+    sink.set_backpressure(0.1)
+    await session.finish()
+
+    _, _, seen = await check_all(session)
+    flagged = flagged_packets(env)
+    env.log.info(f"errored beat read while the output was held: {read_ahead}, {sent} packets sent by then, "
+                 f"packets with ERROR {flagged}")
+    assert seen["MEM_READ_ERROR"] == 1 and len(memory.error_log) == 1, memory.error_log
+    assert flagged == [(40, 1, "weight")], flagged
