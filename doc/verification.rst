@@ -267,7 +267,8 @@ log and the ordinals are cleared with the memory at reset.
 
 Each test below first checks that its rules produced exactly the planned
 number of error responses, so a rule that matched nothing fails. The first
-three tests run the error integrations and stop, then check ``IRQ_STATUS``
+three tests also return EXOKAY, which is not an error, on one response or beat
+of an integration that must stay clean. These tests run the error integrations and stop, then check ``IRQ_STATUS``
 bit 7 against the model, ``irq`` low with ``IRQ_ENABLE`` clear and equal to
 the cause with bit 7 enabled, and bit 7 and ``irq`` low after its W1C. The
 rules are then removed, one more integration is started, and after it every

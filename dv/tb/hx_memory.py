@@ -17,6 +17,7 @@ BEAT_BYTES = DEFS["HX_AXI_DATA_W"] // 8
 STRB_ALL = (1 << DEFS["HX_AXI_STRB_W"]) - 1
 CACHE_VALUE = 0b0011
 RESP_OKAY = DEFS["HX_AXI_RESP_OKAY"]
+RESP_EXOKAY = 1
 RESP_SLVERR = 2
 RESP_DECERR = 3
 W_QUEUE_BEATS = 2 * DEFS["HX_RMW_BURST_BEATS"]
@@ -110,7 +111,7 @@ class ErrorRule:
 
 @dataclass
 class ErrorResponse:
-    """One error response taken by the block."""
+    """One response other than OKAY taken by the block."""
 
     direction: str
     ident: int

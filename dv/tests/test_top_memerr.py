@@ -13,8 +13,8 @@ for folder in ("model", "tb", "tests"):
     if str(DV / folder) not in sys.path:
         sys.path.insert(0, str(DV / folder))
 
-from hx_memory import RESP_DECERR, RESP_OKAY, RESP_SLVERR, ErrorRule  # noqa: E402
-from hx_model import mem_error_cause  # noqa: E402
+from hx_memory import RESP_DECERR, RESP_EXOKAY, RESP_OKAY, RESP_SLVERR, ErrorRule  # noqa: E402
+from hx_model import is_memory_error, mem_error_cause  # noqa: E402
 from hx_packets import DEFS  # noqa: E402
 from hx_regs import IRQ_BITS, RUN_STOPPED  # noqa: E402
 from test_top import (  # noqa: E402
@@ -97,15 +97,18 @@ async def error_then_clean(env, session, error_keys, clean_keys, expected_taken,
     """Run the keys with the error rules, check and clear the cause, run clean keys, check all.
 
     expected_taken is the number of error responses that the rules must have
-    produced, so that a rule that matched nothing fails the test.
+    produced, so that a rule that matched nothing fails the test. Each test
+    also has one EXOKAY rule, which must give exactly one EXOKAY.
     """
     memory = env.memory
     begin = await session.start() + 200
     await run_keys(session, error_keys, begin, BACK_TO_BACK)
     await session.finish()
-    taken = list(memory.error_log)
-    assert len(taken) == expected_taken, (
-        f"{len(taken)} error responses taken, the rules should give {expected_taken}: {taken}")
+    taken = [e for e in memory.error_log if is_memory_error(e.code)]
+    exokay = [e for e in memory.error_log if e.code == RESP_EXOKAY]
+    assert len(taken) == expected_taken and len(exokay) == 1, (
+        f"{len(taken)} error responses and {len(exokay)} EXOKAY taken, the rules should give "
+        f"{expected_taken} and 1: {memory.error_log}")
     _, model = session.model()
     model_counts = {name: model.error_counts[name] for name in ERROR_COUNTS}
     errors = await check_irq(env, mem_error_cause(model_counts))
@@ -138,11 +141,12 @@ async def test_rmw_read_error(dut):
     session = Session(env, config)
     await session.configure()
 
-    # Integration 2 (t = 4, 5) in region 0 reads one group once
+    # Integration 2 (t = 4, 5) in region 0 reads one group once; EXOKAY in integration 3 is no error
     first = int(env.rng.integers(0, beats // 8 - 1)) * 8 + 2
     env.memory.add_error(ErrorRule("read", RESP_SLVERR, ident=ID_RMW, region=0, ordinals=frozenset({first})))
     env.memory.add_error(ErrorRule("read", RESP_DECERR, ident=ID_RMW, region=0,
                                    ordinals=frozenset({first + 3})))
+    env.memory.add_error(ErrorRule("read", RESP_EXOKAY, ident=ID_RMW, region=1, ordinals=frozenset({first})))
     _, counts = await error_then_clean(env, session, frame_keys(4, 4, 1), frame_keys(10, 2, 1), 2,
                                        every_packet(2, 1))
     assert counts == {"MEM_WRITE_ERROR": 0, "MEM_RMW_ERROR": 2, "MEM_READ_ERROR": 0}, counts
@@ -158,9 +162,11 @@ async def test_write_response_error(dut):
     await session.configure()
 
     # t = 8, 9, 10 take regions 0, 1, 0; the last response of t = 9 comes just before CLOSING ends
+    # and EXOKAY in t = 8 is no error
     middle = int(env.rng.integers(0, 2 * bursts - 1))
     env.memory.add_error(ErrorRule("write", RESP_SLVERR, region=1, ordinals=frozenset({middle})))
     env.memory.add_error(ErrorRule("write", RESP_DECERR, region=1, ordinals=frozenset({2 * bursts - 1})))
+    env.memory.add_error(ErrorRule("write", RESP_EXOKAY, region=0, ordinals=frozenset({middle})))
     _, counts = await error_then_clean(env, session, frame_keys(8, 3, 2), frame_keys(11, 1, 2), 2,
                                        every_packet(9, 2))
     assert counts == {"MEM_WRITE_ERROR": 2, "MEM_RMW_ERROR": 0, "MEM_READ_ERROR": 0}, counts
@@ -175,11 +181,13 @@ async def test_readout_read_error(dut):
     session = Session(env, config)
     await session.configure()
 
-    # Integration 12 in region 0, 13 in region 1, 14 clean in region 0
+    # Integration 12 in region 0, 13 in region 1, 14 in region 0 with EXOKAY only
     beat = int(env.rng.integers(0, beats))
     env.memory.add_error(ErrorRule("read", RESP_SLVERR, ident=ID_READOUT, region=0, ordinals=frozenset({beat})))
     env.memory.add_error(ErrorRule("read", RESP_DECERR, ident=ID_READOUT, region=1,
                                    ordinals=frozenset({2 * beats - 1})))
+    env.memory.add_error(ErrorRule("read", RESP_EXOKAY, ident=ID_READOUT, region=0,
+                                   ordinals=frozenset({2 * beats + beat})))
     expected = [(12, 0, "weight"), (12, 1, "data"), (12, 1, "weight"), (13, 1, "weight")]
     _, counts = await error_then_clean(env, session, frame_keys(12, 3, 2), frame_keys(15, 1, 2), 2, expected)
     assert counts == {"MEM_WRITE_ERROR": 0, "MEM_RMW_ERROR": 0, "MEM_READ_ERROR": 2}, counts
