@@ -295,12 +295,13 @@ Test                                     Stimulus                               
                                          be 2                                                        integration 13
 ``test_reset_with_error_outstanding``    1 group, n = 1, t = 20 and 21 with DECERR on every write    None after the reset
                                          response and SLVERR on every RMW read beat of region 0.
-                                         Once four errors are taken the write responses are held
-                                         for 512 cycles, ``COUNT[23]``, bit 7 and ``irq`` are
-                                         checked, and reset is asserted with error responses
-                                         outstanding. After reset
-                                         every counter, ``IRQ_STATUS``, ``IRQ_ENABLE`` and ``irq``
-                                         must be zero and t = 30, 31 must be exact
+                                         Once four RMW read errors are taken, write responses and
+                                         read data are held for 512 cycles, ``COUNT[23]``,
+                                         ``COUNT[24]``, bit 7 and ``irq`` are checked, and reset
+                                         is asserted with error responses and beats outstanding.
+                                         After reset every counter, ``IRQ_STATUS``,
+                                         ``IRQ_ENABLE`` and ``irq`` must be zero and t = 30, 31
+                                         must be exact
 ``test_readout_error_read_ahead``        2 groups, n = 0, t = 40 and 41 (group 0). SLVERR on the     The weight packet of group 1
                                          first readout beat of group 1 of integration 40. The        of integration 40
                                          output is held from the end of the first data packet
@@ -310,6 +311,18 @@ Test                                     Stimulus                               
 =======================================  ==========================================================  ==============================
 
 The large build runs the five tests in two suites on the shared model.
+
+The results below were measured with ``dv/run_tests.py --suite NAME -j 2
+--make-jobs 2``, the runner of ``make test``, with default seeds and bound
+checkers included, on a shared machine. Every test passed.
+
+=====================  =====  ==============  ========
+Suite                  Tests  Wall-clock (s)  CPU (s)
+=====================  =====  ==============  ========
+``memerr_small``       5      56              55
+``memerr_large_a``     2      73              73
+``memerr_large_b``     3      85              84
+=====================  =====  ==============  ========
 
 6 Not Tested
 ============
@@ -321,6 +334,10 @@ The items below are not covered by these tests.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.
+* A memory error and a W1C of ``IRQ_STATUS`` bit 7 in one cycle, and reset
+  falling in the cycle in which an error response is taken, are not driven.
+  ``irq`` is checked four cycles after each change of the cause or enable,
+  not in the cycle after it.
 
 7 Results
 =========

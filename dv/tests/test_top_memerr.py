@@ -195,7 +195,7 @@ async def test_readout_read_error(dut):
 
 @cocotb.test()
 async def test_reset_with_error_outstanding(dut):
-    """Reset with error write responses held; nothing of them survives and the next run is exact."""
+    """Reset with error write responses and RMW read beats held; nothing survives and the next run is exact."""
     env = await new_env(dut, 230)
     memory = env.memory
     regs = env.regs
@@ -208,27 +208,35 @@ async def test_reset_with_error_outstanding(dut):
     begin = await session.start() + 200
     await run_keys(session, frame_keys(20, 2, 1), begin, BACK_TO_BACK)
 
-    # Let a few errors through, then hold the rest
-    await wait_for(env, lambda: len(memory.errors_taken("write")) >= 4, 3 * FRAME_PERIOD,
-                   "first error write responses")
+    # Let errors of both kinds through, then hold B until a second-frame write waits, then R
+    await wait_for(env, lambda: len(memory.errors_taken("read", ID_RMW)) >= 4, 4 * FRAME_PERIOD,
+                   "first error RMW read beats")
     memory.hold_responses = True
+    await wait_for(env, lambda: memory.responses, FRAME_PERIOD, "a held write response")
+    memory.set_backpressure(0.0)
+    memory.r_channel.pause = True
     await env.cycles(512)
     held = [r for r in memory.responses if r[2] != RESP_OKAY]
-    assert held, "no error write response outstanding at the reset"
-    taken = len(memory.errors_taken("write"))
-    seen = await regs.read(f"COUNT[{DEFS['HX_EV_MEM_WRITE_ERROR']}]")
+    in_flight = sum(r[3] - r[4] for r in memory.pending)
+    assert held and in_flight, (
+        f"{len(held)} error write responses and {in_flight} read beats outstanding at the reset")
     errors = []
-    if seen != taken:
-        errors.append(f"COUNT MEM_WRITE_ERROR {seen} before the reset, {taken} error responses taken")
+    for name, direction, ident in (("MEM_WRITE_ERROR", "write", None), ("MEM_RMW_ERROR", "read", ID_RMW)):
+        taken = len(memory.errors_taken(direction, ident))
+        seen = await regs.read(f"COUNT[{DEFS['HX_EV_' + name]}]")
+        if seen != taken:
+            errors.append(f"COUNT {name} {seen} before the reset, {taken} error responses taken")
     if not await regs.read("IRQ_STATUS") & MEM_ERROR or not int(dut.irq.value):
         errors.append("MEM_ERROR cause or irq not set before the reset")
-    env.log.info(f"reset with {len(held)} error write responses held, {taken} taken, "
-                 f"{len(memory.pending)} reads in flight")
+    env.log.info(f"reset with {len(held)} error write responses and {in_flight} read beats held, "
+                 f"{len(memory.error_log)} errors taken")
 
     # Reset; the memory forgets its queues with the block
     memory.clear_errors()
     await env.reset()
     memory.hold_responses = False
+    memory.r_channel.pause = False
+    memory.set_backpressure(0.1)
     counts = await env.read_counts()
     left = {name: value for name, value in counts.items() if value}
     if left:
