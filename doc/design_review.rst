@@ -229,8 +229,8 @@ the small suite and the large suite (``_a`` to ``_e``) that holds the test.
 5 Findings After the Reviews
 ============================
 
-The finding below was made after the reviews of the plan and is handled in
-the same way.
+The findings below were made by a review of the RTL after the reviews of the
+plan, and are handled in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -257,3 +257,17 @@ the same way.
        ``top_*::test_random_initial_state``, ``top_*::test_reset_in_traffic``
        and ``top_*::test_reset_in_readout``; ``make elab`` for ``rst_n`` as
        the one input that reaches an output
+   * - 19
+     - A write response or read beat with SLVERR or DECERR is taken as OKAY,
+       so an integration built on failed memory accesses leaves the block
+       with nothing to tell software that its data is in doubt.
+     - Medium
+     - Every SLVERR and DECERR is counted (events 23 to 25) and sets the
+       MEM_ERROR interrupt cause, and the output headers of its integration
+       carry the ERROR bit (Interface, section 7.3). The data path is
+       unchanged.
+     - ``memerr_*::test_rmw_read_error``, ``memerr_*::test_write_response_error``,
+       ``memerr_*::test_readout_read_error``,
+       ``memerr_*::test_reset_with_error_outstanding``,
+       ``memerr_*::test_readout_error_read_ahead``,
+       ``hx_lta_*``, ``hx_output_*`` and ``hx_csr_*`` error tests
