@@ -298,7 +298,8 @@ Test                                Checks
 ``test_back_to_back``               Three frames, the busy span longer only by the hold cycles, at most 2 per unit
 ``test_drain_backpressure``         Random drain ready, the head holds, exact sums
 ``test_parallel_hand``              Both modes mixed, busy cycles of both tile tables
-``test_slot_reuse``                 Eight frames through six slots, acquire and release order
+``test_slot_reuse``                 Five parallel-hand frames, then an 8-bit pair and a full-polarization frame
+                                    that must take released slots, acquire and release order
 ``test_reset_mid_traffic``          Reset while computing and draining, new frame right after
 ``test_random_traffic``             Random modes, masks, tags, gaps and drain ready
 ``test_room_withheld``              Room withheld at random, the head holds

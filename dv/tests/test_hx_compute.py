@@ -642,16 +642,31 @@ async def test_parallel_hand(dut):
 
 @cocotb.test()
 async def test_slot_reuse(dut):
-    """More frames than slots: each slot is loaded again after its release."""
+    """More frames than slots: full-polarization and 8-bit frames load slots again after release."""
     bench = await new_bench(dut, 6)
-    # Parallel-hand frames have the fewest units, and slot reuse does not
-    # depend on the mode
-    frames = [Frame(bench.rng, bench.num_ant, group=10 + g, mode=PARALLEL)
-              for g in range(SLOTS + 2)]
+    num_ant = bench.num_ant
+
+    # Five parallel-hand frames, then an 8-bit pair and a full-polarization
+    # frame, which can only find slots that earlier frames released
+    frames = [Frame(bench.rng, num_ant, group=10 + g, mode=PARALLEL) for g in range(SLOTS - 1)]
+    frames.append(Frame(bench.rng, num_ant, group=20, mode=PARALLEL, width=8))
+    frames.append(Frame(bench.rng, num_ant, group=21, mode=FULL))
     cocotb.start_soon(bench.send(frames, load_all_first=False))
     await bench.finish(frames)
-    slots = [slot for _, slot in bench.acquires]
-    assert len(set(slots)) < len(slots), f"no slot was used twice: {slots}"
+
+    # Slots per frame in load order, the first of each as the design acquired it
+    acquired = [slot for _, slot in bench.acquires]
+    assert len(acquired) == len(frames), f"{len(acquired)} acquires for {len(frames)} frames"
+    held = []
+    reused_by = []
+    for frame, slot in zip(frames, acquired):
+        slots = [slot, frame.slot2] if frame.width == 8 else [slot]
+        if any(s in held for s in slots):
+            reused_by.append((frame.mode, frame.width))
+        held.extend(slots)
+    assert len(set(held)) < len(held), f"no slot was used twice: {held}"
+    assert (PARALLEL, 8) in reused_by, f"no 8-bit frame reused a slot: {held}"
+    assert (FULL, 4) in reused_by, f"no full-polarization frame reused a slot: {held}"
 
 
 @cocotb.test()
