@@ -227,6 +227,14 @@ async def test_width8_saturation(dut):
     value = int(contribution[diagonal, 0, auto_cell, 0])
     choices.append((diagonal, 0, auto_cell, 0, LTA_MAX - value + 1, True))
 
+    # Two more real parts end the integration exactly on 2^31 - 1 and one past it
+    limit_words = []
+    for word, past in ((positive[2], 0), (positive[3], 1)):
+        channel, cell = divmod(word, CELLS)
+        total = int(contribution[cross_tile, channel, cell, 0]) + int(following[cross_tile, channel, cell, 0])
+        choices.append((cross_tile, channel, cell, 0, LTA_MAX - total + past, bool(past)))
+        limit_words.append((cross_tile, channel, cell, past))
+
     pokes = []
     for tile, channel, cell, component, poke, _ in choices:
         row, col = divmod(cell, DEFS["HX_TILE_DIM"])
@@ -250,6 +258,8 @@ async def test_width8_saturation(dut):
             assert following[tile, channel, cell, component] > 0, "third frame would not expose a wrap"
     tile, channel, cell, component, _, _ = choices[3]
     assert words[tile, channel, cell, component] == LTA_MIN + following[tile, channel, cell, component]
+    for tile, channel, cell, past in limit_words:
+        assert words[tile, channel, cell, 0] == (SAT if past else LTA_MAX), "stimulus misses the positive limit"
     assert seen["SATURATION"] >= 2, seen["SATURATION"]
     header = env.sink.packets[0].header
     assert header["saturated"] == 1 and header["frames"] == 3 and header["partial"] == 1
