@@ -39,7 +39,7 @@ class WatchdogExpired(AssertionError):
 class HxEnv:
     """Clock, reset, watchdog and the four port models around hx_xeng."""
 
-    def __init__(self, dut, build_name, seed):
+    def __init__(self, dut, build_name, seed, memory_bytes=MEMORY_BYTES):
         self.dut = dut
         self.build = Build(build_name)
         self.seed = seed
@@ -64,7 +64,7 @@ class HxEnv:
         self.rst_n.set(0)
         self.ranges = {}
         self.bases = REGION_BASES
-        self.memory = HxMemory(dut, MEMORY_BYTES, self.ranges, seed)
+        self.memory = HxMemory(dut, memory_bytes, self.ranges, seed)
         self.source = PacketSource(dut, self)
         self.regs = Registers(dut)
         self.sink = OutputSink(dut, self, seed)

@@ -11,6 +11,7 @@ import zlib
 from pathlib import Path
 
 import cocotb
+import numpy as np
 
 DV = Path(__file__).resolve().parents[1]
 for folder in ("model", "tb", "tests"):
@@ -18,7 +19,7 @@ for folder in ("model", "tb", "tests"):
         sys.path.insert(0, str(DV / folder))
 
 import test_model  # noqa: E402
-from hx_env import HxEnv  # noqa: E402
+from hx_env import MEMORY_BYTES, HxEnv  # noqa: E402
 from hx_model import (  # noqa: E402
     CELLS, CHANNELS, LTA_MAX, LTA_MIN, InPacket, frame_products, later, run_model,
 )
@@ -41,6 +42,7 @@ LARGE_SHARES = [
      "test_anchor_far_ahead", "test_restart_earlier_t"],
     ["test_saturation", "test_target1_throughput", "test_target2_traffic"],
     ["test_write_responses_held"],
+    ["test_weight_macro_boundary"],
 ]
 TIMEOUT_S = 1800
 # top_small runs all its tests in one process for the cover points, and took
@@ -52,7 +54,7 @@ SUITES = [
      "filelists": ["rtl/hx_xeng_large.f"], "checkers": True, "timeout_s": TIMEOUT_S,
      "units": ["hx_xeng"], "tests": [test],
      "seed": zlib.crc32(f"top_large_{share}".encode()) & 0x7FFF_FFFF}
-    for share, tests in zip("abcde", LARGE_SHARES) for test in tests
+    for share, tests in zip("abcdef", LARGE_SHARES) for test in tests
 ] + [
     {"name": "top_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
      "checkers": True, "timeout_s": SMALL_TIMEOUT_S, "units": ["hx_xeng"]},
@@ -65,6 +67,13 @@ BACK_TO_BACK = 0
 SHORT_TIMEOUT = 6_000
 WATCHDOG = 600_000
 HELD_TAIL_BURSTS = 16
+
+# The weight rows of group 69 cross a macro boundary in both builds, between
+# two 2048x39 macros in the large build, and those of group 70 lie above it
+BOUNDARY_GROUPS = 71
+BOUNDARY_KEYS = (68, 69, 70)
+BOUNDARY_MISSING = 3
+BOUNDARY_MEMORY_BYTES = 1 << 25
 BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * DEFS["HX_BEAT_BYTES"]
 
 
@@ -136,8 +145,9 @@ def base_seed():
     return int(os.environ.get("HX_SEED", "1"))
 
 
-async def new_env(dut, offset, memory_pause=0.1, sink_pause=0.1, reset=True, watchdog=WATCHDOG):
-    env = HxEnv(dut, build_name(), base_seed() + offset)
+async def new_env(dut, offset, memory_pause=0.1, sink_pause=0.1, reset=True, watchdog=WATCHDOG,
+                  memory_bytes=MEMORY_BYTES):
+    env = HxEnv(dut, build_name(), base_seed() + offset, memory_bytes)
     env.memory.fill_random(env.rng)
     env.memory.set_backpressure(memory_pause)
     env.sink.set_backpressure(sink_pause)
@@ -861,6 +871,38 @@ async def test_write_responses_held(dut):
     _, _, seen = await check_all(session)
     assert seen["FRAME_DROPPED"] == 0
     cover("write responses held")
+
+
+@cocotb.test()
+async def test_weight_macro_boundary(dut):
+    """71 groups at n = 0, frames with missing antennas in the groups around weight row 3,072."""
+    env = await new_env(dut, 150, sink_pause=0.0, memory_bytes=BOUNDARY_MEMORY_BYTES)
+    build = env.build
+    config = env.full_config(groups=BOUNDARY_GROUPS, interval=0)
+    config.mode = DEFS["HX_MODE_PARALLEL"]
+
+    # Region 0 alone spans more than the default memory
+    env.bases = (0, BOUNDARY_MEMORY_BYTES // 2)
+    assert BOUNDARY_GROUPS * build.group_bytes(config.mode) <= env.bases[1]
+    session = Session(env, config)
+    await session.configure()
+    begin = await session.start() + 200
+
+    # Each group misses its own antennas, so every group has its own weights
+    frame_cycles = build.num_ant * (DEFS["HX_PAYLOAD4_BEATS"] + 1)
+    everyone = list(range(build.num_ant))
+    for index, group in enumerate(BOUNDARY_KEYS):
+        missing = {int(a) for a in env.rng.choice(build.num_ant, BOUNDARY_MISSING, replace=False)}
+        session.frame(9, group, begin + index * (frame_cycles + 100), [a for a in everyone if a not in missing])
+    await session.finish(limit=500_000)
+    _, integration, seen = await check_all(session)
+
+    groups = integration.integrations()[0].groups
+    weights = {group: state.weights for group, state in enumerate(groups) if state.frames}
+    assert sorted(weights) == list(BOUNDARY_KEYS), f"groups with frames {sorted(weights)}"
+    patterns = {tuple(np.flatnonzero(w == 0)) for w in weights.values()}
+    assert len(patterns) == len(BOUNDARY_KEYS), "two boundary groups share their weights"
+    assert seen["INTEGRATION_SENT"] == 1 and len(env.sink.packets) == 2 * BOUNDARY_GROUPS
 
 
 @cocotb.test()
