@@ -162,6 +162,11 @@ Test                             Stimulus and checks                            
 ``test_write_responses_held``    Responses of the first frame's last 16 bursts held for      RMW order
                                  more than one frame period, one group, n = 2, two frames
                                  one period apart; writes unanswered at the next RMW read
+``test_weight_macro_boundary``   71 groups in parallel hand at n = 0, frames with three       Weight storage
+                                 antennas missing in groups 68, 69 and 70, whose weight
+                                 rows lie on both sides of the boundary at row 3,072
+                                 between two 2048x39 macros of the large build, and the
+                                 weights of every group exact
 ``test_cover_points``            Every cover point of section 4 was hit                       Section 4
 ===============================  ==========================================================  ==========================
 
@@ -216,7 +221,8 @@ Module                  Suites                                 Checks
 ``test_top_width.py``   ``width_small``, ``width_large_a``     8-bit samples in both modes with -128 in both
                         to ``_c``                              components, the accumulator worst case, target 1
                                                                at 49,152 cycles per frame, target 2, and 8-bit
-                                                               saturation at interval 10
+                                                               saturation at interval 10, with words that end
+                                                               the integration exactly on 2^31 - 1 and one past it
 ``test_top_commit.py``  ``commit_small_a``, ``_b``,            Mode, interval, group count, enable and width
                         ``commit_large_a`` to ``_e``           commits under traffic, the epoch case with t_c =
                                                                2^n, a commit held at the region handover, stop
@@ -226,12 +232,27 @@ Module                  Suites                                 Checks
 ``test_top_tpg.py``     ``top_tpg_small``,                     Both patterns and widths bit-exact, the rotation
                         ``top_tpg_large_a`` and ``_b``         rule checked from the output alone, antenna
                                                                enables, external packets discarded and counted,
-                                                               reset in a pattern run
+                                                               reset in a pattern run, and the start cycle of
+                                                               the first pattern frame and of a frame that
+                                                               follows one longer than its period
 ``test_top_flow.py``    ``top_flow_small``,                    Target 3 in parallel hand with two antennas
                         ``top_flow_large_a`` to ``_c``         missing, target 1 at a fixed 256-cycle read
                                                                latency at n = 0 and n = 2, and memory
                                                                backpressure with frames dropped and recovery
 ======================  =====================================  ==================================================
+
+``test_tpg_frame_timing`` places STOP writes on either side of a pattern
+header. The cycle in which a register write takes effect is read at the
+``s_axil`` port, as the cycle after both its address and its data were
+accepted. A STOP that takes effect in the cycle of a header still lets that
+packet through, and one a cycle earlier does not, so the number of packets
+that reach ingest (the sum of the packet outcome counters) pins the header to
+its cycle. The test does this for the third header of frame 0, four cycles
+after the START plus two packets, and for the first header of frame 1, which
+must follow the last beat of frame 0 because the period is 100 cycles. The
+pattern sends two groups to a block configured for one, so every frame ends
+in packets rejected as ``BAD_GROUP``, and a first run stopped inside them is
+compared bit-exact with the model.
 
 Target 3 reads the counters of ``hx_tile_power_monitor``, which is bound into
 every engine and counts, per stage, the cycles with the stage clock enable

@@ -8,6 +8,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
+from cocotb.triggers import FallingEdge
 
 DV = Path(__file__).resolve().parents[1]
 for folder in ("model", "tb", "tests"):
@@ -16,18 +17,20 @@ for folder in ("model", "tb", "tests"):
 
 from hx_model import Build, Config, InPacket, frame_products, pair_weights  # noqa: E402
 from hx_packets import DEFS, PAYLOAD_BEATS, unpack_payload  # noqa: E402
-from hx_regs import RESP_OKAY  # noqa: E402
+from hx_ports import Input  # noqa: E402
+from hx_regs import CTRL_START, CTRL_STOP, RESP_OKAY  # noqa: E402
 from hx_tpg_model import (  # noqa: E402
-    PATTERN_COMMON, PATTERN_INDEPENDENT, REGISTERS as TPG_REGISTERS, PatternSchedule, TpgSettings,
+    PATTERN_COMMON, PATTERN_INDEPENDENT, REGISTERS as TPG_REGISTERS, START_DELAY, PatternSchedule,
+    TpgSettings,
     clamp, packet_samples, payload_raw, payload_words, raw_samples, reset_values, rotation_errors,
     xorshift,
 )
-from test_top import Session, base_seed, check_all  # noqa: E402
+from test_top import OUTCOMES, Session, base_seed, check_all  # noqa: E402
 from top_flow_support import powered_env, read_event, read_register, write_tpg  # noqa: E402
 
 LARGE_SHARES = [
     ["test_tpg_model_selfcheck", "test_tpg_common", "test_tpg_independent", "test_tpg_antenna_enable"],
-    ["test_tpg_8bit", "test_tpg_external_discarded", "test_tpg_reset_in_run"],
+    ["test_tpg_8bit", "test_tpg_external_discarded", "test_tpg_reset_in_run", "test_tpg_frame_timing"],
 ]
 
 SUITES = [
@@ -50,6 +53,7 @@ PERIOD = 4_096
 PERIOD_TWO_GROUPS = 6_000
 PERIOD_8BIT = 8_192
 LONG_TIMEOUT = 100_000
+SHORT_PERIOD = 100
 LOOSE = ("TOKEN_HELD", "EXT_DISCARDED")
 
 
@@ -171,6 +175,61 @@ class PatternRun:
             if value != expected:
                 errors.append(f"PKT_ACCEPTED {value} at cycle {cycle}, pattern schedule gives {expected}")
         return errors
+
+
+class WriteWatch:
+    """Cycle in which each s_axil write takes effect, read at the port.
+
+    A write takes effect in the cycle after its address and data have both
+    been accepted. The handshakes are read at the falling edge, half a cycle
+    before the rising edge that samples them.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.effects = []
+        self.ports = [Input(getattr(env.dut, f"s_axil_{name}")).read
+                      for name in ("awvalid", "awready", "wvalid", "wready")]
+        self.task = cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        falling = FallingEdge(self.env.dut.clk)
+        awvalid, awready, wvalid, wready = self.ports
+        address_edge = None
+        data_edge = None
+        while True:
+            await falling
+            edge = self.env.cycle + 1
+            if address_edge is None and awvalid() and awready():
+                address_edge = edge
+            if data_edge is None and wvalid() and wready():
+                data_edge = edge
+            if address_edge is not None and data_edge is not None:
+                self.effects.append(max(address_edge, data_edge) + 1)
+                address_edge = None
+                data_edge = None
+
+    async def write_ctrl(self, bits, effect=None, latency=None):
+        """CTRL write, placed so that it takes effect in cycle effect; returns the measured cycle."""
+        env = self.env
+        if effect is not None:
+            assert env.cycle < effect - latency, f"testbench at cycle {env.cycle}, write due at {effect - latency}"
+            await env.until(effect - latency)
+        else:
+            await env.cycles(1)
+        called = env.cycle
+        count = len(self.effects)
+        await env.regs.write("CTRL", bits)
+        assert len(self.effects) == count + 1, "CTRL write not seen at the port"
+        return self.effects[-1], self.effects[-1] - called
+
+    def close(self):
+        self.task.cancel()
+
+
+async def outcome_total(env):
+    counts = await env.read_counts()
+    return sum(counts[name] for name in OUTCOMES)
 
 
 def data_packets(env):
@@ -391,6 +450,71 @@ async def test_tpg_reset_in_run(dut):
     errors = rotation_check(env, DEFS["HX_MODE_FULL"], list(range(build.num_ant)))
     if seen["STOPPED_PKT"] != 1:
         errors.append(f"STOPPED_PKT {seen['STOPPED_PKT']}")
+    report(env, errors)
+
+
+@cocotb.test()
+async def test_tpg_frame_timing(dut):
+    """First pattern header 4 cycles after START, frames longer than their period back to back."""
+    env = await powered_env(dut, 460)
+    build = env.build
+
+    # Group 1 is rejected as BAD_GROUP, so each frame ends in packets that no
+    # frame waits for, and a STOP inside them cuts no accepted packet
+    settings = TpgSettings(pattern=PATTERN_COMMON, groups=2, period=SHORT_PERIOD, seed=0x7111_0001, t0=30,
+                           antennas=build.all_antennas)
+    config = pattern_config(groups=1, interval=1, enable=build.all_antennas)
+    session = Session(env, config, close_timeout=LONG_TIMEOUT)
+    await session.configure()
+    await write_tpg(env, settings)
+    watch = WriteWatch(env)
+    per_packet = PAYLOAD_BEATS[4] + 1
+    errors = []
+
+    # Bit-exact run, stopped in the middle of frame 1's rejected packets
+    started, latency = await watch.write_ctrl(CTRL_START)
+    session.controls.append((started, "start", config))
+    schedule = PatternSchedule(settings, build, started + START_DELAY, 3)
+    if schedule.frame_starts[1] != schedule.frame_ends[0] + 1:
+        errors.append("stimulus: frame 1 does not follow frame 0 straight after")
+    frame_packets = schedule.packets_per_frame
+    target = schedule.packets[frame_packets + frame_packets * 3 // 4].start + per_packet // 2
+    stopped, _ = await watch.write_ctrl(CTRL_STOP, target, latency)
+    assert stopped == target, f"stimulus: STOP took effect in cycle {stopped}, planned for {target}"
+    session.controls.append((stopped, "stop", None))
+    session.packets.extend(p for p in schedule.packets if p.start <= stopped)
+    await env.wait_stopped()
+    await env.cycles(200)
+    _, integration, seen = await check_all(session, loose=LOOSE)
+    rejected = sum(1 for p in session.packets if p.group == 1)
+    if [i.index for i in integration.integrations()] != [15] or seen["BAD_GROUP"] != rejected:
+        errors.append(f"model integrations {[i.index for i in integration.integrations()]}, BAD_GROUP "
+                      f"{seen['BAD_GROUP']}: stimulus meant one integration and {rejected} group 1 packets")
+
+    # STOP on either side of a header: packets up to the STOP cycle reach ingest
+    probes = [
+        ("in the cycle before the third header of frame 0", lambda s: s.packets[2].start - 1),
+        ("with the third header of frame 0", lambda s: s.packets[2].start),
+        ("in the cycle before the first header of frame 1", lambda s: s.frame_starts[1] - 1),
+        ("with the first header of frame 1", lambda s: s.frame_starts[1]),
+    ]
+    for name, place in probes:
+        before = await outcome_total(env)
+        started, latency = await watch.write_ctrl(CTRL_START)
+        schedule = PatternSchedule(settings, build, started + START_DELAY, 2)
+        target = place(schedule)
+        stopped, _ = await watch.write_ctrl(CTRL_STOP, target, latency)
+        assert stopped == target, f"stimulus: STOP took effect in cycle {stopped}, planned for {target}"
+        await env.wait_stopped()
+        await env.cycles(200)
+        expected = sum(1 for p in schedule.packets if p.start <= stopped)
+        reached = await outcome_total(env) - before
+        env.log.info(f"STOP {stopped - started} cycles after START, {name}: {reached} packets reached ingest")
+        if reached != expected:
+            errors.append(f"STOP {stopped - started} cycles after START, {name}: {reached} packets reached "
+                          f"ingest, pattern schedule gives {expected}")
+    watch.close()
+    errors += env.check_port_rules()
     report(env, errors)
 
 
