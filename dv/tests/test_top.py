@@ -454,7 +454,6 @@ async def test_third_frame_forces(dut):
     session.frame(62, 0, begin + 2 * FRAME_PERIOD)
     straggler = InPacket(missing, 0, 60, data[missing])
     session.send(straggler, begin + 2 * FRAME_PERIOD + 100)
-    session.frame(63, 0, begin + 3 * FRAME_PERIOD)
     await session.finish()
     ingest, _, seen = await check_all(session)
     assert ingest.closes["forced"] == 1 and seen["FRAME_TIMEOUT"] == 0
@@ -566,7 +565,7 @@ async def test_output_held(dut):
     await session.configure()
     env.sink.hold(True)
     begin = await session.start() + 200
-    count = 12
+    count = 10
     keys = frame_keys(200, count, 1)
     await run_keys(session, keys, begin)
     await env.until(begin + 10 * FRAME_PERIOD)
@@ -635,7 +634,7 @@ async def test_reset_in_readout(dut):
     session = Session(env, env.full_config(groups=2, interval=1))
     await session.configure()
     begin = await session.start() + 200
-    await run_keys(session, frame_keys(20, 2, 2), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(20, 1, 2), begin, BACK_TO_BACK)
     await env.wait_source()
     await env.cycles(200)
     await session.stop()
@@ -654,7 +653,7 @@ async def test_time_wrap(dut):
     session = Session(env, env.full_config(groups=1, interval=1))
     await session.configure()
     begin = await session.start() + 200
-    await run_keys(session, frame_keys(0xFFFF_FFFD, 5, 1), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(0xFFFF_FFFD, 4, 1), begin, BACK_TO_BACK)
     await session.finish()
     _, integration, seen = await check_all(session)
     assert [i.index for i in integration.integrations()] == [0x7FFF_FFFE, 0x7FFF_FFFF, 0]

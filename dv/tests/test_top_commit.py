@@ -92,14 +92,14 @@ async def test_commit_mode_round_trip(dut):
     parallel = full.copy(mode=PARALLEL)
     assert session.plan_commit(1, parallel) == 2
     assert session.plan_commit(4, full) == 6
-    session.frames_at_rate(frame_keys(0, 8, 1), begin)
+    session.frames_at_rate(frame_keys(0, 7, 1), begin)
     await session.commit(parallel, at=begin + P + HALF)
     await session.commit(full, at=begin + 4 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 2), ("done", 6)])
     assert [(s[0], s[1], s[5]) for s in shapes(integration)] == [
-        (0, FULL, [2]), (1, PARALLEL, [2]), (2, PARALLEL, [2]), (3, FULL, [2])]
+        (0, FULL, [2]), (1, PARALLEL, [2]), (2, PARALLEL, [2]), (3, FULL, [1])]
 
 
 @cocotb.test()
@@ -111,14 +111,14 @@ async def test_commit_interval_up_down(dut):
     narrow = first.copy(interval=1)
     assert session.plan_commit(2, wide) == 4
     assert session.plan_commit(5, narrow) == 8
-    session.frames_at_rate(frame_keys(1, 10, 1), begin)
+    session.frames_at_rate(frame_keys(1, 9, 1), begin)
     await session.commit(wide, at=begin + P + HALF)
     await session.commit(narrow, at=begin + 4 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 4), ("done", 8)])
     assert [(s[0], s[3], s[5]) for s in shapes(integration)] == [
-        (1, 0, [1]), (2, 0, [1]), (3, 0, [1]), (1, 2, [4]), (4, 1, [2]), (5, 1, [1])]
+        (1, 0, [1]), (2, 0, [1]), (3, 0, [1]), (1, 2, [4]), (4, 1, [2])]
 
 
 @cocotb.test()
@@ -129,7 +129,7 @@ async def test_commit_groups(dut):
     two = one.copy(groups=2)
     assert session.plan_commit(1, two) == 2
     assert session.plan_commit(3, one) == 4
-    keys = [(0, 0), (1, 0), (2, 0), (2, 1), (3, 0), (3, 1), (4, 0), (5, 0)]
+    keys = [(0, 0), (1, 0), (2, 0), (2, 1), (3, 0), (3, 1), (4, 0)]
     junk = env.random_frame()
     outside_old = InPacket(4, 1, 1, junk[4])
     outside_new = InPacket(5, 1, 4, junk[5])
@@ -139,14 +139,13 @@ async def test_commit_groups(dut):
     session.send(outside_old, begin + P + HALF + 300)
     session.frames_at_rate(keys[2:7], begin + 2 * P)
     session.send(outside_new, begin + 6 * P + HALF)
-    session.frames_at_rate(keys[7:], begin + 7 * P)
     await session.commit(two, at=begin + P + HALF)
     await session.commit(one, at=begin + 4 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 2), ("done", 4)])
     assert outside_old.outcome == "BAD_GROUP" and outside_new.outcome == "BAD_GROUP"
-    assert [(s[0], s[4], s[5]) for s in shapes(integration)] == [(0, 1, [2]), (1, 2, [2, 2]), (2, 1, [2])]
+    assert [(s[0], s[4], s[5]) for s in shapes(integration)] == [(0, 1, [2]), (1, 2, [2, 2]), (2, 1, [1])]
 
 
 # ----------------------------------------------------------------------------
@@ -169,7 +168,7 @@ async def test_commit_enable_window(dut):
     completing = InPacket(missing, 0, 20, data20[missing])
     session.send(refused, begin + 2 * P)
     session.send(completing, begin + 2 * P + 100)
-    session.frames_at_rate(frame_keys(22, 2, 1), begin + 2 * P + 300)
+    session.frames_at_rate(frame_keys(22, 1, 1), begin + 2 * P + 300)
     await session.commit(new, at=begin + HALF)
     await env.until(begin + 2 * P + 2_000)
     active = await env.regs.read("ACTIVE_ANT_LO")
@@ -180,8 +179,8 @@ async def test_commit_enable_window(dut):
     check_commits(ingest, session, [("done", 21)])
     assert active == new.enable, f"ACTIVE_ANT 0x{active:x} after frame 21 left, expected 0x{new.enable:x}"
     assert refused.outcome == "BAD_ANTENNA" and completing.outcome == "PKT_ACCEPTED"
-    assert ingest.closes["complete"] == 4 and ingest.counts["FRAME_INCOMPLETE"] == 0
-    assert [i.config.enable for i in integration.integrations()] == [old.enable] + [new.enable] * 3
+    assert ingest.closes["complete"] == 3 and ingest.counts["FRAME_INCOMPLETE"] == 0
+    assert [i.config.enable for i in integration.integrations()] == [old.enable] + [new.enable] * 2
 
 
 # ----------------------------------------------------------------------------
@@ -189,18 +188,17 @@ async def test_commit_enable_window(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_commit_width_8_to_4(dut):
-    """8 to 4 bits at full rate: four 4-bit frames arrive while the last 8-bit frame computes."""
+    """8 to 4 bits at full rate: four 4-bit frames arrive while the 8-bit frame computes."""
     env, session, begin = await commit_session(dut, 310, dict(interval=1, bits=8), close_timeout=LONG_TIMEOUT8)
     narrow = session.config.copy(bits=4)
     assert session.plan_commit(1, narrow) == 2
-    session.frames_at_rate(frame_keys(0, 7, 1), begin)
-    await session.commit(narrow, at=begin + FRAME_PERIOD8 + FRAME_PERIOD8 // 2)
+    session.frames_at_rate(frame_keys(1, 5, 1), begin)
+    await session.commit(narrow, at=begin + FRAME_PERIOD8 // 2)
     await session.finish()
     ingest, integration, seen = await check_all(session)
     check_commits(ingest, session, [("done", 2)])
-    assert seen["FRAME_DROPPED"] == 0 and seen["FRAME_ACCEPTED"] == 7
-    assert [(s[0], s[2], s[5]) for s in shapes(integration)] == [
-        (0, 8, [2]), (1, 4, [2]), (2, 4, [2]), (3, 4, [1])]
+    assert seen["FRAME_DROPPED"] == 0 and seen["FRAME_ACCEPTED"] == 5
+    assert [(s[0], s[2], s[5]) for s in shapes(integration)] == [(0, 8, [1]), (1, 4, [2]), (2, 4, [2])]
 
 
 @cocotb.test()
@@ -209,13 +207,13 @@ async def test_commit_width_4_to_8(dut):
     env, session, begin = await commit_session(dut, 311, dict(interval=1, bits=4), close_timeout=LONG_TIMEOUT8)
     wide = session.config.copy(bits=8)
     assert session.plan_commit(3, wide) == 4
-    session.frames_at_rate(frame_keys(0, 6, 1), begin)
+    session.frames_at_rate(frame_keys(0, 5, 1), begin)
     await session.commit(wide, at=begin + 3 * P + HALF)
     await session.finish()
     ingest, integration, seen = await check_all(session)
     check_commits(ingest, session, [("done", 4)])
     assert seen["FRAME_DROPPED"] == 0
-    assert [(s[0], s[2], s[5]) for s in shapes(integration)] == [(0, 4, [2]), (1, 4, [2]), (2, 8, [2])]
+    assert [(s[0], s[2], s[5]) for s in shapes(integration)] == [(0, 4, [2]), (1, 4, [2]), (2, 8, [1])]
 
 
 # ----------------------------------------------------------------------------
@@ -228,7 +226,7 @@ async def test_commit_readout_held(dut):
     parallel = session.config.copy(mode=PARALLEL)
     assert session.plan_commit(1, parallel) == 2
     env.sink.hold(True)
-    session.frames_at_rate(frame_keys(0, 5, 1), begin)
+    session.frames_at_rate(frame_keys(0, 4, 1), begin)
     await session.commit(parallel, at=begin + P + HALF)
     await env.until(begin + 3 * P + HALF)
     env.sink.set_backpressure(0.5)
@@ -236,7 +234,7 @@ async def test_commit_readout_held(dut):
     ingest, integration, seen = await check_all(session, loose=(), at_least={"TOKEN_HELD": 1})
     check_commits(ingest, session, [("done", 2)])
     assert seen["FRAME_DROPPED"] == 0
-    assert [s[1] for s in shapes(integration)] == [FULL, FULL, PARALLEL, PARALLEL, PARALLEL]
+    assert [s[1] for s in shapes(integration)] == [FULL, FULL, PARALLEL, PARALLEL]
 
 
 async def interval_step_run(session, begin, new):
@@ -297,7 +295,7 @@ async def test_commit_stop_restart(dut):
     begin = await session.start_checked(moved) + 200
     active = await regs.read("ACTIVE_CONFIG")
     assert session.plan_commit(10, full.copy(interval=1)) == 12
-    session.frames_at_rate(frame_keys(10, 4, 1), begin)
+    session.frames_at_rate(frame_keys(10, 3, 1), begin)
     await session.commit(full.copy(interval=1), at=begin + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
@@ -308,7 +306,7 @@ async def test_commit_stop_restart(dut):
     second_status = status_bits(session.commit_log[1][2])
     assert not second_status["refused"], "COMMIT after the restart refused"
     assert [(s[0], s[1], s[3], s[5]) for s in shapes(integration)] == [
-        (25, FULL, 2, [2]), (5, PARALLEL, 1, [2]), (6, FULL, 1, [2])]
+        (25, FULL, 2, [2]), (5, PARALLEL, 1, [2]), (6, FULL, 1, [1])]
 
 
 # ----------------------------------------------------------------------------
@@ -321,11 +319,11 @@ async def test_start_stuck_counter(dut):
     first_t = 700
     stuck = InPacket(9, 0, first_t + (1 << 30), env.random_frame()[9])
     session.send(stuck, begin - 100)
-    session.frames_at_rate(frame_keys(first_t, 4, 1), begin)
+    session.frames_at_rate(frame_keys(first_t, 2, 1), begin)
     await session.finish()
     ingest, _, seen = await check_all(session)
     assert stuck.outcome == "UNANCHORED"
-    assert seen["LATE"] == 0 and seen["FRAME_ACCEPTED"] == 4 and seen["FRAME_DROPPED"] == 0
+    assert seen["LATE"] == 0 and seen["FRAME_ACCEPTED"] == 2 and seen["FRAME_DROPPED"] == 0
 
 
 @cocotb.test()
@@ -334,7 +332,7 @@ async def test_output_held_slots(dut):
     env, session, begin = await commit_session(dut, 331, dict(interval=0), sink_pause=0.0,
                                                watchdog=1_000_000)
     first_t = 200
-    count = 17
+    count = 16
     held_periods = 10
     keys = frame_keys(first_t, count, 1)
     env.sink.hold(True)

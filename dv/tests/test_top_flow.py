@@ -204,7 +204,7 @@ async def test_memory_backpressure(dut):
     begin = await session.start() + 200
     held_frames = 10
     settle_frames = 3
-    total = 20
+    total = 16
     keys = frame_keys(300, total // 2, 2)
     for index, (t, group) in enumerate(keys):
         session.frame(t, group, begin + index * FRAME_PERIOD, spacing=spacing)

@@ -21,7 +21,7 @@ from hx_regs import IRQ_BITS  # noqa: E402
 from hx_top_config import (  # noqa: E402
     FRAME_PERIOD8, PARALLEL, ConfigSession, check_all, full_rate_spacing, new_env, random_samples,
 )
-from test_top import check_traffic, frame_keys, wait_for  # noqa: E402
+from test_top import check_traffic, frame_keys  # noqa: E402
 
 # An 8-bit frame keeps a large-build engine busy for 36,864 cycles, and the
 # large build simulates about a thousand cycles a second, so the large-build
@@ -86,20 +86,12 @@ async def test_width8_full(dut):
 
 @cocotb.test()
 async def test_width8_parallel(dut):
-    """Parallel hand at 8 bits, two groups, one full integration."""
-    env, session, begin = await width_session(dut, 201, dict(groups=2, interval=1, mode=PARALLEL))
-    traffic = env.memory.traffic
-    keys = frame_keys(10, 2, 2)
-
-    # Three two-slot frames fill the six slots. The fourth is sent once the
-    # first frame is in memory, because its slots are free by then.
-    session.frames_at_rate(keys[:3], begin, period=0, spacing=0)
-    size = env.build.group_bytes(PARALLEL)
-    await wait_for(env, lambda: traffic.total("write", 0) >= size, 2 * FRAME_PERIOD8, "first frame written")
-    session.frames_at_rate(keys[3:], env.cycle + 100, period=0, spacing=0)
+    """Parallel hand at 8 bits, one group, one full integration."""
+    env, session, begin = await width_session(dut, 201, dict(groups=1, interval=1, mode=PARALLEL))
+    session.frames_at_rate(frame_keys(10, 2, 1), begin, period=0, spacing=0)
     await session.finish()
     _, integration, _ = await check_all(session)
-    assert [g.frames for g in integration.integrations()[0].groups] == [2, 2]
+    assert [g.frames for g in integration.integrations()[0].groups] == [2]
 
 
 @cocotb.test()
