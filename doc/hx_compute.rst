@@ -325,6 +325,7 @@ Return data popped in freeze cycles               ``test_drain_backpressure``   
 Head never holds (``head_shut`` tied low)         ``test_drain_backpressure``          ``assert_reserve_with_tail_and_room``
 8-bit low nibble sign-extended                    ``test_8bit_both_modes``             Cell values against NumPy
 Hold pass 2 passes too late (lead 16, not 18)     ``test_drain_held_every_position``   ``assert_transfer_into_free_shadow`` (hx_tile)
+Second slot of an 8-bit pair never released       ``test_slot_reuse``                  ``a_pair_together`` (hx_ftbuf checker)
 ================================================  ===================================  ================================================
 
 10 Results

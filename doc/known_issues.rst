@@ -59,7 +59,9 @@ No test in ``dv/known_failures.txt`` fails at present.
        quarters of a large-build top-level test's time is spent in the
        Verilator model (Verification, section 8), so faster port models
        alone cannot close the gap. Closing it needs fewer simulated cycles
-       in the commit and width suites or a cheaper model evaluation.
+       in the commit and width suites or a cheaper model evaluation. Frames
+       were since cut from the commit, width, flow and top-level suites
+       (Verification, section 8.1), and ``.ci/run`` was not run again.
    * - Test time on eight cores
      - ``make lint``, ``make test`` and ``make elab`` took 20.7 minutes of
        wall-clock time in the eight-core ``.ci/run`` (lint 33 s, the tests
@@ -123,18 +125,24 @@ reasoning, and have no failing test.
        leaving sets ``ACTIVE_CONFIG`` to their configuration. The commit
        countdown is immune to them.
    * - Weight storage boundaries
-     - The boundary between two 2048x39 macros of the large build's weight
-       storage (group 69) is not tested.
-   * - Pattern source timing rules
-     - No top-level test reaches the rule that a pattern frame longer than
-       its period starts straight after the previous one (the model
-       self-check covers it). The first pattern frame's cycle is taken from
-       the START write response, so a start delay wrong by a few cycles
-       would not be caught.
-   * - 8-bit saturation
-     - The 8-bit saturation test checks the exact negative limit only. The
-       positive limit word is pushed over by the third frame, so an
-       off-by-one there would go unseen.
+     - ``test_weight_macro_boundary`` covers the boundary at row 3,072 of
+       region 0's storage (group 69). The other three boundaries between
+       2048x39 macros of the large build (groups 116, 162 and 209) are not
+       tested, and region 1's storage is not tested at any macro boundary at
+       the top level.
+   * - Pattern source start after a packet in progress
+     - No top-level test starts a pattern run while a packet from before the
+       START is still being completed, so the rule that frame 0 then waits for
+       that packet's last beat is covered only by ``tpg_*::restart_during_packet``.
+   * - Register write latency
+     - ``test_tpg_frame_timing`` places the STOP against the START, both read
+       at the ``s_axil`` port. A write latency wrong by the same number of
+       cycles for both would shift them alike and go unseen.
+   * - One past the positive limit
+     - A sum of exactly 2^31 wraps to -2^31, the saturation value, so a
+       design that let it through would read out the same word. Only the
+       ``SATURATION`` count of the 8-bit saturation test could differ, and
+       only when no other word of that beat saturates in the same frame.
    * - Power-on state in simulation
      - Before the first clock edge the synchronous-reset flops hold random
        values, so ``s_axil_bvalid`` can be high at that edge. The register
@@ -150,9 +158,9 @@ reasoning, and have no failing test.
        previous frame are unanswered. The hazard itself is tested by the
        hx_lta unit suites.
    * - Slot reuse in the compute tests
-     - ``hx_compute_*::test_slot_reuse`` reuses frame-buffer slots with
-       parallel-hand frames only, to keep it short. It asserts that a slot
-       was used twice.
+     - In ``hx_compute_*::test_slot_reuse`` a parallel-hand 8-bit pair and a
+       full-polarization 4-bit frame take released slots. A full-polarization
+       8-bit pair is not sent, to keep the test short.
    * - Flop-array check
      - ``make elab`` finds flop arrays above 4,096 bits only where Yosys
        keeps them as memories. An array that ``read_slang`` splits into
