@@ -300,7 +300,8 @@ Test                                Checks
 ``test_back_to_back``               Three frames, the busy span longer only by the hold cycles, at most 2 per unit
 ``test_drain_backpressure``         Random drain ready, the head holds, exact sums
 ``test_parallel_hand``              Both modes mixed, busy cycles of both tile tables
-``test_slot_reuse``                 Eight frames through six slots, acquire and release order
+``test_slot_reuse``                 Five parallel-hand frames, then an 8-bit pair and a full-polarization frame
+                                    that must take released slots, acquire and release order
 ``test_reset_mid_traffic``          Reset while computing and draining, new frame right after
 ``test_random_traffic``             Random modes, masks, tags, gaps and drain ready
 ``test_room_withheld``              Room withheld at random, the head holds
@@ -326,6 +327,7 @@ Return data popped in freeze cycles               ``test_drain_backpressure``   
 Head never holds (``head_shut`` tied low)         ``test_drain_backpressure``          ``assert_reserve_with_tail_and_room``
 8-bit low nibble sign-extended                    ``test_8bit_both_modes``             Cell values against NumPy
 Hold pass 2 passes too late (lead 16, not 18)     ``test_drain_held_every_position``   ``assert_transfer_into_free_shadow`` (hx_tile)
+Second slot of an 8-bit pair never released       ``test_slot_reuse``                  ``a_pair_together`` (hx_ftbuf checker)
 ================================================  ===================================  ================================================
 
 10 Results
