@@ -68,7 +68,11 @@ module hx_tpg_harness #(
   wire                         irq;
   wire [   `HX_NUM_EVENTS-1:0] events;
 
-  assign events = {ext_discarded, {(`HX_NUM_EVENTS - 1) {1'b0}}};
+  assign events = {
+    {(`HX_NUM_EVENTS - `HX_EV_EXT_DISCARDED - 1) {1'b0}},
+    ext_discarded,
+    {`HX_EV_EXT_DISCARDED{1'b0}}
+  };
 
   hx_csr #(
       .NUM_ANT(NUM_ANT),
