@@ -140,21 +140,38 @@ mutants:
 # ----------------------------------------------------------------------------
 # Protocol models (outside CI)
 # ----------------------------------------------------------------------------
+MODEL_THREADS ?= 2
+MODEL_TIMEOUT ?= 300
+
+# rumur comes from the distribution. Without root or apt the install fails and
+# the require below stops the target.
 model:
-	$(call require,rumur cc)
+	@mkdir -p $(BUILD_DIR)
+	@command -v rumur >/dev/null || { \
+	  echo "model: rumur not found, installing it with apt-get"; \
+	  { apt-get update && apt-get install -y rumur; } > $(BUILD_DIR)/model-install.log 2>&1 || \
+	    echo "model: apt-get install rumur failed, see $(BUILD_DIR)/model-install.log"; \
+	}
+	$(call require,rumur cc timeout)
 	@test -n "$(MODEL_FILES)" || { echo "model: no dv/protocol/*.m to check"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/model
 	@for model in $(MODEL_FILES); do \
 	  name=$$(basename $$model .m); \
 	  echo "model: $$name"; \
-	  rumur --output $(BUILD_DIR)/model/$$name.c $$model; \
+	  rumur --threads $(MODEL_THREADS) --output $(BUILD_DIR)/model/$$name.c $$model; \
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$name $(BUILD_DIR)/model/$$name.c -lpthread; \
-	  status=0; \
-	  $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 || status=$$?; \
-	  grep -A3 -E '^Status:' $(BUILD_DIR)/model/$$name.log || true; \
+	  status=0; start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$$name > $(BUILD_DIR)/model/$$name.log 2>&1 || status=$$?; \
+	  seconds=$$(($$(date +%s) - start)); \
+	  states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states,.*/\1/p' $(BUILD_DIR)/model/$$name.log); \
+	  if [ $$status -eq 124 ]; then \
+	    echo "model: $$name stopped after $(MODEL_TIMEOUT) s"; exit 1; \
+	  fi; \
 	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD_DIR)/model/$$name.log; then \
+	    grep -m3 -E 'failed|deadlock|rror' $(BUILD_DIR)/model/$$name.log || true; \
 	    echo "model: $$name failed, see $(BUILD_DIR)/model/$$name.log"; exit 1; \
 	  fi; \
+	  echo "model: $$name passed, $${states:-unknown} states in $$seconds s"; \
 	done
 
 # ----------------------------------------------------------------------------
