@@ -68,6 +68,8 @@ bind hx_lta hx_lta_checker #(
 );
 
 bind hx_lta_issue hx_lta_issue_checker #(
+    .NUM_ENG      (NUM_ENG),
+    .BURST_W      (BURST_W),
     .TRACK_ENTRIES(TRACK_ENTRIES),
     .RDB_BEATS    (RDB_BEATS),
     .COUNT_W      (TRACK_COUNT_W),
@@ -75,6 +77,9 @@ bind hx_lta_issue hx_lta_issue_checker #(
 ) u_issue_checker (
     .clk          (clk),
     .rst          (rst),
+    .cmp_ready    (s_cmp_ready),
+    .push_burst   (push_desc[BURST_LSB+:BURST_W]),
+    .write_burst  (m_write_burst),
     .issue        (issue),
     .match        (match),
     .retire       (retire),
@@ -111,14 +116,17 @@ bind hx_lta_pack hx_lta_pack_checker #(
     .CB_SLOTS(CB_SLOTS),
     .COUNT_W (COUNT_W)
 ) u_pack_checker (
-    .clk       (clk),
-    .rst       (rst),
-    .allocate  (allocate),
-    .cb_free   (cb_free),
-    .slot_count(slot_count_reg),
-    .room      (room_reg),
-    .next_cell (next_cell_reg),
-    .burst_open(burst_open_reg)
+    .clk          (clk),
+    .rst          (rst),
+    .s_drain_valid(s_drain_valid),
+    .s_drain_ready(s_drain_ready),
+    .s_drain_cell (s_drain_cell),
+    .allocate     (allocate),
+    .cb_free      (cb_free),
+    .slot_count   (slot_count_reg),
+    .room         (room_reg),
+    .next_cell    (next_cell_reg),
+    .burst_open   (burst_open_reg)
 );
 
 bind hx_lta_axi hx_lta_axi_checker #(

@@ -219,6 +219,12 @@ module hx_lta_checker #(
         drain_reserve[e] && in_progress |-> !covered_reg[e])
     else $error("engine %0d: second reservation in one drain", e);
 
+    // Same rule as the hx_lta_pack proof
+    a_covered_last_burst :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        covered_reg[e] |-> next_cell_reg[e] > 8'd192)
+    else $error("engine %0d: reservation covers a cell before the last burst", e);
+
     // A covered cell never sees ready low
     a_covered_ready :
     assert property (@(posedge clk) disable iff (rst || !reset_seen) covered |-> s_drain_ready[e])

@@ -3,6 +3,8 @@
 // ============================================================================
 
 module hx_lta_issue_checker #(
+    parameter NUM_ENG       = 4,
+    parameter BURST_W       = 23,
     parameter TRACK_ENTRIES = 32,
     parameter RDB_BEATS     = 192,
     parameter COUNT_W       = 6,
@@ -10,6 +12,9 @@ module hx_lta_issue_checker #(
 ) (
     input logic               clk,
     input logic               rst,
+    input logic [NUM_ENG-1:0] cmp_ready,
+    input logic [BURST_W-1:0] push_burst,
+    input logic [BURST_W-1:0] write_burst,
     input logic               issue,
     input logic               match,
     input logic               retire,
@@ -62,6 +67,26 @@ module hx_lta_issue_checker #(
   a_release_reserved :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_release |-> reserved != '0)
   else $error("read data released with nothing reserved");
+
+  // Same rules as the hazard proof: one push a cycle, writes in push order
+  logic [BURST_W-1:0] pushed[$];
+
+  always @(posedge clk) begin
+    if (rst) pushed.delete();
+    else begin
+      if (write_take && pushed.size() != 0) void'(pushed.pop_front());
+      if (cmp_ready != '0) pushed.push_back(push_burst);
+    end
+  end
+
+  a_one_push :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(cmp_ready))
+  else $error("two completions entered the issue queue in one cycle");
+
+  a_write_in_push_order :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      write_take |-> pushed.size() != 0 && write_burst == pushed[0])
+  else $error("write taken out of push order");
 
 endmodule
 
@@ -136,6 +161,9 @@ module hx_lta_pack_checker #(
 ) (
     input logic               clk,
     input logic               rst,
+    input logic               s_drain_valid,
+    input logic               s_drain_ready,
+    input logic [        7:0] s_drain_cell,
     input logic               allocate,
     input logic               cb_free,
     input logic [COUNT_W-1:0] slot_count,
@@ -152,6 +180,34 @@ module hx_lta_pack_checker #(
   always @(posedge clk) begin
     reset_history <= {reset_history[0], reset_history[0] | rst};
   end
+
+  // Cells taken since reset, counted from the port
+  logic [7:0] taken_reg;
+
+  always @(posedge clk) begin
+    if (rst) taken_reg <= '0;
+    else if (s_drain_valid && s_drain_ready) taken_reg <= s_drain_cell + 1'b1;
+  end
+
+  wire burst_started = taken_reg[5:0] != '0;
+  wire room_expected = taken_reg == '0 || taken_reg > 8'd192;
+
+`ifdef FORMAL
+
+  // --------------------------------------------------------------------------
+  // Properties for SymbiYosys, one expression each
+  // --------------------------------------------------------------------------
+  // The proof starts in reset, so no reset history is needed
+  always @(posedge clk) begin
+    if (!rst) begin
+      f_cell_tracked : assert (next_cell == taken_reg);
+      f_open_tracked : assert (burst_open == burst_started);
+      f_room_exact : assert (room == room_expected);
+      f_open_burst_ready : assert (!burst_started || s_drain_ready);
+    end
+  end
+
+`else
 
   // Contribution buffer partition never overflows
   a_slot_count :
@@ -172,6 +228,26 @@ module hx_lta_pack_checker #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       room && next_cell != '0 |-> burst_open && next_cell[7:6] == 2'b11)
   else $error("drain room granted without the last burst open");
+
+  // Same rules as the formal proof of hx_lta_pack
+  a_cell_tracked :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) next_cell == taken_reg)
+  else $error("next cell differs from the cells taken at the port");
+
+  a_open_tracked :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) burst_open == burst_started)
+  else $error("open burst flag differs from the cells taken at the port");
+
+  a_room_exact :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) room == room_expected)
+  else $error("drain room differs from the position of the drain");
+
+  // A burst once open is never refused
+  a_open_burst_ready :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) burst_started |-> s_drain_ready)
+  else $error("ready low inside an open burst");
+
+`endif
 
 endmodule
 
