@@ -85,6 +85,7 @@ SUITES = [
             "test_dt6_read_beat_gaps",
             "test_dt7_readout_interleave",
             "test_reserve_every_position",
+            "test_open_burst_last_slot",
             "test_reserve_no_drain",
             "test_room_ready_random",
             "test_long_write_stalls_held_responses",
@@ -565,6 +566,7 @@ class DrainDriver:
         self.reserve_bus = 0
         self.positions_hit = collections.Counter()
         self.reservations = 0
+        self.refused_starts = [0] * self.num_eng
         dut = self.dut
         self.drain_handles = (dut.s_drain_valid, dut.s_drain_re, dut.s_drain_im,
                               dut.s_drain_cell, dut.s_drain_tag, dut.s_drain_last)
@@ -683,6 +685,11 @@ class DrainDriver:
         for engine in range(self.num_eng):
             if self.covered[engine] and not (ready >> engine) & 1:
                 self.bench.fail(f"engine {engine}: s_drain_ready low for a reserved cell")
+            open_burst = self.current[engine] is not None and self.cell[engine] % CELLS_PER_BURST != 0
+            if open_burst and not (ready >> engine) & 1:
+                self.bench.fail(f"engine {engine}: s_drain_ready low inside an open burst (cell {self.cell[engine]})")
+            if self.valid[engine] and self.cell[engine] % CELLS_PER_BURST == 0 and not (ready >> engine) & 1:
+                self.refused_starts[engine] += 1
             if self.valid[engine] and (ready >> engine) & 1:
                 unit = self.current[engine]
                 self.bench.on_drain(engine, unit, self.cell[engine])
@@ -1716,6 +1723,27 @@ async def test_reserve_every_position(dut):
         bench.fail(f"no reservation made at positions {missing}")
     if not bench.ready_low:
         bench.fail("the CB never filled, so no reservation met a full partition")
+
+
+@cocotb.test()
+async def test_open_burst_last_slot(dut):
+    """A burst that takes the last free CB slot keeps ready high to its last cell."""
+    bench = LtaBench(dut, seed_of("open_burst_last_slot"), gap_probability=0.0, max_cycles=120000)
+    bench.drains.positions = itertools.repeat(DRAIN_TAIL)
+    await bench.start()
+
+    # Stop the write channels until every partition has been full for a while
+    stop = 6000
+    bench.memory.set_pause(bench.memory.aw, itertools.chain(itertools.repeat(True, stop), itertools.repeat(False)))
+    bench.memory.set_pause(bench.memory.w, itertools.chain(itertools.repeat(True, stop), itertools.repeat(False)))
+    rng = bench.np_rng
+    tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
+    for index in range(3):
+        bench.add_frame(build_frame(rng, bench.num_eng, 3, 0, index == 0, MODE_FULL, tiles))
+    await bench.finish()
+    dut._log.info("refused burst starts per engine %s", bench.drains.refused_starts)
+    if not all(bench.drains.refused_starts):
+        bench.fail("a CB partition never filled, so no burst took the last free slot")
 
 
 @cocotb.test()
