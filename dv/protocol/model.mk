@@ -7,7 +7,8 @@ MODEL_BUILD    ?= build/protocol
 MODEL_CC       ?= cc
 MODEL_CFLAGS   ?= -O2 -mcx16
 MODEL_TIMEOUT  ?= 300
-MODEL_NAMES    ?= hx_lta_msg hx_lta_pipe
+MODEL_THREADS  ?= 2
+MODEL_NAMES    ?= hx_lta_msg hx_lta_pipe hx_drain_reserve
 MODEL_BUGS     ?= $(PROTOCOL_DIR)/model_bugs.tsv
 
 .PHONY: protocol-models model-bugs
@@ -19,7 +20,7 @@ protocol-models:
 	@mkdir -p $(MODEL_BUILD)
 	@status=0; \
 	for name in $(MODEL_NAMES); do \
-	  rumur --output $(MODEL_BUILD)/$$name.c $(PROTOCOL_DIR)/$$name.m || exit 1; \
+	  rumur --threads $(MODEL_THREADS) --output $(MODEL_BUILD)/$$name.c $(PROTOCOL_DIR)/$$name.m || exit 1; \
 	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_BUILD)/$$name $(MODEL_BUILD)/$$name.c -lpthread || exit 1; \
 	  start=$$(date +%s); rc=0; \
 	  timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$$name > $(MODEL_BUILD)/$$name.log 2>&1 || rc=$$?; \
@@ -49,7 +50,7 @@ model-bugs:
 	  if cmp -s $$copy.m $(PROTOCOL_DIR)/$$model.m; then \
 	    echo "FAIL $$name: sed script changed nothing"; status=1; continue; \
 	  fi; \
-	  if ! rumur --output $$copy.c $$copy.m > $$copy.log 2>&1 || \
+	  if ! rumur --threads $(MODEL_THREADS) --output $$copy.c $$copy.m > $$copy.log 2>&1 || \
 	     ! $(MODEL_CC) $(MODEL_CFLAGS) -o $$copy $$copy.c -lpthread >> $$copy.log 2>&1; then \
 	    echo "FAIL $$name: copy does not build"; status=1; continue; \
 	  fi; \
