@@ -341,9 +341,14 @@ each build).
 7 Protocol Models and Formal
 ============================
 
-``make model`` translates every ``dv/protocol/*.m`` with rumur, compiles
-it with ``cc -O2 -mcx16 -lpthread``, runs it and fails unless the checker
-exits with status 0 and reports ``No error found``. ``make formal`` runs
+``make model`` translates every ``dv/protocol/*.m`` with rumur for 2 threads
+(``MODEL_THREADS``), compiles it with ``cc -O2 -mcx16 -lpthread``, runs it
+with a limit of 300 s (``MODEL_TIMEOUT``) and fails unless the checker exits
+with status 0 and reports ``No error found``. It prints each model's state
+count and time. When rumur is missing it runs ``apt-get update`` and
+``apt-get install -y rumur`` first, with the output in
+``build/model-install.log``, and it still fails if rumur cannot be found
+afterwards. ``make formal`` runs
 every ``dv/formal/*.sby`` with ``sby -f`` under ``build/formal/<name>/`` and
 fails unless every task reports ``PASS``. sby runs from the repository root,
 so the ``[files]`` section of a job names its files relative to the root. Both fail when their folder holds no

@@ -80,12 +80,9 @@ No test in ``dv/known_failures.txt`` fails at present.
        gone or they do not build.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
-       two engines, 18 at one, reduced sizes). An unbounded attempt did not
-       finish.
-   * - Protocol model of the drain credits
-     - The drain reservation between hx_tsched and hx_lta was not
-       model-checked, because rumur is not installed on the project's
-       machine. The Murphi models in ``dv/protocol`` predate it.
+       two engines, 18 at one, reduced sizes). PDR and k-induction at depth
+       20 with strengthening invariants did not close it (hx_lta datasheet,
+       9.4).
 
 4 Weaknesses Found
 ==================
@@ -109,10 +106,22 @@ reasoning, and have no failing test.
    * - Readout latency
      - Readout data now passes through its ring in hx_lta, which adds about
        3 cycles of latency to ``m_rd``.
-   * - Credit test bug not caught
-     - The deliberate test bug that drops the open-burst term of hx_lta's
-       ready was not caught, because for the covered cells it behaves like
-       the design (doc/hx_lta.rst).
+   * - Drain room never decides
+     - ``drain_room`` never holds the head on its own, because
+       ``HX_DRAIN_TAIL`` is shorter than a burst and ``drain_tail`` is high
+       only in a drain's last burst. A fault in room therefore passes every
+       test and the reservation model (hx_lta datasheet, 7.1).
+   * - Reservation model scope
+     - The reservation model leaves out frames that end on one engine
+       before the other, consumer waits inside a unit and the hazard. With
+       the first of these it took more than five minutes (hx_lta datasheet,
+       6.3).
+   * - Pipeline model run time
+     - ``hx_lta_pipe`` took 193 s and 233 s on 2 threads, against the
+       300 s limit of ``make model``, so a more loaded machine can stop it.
+   * - Pipeline model and readout ring
+     - The pipeline model has no readout ring and no shared RDB read port
+       (hx_lta datasheet, 6.5).
    * - Commit time of older frames
      - hx_ingest keeps only the newest commit time. A packet older than the
        commit before it is checked against the wrong configuration. Such a

@@ -348,3 +348,60 @@ the two are about even over the 33 large-build suites; for the large
 ``hx_compute_harness`` ``-O1`` saved 159 s of build time and cost 44 s in its
 suite. These comparisons were one run each, on an idle 8-core machine
 against the two-core CI run.
+
+9 Formal Proofs
+===============
+
+``make formal`` runs every ``dv/formal/*.sby`` (Build and Test, section 7).
+Each proof reads the RTL with ``read_slang`` and the same bound checker that
+the simulations use, whose ``FORMAL`` branch holds the properties as
+immediate assertions. Every property of a proof is also a concurrent
+assertion that runs in Verilator in the unit tests. The proofs are listed
+below.
+
+==================  ===================  ======================  ================================  =========
+Job                 Unit                 Method                  Properties                        Time
+==================  ===================  ======================  ================================  =========
+``hx_ftbuf_own``    hx_ftbuf, one-bit    k-induction, depth 3    Slot and pair ownership           11 s
+                    words                                        (hx_ingest datasheet)
+``hx_lta_pack``     hx_lta_pack, large   k-induction, depth 4    Covered cells and open bursts     below 1 s
+                    build sizes                                  find ready high (hx_lta
+                                                                 datasheet, 9.4)
+``hx_lta_hazard``   hx_lta_issue,        Bounded, depth 17 and   Hazard order, write order, frame  116 s
+                    reduced sizes        18                      completion (hx_lta datasheet,
+                                                                 9.4)
+==================  ===================  ======================  ================================  =========
+
+The times are wall-clock times of one ``make formal`` run of this revision on
+a machine shared with simulations, 130 s in all (2 cores are enough, because
+only the two tasks of the hazard proof run at once, in 72 s and 116 s). The
+hazard proof of ``hx_lta_issue`` is the only bounded one. Two unbounded attempts on it did not
+close (hx_lta datasheet, 9.4).
+
+Each proof can be shown to fail. ``dv/formal/bugs.py`` applies the deliberate
+test bugs of ``dv/formal/formal_bugs.tsv`` to copies of the RTL under
+``build/formal-bugs`` and runs the proof on each copy. It is not part of CI.
+The bugs of the hx_ftbuf and hazard proofs were run by hand and are listed in
+the hx_ingest and hx_lta datasheets.
+
+10 Protocol Models
+==================
+
+``make model`` runs the Murphi models of ``dv/protocol`` with rumur (Build
+and Test, section 7). They are not part of CI. The models and their results
+are listed below, with the figures of one run of ``make model`` of this
+revision on 2 threads, which took 7.0 minutes.
+
+======================  ==================================================  ===========  =======
+Model                   Scope                                               States       Time
+======================  ==================================================  ===========  =======
+``hx_lta_msg``          RMW, hazard and region handover messages            394          0 s
+``hx_lta_pipe``         hx_lta pipeline, cycle by cycle                     643,288      233 s
+``hx_drain_reserve``    Drain reservation from the head of hx_tsched to     1,658,924    153 s
+                        the issue queue of hx_lta, cycle by cycle
+======================  ==================================================  ===========  =======
+
+Every model reported no error, no deadlock and its liveness property. Their
+sizes, checks, omissions and deliberate test bugs are given in the hx_lta
+datasheet, section 6. ``make -f dv/protocol/model.mk model-bugs`` runs those
+bugs on copies of the models.
