@@ -643,6 +643,8 @@ rsv_no_window         No frame window                                   Caught: 
 rsv_late_hold         Hold pass one pass later                          Missed, see 7.1
 rsv_late_room         ``room_reg`` loaded from the next cell before     Missed, see 7.1
                       the edge
+rsv_no_select         The add path never selects, so no CB slot is      Caught: deadlock
+                      freed
 ====================  ================================================  =========================================
 
 6.5 What the models leave out
