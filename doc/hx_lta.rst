@@ -855,14 +855,16 @@ CB slots per engine, 2 tracker entries, an RDB of 2 bursts and 2-bit burst
 addresses. The packer rules (frame barrier, frame window, completions held until
 taken) and the memory (a response only for an issued write, write data only
 after its read) are assumptions. For two chosen pushes I before J on one
-address it asserts that J's RMW read is issued only after I's write response,
-that writes leave in push order, that at most one completion enters the queue a
+address it asserts that J's RMW read is issued only after I's write response
+and carries J's address, that writes leave in push order, that at most one completion enters the queue a
 cycle, and that ``frame_done`` of I's frame follows I's write response and
 every engine's last burst of the frame. The same properties are concurrent
 assertions in simulation: ``a_no_read_under_write``, ``a_frame_done_inputs``
 and ``a_frame_done_acknowledged`` of ``dv/checkers/hx_lta_checker.sv`` over the
-whole unit, and ``a_one_push`` and ``a_write_in_push_order`` of
-``hx_lta_issue_checker``.
+whole unit, and ``a_one_push``, ``a_read_in_push_order`` and
+``a_write_in_push_order`` of ``hx_lta_issue_checker``. A copy whose RMW read
+address register takes the burst address with bit 0 inverted failed
+``a_read_in_push_order`` in ``hx_lta_small::test_random_rmw``.
 
 The drain credits and the readout ring do not touch ``hx_lta_issue``, whose
 read data reservation now counts the RMW ring, so the harness is unchanged.

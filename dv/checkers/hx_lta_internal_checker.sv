@@ -14,6 +14,9 @@ module hx_lta_issue_checker #(
     input logic               rst,
     input logic [NUM_ENG-1:0] cmp_ready,
     input logic [BURST_W-1:0] push_burst,
+    input logic               push_first,
+    input logic               read_fire,
+    input logic [BURST_W-1:0] read_burst,
     input logic [BURST_W-1:0] write_burst,
     input logic               issue,
     input logic               match,
@@ -68,14 +71,19 @@ module hx_lta_issue_checker #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_release |-> reserved != '0)
   else $error("read data released with nothing reserved");
 
-  // Same rules as the hazard proof: one push a cycle, writes in push order
+  // Same rules as the hazard proof: one push a cycle, reads and writes in push order
   logic [BURST_W-1:0] pushed[$];
+  logic [BURST_W-1:0] pushed_reads[$];
 
   always @(posedge clk) begin
-    if (rst) pushed.delete();
-    else begin
+    if (rst) begin
+      pushed.delete();
+      pushed_reads.delete();
+    end else begin
       if (write_take && pushed.size() != 0) void'(pushed.pop_front());
+      if (read_fire && pushed_reads.size() != 0) void'(pushed_reads.pop_front());
       if (cmp_ready != '0) pushed.push_back(push_burst);
+      if (cmp_ready != '0 && !push_first) pushed_reads.push_back(push_burst);
     end
   end
 
@@ -87,6 +95,11 @@ module hx_lta_issue_checker #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
       write_take |-> pushed.size() != 0 && write_burst == pushed[0])
   else $error("write taken out of push order");
+
+  a_read_in_push_order :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      read_fire |-> pushed_reads.size() != 0 && read_burst == pushed_reads[0])
+  else $error("RMW read issued out of push order");
 
 endmodule
 
