@@ -1085,7 +1085,7 @@ of the burst's region before the ``frame_done`` of the burst's frame, never
 more reports for a region than it has errored bursts, and ``m_rd_error`` equal
 to the response of each readout beat. The tests are listed below.
 
-=================================  ==================================================
+=================================  =========================================================
 Test                               Stimulus
 =================================  =========================================================
 ``test_memory_errors_random``      Write responses, RMW beats and readout beats in error at
@@ -1113,7 +1113,6 @@ The formal harness leaves the new error inputs of ``hx_lta_issue`` free. The
 job ``dv/formal/hx_lta_hazard.sby`` was run again with ``sby`` and both tasks
 pass at their depths (17 and 18). The rest of ``make formal`` was not run.
 
-=======
 The protocol models and the formal proofs were run later for the drain
 reservation, with the results of 6.4 and 9.4. For that change the unit suites
 were run again with the new checks and ``test_open_burst_last_slot``:

@@ -506,7 +506,7 @@ under ``taskset -c 0,1``) before and after the cuts, on the shared machine,
 and is given in the following table. The new tests of this release are
 included in the after column.
 
-====================================  ==========  =========  ====================================================
+====================================  ==========  =========  ===========================================================
 Suite                                 Before (s)  After (s)  Change
 ====================================  ==========  =========  ===========================================================
 ``top_large_anchor_far_ahead``                26         22
@@ -557,9 +557,9 @@ so differences of that size come from the load on the shared machine and not
 from the cuts. The changed suites, new tests included, went from 1,883 s to
 1,660 s. ``test_random_initial_state`` failed in both runs on both builds,
 because those runs predate the RTL of event counters 23 to 25, which then
-read nonzero after reset. It passes with that RTL. Simulated cycles, which do not depend on the load, were
-not recorded for the run before the cuts.
-=======
+read nonzero after reset. It passes with that RTL. Simulated cycles, which
+do not depend on the load, were not recorded for the run before the cuts.
+
 9 Formal Proofs
 ===============
 
