@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, mutants, model, formal, synth and pnr targets
+# Makefile : check, protocol model, synthesis and layout targets
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -28,7 +28,7 @@ define require_top
 	@test -f $(TOP_RTL) || { echo "$@: $(TOP_RTL) is missing, so the shipped builds cannot be checked"; exit 1; }
 endef
 
-.PHONY: ci ci-side lint test elab mutants model formal synth pnr clean
+.PHONY: ci ci-side lint test coverage elab mutants model formal synth pnr clean
 
 # ----------------------------------------------------------------------------
 # CI
@@ -36,7 +36,8 @@ endef
 # Every stage runs and reports, and make ci fails at the end if any stage
 # failed. elab and formal run at nice 19 beside the test stage, so they take
 # only the cores that the test stage leaves idle, and go back to normal
-# priority when it ends. Their output is printed after the test stage.
+# priority when it ends. Coverage reads the data of the test stage, and the
+# output of elab and formal is printed after it.
 # Mutants run last on their own, because their runs have wall-clock limits
 # that a shared core could break.
 ci:
@@ -57,6 +58,7 @@ ci:
 	echo 0 > /proc/$$side/autogroup 2> /dev/null || true; \
 	renice -n 0 -g $$side > /dev/null 2>&1 || true; \
 	wait $$side || true; \
+	stage coverage; \
 	for target in elab formal; do \
 	  echo "==== make $$target"; \
 	  cat $(BUILD_DIR)/ci/$$target.log 2>/dev/null || echo "$$target: no log"; \
@@ -113,7 +115,14 @@ lint:
 # ----------------------------------------------------------------------------
 test:
 	$(call require,verilator)
-	$(PYTHON) dv/run_tests.py $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS)
+
+# ----------------------------------------------------------------------------
+# Coverage of the last make test
+# ----------------------------------------------------------------------------
+coverage:
+	$(call require,verilator_coverage)
+	$(PYTHON) dv/coverage.py
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -230,5 +239,5 @@ pnr:
 # Clean
 # ----------------------------------------------------------------------------
 clean:
-	rm -rf $(BUILD_DIR)/ci $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/verilator_runtime $(BUILD_DIR)/ccache $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
+	rm -rf $(BUILD_DIR)/ci $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/coverage $(BUILD_DIR)/verilator_runtime $(BUILD_DIR)/ccache $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
 	  $(BUILD_DIR)/model $(BUILD_DIR)/formal

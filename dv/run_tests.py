@@ -35,6 +35,7 @@ TEST_DIR = ROOT / "dv" / "tests"
 CHECKER_DIR = ROOT / "dv" / "checkers"
 CHECKER_LIST = ROOT / "dv" / "checkers.f"
 PUBLIC_RULES = ROOT / "dv" / "hx_public.vlt"
+COVERAGE_RULES = ROOT / "dv" / "coverage.vlt"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
 RUNTIME_CACHE = ROOT / "build" / "verilator_runtime"
@@ -52,6 +53,9 @@ SLOW_PATH_OPT = "-O0"
 RUNTIME_OPT = "-O2"
 FAST_PATH_OPT = ((3600, "-O2"), (600, "-O1"), (0, "-O0"))
 MEMORY_PER_JOB_GB = 1.5
+COVERAGE_ARGS = ("--coverage-line", "--coverage-user")
+COVERAGE_DATA = "coverage.dat"
+COVERAGE_STAMP = "coverage.json"
 KILL_GRACE_S = 10
 
 
@@ -211,11 +215,31 @@ def public_rules(toplevel):
     return "\n".join(lines) + "\n"
 
 
+def source_digest(module, rtl_root=None):
+    """Hash of the RTL, the checkers and the test sources of one suite's module.
+
+    It stamps the suite's coverage data, so data of a test module or RTL that
+    has since changed is never merged.
+    """
+    paths = [CHECKER_LIST]
+    folders = [Path(rtl_root) if rtl_root else ROOT / "rtl"]
+    folders += [ROOT / "dv" / name for name in ("checkers", "tb", "model")]
+    for folder in folders:
+        paths += sorted(path for path in folder.rglob("*")
+                        if path.is_file() and "__pycache__" not in path.parts)
+    paths += sorted(path for path in TEST_DIR.iterdir()
+                    if path.is_file() and (not path.name.startswith("test_") or path.stem == module))
+    digest = hashlib.sha1()
+    for path in paths:
+        digest.update(path.name.encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()[:12]
+
+
 def suite_seed(suite):
     return int(suite.get("seed", zlib.crc32(suite["name"].encode()) & 0x7FFFFFFF))
 
 
-def model_spec(suite, build_root, rtl_root, opt):
+def model_spec(suite, build_root, rtl_root, opt, coverage=False):
     """Everything that decides the Verilator model of a suite, and its folder."""
     sources = []
     includes = []
@@ -227,6 +251,10 @@ def model_spec(suite, build_root, rtl_root, opt):
     defines.update(suite.get("defines", {}))
     if suite.get("checkers", True):
         sources.extend(checker_files())
+    build_args = list(suite.get("build_args", []))
+    if coverage:
+        sources.append(str(COVERAGE_RULES))
+        build_args += list(COVERAGE_ARGS)
     # A checker named by a suite and by the common list is compiled once
     unique = {}
     for source in sources:
@@ -238,7 +266,7 @@ def model_spec(suite, build_root, rtl_root, opt):
         "defines": defines,
         "parameters": suite.get("parameters", {}),
         "opt": suite.get("opt", opt),
-        "build_args": list(suite.get("build_args", [])),
+        "build_args": build_args,
     }
     key = hashlib.sha1(json.dumps(model, sort_keys=True).encode()).hexdigest()[:10]
     model["key"] = key
@@ -262,7 +290,7 @@ def model_opt(suites, build_root, rtl_root):
     return chosen
 
 
-def run_spec(suite, tests, model, build_root):
+def run_spec(suite, tests, model, build_root, coverage=None):
     return {
         "name": suite["name"],
         "module": suite["module"],
@@ -275,6 +303,7 @@ def run_spec(suite, tests, model, build_root):
         "model_dir": model["build_dir"],
         "run_dir": str(Path(build_root) / suite["name"]),
         "timeout_s": int(suite.get("timeout_s", DEFAULT_TIMEOUT_S)),
+        "coverage": coverage,
     }
 
 
@@ -382,6 +411,9 @@ def run_worker(spec_path):
     os.environ["HX_PARAMETERS"] = json.dumps(spec["parameters"])
     os.environ["HX_DEFINES"] = json.dumps(spec["defines"])
     os.environ["HX_SEED"] = str(spec["seed"])
+    plusargs = [f"+verilator+seed+{spec['seed']}", "+verilator+rand+reset+2"]
+    if spec["coverage"]:
+        plusargs.append(f"+verilator+coverage+file+{run_dir / COVERAGE_DATA}")
 
     # The log must be complete up to a kill at the wall-clock limit, because
     # the runner reads each test's start and result from it.
@@ -392,10 +424,7 @@ def run_worker(spec_path):
         test_filter="^{}\\.({})$".format(
             re.escape(spec["module"]), "|".join(re.escape(test) for test in spec["tests"])),
         seed=spec["seed"],
-        plusargs=[
-            f"+verilator+seed+{spec['seed']}",
-            "+verilator+rand+reset+2",
-        ] + spec["plusargs"],
+        plusargs=plusargs + spec["plusargs"],
         extra_env={"PYTHONUNBUFFERED": "1"},
         build_dir=spec["model_dir"],
         test_dir=run_dir,
@@ -504,6 +533,13 @@ def run_suite(spec):
     run_dir.mkdir(parents=True, exist_ok=True)
     spec_path = run_dir / "suite.json"
     spec_path.write_text(json.dumps(spec, indent=2))
+
+    # Data of an earlier run never survives, so a suite that ends without
+    # writing its own leaves none behind
+    for name in (COVERAGE_DATA, COVERAGE_STAMP):
+        (run_dir / name).unlink(missing_ok=True)
+    if spec["coverage"]:
+        (run_dir / COVERAGE_STAMP).write_text(json.dumps(spec["coverage"], indent=2))
     log_path = run_dir / "run.log"
     command = [sys.executable, str(Path(__file__).resolve()), "--worker", str(spec_path)]
     problem, timed_out, elapsed, cpu = run_process(command, log_path, spec["timeout_s"])
@@ -714,6 +750,9 @@ def main():
     parser.add_argument("--opt", help="C++ optimization of the per-cycle code of every model "
                         "(default: from the limits of its suites)")
     parser.add_argument("--json", help="also write the results to this file")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build every model with line and user coverage and keep each "
+                        "suite's coverage data")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     parser.add_argument("--build-worker", help=argparse.SUPPRESS)
     parser.add_argument("--runtime", nargs=2, help=argparse.SUPPRESS)
@@ -768,9 +807,13 @@ def main():
     runs = []
     for suite, tests in selected:
         opt = args.opt or opts[model_spec(suite, build_root, rtl_root, None)["key"]]
-        model = model_spec(suite, build_root, rtl_root, opt)
+        model = model_spec(suite, build_root, rtl_root, opt, args.coverage)
         models.setdefault(model["build_dir"], model)
-        runs.append(run_spec(suite, tests, model, build_root))
+        stamp = None
+        if args.coverage:
+            stamp = {"suite": suite["name"], "tests": tests, "model": model["key"],
+                     "sources": source_digest(suite["module"], rtl_root)}
+        runs.append(run_spec(suite, tests, model, build_root, stamp))
     jobs = min(jobs, len(runs) + len(models))
     print(f"{len(runs)} suites on {len(models)} models, {jobs} at once on {cores} cores", flush=True)
 
