@@ -20,3 +20,5 @@ dv/checkers/hx_lta_internal_checker.sv
 dv/checkers/hx_lta_binds.sv
 dv/checkers/hx_tpg_checker.sv
 dv/checkers/hx_tpg_binds.sv
+dv/checkers/hx_xeng_cover_checker.sv
+dv/checkers/hx_xeng_binds.sv

@@ -82,7 +82,8 @@ bind hx_lta_issue hx_lta_issue_checker #(
     .track_count  (track_count_reg),
     .track_pending(track_pending_reg),
     .reserved     (reserved_reg),
-    .rdb_release  (rdb_release)
+    .rdb_release  (rdb_release),
+    .hazard_hold  (cand_valid_reg && cand_checked_reg && cand_hit_reg)
 );
 
 bind hx_lta_datapath hx_lta_datapath_checker #(

@@ -17,7 +17,8 @@ module hx_lta_issue_checker #(
     input logic [COUNT_W-1:0] track_count,
     input logic [COUNT_W-1:0] track_pending,
     input logic [  RES_W-1:0] reserved,
-    input logic               rdb_release
+    input logic               rdb_release,
+    input logic               hazard_hold
 );
 
   // Checks wait until a reset has been seen at two edges, because state is
@@ -62,6 +63,10 @@ module hx_lta_issue_checker #(
   a_release_reserved :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) rdb_release |-> reserved != '0)
   else $error("read data released with nothing reserved");
+
+  // A candidate held by a tracker match for a second cycle
+  c_hazard_hold :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) hazard_hold ##1 hazard_hold);
 
 endmodule
 

@@ -1,0 +1,376 @@
+// ============================================================================
+// hx_xeng_cover_checker.sv : cover points of the top-level test plan
+// ============================================================================
+`ifndef HX_XENG_COVER_CHECKER_SV
+`define HX_XENG_COVER_CHECKER_SV
+
+`include "hx_defs.vh"
+
+module hx_xeng_cover_checker #(
+    parameter NUM_ENG  = 4,
+    parameter SELECT_W = 3
+) (
+    input logic                              clk,
+    input logic                              rst,
+    input logic [        `HX_NUM_EVENTS-1:0] events,
+    input logic                              s_axis_tvalid,
+    input logic                              s_axis_tready,
+    input logic                              s_axis_tlast,
+    input logic                              m_axi_awvalid,
+    input logic                              m_axi_awready,
+    input logic                              m_axi_wvalid,
+    input logic                              m_axi_wready,
+    input logic                              m_axi_bvalid,
+    input logic                              m_axi_bready,
+    input logic                              m_axi_arvalid,
+    input logic                              m_axi_arready,
+    input logic [          `HX_AXI_ID_W-1:0] m_axi_arid,
+    input logic                              m_axi_rvalid,
+    input logic                              m_axi_rready,
+    input logic                              lta_idle,
+    input logic [                       1:0] close_complete,
+    input logic [                       1:0] close_timeout,
+    input logic [                       1:0] close_stop,
+    input logic                              close_forced,
+    input logic                              commit_done,
+    input logic                              commit_refused,
+    input logic                              acquire,
+    input logic                              acquire_pair,
+    input logic                              frm_valid,
+    input logic                              frm_ready,
+    input logic                              frm_region,
+    input logic [             `HX_CFG_W-1:0] frm_cfg,
+    input logic                              sat_event,
+    input logic                              sat_region,
+    input logic                              region_valid,
+    input logic                              region_id,
+    input logic [               `HX_T_W-1:0] region_index,
+    input logic [             `HX_CFG_W-1:0] region_cfg,
+    input logic                              info_valid,
+    input logic                              info_ready,
+    input logic [     `HX_FRAME_COUNT_W-1:0] info_frames,
+    input logic                              info_saturated,
+    input logic                              chunk_valid,
+    input logic                              chunk_ready,
+    input logic [               NUM_ENG-1:0] chunk_active,
+    input logic [      NUM_ENG*SELECT_W-1:0] chunk_row_select,
+    input logic [      NUM_ENG*SELECT_W-1:0] chunk_col_select,
+    input logic [    NUM_ENG*`HX_UTAG_W-1:0] chunk_tag,
+    input logic [               NUM_ENG-1:0] drain_valid,
+    input logic [               NUM_ENG-1:0] drain_ready,
+    input logic [     NUM_ENG*`HX_LTA_W-1:0] drain_re,
+    input logic [     NUM_ENG*`HX_LTA_W-1:0] drain_im,
+    input logic [NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
+    input logic [    NUM_ENG*`HX_UTAG_W-1:0] drain_tag
+);
+
+  localparam TILE_W = 6;
+  localparam HALF_CELL_W = `HX_CELL_IDX_W / 2;
+  localparam HELD_CYCLES = 256;
+  localparam RESPONSE_WAIT_CYCLES = 1024;
+  localparam LONG_INTERVAL = 8;
+
+  // ==========================================================================
+  // Configuration fields
+  // ==========================================================================
+  function automatic logic cfg_mode(input logic [`HX_CFG_W-1:0] cfg);
+    return cfg[`HX_CFG_MODE_LSB];
+  endfunction
+
+  function automatic logic cfg_width(input logic [`HX_CFG_W-1:0] cfg);
+    return cfg[`HX_CFG_WIDTH_LSB];
+  endfunction
+
+  function automatic logic [3:0] cfg_interval(input logic [`HX_CFG_W-1:0] cfg);
+    return cfg[`HX_CFG_INTERVAL_LSB+:4];
+  endfunction
+
+  function automatic logic [8:0] cfg_groups(input logic [`HX_CFG_W-1:0] cfg);
+    return cfg[`HX_CFG_GROUPS_LSB+:9];
+  endfunction
+
+  // ==========================================================================
+  // Packet outcomes and event counters
+  // ==========================================================================
+  c_event_pkt_accepted :
+  cover property (@(posedge clk) events[`HX_EV_PKT_ACCEPTED]);
+  c_event_bad_magic :
+  cover property (@(posedge clk) events[`HX_EV_BAD_MAGIC]);
+  c_event_bad_version :
+  cover property (@(posedge clk) events[`HX_EV_BAD_VERSION]);
+  c_event_bad_width :
+  cover property (@(posedge clk) events[`HX_EV_BAD_WIDTH]);
+  c_event_bad_antenna :
+  cover property (@(posedge clk) events[`HX_EV_BAD_ANTENNA]);
+  c_event_bad_group :
+  cover property (@(posedge clk) events[`HX_EV_BAD_GROUP]);
+  c_event_bad_length :
+  cover property (@(posedge clk) events[`HX_EV_BAD_LENGTH]);
+  c_event_bad_keep :
+  cover property (@(posedge clk) events[`HX_EV_BAD_KEEP]);
+  c_event_truncated :
+  cover property (@(posedge clk) events[`HX_EV_TRUNCATED]);
+  c_event_overlong :
+  cover property (@(posedge clk) events[`HX_EV_OVERLONG]);
+  c_event_late :
+  cover property (@(posedge clk) events[`HX_EV_LATE]);
+  c_event_duplicate :
+  cover property (@(posedge clk) events[`HX_EV_DUPLICATE]);
+  c_event_unanchored :
+  cover property (@(posedge clk) events[`HX_EV_UNANCHORED]);
+  c_event_dropped_pkt :
+  cover property (@(posedge clk) events[`HX_EV_DROPPED_PKT]);
+  c_event_stopped_pkt :
+  cover property (@(posedge clk) events[`HX_EV_STOPPED_PKT]);
+  c_event_frame_accepted :
+  cover property (@(posedge clk) events[`HX_EV_FRAME_ACCEPTED]);
+  c_event_frame_dropped :
+  cover property (@(posedge clk) events[`HX_EV_FRAME_DROPPED]);
+  c_event_frame_timeout :
+  cover property (@(posedge clk) events[`HX_EV_FRAME_TIMEOUT]);
+  c_event_frame_incomplete :
+  cover property (@(posedge clk) events[`HX_EV_FRAME_INCOMPLETE]);
+  c_event_saturation :
+  cover property (@(posedge clk) events[`HX_EV_SATURATION]);
+  c_event_integration_sent :
+  cover property (@(posedge clk) events[`HX_EV_INTEGRATION_SENT]);
+  c_event_token_held :
+  cover property (@(posedge clk) events[`HX_EV_TOKEN_HELD]);
+  c_event_ext_discarded :
+  cover property (@(posedge clk) events[`HX_EV_EXT_DISCARDED]);
+  c_event_mem_write_error :
+  cover property (@(posedge clk) events[`HX_EV_MEM_WRITE_ERROR]);
+  c_event_mem_rmw_error :
+  cover property (@(posedge clk) events[`HX_EV_MEM_RMW_ERROR]);
+  c_event_mem_read_error :
+  cover property (@(posedge clk) events[`HX_EV_MEM_READ_ERROR]);
+
+  // ==========================================================================
+  // Frame closes
+  // ==========================================================================
+  // A timeout close is taken only while an antenna is still missing
+  c_close_complete :
+  cover property (@(posedge clk) disable iff (rst) |close_complete);
+  c_close_timeout_missing_antenna :
+  cover property (@(posedge clk) disable iff (rst) |close_timeout);
+  c_close_forced_by_third_frame :
+  cover property (@(posedge clk) disable iff (rst) close_forced);
+  c_close_stop :
+  cover property (@(posedge clk) disable iff (rst) |close_stop);
+
+  logic timeout_seen;
+
+  always @(posedge clk) begin
+    if (rst) timeout_seen <= 1'b0;
+    else if (|close_timeout) timeout_seen <= 1'b1;
+  end
+
+  c_late_after_timeout :
+  cover property (@(posedge clk) disable iff (rst) timeout_seen && events[`HX_EV_LATE]);
+
+  // ==========================================================================
+  // Integrations in readout
+  // ==========================================================================
+  logic                 region_seen;
+  logic                 previous_region_valid;
+  logic [  `HX_T_W-1:0] previous_index;
+  logic [`HX_CFG_W-1:0] previous_cfg;
+  logic                 commit_seen;
+  wire                  region_enter = region_valid && !previous_region_valid;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      region_seen           <= 1'b0;
+      previous_region_valid <= 1'b0;
+      commit_seen           <= 1'b0;
+    end else begin
+      previous_region_valid <= region_valid;
+      if (commit_done) commit_seen <= 1'b1;
+      if (region_enter) begin
+        region_seen    <= 1'b1;
+        previous_index <= region_index;
+        previous_cfg   <= region_cfg;
+      end
+    end
+  end
+
+  c_interval_0 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_interval(
+      region_cfg
+  ) == 4'd0);
+  c_interval_1 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_interval(
+      region_cfg
+  ) == 4'd1);
+  c_interval_2 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_interval(
+      region_cfg
+  ) == 4'd2);
+  c_groups_1 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_groups(region_cfg) == 9'd1);
+  c_groups_2 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_groups(region_cfg) == 9'd2);
+  c_groups_3 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_groups(region_cfg) == 9'd3);
+  c_region_0 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && region_id == 1'b0);
+  c_region_1 :
+  cover property (@(posedge clk) disable iff (rst) region_enter && region_id == 1'b1);
+  c_index_wrap :
+  cover property (@(posedge clk) disable iff (rst) region_enter && region_seen && region_index < previous_index);
+
+  // Consecutive integrations differ, with a commit applied since reset
+  c_mode_change_at_boundary :
+  cover property (@(posedge clk) disable iff (rst)
+      region_enter && region_seen && commit_seen && cfg_mode(
+      region_cfg
+  ) != cfg_mode(
+      previous_cfg
+  ));
+  c_interval_change_at_boundary :
+  cover property (@(posedge clk) disable iff (rst)
+      region_enter && region_seen && commit_seen && cfg_interval(
+      region_cfg
+  ) != cfg_interval(
+      previous_cfg
+  ));
+  c_commit_refused_while_pending :
+  cover property (@(posedge clk) disable iff (rst) commit_refused);
+
+  wire info_take = info_valid && info_ready;
+  wire [`HX_FRAME_COUNT_W-1:0] full_frames = `HX_FRAME_COUNT_W'(1) << cfg_interval(region_cfg);
+
+  c_integration_full :
+  cover property (@(posedge clk) disable iff (rst) info_take && info_frames == full_frames);
+  c_integration_partial :
+  cover property (@(posedge clk) disable iff (rst)
+      info_take && info_frames != 0 && info_frames < full_frames);
+  c_group_without_frames :
+  cover property (@(posedge clk) disable iff (rst) info_take && info_frames == 0);
+  c_group_saturated :
+  cover property (@(posedge clk) disable iff (rst) info_take && info_saturated);
+
+  // ==========================================================================
+  // Saturation of a long 8-bit integration
+  // ==========================================================================
+  logic [`HX_CFG_W-1:0] open_cfg[0:1];
+
+  always @(posedge clk) begin
+    if (frm_valid && frm_ready) open_cfg[frm_region] <= frm_cfg;
+  end
+
+  c_saturation_8bit_long :
+  cover property (@(posedge clk) disable iff (rst) sat_event && cfg_width(
+      open_cfg[sat_region]
+  ) == `HX_WIDTH_8BIT && cfg_interval(
+      open_cfg[sat_region]
+  ) >= LONG_INTERVAL);
+
+  c_frame_in_two_slots :
+  cover property (@(posedge clk) disable iff (rst) acquire && acquire_pair);
+
+  // ==========================================================================
+  // Memory held while frames arrive
+  // ==========================================================================
+  // The memory counts as held when hx_lta has work and no AXI channel moves
+  logic [15:0] quiet_cycles;
+  logic frames_while_held;
+  wire memory_moves = (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+      (m_axi_bvalid && m_axi_bready) || (m_axi_arvalid && m_axi_arready) ||
+      (m_axi_rvalid && m_axi_rready);
+  wire memory_held = quiet_cycles >= HELD_CYCLES;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_cycles      <= '0;
+      frames_while_held <= 1'b0;
+    end else begin
+      if (memory_moves || lta_idle) quiet_cycles <= '0;
+      else if (quiet_cycles != '1) quiet_cycles <= quiet_cycles + 1'b1;
+      if (lta_idle) frames_while_held <= 1'b0;
+      else if (memory_held && events[`HX_EV_FRAME_ACCEPTED]) frames_while_held <= 1'b1;
+    end
+  end
+
+  c_memory_held_frames_arrive :
+  cover property (@(posedge clk) disable iff (rst) memory_held && events[`HX_EV_FRAME_ACCEPTED]);
+  c_memory_held_frame_dropped :
+  cover property (@(posedge clk) disable iff (rst) frames_while_held && events[`HX_EV_FRAME_DROPPED]);
+
+  // ==========================================================================
+  // Write responses held past an RMW read
+  // ==========================================================================
+  logic [15:0] writes_open;
+  logic [15:0] response_wait;
+  wire write_issue = m_axi_awvalid && m_axi_awready;
+  wire write_answer = m_axi_bvalid && m_axi_bready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      writes_open   <= '0;
+      response_wait <= '0;
+    end else begin
+      writes_open <= writes_open + write_issue - write_answer;
+      if (write_answer || writes_open == 0) response_wait <= '0;
+      else if (response_wait != '1) response_wait <= response_wait + 1'b1;
+    end
+  end
+
+  c_write_responses_held :
+  cover property (@(posedge clk) disable iff (rst)
+      m_axi_arvalid && m_axi_arready && m_axi_arid == 0 && response_wait >= RESPONSE_WAIT_CYCLES);
+
+  // ==========================================================================
+  // Resets in traffic and in readout
+  // ==========================================================================
+  logic in_packet;
+
+  always @(posedge clk) begin
+    if (rst) in_packet <= 1'b0;
+    else if (s_axis_tvalid && s_axis_tready) in_packet <= !s_axis_tlast;
+  end
+
+  c_reset_in_packet :
+  cover property (@(posedge clk) !rst && in_packet && !lta_idle ##1 rst);
+  c_reset_in_readout :
+  cover property (@(posedge clk) !rst && region_valid ##1 rst);
+
+  // ==========================================================================
+  // Diagonal tiles and real autocorrelations
+  // ==========================================================================
+  logic [(1<<TILE_W)-1:0] diagonal_tile;
+  logic [    NUM_ENG-1:0] chunk_diagonal;
+  logic [    NUM_ENG-1:0] drain_real_auto;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      logic [TILE_W-1:0] drain_tile;
+      logic [`HX_CELL_IDX_W-1:0] drain_index;
+      chunk_diagonal[e] = chunk_active[e] &&
+          chunk_row_select[e*SELECT_W+:SELECT_W] == chunk_col_select[e*SELECT_W+:SELECT_W];
+      drain_tile = drain_tag[e*`HX_UTAG_W+`HX_UTAG_TILE_LSB+:TILE_W];
+      drain_index = drain_cell[e*`HX_CELL_IDX_W+:`HX_CELL_IDX_W];
+      drain_real_auto[e] = drain_valid[e] && drain_ready[e] && diagonal_tile[drain_tile] &&
+          drain_index[HALF_CELL_W+:HALF_CELL_W] == drain_index[0+:HALF_CELL_W] &&
+          drain_im[e*`HX_LTA_W+:`HX_LTA_W] == 0 && drain_re[e*`HX_LTA_W+:`HX_LTA_W] != 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (chunk_valid && chunk_ready) begin
+      for (int e = 0; e < NUM_ENG; e++) begin
+        if (chunk_active[e]) begin
+          diagonal_tile[chunk_tag[e*`HX_UTAG_W+`HX_UTAG_TILE_LSB+:TILE_W]] <= chunk_diagonal[e];
+        end
+      end
+    end
+  end
+
+  c_diagonal_tile :
+  cover property (@(posedge clk) disable iff (rst) chunk_valid && chunk_ready && |chunk_diagonal);
+  c_real_autocorrelation :
+  cover property (@(posedge clk) disable iff (rst) |drain_real_auto);
+
+endmodule
+
+`endif
