@@ -41,6 +41,7 @@ DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
 RUNTIME_CACHE = ROOT / "build" / "verilator_runtime"
 CCACHE_DIR = ROOT / "build" / "ccache"
 RUNTIME_OBJECTS = ("verilated", "verilated_dpi", "verilated_vpi", "verilated_threads")
+COVERAGE_RUNTIME_OBJECTS = ("verilated_cov", "verilated_covergroup")
 
 SUITE_KEYS = {
     "name", "toplevel", "sources", "filelists", "includes", "defines",
@@ -310,6 +311,14 @@ def run_spec(suite, tests, model, build_root, coverage=None):
 # ----------------------------------------------------------------------------
 # Workers: one model build or one suite run in its own process
 # ----------------------------------------------------------------------------
+def runtime_objects(build_dir):
+    """Runtime objects of a model: the common ones, and the coverage ones when it has coverage."""
+    classes = (Path(build_dir) / "Vtop_classes.mk").read_text()
+    if re.search(r"^VM_COVERAGE = 1$", classes, flags=re.M):
+        return RUNTIME_OBJECTS + COVERAGE_RUNTIME_OBJECTS
+    return RUNTIME_OBJECTS
+
+
 def runtime_folder(build_dir):
     """Cache folder of the Verilator runtime objects that suit this model's flags."""
     classes = (build_dir / "Vtop_classes.mk").read_text()
@@ -317,7 +326,8 @@ def runtime_folder(build_dir):
     flags = re.search(r"^VM_USER_CFLAGS = \\\n(?:[ \t].*\n)*", makefile, flags=re.M)
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
     text = "\n".join([version, os.environ.get("CXX", "c++"), RUNTIME_OPT, flags.group(0) if flags else ""]
-                     + [line for line in classes.splitlines() if "Vtop" not in line])
+                     + [line for line in classes.splitlines() if "Vtop" not in line]
+                     + list(runtime_objects(build_dir)))
     return RUNTIME_CACHE / hashlib.sha1(text.encode()).hexdigest()[:12]
 
 
@@ -329,7 +339,7 @@ def runtime(action, build_dir):
     """
     build_dir = Path(build_dir)
     cache = runtime_folder(build_dir)
-    names = [name + suffix for name in RUNTIME_OBJECTS for suffix in (".o", ".d")]
+    names = [name + suffix for name in runtime_objects(build_dir) for suffix in (".o", ".d")]
     if action == "seed":
         if cache.is_dir() and all((cache / name).exists() for name in names):
             for name in names:
