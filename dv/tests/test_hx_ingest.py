@@ -1121,6 +1121,44 @@ async def test_commit_token_leaving(dut):
 
 
 @cocotb.test()
+async def test_commit_tokens_ahead(dut):
+    """The first token after a commit queued behind two older ones; the commit ends as it leaves."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    tb.tok_ready_high = False
+    await tb.start()
+    await tb.frame(80)
+    await tb.frame(81)
+    commit_t = await tb.commit(mode=1)
+    assert commit_t is not None, "commit refused"
+    await tb.frame(commit_t)
+    await tb.idle(100)
+    assert len(tb.tokens) == 0 and len(tb.model.tokens) == 3, "three tokens expected in the queue"
+    assert int(dut.commit_pending.value) == 1
+
+    # Token handshakes and the commit end, in the order the design shows them
+    order = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.m_tok_valid.value) and int(dut.m_tok_ready.value):
+                order.append(f"mode {int(dut.m_tok_cfg.value) & 1}")
+            if int(dut.commit_done.value):
+                order.append("done")
+
+    watcher = cocotb.start_soon(watch())
+    tb.tok_ready_high = True
+    await tb.drain()
+    watcher.cancel()
+    await tb.stop()
+    tb.check()
+    assert [t["cfg"] & 1 for t in tb.tokens if not t["stop"]] == [0, 0, 1]
+    assert order[:3] == ["mode 0", "mode 0", "mode 1"] and order.count("done") == 1, order
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
 async def test_commit_decision_cycle(dut):
     """A commit in the cycle of a frame decision counts the frame that opens."""
     tb = await setup(dut, quorum=1, close_timeout=400000, use_source=False)
