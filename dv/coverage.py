@@ -149,7 +149,9 @@ def classify(points, problems):
         if kind == "user":
             if CHECKER_DIR in path.parents:
                 name = comment if comment and comment != "cover" else f"(unnamed) line {point['l']}"
-                covers[(path.name, point["page"].split("/", 1)[-1], name)] += point["count"]
+                # Verilator names a parameterized copy <module>__<suffix>
+                module = point["page"].split("/", 1)[-1].split("__", 1)[0]
+                covers[(path.name, module, name)] += point["count"]
             continue
         if path.parent != RTL_DIR or path.suffix != ".v":
             continue
@@ -168,33 +170,78 @@ def classify(points, problems):
 # ----------------------------------------------------------------------------
 # Exclusions
 # ----------------------------------------------------------------------------
+def function_end(text, start):
+    """Line number of the endfunction that closes the function opened on line start."""
+    for number in range(start, len(text) + 1):
+        if text[number - 1].strip().startswith("endfunction"):
+            return number
+    return start
+
+
 def read_exclusions(problems):
-    """(file, line number) of every excluded line, and the reason of each."""
-    excluded = {}
+    """Exclusions as (build, file, first line, last line, arm) with their reasons.
+
+    The arm is None for whole lines, which takes every branch arm on them too.
+    """
+    excluded = []
     if not EXCLUSIONS.exists():
         problems.append(f"{EXCLUSIONS.relative_to(ROOT)} is missing")
         return excluded
-    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
-        if not text.strip() or text.lstrip().startswith("#"):
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
             continue
-        fields = text.split("\t")
-        if len(fields) != 3 or not all(field.strip() for field in fields):
-            problems.append(f"{EXCLUSIONS.name}:{number}: expected file, line text and reason, "
-                            "separated by tabs")
+        fields = [field.strip() for field in line.split("\t") if field.strip()]
+        where = f"{EXCLUSIONS.name}:{number}"
+        if len(fields) != 5:
+            problems.append(f"{where}: expected build, file, scope, line text and reason, separated by tabs")
             continue
-        name, source, reason = (field.strip() for field in fields)
+        build, name, scope, source, reason = fields
+        if build not in BUILDS + ("both",):
+            problems.append(f"{where}: build {build!r} is not large, small or both")
+            continue
+        if scope not in {"line", "function"} | ARM_COMMENTS:
+            problems.append(f"{where}: scope {scope!r} is not line, function or a branch arm")
+            continue
         path = RTL_DIR / name
         if not path.exists():
-            problems.append(f"{EXCLUSIONS.name}:{number}: {name} is not in rtl/")
+            problems.append(f"{where}: {name} is not in rtl/")
             continue
-        found = [index for index, line in enumerate(path.read_text().splitlines(), 1)
-                 if line.strip() == source]
+        text = path.read_text().splitlines()
+        found = [index for index, item in enumerate(text, 1) if item.strip() == source]
         if len(found) != 1:
-            problems.append(f"{EXCLUSIONS.name}:{number}: the text is on {len(found)} lines of {name}, "
-                            "it must be on exactly one")
+            problems.append(f"{where}: the text is on {len(found)} lines of {name}, it must be on exactly one")
             continue
-        excluded[(name, found[0])] = reason
+        first = last = found[0]
+        if scope == "function":
+            if not source.startswith("function"):
+                problems.append(f"{where}: a function exclusion must name the function line")
+                continue
+            last = function_end(text, first)
+        builds = BUILDS if build == "both" else (build,)
+        arm = scope if scope in ARM_COMMENTS else None
+        excluded.append((builds, name, first, last, arm, reason, where))
     return excluded
+
+
+def apply_exclusions(build, excluded, lines, branches, problems):
+    """Drops the excluded lines and arms of one build, and checks that each names a hole."""
+    for builds, name, first, last, arm, _, where in excluded:
+        if build not in builds:
+            continue
+        matched = False
+        for number in range(first, last + 1):
+            key = (name, number)
+            if arm is None and key in lines:
+                matched = True
+                if lines.pop(key):
+                    problems.append(f"{build} build: {where} excludes {name}:{number}, which is hit")
+            for branch in [b for b in branches if b[:2] == key and (arm is None or b[3] == arm)]:
+                matched = True
+                if branches.pop(branch):
+                    problems.append(f"{build} build: {where} excludes a {branch[3]} arm of "
+                                    f"{name}:{number}, which is hit")
+        if not matched:
+            problems.append(f"{build} build: {where} names nothing with a point in this build")
 
 
 # ----------------------------------------------------------------------------
@@ -204,18 +251,14 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def figures(lines, branches, excluded):
+def figures(lines, branches):
     """Per unit: lines hit and total, branches hit and total."""
     table = defaultdict(lambda: [0, 0, 0, 0])
     for (name, number), count in lines.items():
-        if (name, number) in excluded:
-            continue
         row = table[unit_of(name)]
         row[1] += 1
         row[0] += count > 0
     for (name, number, _, _), count in branches.items():
-        if (name, number) in excluded:
-            continue
         row = table[unit_of(name)]
         row[3] += 1
         row[2] += count > 0
@@ -244,7 +287,6 @@ def main():
     report = []
     failures = []
     cover_counts = defaultdict(dict)
-    used_exclusions = set()
 
     for build in BUILDS:
         if not files[build]:
@@ -257,14 +299,8 @@ def main():
         for key, count in covers.items():
             cover_counts[key][build] = count
 
-        # Exclusions must name a line of this build that the tests miss
-        for key in excluded:
-            if key in lines:
-                used_exclusions.add(key)
-                if lines[key]:
-                    problems.append(f"{build} build: excluded line {key[0]}:{key[1]} is hit")
-
-        table = figures(lines, branches, excluded)
+        apply_exclusions(build, excluded, lines, branches, problems)
+        table = figures(lines, branches)
         report.append(f"\n{build} build, {len(files[build])} data files")
         report.append(f"  {'Unit':14s} {'Lines':>17s} {'Branches':>17s}")
         totals = [0, 0, 0, 0]
@@ -288,20 +324,16 @@ def main():
         holes = out / f"{build}_holes.txt"
         missed = defaultdict(list)
         for (name, number), count in lines.items():
-            if not count and (name, number) not in excluded:
+            if not count:
                 missed[(name, number)].append("line")
         for (name, number, _, comment), count in branches.items():
-            if not count and (name, number) not in excluded:
+            if not count:
                 missed[(name, number)].append(comment)
         with open(holes, "w") as handle:
             for name, number in sorted(missed):
                 kinds = ",".join(sorted(set(missed[(name, number)])))
                 handle.write(f"rtl/{name}:{number}\t{kinds}\t{source_line(name, number)}\n")
         report.append(f"  {len(missed)} lines with a hole, listed in {holes.relative_to(ROOT)}")
-
-    for key in excluded:
-        if key not in used_exclusions:
-            problems.append(f"exclusion {key[0]}:{key[1]} names a line with no point in either build")
 
     report.append("\nCover points (hits per build)")
     report.append(f"  {'Cover point':44s} {'Checker':24s} {'Large':>10s} {'Small':>10s}")
