@@ -21,10 +21,13 @@ module hx_xeng_cover_checker #(
     input logic                              m_axi_wvalid,
     input logic                              m_axi_wready,
     input logic                              m_axi_bvalid,
+    input logic [                       1:0] m_axi_bresp,
     input logic                              m_axi_bready,
     input logic                              m_axi_arvalid,
     input logic                              m_axi_arready,
     input logic [          `HX_AXI_ID_W-1:0] m_axi_arid,
+    input logic [          `HX_AXI_ID_W-1:0] m_axi_rid,
+    input logic [                       1:0] m_axi_rresp,
     input logic                              m_axi_rvalid,
     input logic                              m_axi_rready,
     input logic                              lta_idle,
@@ -138,12 +141,32 @@ module hx_xeng_cover_checker #(
   cover property (@(posedge clk) events[`HX_EV_TOKEN_HELD]);
   c_event_ext_discarded :
   cover property (@(posedge clk) events[`HX_EV_EXT_DISCARDED]);
+
+  // A memory error event counts only after an error response of its kind
+  // at the port, so that a stray event bit cannot hit it
+  logic write_error_seen;
+  logic rmw_error_seen;
+  logic read_error_seen;
+  wire  read_error = m_axi_rvalid && m_axi_rready && m_axi_rresp[1];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      write_error_seen <= 1'b0;
+      rmw_error_seen   <= 1'b0;
+      read_error_seen  <= 1'b0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) write_error_seen <= 1'b1;
+      if (read_error && m_axi_rid == 0) rmw_error_seen <= 1'b1;
+      if (read_error && m_axi_rid != 0) read_error_seen <= 1'b1;
+    end
+  end
+
   c_event_mem_write_error :
-  cover property (@(posedge clk) events[`HX_EV_MEM_WRITE_ERROR]);
+  cover property (@(posedge clk) disable iff (rst) write_error_seen && events[`HX_EV_MEM_WRITE_ERROR]);
   c_event_mem_rmw_error :
-  cover property (@(posedge clk) events[`HX_EV_MEM_RMW_ERROR]);
+  cover property (@(posedge clk) disable iff (rst) rmw_error_seen && events[`HX_EV_MEM_RMW_ERROR]);
   c_event_mem_read_error :
-  cover property (@(posedge clk) events[`HX_EV_MEM_READ_ERROR]);
+  cover property (@(posedge clk) disable iff (rst) read_error_seen && events[`HX_EV_MEM_READ_ERROR]);
 
   // ==========================================================================
   // Frame closes
