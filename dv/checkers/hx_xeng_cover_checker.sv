@@ -73,6 +73,16 @@ module hx_xeng_cover_checker #(
   localparam RESPONSE_WAIT_CYCLES = 1024;
   localparam LONG_INTERVAL = 8;
 
+  // State is random until the first reset, so every point waits for one
+  logic reset_seen;
+  wire  inactive = rst || !reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   // ==========================================================================
   // Configuration fields
   // ==========================================================================
@@ -96,51 +106,51 @@ module hx_xeng_cover_checker #(
   // Packet outcomes and event counters
   // ==========================================================================
   c_event_pkt_accepted :
-  cover property (@(posedge clk) events[`HX_EV_PKT_ACCEPTED]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_PKT_ACCEPTED]);
   c_event_bad_magic :
-  cover property (@(posedge clk) events[`HX_EV_BAD_MAGIC]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_MAGIC]);
   c_event_bad_version :
-  cover property (@(posedge clk) events[`HX_EV_BAD_VERSION]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_VERSION]);
   c_event_bad_width :
-  cover property (@(posedge clk) events[`HX_EV_BAD_WIDTH]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_WIDTH]);
   c_event_bad_antenna :
-  cover property (@(posedge clk) events[`HX_EV_BAD_ANTENNA]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_ANTENNA]);
   c_event_bad_group :
-  cover property (@(posedge clk) events[`HX_EV_BAD_GROUP]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_GROUP]);
   c_event_bad_length :
-  cover property (@(posedge clk) events[`HX_EV_BAD_LENGTH]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_LENGTH]);
   c_event_bad_keep :
-  cover property (@(posedge clk) events[`HX_EV_BAD_KEEP]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BAD_KEEP]);
   c_event_truncated :
-  cover property (@(posedge clk) events[`HX_EV_TRUNCATED]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_TRUNCATED]);
   c_event_overlong :
-  cover property (@(posedge clk) events[`HX_EV_OVERLONG]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_OVERLONG]);
   c_event_late :
-  cover property (@(posedge clk) events[`HX_EV_LATE]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_LATE]);
   c_event_duplicate :
-  cover property (@(posedge clk) events[`HX_EV_DUPLICATE]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_DUPLICATE]);
   c_event_unanchored :
-  cover property (@(posedge clk) events[`HX_EV_UNANCHORED]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_UNANCHORED]);
   c_event_dropped_pkt :
-  cover property (@(posedge clk) events[`HX_EV_DROPPED_PKT]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_DROPPED_PKT]);
   c_event_stopped_pkt :
-  cover property (@(posedge clk) events[`HX_EV_STOPPED_PKT]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_STOPPED_PKT]);
   c_event_frame_accepted :
-  cover property (@(posedge clk) events[`HX_EV_FRAME_ACCEPTED]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_FRAME_ACCEPTED]);
   c_event_frame_dropped :
-  cover property (@(posedge clk) events[`HX_EV_FRAME_DROPPED]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_FRAME_DROPPED]);
   c_event_frame_timeout :
-  cover property (@(posedge clk) events[`HX_EV_FRAME_TIMEOUT]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_FRAME_TIMEOUT]);
   c_event_frame_incomplete :
-  cover property (@(posedge clk) events[`HX_EV_FRAME_INCOMPLETE]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_FRAME_INCOMPLETE]);
   c_event_saturation :
-  cover property (@(posedge clk) events[`HX_EV_SATURATION]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_SATURATION]);
   c_event_integration_sent :
-  cover property (@(posedge clk) events[`HX_EV_INTEGRATION_SENT]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_INTEGRATION_SENT]);
   c_event_token_held :
-  cover property (@(posedge clk) events[`HX_EV_TOKEN_HELD]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_TOKEN_HELD]);
   c_event_ext_discarded :
-  cover property (@(posedge clk) events[`HX_EV_EXT_DISCARDED]);
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_EXT_DISCARDED]);
 
   // A memory error event counts only after an error response of its kind
   // at the port, so that a stray event bit cannot hit it
@@ -162,24 +172,24 @@ module hx_xeng_cover_checker #(
   end
 
   c_event_mem_write_error :
-  cover property (@(posedge clk) disable iff (rst) write_error_seen && events[`HX_EV_MEM_WRITE_ERROR]);
+  cover property (@(posedge clk) disable iff (inactive) write_error_seen && events[`HX_EV_MEM_WRITE_ERROR]);
   c_event_mem_rmw_error :
-  cover property (@(posedge clk) disable iff (rst) rmw_error_seen && events[`HX_EV_MEM_RMW_ERROR]);
+  cover property (@(posedge clk) disable iff (inactive) rmw_error_seen && events[`HX_EV_MEM_RMW_ERROR]);
   c_event_mem_read_error :
-  cover property (@(posedge clk) disable iff (rst) read_error_seen && events[`HX_EV_MEM_READ_ERROR]);
+  cover property (@(posedge clk) disable iff (inactive) read_error_seen && events[`HX_EV_MEM_READ_ERROR]);
 
   // ==========================================================================
   // Frame closes
   // ==========================================================================
   // A timeout close is taken only while an antenna is still missing
   c_close_complete :
-  cover property (@(posedge clk) disable iff (rst) |close_complete);
+  cover property (@(posedge clk) disable iff (inactive) |close_complete);
   c_close_timeout_missing_antenna :
-  cover property (@(posedge clk) disable iff (rst) |close_timeout);
+  cover property (@(posedge clk) disable iff (inactive) |close_timeout);
   c_close_forced_by_third_frame :
-  cover property (@(posedge clk) disable iff (rst) close_forced);
+  cover property (@(posedge clk) disable iff (inactive) close_forced);
   c_close_stop :
-  cover property (@(posedge clk) disable iff (rst) |close_stop);
+  cover property (@(posedge clk) disable iff (inactive) |close_stop);
 
   logic timeout_seen;
 
@@ -189,7 +199,7 @@ module hx_xeng_cover_checker #(
   end
 
   c_late_after_timeout :
-  cover property (@(posedge clk) disable iff (rst) timeout_seen && events[`HX_EV_LATE]);
+  cover property (@(posedge clk) disable iff (inactive) timeout_seen && events[`HX_EV_LATE]);
 
   // ==========================================================================
   // Integrations in readout
@@ -218,60 +228,66 @@ module hx_xeng_cover_checker #(
   end
 
   c_interval_0 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_interval(
+  cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_interval(
       region_cfg
   ) == 4'd0);
   c_interval_1 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_interval(
+  cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_interval(
       region_cfg
   ) == 4'd1);
   c_interval_2 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_interval(
+  cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_interval(
       region_cfg
   ) == 4'd2);
   c_groups_1 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_groups(region_cfg) == 9'd1);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_groups(
+      region_cfg
+  ) == 9'd1);
   c_groups_2 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_groups(region_cfg) == 9'd2);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_groups(
+      region_cfg
+  ) == 9'd2);
   c_groups_3 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && cfg_groups(region_cfg) == 9'd3);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_groups(
+      region_cfg
+  ) == 9'd3);
   c_region_0 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && region_id == 1'b0);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && region_id == 1'b0);
   c_region_1 :
-  cover property (@(posedge clk) disable iff (rst) region_enter && region_id == 1'b1);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && region_id == 1'b1);
   c_index_wrap :
-  cover property (@(posedge clk) disable iff (rst) region_enter && region_seen && region_index < previous_index);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && region_seen && region_index < previous_index);
 
   // Consecutive integrations differ, with a commit applied since reset
   c_mode_change_at_boundary :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (inactive)
       region_enter && region_seen && commit_seen && cfg_mode(
       region_cfg
   ) != cfg_mode(
       previous_cfg
   ));
   c_interval_change_at_boundary :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (inactive)
       region_enter && region_seen && commit_seen && cfg_interval(
       region_cfg
   ) != cfg_interval(
       previous_cfg
   ));
   c_commit_refused_while_pending :
-  cover property (@(posedge clk) disable iff (rst) commit_refused);
+  cover property (@(posedge clk) disable iff (inactive) commit_refused);
 
   wire info_take = info_valid && info_ready;
   wire [`HX_FRAME_COUNT_W-1:0] full_frames = `HX_FRAME_COUNT_W'(1) << cfg_interval(region_cfg);
 
   c_integration_full :
-  cover property (@(posedge clk) disable iff (rst) info_take && info_frames == full_frames);
+  cover property (@(posedge clk) disable iff (inactive) info_take && info_frames == full_frames);
   c_integration_partial :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (inactive)
       info_take && info_frames != 0 && info_frames < full_frames);
   c_group_without_frames :
-  cover property (@(posedge clk) disable iff (rst) info_take && info_frames == 0);
+  cover property (@(posedge clk) disable iff (inactive) info_take && info_frames == 0);
   c_group_saturated :
-  cover property (@(posedge clk) disable iff (rst) info_take && info_saturated);
+  cover property (@(posedge clk) disable iff (inactive) info_take && info_saturated);
 
   // ==========================================================================
   // Saturation of a long 8-bit integration
@@ -283,14 +299,14 @@ module hx_xeng_cover_checker #(
   end
 
   c_saturation_8bit_long :
-  cover property (@(posedge clk) disable iff (rst) sat_event && cfg_width(
+  cover property (@(posedge clk) disable iff (inactive) sat_event && cfg_width(
       open_cfg[sat_region]
   ) == `HX_WIDTH_8BIT && cfg_interval(
       open_cfg[sat_region]
   ) >= LONG_INTERVAL);
 
   c_frame_in_two_slots :
-  cover property (@(posedge clk) disable iff (rst) acquire && acquire_pair);
+  cover property (@(posedge clk) disable iff (inactive) acquire && acquire_pair);
 
   // ==========================================================================
   // Memory held while frames arrive
@@ -316,9 +332,9 @@ module hx_xeng_cover_checker #(
   end
 
   c_memory_held_frames_arrive :
-  cover property (@(posedge clk) disable iff (rst) memory_held && events[`HX_EV_FRAME_ACCEPTED]);
+  cover property (@(posedge clk) disable iff (inactive) memory_held && events[`HX_EV_FRAME_ACCEPTED]);
   c_memory_held_frame_dropped :
-  cover property (@(posedge clk) disable iff (rst) frames_while_held && events[`HX_EV_FRAME_DROPPED]);
+  cover property (@(posedge clk) disable iff (inactive) frames_while_held && events[`HX_EV_FRAME_DROPPED]);
 
   // ==========================================================================
   // Write responses held past an RMW read
@@ -340,7 +356,7 @@ module hx_xeng_cover_checker #(
   end
 
   c_write_responses_held :
-  cover property (@(posedge clk) disable iff (rst)
+  cover property (@(posedge clk) disable iff (inactive)
       m_axi_arvalid && m_axi_arready && m_axi_arid == 0 && response_wait >= RESPONSE_WAIT_CYCLES);
 
   // ==========================================================================
@@ -354,9 +370,9 @@ module hx_xeng_cover_checker #(
   end
 
   c_reset_in_packet :
-  cover property (@(posedge clk) !rst && in_packet && !lta_idle ##1 rst);
+  cover property (@(posedge clk) reset_seen && !rst && in_packet && !lta_idle ##1 rst);
   c_reset_in_readout :
-  cover property (@(posedge clk) !rst && region_valid ##1 rst);
+  cover property (@(posedge clk) reset_seen && !rst && region_valid ##1 rst);
 
   // ==========================================================================
   // Diagonal tiles and real autocorrelations
@@ -390,9 +406,9 @@ module hx_xeng_cover_checker #(
   end
 
   c_diagonal_tile :
-  cover property (@(posedge clk) disable iff (rst) chunk_valid && chunk_ready && |chunk_diagonal);
+  cover property (@(posedge clk) disable iff (inactive) chunk_valid && chunk_ready && |chunk_diagonal);
   c_real_autocorrelation :
-  cover property (@(posedge clk) disable iff (rst) |drain_real_auto);
+  cover property (@(posedge clk) disable iff (inactive) |drain_real_auto);
 
 endmodule
 
