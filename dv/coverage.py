@@ -10,6 +10,7 @@ hit count. Any missing data file, unparsed line or unmet figure fails.
 """
 
 import argparse
+import json
 import re
 import subprocess
 import sys
@@ -33,7 +34,7 @@ UNITS = (
 )
 COMMON = "common cells"
 
-# Point comments by type: a line point marks a block, a branch point one arm
+# Comments that each point type may carry, and those that mark a branch arm
 LINE_COMMENTS = {"block", "if", "else", "elsif", "case"}
 BRANCH_COMMENTS = {"if", "else", "cond_then", "cond_else"}
 ARM_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -66,7 +67,7 @@ def data_files(build_root, problems):
         if not stamp_path.exists():
             problems.append(f"{suite['name']}: no coverage run (no {stamp_path.relative_to(ROOT)})")
             continue
-        stamp = run_tests.json.loads(stamp_path.read_text())
+        stamp = json.loads(stamp_path.read_text())
         if stamp.get("sources") != run_tests.source_digest(suite["module"]):
             problems.append(f"{suite['name']}: data is from other RTL, checkers or tests than "
                             "the worktree now holds")
