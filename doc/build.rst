@@ -24,6 +24,9 @@ Target         Check                                          In CI
 ``lint``       Verilator ``-Wall`` and slang on each build,   yes
                Verible format of ``rtl/`` and checkers
 ``test``       cocotb suites under Verilator with assertions  yes
+               and coverage
+``coverage``   line, branch and cover point coverage of the   yes
+               data that the last ``test`` wrote
 ``elab``       Yosys structural check of each build           yes
 ``mutants``    mutant rows of the enabled units               yes
 ``model``      Murphi protocol models with rumur              no
@@ -31,9 +34,10 @@ Target         Check                                          In CI
 ``clean``      removes the target folders under ``build/``    no
 =============  =============================================  ================
 
-``make ci`` runs ``lint``, ``test``, ``elab``, ``formal`` and ``mutants``.
-``elab`` and ``formal`` run at nice 19 beside ``test``, so that they use the
-cores that the test stage leaves idle, and their output is printed after it.
+``make ci`` runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
+``mutants``. ``elab`` and ``formal`` run at nice 19 beside ``test``, so that
+they use the cores that the test stage leaves idle, and their output is
+printed after ``coverage``.
 Every stage runs and prints its result and time, and ``make ci`` fails at
 the end when any stage failed.
 
@@ -61,7 +65,7 @@ the same line, and ``lint`` fails otherwise. The format check runs
 4 Tests
 =======
 
-``make test`` runs ``dv/run_tests.py``. Arguments are passed with
+``make test`` runs ``dv/run_tests.py --coverage``. Arguments are passed with
 ``TEST_ARGS``, for example ``make test TEST_ARGS="--suite 'fifo*' -j 4"``.
 
 4.1 Suites
@@ -207,7 +211,32 @@ Option                 Effect
 ``--opt=FLAG``         per-cycle C++ flag of every model (for example
                        ``--opt=-O0``)
 ``--json FILE``        writes the per-test results as JSON
+``--coverage``         builds every model with coverage and keeps
+                       each suite's coverage data (section 4.4)
 =====================  ==============================================
+
+4.4 Coverage data
+-----------------
+
+With ``--coverage`` every model is built with ``--coverage-line`` and
+``--coverage-user`` and the control file ``dv/coverage.vlt``, which turns
+line coverage off for the files under ``dv/`` and ``syn/``, so that only
+``rtl/`` carries line and branch points while the cover properties of the
+checkers stay. These models have a folder of their own, because the options
+are part of the model's hash. Each suite writes
+``build/test/<suite>/coverage.dat`` (``+verilator+coverage+file+``) when its
+simulation ends, and ``coverage.json`` beside it with the tests that ran and a
+hash of the RTL, the checkers and the suite's test sources. A run first
+deletes both files of every suite it runs, so that a suite that crashes or
+is killed at its limit leaves no data. The coverage models keep a runtime
+object set of their own in ``build/verilator_runtime/``, with Verilator's
+coverage objects added. Runs without ``--coverage``, such as those of
+``make mutants``, build plain models.
+
+``make coverage`` runs ``dv/coverage.py`` on these files. It fails unless
+every suite of ``make test`` has data from a run of all its tests on the
+present sources, so it must follow a full ``make test``. The figures, the
+point mapping and the exclusions are described in Verification, section 9.
 
 5 Elaboration Check
 ===================

@@ -22,10 +22,6 @@ The features below are not in this release.
 
    * - Feature
      - State and reason
-   * - Coverage target
-     - No ``make coverage`` target. The 90% line and branch figure and the
-       test plan's cover points under coverage are not measured, so CI runs
-       lint, test, elab, formal and mutants without coverage.
    * - Release layout and gate-level checks
      - ``make pnr DESIGN=hx_tile`` passed at ``DIM`` = 4 before this
        release's cell change and synthesis settings, and was not rerun. No
@@ -46,6 +42,26 @@ No test in ``dv/known_failures.txt`` fails at present.
 
    * - Figure
      - State
+   * - Coverage target
+     - ``make coverage`` fails, because the cover points of events 23 to 25
+       (MEM_WRITE_ERROR, MEM_RMW_ERROR and MEM_READ_ERROR) are not hit. No
+       test answers a burst with an error response, and ``hx_xeng`` does not
+       drive these event bits yet. It is expected to fail on
+       ``c_reset_in_packet`` as well (below). Line and branch coverage of
+       ``rtl/*.v`` is
+       100.0% on both builds after 15 exclusions (Verification, section 9).
+   * - Reset in mid-packet
+     - ``c_reset_in_packet`` has no hit from ``test_reset_in_traffic`` in
+       either build. The test resets at a fixed cycle after the first frame
+       period, and that cycle does not find a packet in flight together with
+       ``hx_lta`` busy. Which of the two is missing was not checked, and the
+       test's own cover call checks neither. The large-build count of 3 comes
+       from data taken before the cover points waited for the first reset.
+   * - CI time with coverage
+     - The two-core ``.ci/run`` was not repeated with coverage. From the CPU
+       time that coverage adds per model (Verification, section 9.6) it is
+       estimated at 78 to 81 minutes, where it took 64.9 minutes without
+       coverage.
    * - CI time on two cores
      - ``.ci/run`` on a clean clone, restricted to two cores with
        ``taskset -c 0,1``, took 64.9 minutes and passed, 4.9 minutes over
@@ -162,6 +178,12 @@ reasoning, and have no failing test.
      - The eqy proofs of m15 and m18 took about 70 minutes on the shared
        machine. They are not part of ``make mutants`` and must be rerun by
        hand (``dv/mutants/eqy/prove.py``) after an RTL edit near their lines.
+   * - Coverage measure
+     - Verilator's line coverage counts the statement lines of procedural
+       blocks and the arms of ``if``, ``case`` and ``?:``. Continuous
+       assignments without ``?:`` and the terms of a condition are not
+       measured (no expression or toggle coverage), so full line and branch
+       coverage does not show that every term of a condition was exercised.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.

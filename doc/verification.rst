@@ -189,16 +189,69 @@ the regions.
 4 Cover Points
 ==============
 
-The cover points are collected from the model's view of each test that passed
-its comparison, and ``test_cover_points`` fails if any was missed. They are:
+Every cover point of the test plan is a named SVA ``cover property``. The
+top-level points are in ``hx_xeng_cover_checker``
+(``dv/checkers/hx_xeng_cover_checker.sv``), which is bound into ``hx_xeng``
+and reads its nets and a few nets of ``hx_ingest`` and ``hx_csr``, so they
+are hit only by the top-level suites. The hazard point is in
+``hx_lta_issue_checker`` and is hit by the ``hx_lta`` unit suites. The
+models of ``make test`` are built with ``--coverage-user``, and
+``make coverage`` lists every cover property of ``dv/checkers`` with its
+hits in each build and fails if one was never hit (section 9). The points
+are given in the following table.
 
-* every packet outcome of section 3.3 of the Interface Specification,
-* every way a frame closes (complete, timeout, forced by a third frame, stop),
-* intervals 0, 1 and 2, and 1, 2 and 3 active groups,
-* full and partial integrations, a group without frames, a saturated group,
-* both regions, an integration index across the 2^32 wrap,
-* a held token and a dropped frame (from the counters),
-* reset in traffic, reset in readout, write responses held.
+=====================================  ============================================================
+Cover property                         Hit when
+=====================================  ============================================================
+``c_event_<name>`` (26 points)         Event ``<name>`` is counted, for each of events 0 to 25.
+                                       Events 0 to 14 are the packet outcomes of section 3.3 of the
+                                       Interface Specification. Events 23 to 25 count only after an
+                                       error response of their kind (write response, RMW read on ID
+                                       0, readout read on ID 1).
+``c_close_complete``                   A frame closes with every enabled antenna in it
+``c_close_timeout_missing_antenna``    A frame closes at its timeout with an antenna missing
+``c_close_forced_by_third_frame``      An open frame is closed by the first packet of a third frame
+``c_close_stop``                       A frame is closed by STOP
+``c_late_after_timeout``               A packet is LATE after a timeout close
+``c_interval_0`` to ``_2``             An integration at n = 0, 1 or 2 enters readout
+``c_groups_1`` to ``_3``               An integration of 1, 2 or 3 groups enters readout
+``c_region_0``, ``c_region_1``         An integration of region 0 or 1 enters readout
+``c_index_wrap``                       An integration's index is below the one before it (2^32
+                                       wrap)
+``c_mode_change_at_boundary``          Two integrations in a row differ in mode, after a commit
+``c_interval_change_at_boundary``      Two integrations in a row differ in interval, after a commit
+``c_commit_refused_while_pending``     A commit is refused because one is pending
+``c_integration_full``                 A group is read out with 2^n frames
+``c_integration_partial``              A group is read out with between 1 and 2^n - 1 frames
+``c_group_without_frames``             A group is read out with no frame
+``c_group_saturated``                  A group is read out with its saturation flag set
+``c_saturation_8bit_long``             A word saturates in an 8-bit integration of n = 8 or more
+``c_frame_in_two_slots``               An 8-bit frame is acquired as a slot pair
+``c_memory_held_frames_arrive``        A frame is accepted while hx_lta has work and no AXI channel
+                                       has moved for 256 cycles
+``c_memory_held_frame_dropped``        A frame is dropped after such a frame, before hx_lta is idle
+``c_write_responses_held``             An RMW read is issued after 1,024 cycles without a write
+                                       response, while writes are outstanding
+``c_reset_in_packet``                  Reset rises in mid-packet while hx_lta has work
+``c_reset_in_readout``                 Reset rises while an integration is in readout
+``c_diagonal_tile``                    A diagonal tile (row block equal to column block) is issued
+``c_real_autocorrelation``             A diagonal cell of a diagonal tile drains with a zero
+                                       imaginary and a non-zero real part
+``c_hazard_hold``                      An hx_lta candidate burst is held by a tracker match for two
+                                       cycles
+=====================================  ============================================================
+
+Every point of ``hx_xeng_cover_checker`` waits for the first reset, because
+the state before it is random. Events 23 to 25 are the memory error counters
+(MEM_WRITE_ERROR, MEM_RMW_ERROR and MEM_READ_ERROR). No test of this release
+answers a burst with an error, so their three points are not hit (Known
+Issues).
+
+``test_cover_points`` of ``top_small`` still checks the model's view of the
+same tests: every packet outcome, every close, intervals 0 to 2, 1 to 3
+groups, full and partial integrations, a group without frames, a saturated
+group, both regions, the index wrap, a held token, a dropped frame, reset in
+traffic, reset in readout and write responses held.
 
 5 Tests of This Release's Features
 ==================================
@@ -348,3 +401,248 @@ the two are about even over the 33 large-build suites; for the large
 ``hx_compute_harness`` ``-O1`` saved 159 s of build time and cost 44 s in its
 suite. These comparisons were one run each, on an idle 8-core machine
 against the two-core CI run.
+
+9 Coverage
+==========
+
+``make test`` builds every model with Verilator's line and user coverage and
+keeps the data of each suite (Build and Test, section 4.4). ``make coverage``
+runs ``dv/coverage.py``, which merges that data per build with
+``verilator_coverage --write`` into ``build/coverage/<build>.dat``, writes
+the annotated sources (``verilator_coverage --annotate``) into
+``build/coverage/<build>_annotated/``, lists every hole in
+``build/coverage/<build>_holes.txt`` and prints the report, which is also
+kept in ``build/coverage/report.txt``. Only the points of ``rtl/*.v`` count
+toward the line and branch figures. The checkers, harnesses and macro models
+carry no line points, because ``dv/coverage.vlt`` turns line coverage off for
+them.
+
+9.1 Builds
+----------
+
+The data of a suite joins the small build when its defines hold
+``HX_BUILD_SMALL``, and the large build when they hold ``HX_BUILD_LARGE`` or
+the suite's name ends in ``_large`` (``hx_lta_large``, whose RTL defaults to
+the large build). The other suites, those of the common cells and of
+``hx_tile``, join both. So each build's figures merge its top-level suites
+with the unit suites of its sizes. Code that no model of a build elaborates
+(a generate branch not taken, or a wrapper branch selected by a define that
+no suite sets) has no points and does not enter that build's figures.
+
+9.2 Lines and Branches
+----------------------
+
+Verilator gives every point a type, a comment, the line and column where it
+sits, and the source lines of the statements it counts. The points are read
+as given in the following table.
+
+==========  ==============================  ==================================================
+Type        Comment                         Counts as
+==========  ==============================  ==================================================
+``line``    ``block``                       Lines of an always block, function or task body
+                                            outside its branches. Not a branch.
+``line``    ``if``, ``elsif``, ``else``     Lines and one branch arm of an ``if`` that has an
+                                            ``else`` (``elsif`` marks the first arm of an
+                                            ``if`` whose ``else`` is another ``if``)
+``line``    ``case``                        Lines and one branch arm per case item, a written
+                                            ``default`` included
+``branch``  ``if``, ``else``                Arms of an ``if`` without ``else``. The ``if`` arm
+                                            has lines and the implicit ``else`` arm has none.
+``branch``  ``cond_then``, ``cond_else``    The two arms of a ``?:``, on the line of the
+                                            operator
+``user``    the property's label            Cover point (section 4), never a line or branch
+==========  ==============================  ==================================================
+
+A source line counts once per build, however many points and instances name
+it, and it is hit when any point that names it has a non-zero count. A
+branch arm is one per point position (file, line, column and comment), its
+counts summed over every instance of the module and every suite, and it is
+hit when the sum is non-zero. So a line with several arms, such as
+``if (a) x <= 1; else x <= 0;``, is one line and two branches. A continuous
+assignment without ``?:`` has no point and is not counted. A point of
+another type or comment in ``rtl/`` fails ``make coverage``.
+
+9.3 Pass Criteria
+-----------------
+
+``make coverage`` fails on any of the following:
+
+* a suite of ``make test`` without data, with data from a run of part of its
+  tests, or with data from other RTL, checkers or test sources than the
+  worktree holds (each suite's data is stamped with a hash of them);
+* a line of a data file that cannot be parsed, or a point that has no line
+  or branch meaning;
+* line or branch coverage of either build below 90%;
+* a ``cover property`` of ``dv/checkers`` with no hit in either build;
+* an exclusion that names a hit line or arm, or nothing with a point in its
+  build.
+
+9.4 Exclusions
+--------------
+
+Every exclusion is a line of ``dv/coverage_exclusions.txt`` with the build,
+the file, the scope (a line, a whole function, or one branch arm), the text
+of the line and the reason. The exclusions of this release are given in the
+following table. Code that no test can reach in either build is removed
+from the RTL, never excluded, and a hole that a test can reach gets a test.
+
+===========================  ======  ===================================================
+Exclusion                    Build   Reason
+===========================  ======  ===================================================
+``macro_depth``,             both    Constant functions of the macro choice in
+``macro_width`` of                   ``hx_ram_sp`` and ``hx_ram_1r1w``, called only in
+both RAM wrappers                    localparams. Verilator evaluates them while it
+                                     elaborates, so their points never count.
+Seven tile-table functions   both    Same reason, for ``triangle_row``,
+of ``hx_tsched_tiles``               ``triangle_col``, ``full_row``, ``full_col``,
+                                     ``parallel_row``, ``parallel_col`` and
+                                     ``final_round_of``
+``hx_lta``, slowest-engine   small   The loop starts at engine 1 and the small build
+loop body (2 lines)                  has one engine
+``hx_lta_issue``, ``else``   small   With one engine the next candidate always wraps
+arm of the grant wrap
+``hx_csr``, zero read of a   large   Four engines build every ``ENGINE_BUSY``
+missing engine (``?:``               register
+``else`` arm)
+===========================  ======  ===================================================
+
+9.5 Results
+-----------
+
+The figures below were measured with ``make test`` and ``make coverage``
+on this release (``dv/run_tests.py --coverage -j 2``, all 63 suites). The
+line and branch figures of each unit and of the whole block are given in the
+following table, after the exclusions of section 9.4.
+
+==============  =======================  ===================  =======================  ===================
+Unit            Lines, large             Branches, large      Lines, small             Branches, small
+==============  =======================  ===================  =======================  ===================
+``hx_csr``      178 of 178 (100.0%)      104 of 104 (100.0%)  178 of 178 (100.0%)      105 of 105 (100.0%)
+``hx_dump``     182 of 182 (100.0%)      97 of 97 (100.0%)    182 of 182 (100.0%)      97 of 97 (100.0%)
+``hx_ftbuf``    70 of 70 (100.0%)        26 of 26 (100.0%)    70 of 70 (100.0%)        26 of 26 (100.0%)
+``hx_ingest``   332 of 332 (100.0%)      150 of 150 (100.0%)  332 of 332 (100.0%)      150 of 150 (100.0%)
+``hx_lta``      378 of 378 (100.0%)      172 of 172 (100.0%)  376 of 376 (100.0%)      169 of 169 (100.0%)
+``hx_opnet``    174 of 174 (100.0%)      57 of 57 (100.0%)    174 of 174 (100.0%)      57 of 57 (100.0%)
+``hx_readout``  180 of 180 (100.0%)      101 of 101 (100.0%)  180 of 180 (100.0%)      101 of 101 (100.0%)
+``hx_tile``     142 of 142 (100.0%)      42 of 42 (100.0%)    142 of 142 (100.0%)      42 of 42 (100.0%)
+``hx_tpg``      118 of 118 (100.0%)      63 of 63 (100.0%)    118 of 118 (100.0%)      63 of 63 (100.0%)
+``hx_tsched``   112 of 112 (100.0%)      48 of 48 (100.0%)    112 of 112 (100.0%)      48 of 48 (100.0%)
+``hx_wgt``      146 of 146 (100.0%)      58 of 58 (100.0%)    147 of 147 (100.0%)      58 of 58 (100.0%)
+Common cells    153 of 153 (100.0%)      74 of 74 (100.0%)    153 of 153 (100.0%)      74 of 74 (100.0%)
+Whole block     2,165 of 2,165 (100.0%)  992 of 992 (100.0%)  2,164 of 2,164 (100.0%)  990 of 990 (100.0%)
+==============  =======================  ===================  =======================  ===================
+
+``hx_xeng.v`` holds only instances and continuous assignments, so it has no
+points. Before the exclusions and the new test, the first run left holes on
+65 lines of the large build and 67 of the small build. Each was either
+excluded (section 9.4) or reached by a new test. The one reachable hole was
+the countdown of
+``hx_ingest_config`` (the ``ahead_reg`` decrement of ``rtl/hx_ingest_config.v``),
+which needs the first token after a commit to wait in the token queue behind
+older tokens. ``test_commit_tokens_ahead`` of the ingest suites now drives it.
+No dead code was found.
+
+The hits of each cover point in each build are given in the following
+table. A point of ``hx_xeng_cover_checker`` is hit only by the top-level
+suites, and ``c_hazard_hold`` only by the ``hx_lta`` unit suites. The cover
+properties that ``hx_ftbuf_checker`` and ``hx_ingest_checker`` held before
+this release are not part of the plan, and are listed and judged in the same
+way.
+
+=========================================  =========================  =========  =========
+Cover property                             Checker                    Large      Small
+=========================================  =========================  =========  =========
+``c_event_*``, events 0 to 22 (23 points)  ``hx_xeng_cover_checker``  9 or more  1 or more
+``c_close_complete``                       ``hx_xeng_cover_checker``  232        234
+``c_close_forced_by_third_frame``          ``hx_xeng_cover_checker``  14         13
+``c_close_stop``                           ``hx_xeng_cover_checker``  4          3
+``c_close_timeout_missing_antenna``        ``hx_xeng_cover_checker``  14         12
+``c_commit_refused_while_pending``         ``hx_xeng_cover_checker``  1          1
+``c_diagonal_tile``                        ``hx_xeng_cover_checker``  120,188    71,744
+``c_event_mem_read_error``                 ``hx_xeng_cover_checker``  1          0
+``c_event_mem_rmw_error``                  ``hx_xeng_cover_checker``  1          0
+``c_event_mem_write_error``                ``hx_xeng_cover_checker``  1          0
+``c_frame_in_two_slots``                   ``hx_xeng_cover_checker``  30         29
+``c_group_saturated``                      ``hx_xeng_cover_checker``  2          2
+``c_group_without_frames``                 ``hx_xeng_cover_checker``  2          2
+``c_groups_1``                             ``hx_xeng_cover_checker``  119        121
+``c_groups_2``                             ``hx_xeng_cover_checker``  22         22
+``c_groups_3``                             ``hx_xeng_cover_checker``  2          2
+``c_index_wrap``                           ``hx_xeng_cover_checker``  6          5
+``c_integration_full``                     ``hx_xeng_cover_checker``  139        141
+``c_integration_partial``                  ``hx_xeng_cover_checker``  28         28
+``c_interval_0``                           ``hx_xeng_cover_checker``  76         78
+``c_interval_1``                           ``hx_xeng_cover_checker``  45         45
+``c_interval_2``                           ``hx_xeng_cover_checker``  21         21
+``c_interval_change_at_boundary``          ``hx_xeng_cover_checker``  7          6
+``c_late_after_timeout``                   ``hx_xeng_cover_checker``  2          2
+``c_memory_held_frame_dropped``            ``hx_xeng_cover_checker``  8          5
+``c_memory_held_frames_arrive``            ``hx_xeng_cover_checker``  9          6
+``c_mode_change_at_boundary``              ``hx_xeng_cover_checker``  8          8
+``c_real_autocorrelation``                 ``hx_xeng_cover_checker``  107,534    64,024
+``c_region_0``                             ``hx_xeng_cover_checker``  85         86
+``c_region_1``                             ``hx_xeng_cover_checker``  60         59
+``c_reset_in_packet``                      ``hx_xeng_cover_checker``  3          0
+``c_reset_in_readout``                     ``hx_xeng_cover_checker``  3          1
+``c_saturation_8bit_long``                 ``hx_xeng_cover_checker``  4          3
+``c_write_responses_held``                 ``hx_xeng_cover_checker``  15         15
+``c_acquire``                              ``hx_ftbuf_checker``       901        883
+``c_acquire_pair``                         ``hx_ftbuf_checker``       376        371
+``c_refused``                              ``hx_ftbuf_checker``       3,050      3,081
+``c_release``                              ``hx_ftbuf_checker``       868        876
+``c_release_pair``                         ``hx_ftbuf_checker``       375        370
+``c_epoch_change``                         ``hx_ingest_checker``      27         27
+``c_window_full``                          ``hx_ingest_checker``      283,732    235,439
+``c_hazard_hold``                          ``hx_lta_issue_checker``   23,863     26,241
+=========================================  =========================  =========  =========
+
+The large-build column comes from the second full run, before the points of
+``hx_xeng_cover_checker`` waited for the first reset, so each of its counts
+may hold up to one hit per suite from the random state at the start. The
+small-build top-level suites and ``top_large_reset_in_traffic`` and
+``top_large_reset_in_readout`` were run again with that guard. The small
+build shows what the guard removed: the single hits of the three memory
+error points and of ``c_reset_in_packet``, and a few event hits. With the
+guard, ``test_reset_in_traffic`` hits ``c_reset_in_packet`` in neither build,
+so it does not reset the block in mid-packet while ``hx_lta`` has work,
+although the test plan says it does (Known Issues). ``c_reset_in_readout``
+has one hit in each build with the guard. A full ``make test`` with the guard
+was not run, so the large-build counts of the other suites are not confirmed.
+
+9.6 Cost of the Instrumentation
+-------------------------------
+
+The CPU time of a model build and of its suite, without and with coverage,
+is given in the following table. Each pair was taken on the same shared
+8-core machine within two hours, with ``ccache`` off. The machine was loaded
+by other work, and a unit suite varied by up to a third between runs, so
+only the ``hx_xeng`` figures show a clear cost.
+
+===========================  =========  ===========  ================================  =======  ===========
+Model                        Build (s)  Build (s)    Suite                             Run (s)  Run (s)
+                             plain      coverage                                       plain    coverage
+===========================  =========  ===========  ================================  =======  ===========
+``hx_xeng`` large (``-O2``)  383        680 and 567  ``top_large_target1_throughput``  55       65 and 69
+``hx_xeng`` small (``-O2``)  147        334 and 245  ``top_small``                     200      231 and 210
+``hx_output_harness`` small  47         53           ``hx_output_small``               27       24
+``hx_input_harness`` small   42         46           ``ingest_small``                  13       15
+``hx_tpg_harness`` small     16         19           ``tpg_small``                     7        8
+``hx_lta`` small             9          10           ``hx_lta_small``                  25       18
+``hx_csr`` small             4          4            ``hx_csr_small``                  1        1
+``hx_tile`` at ``DIM`` = 4   5          4            ``hx_tile_fast``                  2        2
+===========================  =========  ===========  ================================  =======  ===========
+
+The two coverage figures of ``hx_xeng`` come from the two full runs of
+``make test`` with coverage, at three and at two suites or builds at once.
+The plain ``hx_xeng`` figures come from one run of seven suites at two at
+once, in which the small build also compiled the Verilator runtime objects.
+The other pairs come from back-to-back runs of six suites with the runtime
+objects cached. The large ``hx_compute_harness`` took 369 s and 270 s to
+build with coverage and was not built without it for this comparison.
+
+Coverage makes the ``hx_xeng`` builds take 1.5 to 2.3 times their CPU time
+and adds 5% to 25% to the run time of the top-level suites. The unit models
+change within the spread of the measurement. ``make coverage`` itself takes
+about 3 s. The second full run (``-j 2 --make-jobs 2``, all 63 suites) took
+42 minutes of wall-clock time on the loaded machine, with 24.8 minutes of
+CPU time in the 26 builds and 61.7 in the suites.
