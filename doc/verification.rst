@@ -780,7 +780,7 @@ missing engine (``?:``               register
 The figures below were measured with ``make test`` and ``make coverage``
 on this release (``dv/run_tests.py --coverage -j 2``, all 63 suites). The
 line and branch figures of each unit and of the whole block are given in the
-following table, after the exclusions of section 9.4.
+following table, after the exclusions of section 11.4.
 
 ==============  =======================  ===================  =======================  ===================
 Unit            Lines, large             Branches, large      Lines, small             Branches, small
@@ -803,7 +803,7 @@ Whole block     2,165 of 2,165 (100.0%)  992 of 992 (100.0%)  2,164 of 2,164 (10
 ``hx_xeng.v`` holds only instances and continuous assignments, so it has no
 points. Before the exclusions and the new test, the first run left holes on
 65 lines of the large build and 67 of the small build. Each was either
-excluded (section 9.4) or reached by a new test. The one reachable hole was
+excluded (section 11.4) or reached by a new test. The one reachable hole was
 the countdown of
 ``hx_ingest_config`` (the ``ahead_reg`` decrement of ``rtl/hx_ingest_config.v``),
 which needs the first token after a commit to wait in the token queue behind
