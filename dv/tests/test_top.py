@@ -626,8 +626,19 @@ async def test_reset_in_traffic(dut):
     session = Session(env, env.full_config(groups=2, interval=2))
     await session.configure()
     begin = await session.start() + 200
-    await run_keys(session, frame_keys(30, 2, 2), begin)
-    await env.until(begin + FRAME_PERIOD + 1000)
+    await run_keys(session, frame_keys(30, 2, 2), begin, BACK_TO_BACK)
+    await env.until(begin + 1000)
+
+    # Reset with a packet arriving and RMW traffic waiting at the memory port
+    mid_packet = False
+    for _ in range(FRAME_PERIOD):
+        memory_busy = any(int(port.value) for port in (dut.m_axi_awvalid, dut.m_axi_wvalid, dut.m_axi_arvalid))
+        if mid_packet and memory_busy:
+            break
+        mid_packet = int(dut.s_axis_tvalid.value) and not int(dut.s_axis_tlast.value)
+        await env.cycles(1)
+    else:
+        assert False, "no RMW traffic while a packet was arriving"
     await env.assert_reset()
     await env.cycles(5)
     await first_cycle_access(env)
