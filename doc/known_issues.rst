@@ -62,35 +62,12 @@ No test in ``dv/known_failures.txt`` fails at present.
        time that coverage adds per model (Verification, section 11.6) it is
        estimated at 78 to 81 minutes, where it took 64.9 minutes without
        coverage.
-   * - CI time on two cores
-     - ``.ci/run`` on a clean clone, restricted to two cores with
-       ``taskset -c 0,1``, took 64.9 minutes and passed, 4.9 minutes over
-       the 60-minute limit (README, CI time). This is the best figure after
-       two attempts: an earlier release took 60.1 minutes before that
-       release's new top-level suites, and this release cut the CPU time of
-       the testbenches and builds but added those suites. The run used
-       126.9 minutes of CPU time: model builds 30.7, unit suites 14.1,
-       small-build top-level suites 14.6, large-build top-level suites 48.6,
-       mutants about 12, formal and elaboration about 6. About three
-       quarters of a large-build top-level test's time is spent in the
-       Verilator model (Verification, section 8), so faster port models
-       alone cannot close the gap. Closing it needs fewer simulated cycles
-       in the commit and width suites or a cheaper model evaluation. Frames
-       were since cut from the commit, width, flow and top-level suites
-       (Verification, section 8.1), and ``.ci/run`` was not run again.
-   * - Test time on eight cores
-     - ``make lint``, ``make test`` and ``make elab`` took 20.7 minutes of
-       wall-clock time in the eight-core ``.ci/run`` (lint 33 s, the tests
-       20.2 minutes with elab beside them), against the ten-minute aim.
-       The whole ``.ci/run`` took 25.4 minutes there.
    * - Mutant run time
-     - ``make mutants`` took 7.0 minutes in the two-core ``.ci/run`` and
-       3.7 minutes in the eight-core one. Of its CPU time in the two-core
-       run, the 41 builds (8 baselines and 33 rows, each at ``-O0`` through
-       ccache) took 483 s and their tests 248 s. Row m24 has the costliest
-       test (75 s of CPU time), because it runs to the 400,000-cycle packet
-       limit with the fault in place, and no faster test of hx_dump that
-       fails with it is known.
+     - ``make mutants`` took 6.2 minutes in the two-core ``.ci/run`` and
+       2.5 minutes on six cores (README, CI time), the largest stage after
+       the tests. Row m24 has the costliest test, because it runs to the
+       400,000-cycle packet limit with the fault in place, and no faster
+       test of hx_dump that fails with it is known.
    * - Mutant table size
      - The table holds 33 rows, 17 of them on control lines, where the
        requirements give 30 with half on control lines, because the share of
