@@ -42,26 +42,6 @@ No test in ``dv/known_failures.txt`` fails at present.
 
    * - Figure
      - State
-   * - Coverage target
-     - ``make coverage`` fails, because the cover points of events 23 to 25
-       (MEM_WRITE_ERROR, MEM_RMW_ERROR and MEM_READ_ERROR) are not hit. No
-       test answers a burst with an error response, and ``hx_xeng`` does not
-       drive these event bits yet. It is expected to fail on
-       ``c_reset_in_packet`` as well (below). Line and branch coverage of
-       ``rtl/*.v`` is
-       100.0% on both builds after 15 exclusions (Verification, section 11).
-   * - Reset in mid-packet
-     - ``c_reset_in_packet`` has no hit from ``test_reset_in_traffic`` in
-       either build. The test resets at a fixed cycle after the first frame
-       period, and that cycle does not find a packet in flight together with
-       ``hx_lta`` busy. Which of the two is missing was not checked, and the
-       test's own cover call checks neither. The large-build count of 3 comes
-       from data taken before the cover points waited for the first reset.
-   * - CI time with coverage
-     - The two-core ``.ci/run`` was not repeated with coverage. From the CPU
-       time that coverage adds per model (Verification, section 11.6) it is
-       estimated at 78 to 81 minutes, where it took 64.9 minutes without
-       coverage.
    * - Mutant run time
      - ``make mutants`` took 6.2 minutes in the two-core ``.ci/run`` and
        2.5 minutes on six cores (README, CI time), the largest stage after
