@@ -295,9 +295,9 @@ Cover property                         Hit when
 
 Every point of ``hx_xeng_cover_checker`` waits for the first reset, because
 the state before it is random. Events 23 to 25 are the memory error counters
-(MEM_WRITE_ERROR, MEM_RMW_ERROR and MEM_READ_ERROR). No test of this release
-answers a burst with an error, so their three points are not hit (Known
-Issues).
+(MEM_WRITE_ERROR, MEM_RMW_ERROR and MEM_READ_ERROR), hit by the ``memerr_*``
+suites, and each counts only after an error response of its kind at the
+memory port.
 
 ``test_cover_points`` of ``top_small`` still checks the model's view of the
 same tests: every packet outcome, every close, intervals 0 to 2, 1 to 3
@@ -686,7 +686,7 @@ carry no line points, because ``dv/coverage.vlt`` turns line coverage off for
 them.
 
 11.1 Builds
-----------
+-----------
 
 The data of a suite joins the small build when its defines hold
 ``HX_BUILD_SMALL``, and the large build when they hold ``HX_BUILD_LARGE`` or
@@ -698,7 +698,7 @@ with the unit suites of its sizes. Code that no model of a build elaborates
 no suite sets) has no points and does not enter that build's figures.
 
 11.2 Lines and Branches
-----------------------
+-----------------------
 
 Verilator gives every point a type, a comment, the line and column where it
 sits, and the source lines of the statements it counts. The points are read
@@ -731,7 +731,7 @@ assignment without ``?:`` has no point and is not counted. A point of
 another type or comment in ``rtl/`` fails ``make coverage``.
 
 11.3 Pass Criteria
------------------
+------------------
 
 ``make coverage`` fails on any of the following:
 
@@ -746,7 +746,7 @@ another type or comment in ``rtl/`` fails ``make coverage``.
   build.
 
 11.4 Exclusions
---------------
+---------------
 
 Every exclusion is a line of ``dv/coverage_exclusions.txt`` with the build,
 the file, the scope (a line, a whole function, or one branch arm), the text
@@ -775,110 +775,128 @@ missing engine (``?:``               register
 ===========================  ======  ===================================================
 
 11.5 Results
------------
+------------
 
-The figures below were measured with ``make test`` and ``make coverage``
-on this release (``dv/run_tests.py --coverage -j 2``, all 63 suites). The
-line and branch figures of each unit and of the whole block are given in the
-following table, after the exclusions of section 11.4.
+The figures below are those of ``make coverage`` in the six-core
+``.ci/run`` of commit c19af13 (README, CI time), from the data of its
+``make test`` (381 tests). The line and branch figures of each unit and of
+the whole block are given in the following table, after the exclusions of
+section 11.4.
 
-==============  =======================  ===================  =======================  ===================
-Unit            Lines, large             Branches, large      Lines, small             Branches, small
-==============  =======================  ===================  =======================  ===================
-``hx_csr``      178 of 178 (100.0%)      104 of 104 (100.0%)  178 of 178 (100.0%)      105 of 105 (100.0%)
-``hx_dump``     182 of 182 (100.0%)      97 of 97 (100.0%)    182 of 182 (100.0%)      97 of 97 (100.0%)
-``hx_ftbuf``    70 of 70 (100.0%)        26 of 26 (100.0%)    70 of 70 (100.0%)        26 of 26 (100.0%)
-``hx_ingest``   332 of 332 (100.0%)      150 of 150 (100.0%)  332 of 332 (100.0%)      150 of 150 (100.0%)
-``hx_lta``      378 of 378 (100.0%)      172 of 172 (100.0%)  376 of 376 (100.0%)      169 of 169 (100.0%)
-``hx_opnet``    174 of 174 (100.0%)      57 of 57 (100.0%)    174 of 174 (100.0%)      57 of 57 (100.0%)
-``hx_readout``  180 of 180 (100.0%)      101 of 101 (100.0%)  180 of 180 (100.0%)      101 of 101 (100.0%)
-``hx_tile``     142 of 142 (100.0%)      42 of 42 (100.0%)    142 of 142 (100.0%)      42 of 42 (100.0%)
-``hx_tpg``      118 of 118 (100.0%)      63 of 63 (100.0%)    118 of 118 (100.0%)      63 of 63 (100.0%)
-``hx_tsched``   112 of 112 (100.0%)      48 of 48 (100.0%)    112 of 112 (100.0%)      48 of 48 (100.0%)
-``hx_wgt``      146 of 146 (100.0%)      58 of 58 (100.0%)    147 of 147 (100.0%)      58 of 58 (100.0%)
-Common cells    153 of 153 (100.0%)      74 of 74 (100.0%)    153 of 153 (100.0%)      74 of 74 (100.0%)
-Whole block     2,165 of 2,165 (100.0%)  992 of 992 (100.0%)  2,164 of 2,164 (100.0%)  990 of 990 (100.0%)
-==============  =======================  ===================  =======================  ===================
+==============  =======================  =======================  =======================  =======================
+Unit            Lines, large             Branches, large          Lines, small             Branches, small
+==============  =======================  =======================  =======================  =======================
+``hx_csr``      178 of 178 (100.0%)      104 of 104 (100.0%)      178 of 178 (100.0%)      105 of 105 (100.0%)
+``hx_dump``     190 of 190 (100.0%)      103 of 103 (100.0%)      190 of 190 (100.0%)      103 of 103 (100.0%)
+``hx_ftbuf``    70 of 70 (100.0%)        26 of 26 (100.0%)        70 of 70 (100.0%)        26 of 26 (100.0%)
+``hx_ingest``   332 of 332 (100.0%)      150 of 150 (100.0%)      332 of 332 (100.0%)      150 of 150 (100.0%)
+``hx_lta``      415 of 415 (100.0%)      188 of 188 (100.0%)      413 of 413 (100.0%)      185 of 185 (100.0%)
+``hx_opnet``    174 of 174 (100.0%)      57 of 57 (100.0%)        174 of 174 (100.0%)      57 of 57 (100.0%)
+``hx_readout``  207 of 207 (100.0%)      116 of 116 (100.0%)      207 of 207 (100.0%)      116 of 116 (100.0%)
+``hx_tile``     142 of 142 (100.0%)      42 of 42 (100.0%)        142 of 142 (100.0%)      42 of 42 (100.0%)
+``hx_tpg``      118 of 118 (100.0%)      63 of 63 (100.0%)        118 of 118 (100.0%)      63 of 63 (100.0%)
+``hx_tsched``   112 of 112 (100.0%)      48 of 48 (100.0%)        112 of 112 (100.0%)      48 of 48 (100.0%)
+``hx_wgt``      146 of 146 (100.0%)      58 of 58 (100.0%)        147 of 147 (100.0%)      58 of 58 (100.0%)
+Common cells    155 of 155 (100.0%)      74 of 74 (100.0%)        155 of 155 (100.0%)      74 of 74 (100.0%)
+Whole block     2,239 of 2,239 (100.0%)  1,029 of 1,029 (100.0%)  2,238 of 2,238 (100.0%)  1,027 of 1,027 (100.0%)
+==============  =======================  =======================  =======================  =======================
 
 ``hx_xeng.v`` holds only instances and continuous assignments, so it has no
 points. Before the exclusions and the new test, the first run left holes on
 65 lines of the large build and 67 of the small build. Each was either
 excluded (section 11.4) or reached by a new test. The one reachable hole was
-the countdown of
-``hx_ingest_config`` (the ``ahead_reg`` decrement of ``rtl/hx_ingest_config.v``),
-which needs the first token after a commit to wait in the token queue behind
-older tokens. ``test_commit_tokens_ahead`` of the ingest suites now drives it.
-No dead code was found.
+the countdown of ``hx_ingest_config`` (the ``ahead_reg`` decrement of
+``rtl/hx_ingest_config.v``), which needs the first token after a commit to
+wait in the token queue behind older tokens. ``test_commit_tokens_ahead`` of
+the ingest suites now drives it. No dead code was found.
 
 The hits of each cover point in each build are given in the following
-table. A point of ``hx_xeng_cover_checker`` is hit only by the top-level
-suites, and ``c_hazard_hold`` only by the ``hx_lta`` unit suites. The cover
-properties that ``hx_ftbuf_checker`` and ``hx_ingest_checker`` held before
-this release are not part of the plan, and are listed and judged in the same
-way.
+table, from the same run. A point of ``hx_xeng_cover_checker`` is hit only
+by the top-level suites, and ``c_hazard_hold`` only by the ``hx_lta`` unit
+suites. The cover properties that ``hx_ftbuf_checker`` and
+``hx_ingest_checker`` held before this release are not part of the plan, and
+are listed and judged in the same way. Every point of
+``hx_xeng_cover_checker`` waits for the first reset, so no hit comes from
+the random state before it.
 
-=========================================  =========================  =========  =========
-Cover property                             Checker                    Large      Small
-=========================================  =========================  =========  =========
-``c_event_*``, events 0 to 22 (23 points)  ``hx_xeng_cover_checker``  9 or more  1 or more
-``c_close_complete``                       ``hx_xeng_cover_checker``  232        234
-``c_close_forced_by_third_frame``          ``hx_xeng_cover_checker``  14         13
-``c_close_stop``                           ``hx_xeng_cover_checker``  4          3
-``c_close_timeout_missing_antenna``        ``hx_xeng_cover_checker``  14         12
-``c_commit_refused_while_pending``         ``hx_xeng_cover_checker``  1          1
-``c_diagonal_tile``                        ``hx_xeng_cover_checker``  120,188    71,744
-``c_event_mem_read_error``                 ``hx_xeng_cover_checker``  1          0
-``c_event_mem_rmw_error``                  ``hx_xeng_cover_checker``  1          0
-``c_event_mem_write_error``                ``hx_xeng_cover_checker``  1          0
-``c_frame_in_two_slots``                   ``hx_xeng_cover_checker``  30         29
-``c_group_saturated``                      ``hx_xeng_cover_checker``  2          2
-``c_group_without_frames``                 ``hx_xeng_cover_checker``  2          2
-``c_groups_1``                             ``hx_xeng_cover_checker``  119        121
-``c_groups_2``                             ``hx_xeng_cover_checker``  22         22
-``c_groups_3``                             ``hx_xeng_cover_checker``  2          2
-``c_index_wrap``                           ``hx_xeng_cover_checker``  6          5
-``c_integration_full``                     ``hx_xeng_cover_checker``  139        141
-``c_integration_partial``                  ``hx_xeng_cover_checker``  28         28
-``c_interval_0``                           ``hx_xeng_cover_checker``  76         78
-``c_interval_1``                           ``hx_xeng_cover_checker``  45         45
-``c_interval_2``                           ``hx_xeng_cover_checker``  21         21
-``c_interval_change_at_boundary``          ``hx_xeng_cover_checker``  7          6
-``c_late_after_timeout``                   ``hx_xeng_cover_checker``  2          2
-``c_memory_held_frame_dropped``            ``hx_xeng_cover_checker``  8          5
-``c_memory_held_frames_arrive``            ``hx_xeng_cover_checker``  9          6
-``c_mode_change_at_boundary``              ``hx_xeng_cover_checker``  8          8
-``c_real_autocorrelation``                 ``hx_xeng_cover_checker``  107,534    64,024
-``c_region_0``                             ``hx_xeng_cover_checker``  85         86
-``c_region_1``                             ``hx_xeng_cover_checker``  60         59
-``c_reset_in_packet``                      ``hx_xeng_cover_checker``  3          0
-``c_reset_in_readout``                     ``hx_xeng_cover_checker``  3          1
-``c_saturation_8bit_long``                 ``hx_xeng_cover_checker``  4          3
-``c_write_responses_held``                 ``hx_xeng_cover_checker``  15         15
-``c_acquire``                              ``hx_ftbuf_checker``       901        883
-``c_acquire_pair``                         ``hx_ftbuf_checker``       376        371
-``c_refused``                              ``hx_ftbuf_checker``       3,050      3,081
-``c_release``                              ``hx_ftbuf_checker``       868        876
-``c_release_pair``                         ``hx_ftbuf_checker``       375        370
-``c_epoch_change``                         ``hx_ingest_checker``      27         27
-``c_window_full``                          ``hx_ingest_checker``      283,732    235,439
-``c_hazard_hold``                          ``hx_lta_issue_checker``   23,863     26,241
-=========================================  =========================  =========  =========
+===================================  =========================  =======  =======
+Cover property                       Checker                    Large    Small
+===================================  =========================  =======  =======
+``c_acquire``                        ``hx_ftbuf_checker``       919      900
+``c_acquire_pair``                   ``hx_ftbuf_checker``       373      368
+``c_refused``                        ``hx_ftbuf_checker``       3,050    3,081
+``c_release``                        ``hx_ftbuf_checker``       884      891
+``c_release_pair``                   ``hx_ftbuf_checker``       372      367
+``c_epoch_change``                   ``hx_ingest_checker``      27       27
+``c_window_full``                    ``hx_ingest_checker``      273,802  224,325
+``c_hazard_hold``                    ``hx_lta_issue_checker``   23,863   26,241
+``c_close_complete``                 ``hx_xeng_cover_checker``  245      246
+``c_close_forced_by_third_frame``    ``hx_xeng_cover_checker``  12       11
+``c_close_stop``                     ``hx_xeng_cover_checker``  8        8
+``c_close_timeout_missing_antenna``  ``hx_xeng_cover_checker``  12       12
+``c_commit_refused_while_pending``   ``hx_xeng_cover_checker``  1        1
+``c_diagonal_tile``                  ``hx_xeng_cover_checker``  126,349  74,898
+``c_event_bad_antenna``              ``hx_xeng_cover_checker``  9        9
+``c_event_bad_group``                ``hx_xeng_cover_checker``  231      119
+``c_event_bad_keep``                 ``hx_xeng_cover_checker``  5        5
+``c_event_bad_length``               ``hx_xeng_cover_checker``  4        4
+``c_event_bad_magic``                ``hx_xeng_cover_checker``  4        4
+``c_event_bad_version``              ``hx_xeng_cover_checker``  4        4
+``c_event_bad_width``                ``hx_xeng_cover_checker``  4        4
+``c_event_dropped_pkt``              ``hx_xeng_cover_checker``  704      320
+``c_event_duplicate``                ``hx_xeng_cover_checker``  3        3
+``c_event_ext_discarded``            ``hx_xeng_cover_checker``  6        6
+``c_event_frame_accepted``           ``hx_xeng_cover_checker``  269      270
+``c_event_frame_dropped``            ``hx_xeng_cover_checker``  11       10
+``c_event_frame_incomplete``         ``hx_xeng_cover_checker``  24       24
+``c_event_frame_timeout``            ``hx_xeng_cover_checker``  12       12
+``c_event_integration_sent``         ``hx_xeng_cover_checker``  155      156
+``c_event_late``                     ``hx_xeng_cover_checker``  6        6
+``c_event_mem_read_error``           ``hx_xeng_cover_checker``  3        3
+``c_event_mem_rmw_error``            ``hx_xeng_cover_checker``  10       10
+``c_event_mem_write_error``          ``hx_xeng_cover_checker``  578      162
+``c_event_overlong``                 ``hx_xeng_cover_checker``  1        1
+``c_event_pkt_accepted``             ``hx_xeng_cover_checker``  17,024   8,528
+``c_event_saturation``               ``hx_xeng_cover_checker``  6        6
+``c_event_stopped_pkt``              ``hx_xeng_cover_checker``  4        4
+``c_event_token_held``               ``hx_xeng_cover_checker``  31       29
+``c_event_truncated``                ``hx_xeng_cover_checker``  6        6
+``c_event_unanchored``               ``hx_xeng_cover_checker``  4        4
+``c_frame_in_two_slots``             ``hx_xeng_cover_checker``  25       25
+``c_group_saturated``                ``hx_xeng_cover_checker``  2        2
+``c_group_without_frames``           ``hx_xeng_cover_checker``  71       71
+``c_groups_1``                       ``hx_xeng_cover_checker``  123      124
+``c_groups_2``                       ``hx_xeng_cover_checker``  30       30
+``c_groups_3``                       ``hx_xeng_cover_checker``  2        2
+``c_index_wrap``                     ``hx_xeng_cover_checker``  5        5
+``c_integration_full``               ``hx_xeng_cover_checker``  151      152
+``c_integration_partial``            ``hx_xeng_cover_checker``  38       38
+``c_interval_0``                     ``hx_xeng_cover_checker``  83       84
+``c_interval_1``                     ``hx_xeng_cover_checker``  51       51
+``c_interval_2``                     ``hx_xeng_cover_checker``  21       21
+``c_interval_change_at_boundary``    ``hx_xeng_cover_checker``  6        6
+``c_late_after_timeout``             ``hx_xeng_cover_checker``  2        2
+``c_memory_held_frame_dropped``      ``hx_xeng_cover_checker``  5        5
+``c_memory_held_frames_arrive``      ``hx_xeng_cover_checker``  6        6
+``c_mode_change_at_boundary``        ``hx_xeng_cover_checker``  8        8
+``c_real_autocorrelation``           ``hx_xeng_cover_checker``  113,855  67,353
+``c_region_0``                       ``hx_xeng_cover_checker``  95       96
+``c_region_1``                       ``hx_xeng_cover_checker``  61       61
+``c_reset_in_packet``                ``hx_xeng_cover_checker``  1        1
+``c_reset_in_readout``               ``hx_xeng_cover_checker``  1        1
+``c_saturation_8bit_long``           ``hx_xeng_cover_checker``  3        3
+``c_write_responses_held``           ``hx_xeng_cover_checker``  15       15
+===================================  =========================  =======  =======
 
-The large-build column comes from the second full run, before the points of
-``hx_xeng_cover_checker`` waited for the first reset, so each of its counts
-may hold up to one hit per suite from the random state at the start. The
-small-build top-level suites and ``top_large_reset_in_traffic`` and
-``top_large_reset_in_readout`` were run again with that guard. The small
-build shows what the guard removed: the single hits of the three memory
-error points and of ``c_reset_in_packet``, and a few event hits. With the
-guard, ``test_reset_in_traffic`` hits ``c_reset_in_packet`` in neither build,
-so it does not reset the block in mid-packet while ``hx_lta`` has work,
-although the test plan says it does (Known Issues). ``c_reset_in_readout``
-has one hit in each build with the guard. A full ``make test`` with the guard
-was not run, so the large-build counts of the other suites are not confirmed.
+``c_reset_in_packet`` was first never hit: ``test_reset_in_traffic`` sent
+its frames one per frame period and reset at a fixed cycle, and with paced
+frames the packets and the RMW traffic never overlapped, so the reset always
+met an idle hx_lta. The test now sends its frames back to back and asserts
+reset in a cycle in which a packet is arriving and RMW traffic waits at the
+memory port, and hits the point once in each build.
 
 11.6 Cost of the Instrumentation
--------------------------------
+--------------------------------
 
 The CPU time of a model build and of its suite, without and with coverage,
 is given in the following table. Each pair was taken on the same shared
