@@ -281,47 +281,47 @@ bound to the three units.
 
 The tests are listed below.
 
-====================================  ====================================================
-Test                                  Checks
-====================================  ====================================================
-``test_intervals``                    Boundaries at n = 0, 1, 2 with 1 to 3 groups, region
-                                      alternation, ``integration_sent`` and ``stop_done``
-``test_weights_per_group``            An antenna missing in one group changes only that
-                                      group's weights; a saturation flag in one group
-``test_zero_group``                   A group without frames is sent as zeros, PARTIAL set
-``test_token_held``                   A token held at the handover under a slow port,
-                                      ``token_held`` once, weights of both integrations
-``test_frame_done_counting``          The region stays CLOSING until its last frame is done
-``test_stop``                         Stop with and without an open integration
-``test_time_wrap``                    t across the 2^32 wrap, INDEX and START_T
-``test_reset_in_weights``             Reset during a weight packet, then a new integration
-``test_full_rate``                    No idle output cycle inside an integration with the
-                                      sink always ready and a read latency of 300 to 340
-``test_epoch_interval_step``          n from 0 to 1 at t_c = 2, first without and then with
-                                      a mode change: two integrations of index 1, the new
-                                      one sent in full
-``test_epoch_same_config``            An epoch change alone, at an equal index and
-                                      configuration, starts a new integration
-``test_config_sequence``              Six consecutive integrations with other group
-                                      counts, modes, widths and intervals, random masks
-                                      and dropped frames
-``test_weights_storage``              Random masks per group on groups whose rows cross a
-                                      macro boundary (5, 11, 17, 23 large; 23, 46, 69
-                                      small)
-``test_reset_in_update``              Reset during a weight update pass, then a new
-                                      integration
-``test_token_held_records``           Held tokens at the handover across configuration
-                                      changes under a slow port
-``test_error_region_flag``            Region error reports in two of five integrations,
-                                      ERROR on every packet of those two only
-``test_error_report_at_frame_done``  Every report in the same cycle as its frame's
-                                      ``frame_done``, one frame per integration
-``test_error_read_beats``             Errored read beats in groups 1 and 2 under a slow
-                                      port, ERROR from the weight packet of group 1 on,
-                                      then a clean one-group integration in that region
-``test_error_reset``                  Reset while an errored integration is in readout,
-                                      then a clean integration in the same region
-====================================  ====================================================
+=====================================  ====================================================
+Test                                   Checks
+=====================================  ====================================================
+``test_intervals``                     Boundaries at n = 0, 1, 2 with 1 to 3 groups, region
+                                       alternation, ``integration_sent`` and ``stop_done``
+``test_weights_per_group``             An antenna missing in one group changes only that
+                                       group's weights; a saturation flag in one group
+``test_zero_group``                    A group without frames is sent as zeros, PARTIAL set
+``test_token_held``                    A token held at the handover under a slow port,
+                                       ``token_held`` once, weights of both integrations
+``test_frame_done_counting``           The region stays CLOSING until its last frame is done
+``test_stop``                          Stop with and without an open integration
+``test_time_wrap``                     t across the 2^32 wrap, INDEX and START_T
+``test_reset_in_weights``              Reset during a weight packet, then a new integration
+``test_full_rate``                     No idle output cycle inside an integration with the
+                                       sink always ready and a read latency of 300 to 340
+``test_epoch_interval_step``           n from 0 to 1 at t_c = 2, first without and then with
+                                       a mode change: two integrations of index 1, the new
+                                       one sent in full
+``test_epoch_same_config``             An epoch change alone, at an equal index and
+                                       configuration, starts a new integration
+``test_config_sequence``               Six consecutive integrations with other group
+                                       counts, modes, widths and intervals, random masks
+                                       and dropped frames
+``test_weights_storage``               Random masks per group on groups whose rows cross a
+                                       macro boundary (5, 11, 17, 23 large; 23, 46, 69
+                                       small)
+``test_reset_in_update``               Reset during a weight update pass, then a new
+                                       integration
+``test_token_held_records``            Held tokens at the handover across configuration
+                                       changes under a slow port
+``test_error_region_flag``             Region error reports in two of five integrations,
+                                       ERROR on every packet of those two only
+``test_error_report_at_frame_done``    Every report in the same cycle as its frame's
+                                       ``frame_done``, one frame per integration
+``test_error_read_beats``              Errored read beats in groups 1 and 2 under a slow
+                                       port, ERROR from the weight packet of group 1 on,
+                                       then a clean one-group integration in that region
+``test_error_reset``                   Reset while an errored integration is in readout,
+                                       then a clean integration in the same region
+=====================================  ====================================================
 
 Every header field, data word and weight is compared in every test. Random
 initial RAM contents come from the simulator's random initialization, so every
