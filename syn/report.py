@@ -12,6 +12,7 @@ PLATFORM = "asap7"
 CORNERS = ("WC", "BC")
 PATH_COUNT = 20000
 GROUP_COUNT = 10
+SDC_FILES = {"synth": "1_synth.sdc", "finish": "6_final.sdc"}
 
 # ----------------------------------------------------------------------------
 # Corner report script
@@ -54,6 +55,17 @@ foreach corner {{{corners}}} {{
   foreach {{check min_max}} {{setup max hold min}} {{
     set slack [sta::format_time [sta::worst_slack_scene $corner $min_max] 1]
     puts $out "corner $corner $check $slack"
+  }}
+}}
+close $out
+set ports_file $::env(REPORTS_DIR)/{stage}_ports.rpt
+set out [open $ports_file w]
+foreach port [get_ports *] {{
+  puts $out "port [get_full_name $port] [get_property $port direction]"
+}}
+foreach clock [all_clocks] {{
+  foreach source [get_property $clock sources] {{
+    puts $out "clock [get_full_name $source]"
   }}
 }}
 close $out
@@ -160,6 +172,52 @@ def worst_paths(path):
     return paths
 
 
+def port_delays(ports_path, sdc_path):
+    """Data inputs and outputs, each with a minimum and a maximum delay.
+
+    The port list comes from the timer and the delays from the SDC that the
+    flow wrote for the same stage. A delay set without -min or -max is both.
+    """
+    directions = {}
+    clocks = set()
+    for line in read_text(ports_path).splitlines():
+        fields = line.split()
+        if len(fields) == 3 and fields[0] == "port" and fields[2] in ("input", "output", "bidirect"):
+            directions[fields[1]] = fields[2]
+        elif len(fields) == 2 and fields[0] == "clock":
+            clocks.add(fields[1])
+        else:
+            raise ReportError(f"{ports_path}: unparsed line '{line}'")
+    if not directions or not clocks:
+        raise ReportError(f"{ports_path}: no ports or no clock source")
+
+    delays = {}
+    pattern = r"^set_(input|output)_delay\s.*\[get_ports \{([^}]*)\}\]\s*$"
+    for kind, line_ports, line in (
+        (match.group(1), match.group(2), match.group(0))
+        for match in re.finditer(pattern, read_text(sdc_path), re.MULTILINE)
+    ):
+        options = line.split()
+        limits = [limit for limit in ("min", "max") if f"-{limit}" in options] or ["min", "max"]
+        for port in line_ports.split():
+            for limit in limits:
+                delays.setdefault(port, set()).add((kind, limit))
+
+    checked = {"input": 0, "output": 0}
+    missing = []
+    for port, direction in sorted(directions.items()):
+        if port in clocks:
+            continue
+        if direction == "bidirect":
+            missing.append(f"{port} (bidirect)")
+            continue
+        checked[direction] += 1
+        lacking = [limit for limit in ("min", "max") if (direction, limit) not in delays.get(port, set())]
+        if lacking:
+            missing.append(f"{port} ({direction}, no {' or '.join(lacking)} delay)")
+    return checked, missing
+
+
 def path_group(pin):
     """Register or port name of a path pin, without bit and instance indices."""
     name = re.sub(r"/[^/]+$", "", pin) if "/" in pin else pin
@@ -205,7 +263,16 @@ def print_timing(corners_path, judge_hold):
     return failed
 
 
-def summary_synth(reports, logs, name):
+def print_ports(reports, results, stage):
+    checked, missing = port_delays(reports / f"{stage}_ports.rpt", results / SDC_FILES[stage])
+    print(f"  port delays  {checked['input']} data inputs and {checked['output']} outputs checked, "
+          f"{len(missing)} without a minimum and a maximum delay")
+    for text in missing[:20]:
+        print(f"  port without delay: {text}")
+    return bool(missing)
+
+
+def summary_synth(reports, logs, results, name):
     cells, area, macros = synth_stat(reports / "synth_stat.txt")
     print(f"{name}: synthesis")
     print(f"  cells     {cells}")
@@ -215,6 +282,7 @@ def summary_synth(reports, logs, name):
     # Hold is repaired only after clock tree synthesis, so it is shown here
     # but does not fail the run.
     failed = print_timing(reports / "synth_corners.rpt", judge_hold=False)
+    failed |= print_ports(reports, results, "synth")
     print("  hold slack before clock tree synthesis is not judged")
     print(f"  worst setup path groups at {CORNERS[0]} ({PATH_COUNT} worst endpoints)")
     print(f"  {'slack (ps)':>12}{'paths':>7}  start -> end")
@@ -223,7 +291,7 @@ def summary_synth(reports, logs, name):
     return failed
 
 
-def summary_finish(reports, logs, name):
+def summary_finish(reports, logs, results, name):
     final = logs / "6_report.json"
     route = logs / "5_2_route.json"
     final_metrics = read_metrics(final)
@@ -245,6 +313,7 @@ def summary_finish(reports, logs, name):
     print(f"  router DRC     {drc}")
     print(f"  unrouted nets  {unrouted}")
     failed = print_timing(reports / "finish_corners.rpt", judge_hold=True)
+    failed |= print_ports(reports, results, "finish")
     return failed or drc != 0 or unrouted != 0
 
 
@@ -258,9 +327,10 @@ def main(argv):
     stage, work_home, name = argv[2], Path(argv[3]), argv[4]
     reports = work_home / "reports" / PLATFORM / name / "base"
     logs = work_home / "logs" / PLATFORM / name / "base"
+    results = work_home / "results" / PLATFORM / name / "base"
     summary = summary_synth if stage == "synth" else summary_finish
     try:
-        failed = summary(reports, logs, name)
+        failed = summary(reports, logs, results, name)
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
