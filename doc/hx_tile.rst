@@ -153,11 +153,14 @@ reset. Reset empties the shadow bank and the output register. Operand,
 product, accumulator and shadow data are not reset. The first pass of the next
 unit reloads the accumulators.
 
-``m_drain_valid`` comes straight from its flop, which reset clears, so it is
-low from the second cycle of reset on. In the first cycle of reset it still
-shows its old value, while hx_lta is in reset as well. ``drain_tail`` is high
-in reset, because the bank is empty after it. A unit started in the first
-cycle after reset is processed normally.
+The engine registers ``rst`` before use, in one flop for the stage control
+and the drain and one flop per row of cells, so it enters and leaves reset
+one edge after ``rst``. ``m_drain_valid`` comes straight from its flop, which
+the local reset clears, so it is low from the third cycle of ``rst`` on. In
+the first two cycles it can still show its old value, while hx_lta is in
+reset as well. ``drain_tail`` is high in reset, because the bank is empty
+after it. A unit started in the second cycle after ``rst`` falls is processed
+normally.
 
 6 Size
 ======
@@ -199,7 +202,7 @@ Shadow transfer                    A transfer happens only while at most one cel
 Drain handshake                    Valid held until ready, payload stable while stalled
 Cell order                         Cells 0 to ``DIM*DIM``-1 in order, last on the final cell only
 Sign extension                     Upper bits of both drain sums equal bit ``HX_ACC_W``-1
-Reset                              ``m_drain_valid`` low from the second cycle of reset
+Reset                              ``m_drain_valid`` low from the second cycle of the local reset
 Operand isolation                  The operand registers of a cell change only after an operand
                                    cycle with both of its lanes valid, in reset as well
 =================================  ==============================================================
@@ -245,7 +248,7 @@ test_diagonal_unit              Row and column from one vector. The tile must be
 test_operand_toggles_flagged    Cells with a flagged lane show zero operand toggles while
                                 the flagged lanes carry changing data
 test_reset_mid_unit             Reset during a unit and a drain, random stage enables in
-                                reset, and a clean unit in the first cycle after reset
+                                reset, and a clean unit in the first cycle after the local reset
 test_drain_held_every_position  ``DIM*DIM`` + 1 full units. Ready of drain d drops for 30
                                 cycles at its cell d, for every d, while the next unit
                                 computes. All sums exact and no shadow assertion fails.

@@ -40,13 +40,16 @@ module hx_tile #(
   // --------------------------------------------------------------------------
   // One registered copy for the stage control and the drain, and one per row
   // of cells, so that no reset net spans the whole array.
-  reg           tile_rst_reg;
-  reg [DIM-1:0] row_rst_reg;
+  wire           tile_rst;
+  wire [DIM-1:0] row_rst;
 
-  always @(posedge clk) begin
-    tile_rst_reg <= rst;
-    row_rst_reg  <= {DIM{rst}};
-  end
+  hx_reset_copy #(
+      .COPIES(DIM + 1)
+  ) u_reset_copy (
+      .clk    (clk),
+      .rst_in (rst),
+      .rst_out({row_rst, tile_rst})
+  );
 
   // --------------------------------------------------------------------------
   // Stage clocks
@@ -60,7 +63,7 @@ module hx_tile #(
     for (s = 0; s < `HX_NUM_STAGES; s = s + 1) begin : gen_stage
       hx_clock_gate u_stage_gate (
           .clk    (clk),
-          .en     (stage_en[s] | tile_rst_reg),
+          .en     (stage_en[s] | tile_rst),
           .test_en(1'b0),
           .gclk   (stage_clk[s])
       );
@@ -97,7 +100,7 @@ module hx_tile #(
   end
 
   always @(posedge lane_clk) begin
-    if (tile_rst_reg) begin
+    if (tile_rst) begin
       row_valid_reg  <= {DIM{1'b0}};
       col_valid_reg  <= {DIM{1'b0}};
       lane_first_reg <= 1'b0;
@@ -126,7 +129,7 @@ module hx_tile #(
   end
 
   always @(posedge operand_clk) begin
-    if (tile_rst_reg) begin
+    if (tile_rst) begin
       operand_first_reg <= 1'b0;
       operand_last_reg  <= 1'b0;
     end else begin
@@ -149,7 +152,7 @@ module hx_tile #(
   end
 
   always @(posedge multiply_clk) begin
-    if (tile_rst_reg) begin
+    if (tile_rst) begin
       multiply_first_reg <= 1'b0;
       multiply_last_reg  <= 1'b0;
     end else begin
@@ -169,7 +172,7 @@ module hx_tile #(
   end
 
   always @(posedge combine_clk) begin
-    if (tile_rst_reg) begin
+    if (tile_rst) begin
       combine_last_reg <= 1'b0;
     end else begin
       combine_last_reg <= multiply_last_reg;
@@ -196,7 +199,7 @@ module hx_tile #(
             .multiply_clk  (multiply_clk),
             .combine_clk   (combine_clk),
             .accumulate_clk(accumulate_clk),
-            .rst           (row_rst_reg[r]),
+            .rst           (row_rst[r]),
             .row_load      (row_load[r]),
             .col_valid     (col_valid_reg[c]),
             .row_re        (row_re_reg[r*`HX_OPERAND_W+:`HX_OPERAND_W]),
@@ -221,7 +224,7 @@ module hx_tile #(
       .TAG_W(TAG_W)
   ) u_drain (
       .clk          (clk),
-      .rst          (tile_rst_reg),
+      .rst          (tile_rst),
       .transfer     (shadow_load),
       .sum_re       (sum_re),
       .sum_im       (sum_im),

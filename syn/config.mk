@@ -17,6 +17,7 @@ export DESIGN_NAME       = $(DESIGN)
 # Sources per block
 # ----------------------------------------------------------------------------
 COMMON_RTL   = $(RTL_DIR)/hx_reset_sync.v \
+               $(RTL_DIR)/hx_reset_copy.v \
                $(RTL_DIR)/hx_clock_gate.v \
                $(RTL_DIR)/hx_ram_macro.v \
                $(RTL_DIR)/hx_ram_sp.v \
@@ -25,7 +26,8 @@ COMMON_RTL   = $(RTL_DIR)/hx_reset_sync.v \
 
 ifeq ($(DESIGN),hx_tile)
 export DESIGN_NICKNAME    = hx_tile_dim$(TILE_DIM)
-export VERILOG_FILES      = $(RTL_DIR)/hx_clock_gate.v \
+export VERILOG_FILES      = $(RTL_DIR)/hx_reset_copy.v \
+                            $(RTL_DIR)/hx_clock_gate.v \
                             $(RTL_DIR)/hx_tile_cell.v \
                             $(RTL_DIR)/hx_tile_drain.v \
                             $(RTL_DIR)/hx_tile.v

@@ -8,7 +8,7 @@ bind hx_tile hx_tile_checker #(
     .TAG_W(TAG_W)
 ) u_checker (
     .clk          (clk),
-    .rst          (tile_rst_reg),
+    .rst          (tile_rst),
     .stage_en     (stage_en),
     .s_row_valid  (s_row_valid),
     .s_col_valid  (s_col_valid),
@@ -27,6 +27,6 @@ bind hx_tile hx_tile_power_monitor #(
     .DIM(DIM)
 ) power_monitor (
     .clk     (clk),
-    .rst     (tile_rst_reg),
+    .rst     (tile_rst),
     .stage_en(stage_en)
 );

@@ -34,6 +34,7 @@ def _suite_sources():
         "rtl/hx_tsched_tiles.v",
         "rtl/hx_tsched.v",
         "rtl/hx_opnet.v",
+        "rtl/hx_reset_copy.v",
         "rtl/hx_tile_cell.v",
         "rtl/hx_tile_drain.v",
         "rtl/hx_tile.v",

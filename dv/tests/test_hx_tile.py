@@ -18,6 +18,7 @@ from unit_ports import Waiters
 ROOT = Path(__file__).resolve().parents[2]
 
 TILE_SOURCES = [
+    "rtl/hx_reset_copy.v",
     "rtl/hx_clock_gate.v",
     "rtl/hx_tile_cell.v",
     "rtl/hx_tile_drain.v",
@@ -97,6 +98,9 @@ COUNT_W = 32
 HEAD_DELAY = DRAIN_TAIL - (NUM_STAGES - 1)
 # At full drain rate the head holds for at most 2 cycles per unit
 HOLD_SLACK = 2
+# Edges for which the engine stays in reset after rst falls, because it
+# registers rst once before use
+LOCAL_RESET_EDGES = 1
 
 CLOCK_NS = 10
 NIBBLE_MIN = -(1 << (NIBBLE_W - 1))
@@ -259,6 +263,7 @@ class TileBench:
         self.reserves = 0
         self.loaded = 0
         self.reset_cycles = 0
+        self.release_cycles = 0
         self.reset_elapsed = 0
         self.cycle = 0
         self.tail_holds = 0
@@ -379,6 +384,15 @@ class TileBench:
                 self.reserved = True
         return self.queue.popleft()
 
+    def move_in_flight(self):
+        stage_en = [0] + [int(item is not None) for item in self.in_flight]
+        self.in_flight = [None] + self.in_flight[:-1]
+        self.drive_junk()
+        word = pack_bits(stage_en)
+        if word != self.stage_en_driven:
+            self.dut.stage_en.value = word
+            self.stage_en_driven = word
+
     def schedule(self):
         stage_en = [0] * NUM_STAGES
         self.head_line.append(self.head())
@@ -413,16 +427,29 @@ class TileBench:
             if ready != self.ready_driven:
                 dut.m_drain_ready.value = int(ready)
                 self.ready_driven = ready
-            if self.reset_cycles:
-                self.reset_cycles -= 1
-                # The scheduler's registered enables may still be high in reset
-                dut.rst.value = 1
-                self.stage_en_driven = self.rng.getrandbits(NUM_STAGES)
-                dut.stage_en.value = self.stage_en_driven
-                self.drive_junk()
+            if self.reset_cycles or self.release_cycles:
+                if self.reset_cycles:
+                    self.reset_cycles -= 1
+                    self.release_cycles = 0 if self.reset_cycles else LOCAL_RESET_EDGES
+                    dut.rst.value = 1
+                else:
+                    self.release_cycles -= 1
+                    dut.rst.value = 0
+                if self.reset_elapsed < LOCAL_RESET_EDGES:
+                    # The engine is not yet in its own reset, and the passes in
+                    # flight move on as the scheduler's registered enables
+                    # would move them
+                    self.move_in_flight()
+                else:
+                    # The scheduler's registered enables may still be high in reset
+                    self.in_flight = [None] * (NUM_STAGES - 1)
+                    self.stage_en_driven = self.rng.getrandbits(NUM_STAGES)
+                    dut.stage_en.value = self.stage_en_driven
+                    self.drive_junk()
                 await Timer(1, "ns")
-                # The drain valid is a flop, cleared by the first reset edge
-                if self.reset_elapsed and self.drain_valid():
+                # The drain valid flop is cleared at the first edge of the
+                # engine's own reset, one edge after rst
+                if self.reset_elapsed > LOCAL_RESET_EDGES and self.drain_valid():
                     self.errors.append(f"cycle {self.cycle}: drain valid in reset")
                 self.reset_elapsed += 1
             else:
@@ -447,13 +474,15 @@ class TileBench:
         self.drive_junk()
         self.reset_cycles = reset_cycles
         cocotb.start_soon(self.run())
-        await self.wait_for(lambda: self.reset_cycles == 0, 100)
+        await self.wait_for(self.out_of_reset, 100)
+
+    def out_of_reset(self):
+        return not self.reset_cycles and not self.release_cycles
 
     def reset(self, cycles):
-        """Scheduler and engine reset together, so pending work is dropped."""
+        """Reset the scheduler model and the engine, which follows one edge later; pending work is dropped."""
         self.reset_cycles = cycles
         self.queue.clear()
-        self.in_flight = [None] * (NUM_STAGES - 1)
         self.head_line = deque([None] * HEAD_DELAY)
         self.reserved = False
         self.loaded = len(self.drained)
@@ -761,7 +790,7 @@ async def test_reset_mid_unit(dut):
         await bench.wait_for(lambda: len(bench.queue) < 30, 200)
         before_reset = list(bench.drained)
         bench.reset(3)
-        await bench.wait_for(lambda: bench.reset_cycles == 0, 20)
+        await bench.wait_for(bench.out_of_reset, 20)
         bench.enqueue(clean)
         await bench.wait_drained(len(before_reset) + 1, 20 * bench.cells + 500)
         bench.check_units([early] * len(before_reset) + [clean])
