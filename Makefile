@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab, mutants, model, formal, synth and pnr targets
+# Makefile : lint, test, elab, mutants, model, formal, synth, pnr and gate targets
 # ============================================================================
 
 SHELL       := /bin/bash
@@ -28,7 +28,7 @@ define require_top
 	@test -f $(TOP_RTL) || { echo "$@: $(TOP_RTL) is missing, so the shipped builds cannot be checked"; exit 1; }
 endef
 
-.PHONY: ci ci-side lint test elab mutants model formal synth pnr clean
+.PHONY: ci ci-side lint test elab mutants model formal synth pnr gate gate-test gate-reset clean
 
 # ----------------------------------------------------------------------------
 # CI
@@ -225,6 +225,40 @@ pnr:
 	    RUN_LOG_NAME_STEM=6_corners; } > $$log 2>&1 || \
 	  { tail -20 $$log; echo "pnr: $$name failed, see $$log"; exit 1; }; \
 	$(PYTHON) syn/report.py summary finish $(SYN_DIR) $$name
+
+# ----------------------------------------------------------------------------
+# Gate-level checks (outside CI)
+# ----------------------------------------------------------------------------
+GATE_DIR     := $(BUILD_DIR)/gate
+GATE_NETLIST ?= $(SYN_DIR)/results/asap7/hx_xeng_small/base/1_2_yosys.v
+CELL_MODELS   = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+MACRO_MODELS  = $(sort $(wildcard syn/macros/*.v))
+
+# Stop unless the small build's netlist and the ASAP7 cell models exist
+define require_netlist
+	@test -f $(GATE_NETLIST) || { echo "$@: $(GATE_NETLIST) is missing, run make synth BUILDS=small"; exit 1; }
+	@test $(words $(CELL_MODELS)) -eq 5 || { echo "$@: ASAP7 cell models missing under $(FLOW_HOME)"; exit 1; }
+endef
+
+gate: gate-test gate-reset
+
+gate-test:
+	$(call require,verilator)
+	$(call require_netlist)
+	$(PYTHON) dv/gate/run_gate.py --build small --netlist $(GATE_NETLIST) --flow-home $(FLOW_HOME) \
+	  --build-dir $(GATE_DIR)
+
+# Icarus starts every flop and macro word at X, which is the point of the check
+gate-reset:
+	$(call require,iverilog vvp)
+	$(call require_netlist)
+	@mkdir -p $(GATE_DIR)
+	@iverilog -g2005 -D HX_BUILD_SMALL -I rtl -s hx_xeng_reset_x_tb -o $(GATE_DIR)/reset_x.vvp \
+	  dv/gate/hx_xeng_reset_x_tb.v $(GATE_NETLIST) $(CELL_MODELS) $(MACRO_MODELS) \
+	  > $(GATE_DIR)/reset_x_build.log 2>&1 || \
+	  { tail -20 $(GATE_DIR)/reset_x_build.log; echo "$@: iverilog failed"; exit 1; }
+	@vvp -n $(GATE_DIR)/reset_x.vvp 2>&1 | tee $(GATE_DIR)/reset_x.log
+	@grep -q '^hx_xeng_reset_x_tb: pass' $(GATE_DIR)/reset_x.log || { echo "$@: failed"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Clean
