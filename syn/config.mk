@@ -21,6 +21,7 @@ COMMON_RTL   = $(RTL_DIR)/hx_reset_sync.v \
                $(RTL_DIR)/hx_clock_gate.v \
                $(RTL_DIR)/hx_ram_macro.v \
                $(RTL_DIR)/hx_ram_sp.v \
+               $(RTL_DIR)/hx_ram_1r1w.v \
                $(RTL_DIR)/hx_fifo.v \
                $(RTL_DIR)/hx_reg_slice.v
 
