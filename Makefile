@@ -245,7 +245,7 @@ gate: gate-test gate-reset
 gate-test:
 	$(call require,verilator)
 	$(call require_netlist)
-	$(PYTHON) dv/gate/run_gate.py --build small --netlist $(GATE_NETLIST) --flow-home $(FLOW_HOME) \
+	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --flow-home $(FLOW_HOME) \
 	  --build-dir $(GATE_DIR)
 
 # Icarus starts every flop and macro word at X, which is the point of the check

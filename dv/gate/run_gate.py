@@ -2,8 +2,8 @@
 # ============================================================================
 # run_gate.py : top-level test on the synthesized netlist
 # ============================================================================
-"""Build the synthesized hx_xeng netlist with Verilator and run one test of
-the top-level testbench (dv/tests/test_top.py) on it."""
+"""Build a synthesized netlist with Verilator and run one cocotb test of
+dv/tests on it, with the seed and settings of the RTL suite named."""
 
 import argparse
 import json
@@ -17,17 +17,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TEST_DIR = ROOT / "dv" / "tests"
-TEST_MODULE = "test_top"
-TEST_NAME = "test_random_g1_n0"
-TOPLEVEL = "hx_xeng"
 CELL_FILES = ("AO", "INVBUF", "OA", "SIMPLE")
 SEQ_FILE = "SEQ"
 SEQ_MODELS = ROOT / "dv" / "gate" / "asap7_seq_models.v"
 HIER_BLOCK_INSTANCES = 4
-
-# The stimulus repeats that of the RTL suite, so both runs see the same frames
-RTL_SUITE = {"small": "top_small"}
-DEFINES = {"small": "HX_BUILD_SMALL"}
 
 
 def fail(text):
@@ -35,17 +28,17 @@ def fail(text):
     sys.exit(1)
 
 
-def top_ports(netlist):
+def top_ports(netlist, toplevel):
     """Port names of the top module, read from its header in the netlist."""
     with open(netlist, errors="replace") as text:
         for line in text:
-            if re.match(rf"^module\s+{TOPLEVEL}\s*\(", line):
+            if re.match(rf"^module\s+{toplevel}\s*\(", line):
                 header = line
                 while ");" not in header:
                     header += next(text)
                 names = header[header.index("(") + 1:header.index(");")]
                 return [name.strip() for name in names.split(",") if name.strip()]
-    fail(f"{netlist}: no module {TOPLEVEL}")
+    fail(f"{netlist}: no module {toplevel}")
 
 
 def cell_file(folder, group):
@@ -82,18 +75,24 @@ def prepare_netlist(source, target):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default="small", choices=sorted(RTL_SUITE))
     parser.add_argument("--netlist", required=True)
+    parser.add_argument("--toplevel", default="hx_xeng")
+    parser.add_argument("--module", default="test_top", help="test module in dv/tests")
+    parser.add_argument("--test", default="test_random_g1_n0")
+    parser.add_argument("--suite", default="top_small", help="RTL suite whose seed the run takes")
+    parser.add_argument("--defines", default='{"HX_BUILD_SMALL": 1}', help="defines seen by the test, JSON")
+    parser.add_argument("--parameters", default="{}", help="parameters seen by the test, JSON")
     parser.add_argument("--flow-home", default=os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "gate"))
     parser.add_argument("--make-jobs", type=int, default=2)
     parser.add_argument("--opt", default="-O1")
     args = parser.parse_args()
+    toplevel = args.toplevel
 
     # Inputs and tools
     netlist = Path(args.netlist).resolve()
     if not netlist.is_file():
-        fail(f"{netlist}: netlist missing, run make synth BUILDS={args.build} first")
+        fail(f"{netlist}: netlist missing")
     if not shutil.which("verilator"):
         fail("verilator not found on PATH")
     macros = sorted((ROOT / "syn" / "macros").glob("*.v"))
@@ -101,12 +100,12 @@ def main():
         fail("syn/macros holds no macro models")
     folder = Path(args.flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
     cells = [cell_file(folder, group) for group in CELL_FILES]
-    ports = top_ports(netlist)
+    ports = top_ports(netlist, toplevel)
 
     from cocotb_tools.runner import Verilator, get_results
 
-    build_dir = Path(args.build_dir).resolve() / f"model_{args.build}"
-    run_dir = Path(args.build_dir).resolve() / f"run_{args.build}"
+    build_dir = Path(args.build_dir).resolve() / f"model_{args.suite}"
+    run_dir = Path(args.build_dir).resolve() / f"run_{args.suite}"
     build_dir.mkdir(parents=True, exist_ok=True)
     run_dir.mkdir(parents=True, exist_ok=True)
 
@@ -118,13 +117,13 @@ def main():
         fail(f"{SEQ_MODELS.name} has no model of {', '.join(unmodelled)}")
     # Verilator writes the code of a module once per instance, so a module
     # used many times (the tile cell) is built once as a hierarchical block.
-    blocks = [name for name in modules if name != TOPLEVEL and counts[name] >= HIER_BLOCK_INSTANCES]
+    blocks = [name for name in modules if name != toplevel and counts[name] >= HIER_BLOCK_INSTANCES]
 
     # Only the ports are public, because a public net stops Verilator from
     # folding it and the netlist holds about a million of them.
     rules = build_dir / "public.vlt"
     rules.write_text("`verilator_config\n" + "".join(
-        f'public_flat_rw -module "{TOPLEVEL}" -var "{port}"\n' for port in ports) + "".join(
+        f'public_flat_rw -module "{toplevel}" -var "{port}"\n' for port in ports) + "".join(
         f'hier_block -module "{name}"\n' for name in blocks))
 
     class GateVerilator(Verilator):
@@ -150,7 +149,7 @@ def main():
             "--x-assign", "unique",
             "--x-initial", "unique",
         ],
-        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel=toplevel,
         build_dir=build_dir,
         always=True,
         timescale=("1ns", "1ps"),
@@ -158,23 +157,24 @@ def main():
     )
 
     # Test
-    seed = zlib.crc32(RTL_SUITE[args.build].encode()) & 0x7FFF_FFFF
+    # The seed is that of the RTL suite, so both runs see the same stimulus
+    seed = zlib.crc32(args.suite.encode()) & 0x7FFF_FFFF
     results = run_dir / "results.xml"
     if results.exists():
         results.unlink()
     sys.path.insert(0, str(TEST_DIR))
     runner.test(
-        test_module=TEST_MODULE,
-        hdl_toplevel=TOPLEVEL,
+        test_module=args.module,
+        hdl_toplevel=toplevel,
         hdl_toplevel_lang="verilog",
-        test_filter=f"^{TEST_MODULE}\\.{TEST_NAME}$",
+        test_filter=f"^{re.escape(args.module)}\\.{re.escape(args.test)}$",
         seed=seed,
         plusargs=[f"+verilator+seed+{seed}", "+verilator+rand+reset+2"],
         extra_env={
             "PYTHONUNBUFFERED": "1",
-            "HX_SUITE": f"gate_{args.build}",
-            "HX_DEFINES": json.dumps({DEFINES[args.build]: 1}),
-            "HX_PARAMETERS": "{}",
+            "HX_SUITE": f"gate_{args.suite}",
+            "HX_DEFINES": json.dumps(json.loads(args.defines)),
+            "HX_PARAMETERS": json.dumps(json.loads(args.parameters)),
             "HX_SEED": str(seed),
         },
         build_dir=build_dir,
@@ -189,9 +189,8 @@ def main():
         fail(f"{results}: no results, see {run_dir / 'sim.log'}")
     count, failed = get_results(results)
     if count != 1 or failed:
-        fail(f"{TEST_MODULE}.{TEST_NAME} on the {args.build} netlist: {count} run, {failed} failed, "
-             f"see {run_dir / 'sim.log'}")
-    print(f"run_gate: {TEST_MODULE}.{TEST_NAME} passed on {netlist}")
+        fail(f"{args.module}.{args.test} on {netlist}: {count} run, {failed} failed, see {run_dir / 'sim.log'}")
+    print(f"run_gate: {args.module}.{args.test} passed on {netlist}")
     return 0
 
 
