@@ -24,7 +24,8 @@ SYNTH_SCRIPT = """\
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 set reset_sources [concat [get_ports -quiet {rst rst_n}] \\
-  [get_cells -quiet -hierarchical *reset_sync*]]
+  [get_cells -quiet -hierarchical *reset_sync*] \\
+  [get_cells -quiet -hierarchical *reset_copy*]]
 if {[llength $reset_sources] > 0} {
   set_false_path -from $reset_sources
 }
