@@ -371,15 +371,17 @@ way each is built are given in the following table.
 ===========  ===============================  =================================
 ``hx_tile``  ``DIM`` = ``TILE_DIM`` (4),      synthesis, layout (``make pnr``)
              16 MAC cells
-``hx_lta``   whole                            synthesis (``make synth
-                                              UNIT=hx_lta``), layout when
-                                              under about 30,000 cells
+``hx_lta``   whole, small build (one          synthesis (``make synth
+             engine)                          UNIT=hx_lta``), layout
+                                              (``make pnr DESIGN=hx_lta``)
 ``hx_xeng``  whole, small and large builds    synthesis and timing only
                                               (``make synth``)
 ===========  ===============================  =================================
 
 ``hx_tile`` takes its reduced size from the ``DIM`` parameter, so no
-wrapper is needed. ``make synth`` runs the builds named in ``BUILDS`` (both
+wrapper is needed. A tile cell maps to 1,873 cells, and ``DIM`` = 8
+synthesizes to 128,597 cells (``make synth UNIT=hx_tile TILE_DIM=8``), so
+``DIM`` = 4 is the largest square tile under 40,000 cells. ``make synth`` runs the builds named in ``BUILDS`` (both
 by default), and ``make pnr`` runs ``DESIGN`` (``hx_tile`` by default).
 ``NUM_CORES`` (default 4) sets the OpenROAD threads.
 
@@ -404,9 +406,15 @@ Output load               2 fF       every output
 ========================  =========  ======================================
 
 The constraint file holds no timing exception. The synthesis figures leave
-out paths that start at a reset source (``rst``, ``rst_n`` or
-``hx_reset_sync``), because the reset nets are unbuffered before placement.
-The layout figures time them in full.
+out paths that start at a reset source (``rst``, ``rst_n``,
+``hx_reset_sync`` or an ``hx_reset_copy`` flop), because the reset nets are
+unbuffered before placement. The layout figures time them in full.
+
+Every data input must carry a minimum and a maximum input delay, and every
+output a minimum and a maximum output delay. ``syn/report.py`` checks this
+for each run against the port list of the timer and the SDC that the flow
+wrote for the stage (``1_synth.sdc`` or ``6_final.sdc``), and a port without
+both delays fails the run.
 
 8.3 Flow Settings
 -----------------
@@ -459,10 +467,12 @@ Unrouted nets               0 (nets of two or more pins without wires)
 Router DRC violations       0
 Setup slack at WC and BC    not negative, extracted parasitics
 Hold slack at WC and BC     not negative, extracted parasitics
+Port delays                 minimum and maximum on every port but ``clk``
 ==========================  ===========================================
 
-After synthesis only the setup slack is judged, with ideal clocks and no
-wires. Hold before clock tree synthesis is printed but not judged.
+After synthesis only the setup slack and the port delays are judged, with
+ideal clocks and no wires. Hold before clock tree synthesis is printed but
+not judged.
 
 8.5 Results
 -----------
