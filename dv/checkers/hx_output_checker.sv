@@ -21,6 +21,8 @@ module hx_dump_checker #(
     input logic                            frame_done,
     input logic                            sat_event,
     input logic                            sat_region,
+    input logic                            err_valid,
+    input logic                            err_region,
     input logic                            m_frm_valid,
     input logic                            m_frm_region,
     input logic                            s_info_valid,
@@ -30,12 +32,15 @@ module hx_dump_checker #(
     input logic                            stop_done
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
@@ -114,6 +119,15 @@ module hx_dump_checker #(
   ) == `HX_REGION_CLOSING))
   else $error("sat_event for a region neither ACCUM nor CLOSING");
 
+  // Memory errors likewise, so a region's flag is final at READOUT
+  a_err_region :
+  assert property (@(posedge clk) disable iff (rst || !started) err_valid |-> (state_of(
+      err_region, state0, state1
+  ) == `HX_REGION_ACCUM) || (state_of(
+      err_region, state0, state1
+  ) == `HX_REGION_CLOSING))
+  else $error("err_valid for a region neither ACCUM nor CLOSING");
+
   // Group information only for the region in readout
   a_info_in_readout :
   assert property (@(posedge clk) disable iff (rst || !started) s_info_ready |-> s_info_valid && m_region_valid)
@@ -147,12 +161,15 @@ module hx_wgt_checker (
     input logic queue_ready
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
@@ -184,12 +201,15 @@ module hx_wgt_bank_checker #(
     input logic [MACROS-1:0] read_select
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
@@ -232,12 +252,15 @@ module hx_readout_checker #(
     input logic                       m_info_valid
 );
 
-  // The simulator can see a clock edge at time zero with random state, before
-  // the testbench drives reset, so checking starts with the first reset.
+  // Edges can come before the testbench drives reset, and a registered copy
+  // of the reset is itself random at the first edges, so checking starts
+  // once reset has been high at two edges in a row.
   logic started = 1'b0;
+  logic reset_last = 1'b0;
 
   always @(posedge clk) begin
-    if (rst) begin
+    reset_last <= rst;
+    if (rst && reset_last) begin
       started <= 1'b1;
     end
   end
