@@ -17,7 +17,6 @@ export DESIGN_NAME       = $(DESIGN)
 # Sources per block
 # ----------------------------------------------------------------------------
 COMMON_RTL   = $(RTL_DIR)/hx_reset_sync.v \
-               $(RTL_DIR)/hx_reset_copy.v \
                $(RTL_DIR)/hx_clock_gate.v \
                $(RTL_DIR)/hx_ram_macro.v \
                $(RTL_DIR)/hx_ram_sp.v \
