@@ -178,6 +178,7 @@ def port_delays(ports_path, sdc_path):
 
     The port list comes from the timer and the delays from the SDC that the
     flow wrote for the same stage. A delay set without -min or -max is both.
+    The supply ports that the layout adds carry no timing and are skipped.
     """
     directions = {}
     clocks = set()
@@ -185,6 +186,8 @@ def port_delays(ports_path, sdc_path):
         fields = line.split()
         if len(fields) == 3 and fields[0] == "port" and fields[2] in ("input", "output", "bidirect"):
             directions[fields[1]] = fields[2]
+        elif len(fields) == 3 and fields[0] == "port" and fields[2] in ("power", "ground"):
+            continue
         elif len(fields) == 2 and fields[0] == "clock":
             clocks.add(fields[1])
         else:
