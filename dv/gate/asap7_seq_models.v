@@ -58,6 +58,30 @@ module DFFHQx4_ASAP7_75t_R (
 
 endmodule
 
+module DFFASRHQNx1_ASAP7_75t_R (
+    output reg  QN,
+    input  wire D,
+    input  wire RESETN,
+    input  wire SETN,
+    input  wire CLK
+);
+
+  // SETN wins when both are low, as in the PDK model. Releasing SETN while
+  // RESETN is still low leaves QN at 0 here, where the PDK model sets it to
+  // 1, so the model holds only while the two are never low together (the
+  // reset synchronizer ties RESETN high).
+  always @(posedge CLK or negedge RESETN or negedge SETN) begin
+    if (!SETN) begin
+      QN <= 1'b0;
+    end else if (!RESETN) begin
+      QN <= 1'b1;
+    end else begin
+      QN <= ~D;
+    end
+  end
+
+endmodule
+
 module DFFLQNx1_ASAP7_75t_R (
     output reg  QN,
     input  wire D,

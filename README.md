@@ -81,7 +81,7 @@ Every figure below names the make target and the test that measured it.
 | Protocol models of hx_lta | no error | no error (394 and 531,418 states), before the drain credits | `make model` |
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +530.0 ps, 765,789 cells, 214 macros | `make synth BUILDS=small` |
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +638.0 ps, 2,445,249 cells, 446 macros | `make synth BUILDS=large` |
-| hx_tile at DIM 4, ASAP7, 480 MHz | routed, no negative slack | routed, 0 DRC, setup +193.6 ps, hold +20.2 ps (BC), before this release's cell change | `make pnr DESIGN=hx_tile` |
+| hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +698.1 ps (WC), worst hold +19.1 ps (BC), 38,519 cells | `make pnr DESIGN=hx_tile` |
 
 The layout runs outside CI. `hx_tile` is laid out at a reduced size
 (`DIM` = 4) because the full tile is far past 40,000 cells. Synthesis keeps
