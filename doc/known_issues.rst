@@ -27,10 +27,14 @@ The features below are not in this release.
        test plan's cover points under coverage are not measured, so CI runs
        lint, test, elab, formal and mutants without coverage.
    * - Release layout and gate-level checks
-     - ``make pnr DESIGN=hx_tile`` passed at ``DIM`` = 4 before this
-       release's cell change and synthesis settings, and was not rerun. No
-       layout of hx_lta was run. The gate-level top-level test and the
-       Icarus reset from X were not run.
+     - ``make pnr DESIGN=hx_tile`` passes at ``DIM`` = 4 on the present RTL
+       and ``make gate-reset`` passes on the small build's netlist. The
+       layout of hx_lta (small build, 44,845 cells) stopped in clock tree
+       synthesis on hold at its input ports (Build and Test, section 8.6),
+       and no second attempt was run. ``make synth BUILDS=large`` was not
+       repeated after the reset distribution and memory error changes.
+       The tile has no layout at ``DIM`` = 16, and hx_lta none at the large
+       build's size.
 
 2 Failing Tests
 ===============
@@ -78,6 +82,13 @@ No test in ``dv/known_failures.txt`` fails at present.
        requirements give 30 with half on control lines, because the share of
        hx_tpg was drawn when it joined and rows leave only when their line is
        gone or they do not build.
+   * - Layout of hx_lta
+     - Not reached. The one attempt (``make pnr DESIGN=hx_lta``, small
+       build) stopped in clock tree synthesis with a worst hold slack of
+       -422.3 ps at the register that takes ``m_axi_rdata``, after 10,071
+       hold buffers reached the flow's limit. The 40 ps minimum input delay
+       against the clock insertion delay inside the block limits it (Build
+       and Test, section 8.6).
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). An unbounded attempt did not
@@ -113,6 +124,21 @@ reasoning, and have no failing test.
      - The deliberate test bug that drops the open-burst term of hx_lta's
        ready was not caught, because for the covered cells it behaves like
        the design (doc/hx_lta.rst).
+   * - Sequential cells in the gate-level test
+     - ``make gate-test`` simulates the flops, latches and clock gates of
+       the netlist with the behavioral models of
+       ``dv/gate/asap7_seq_models.v``, not the PDK's UDP models, which only
+       ``make gate-reset`` runs. The model of ``DFFASRHQNx1`` differs from
+       the PDK model when SETN is released while RESETN is still low. The
+       netlist ties RESETN high.
+   * - Reset from X with idle inputs
+     - ``make gate-reset`` holds every input idle (no valid, every ready
+       high), so an output that becomes unknown only under traffic right
+       after reset is not covered.
+   * - hx_lta above the layout size
+     - hx_lta of the small build is 44,845 cells after synthesis, above the
+       40,000 cells up to which a block is laid out whole, and it has no
+       reduced size.
    * - Commit time of older frames
      - hx_ingest keeps only the newest commit time. A packet older than the
        commit before it is checked against the wrong configuration. Such a

@@ -79,13 +79,19 @@ Every figure below names the make target and the test that measured it.
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
 | Protocol models of hx_lta | no error | no error (394 and 531,418 states), before the drain credits | `make model` |
-| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +530.0 ps, 765,789 cells, 214 macros | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +638.0 ps, 2,445,249 cells, 446 macros | `make synth BUILDS=large` |
+| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +663.1 ps, 762,943 cells, 214 macros | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +638.0 ps, 2,445,249 cells, 446 macros, on the RTL before the reset distribution and memory error changes | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +698.1 ps (WC), worst hold +19.1 ps (BC), 38,519 cells | `make pnr DESIGN=hx_tile` |
+| hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not reached: stopped in clock tree synthesis, worst hold -422.3 ps at the `m_axi_rdata` register after 10,071 hold buffers | `make pnr DESIGN=hx_lta` |
+| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
-The layout runs outside CI. `hx_tile` is laid out at a reduced size
-(`DIM` = 4) because the full tile is far past 40,000 cells. Synthesis keeps
-the hierarchy at `hx_tile_cell`, so the 256 cells of a tile are mapped once.
+The layout and the gate-level checks run outside CI. `hx_tile` is laid out
+at a reduced size (`DIM` = 4, 38,519 cells after layout), because each tile
+cell maps to 1,873 cells and `DIM` = 8 is already 128,597 cells. `hx_lta` is
+laid out whole at the small build's size (one engine, 44,845 cells after
+synthesis). Synthesis keeps the hierarchy at `hx_tile_cell`, so the 256
+cells of a tile are mapped once. The gate-level checks simulate the whole
+small-build netlist (Build and Test, section 9).
 
 ## Running
 
@@ -98,6 +104,7 @@ the hierarchy at `hx_tile_cell`, so the 256 cells of a tile are mapped once.
 | `make model` | The Murphi protocol models in `dv/protocol` (outside CI) |
 | `make formal` | The SymbiYosys proofs in `dv/formal` |
 | `make synth`, `make pnr` | Synthesis and layout with the OpenROAD flow (outside CI) |
+| `make gate-test`, `make gate-reset` | One top-level test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
 
 The test command, which `.ci/run` calls after installing its tools, is:
 
