@@ -685,6 +685,12 @@ cells, 214 macros) are given in the following table.
 ==================  ========================================================
 Target              Result
 ==================  ========================================================
+``gate-test``       pass. Four integrations and their eight output packets
+                    (data and weights) matched the model bit for bit over
+                    about 48,000 cycles (96,093 ns), which took 51 s. The
+                    build took 22 minutes with 2 compile jobs, of which
+                    Verilator took 14 minutes and 5.1 GB for the top level
+                    and wrote 113 MB of C++.
 ``gate-reset``      pass. Every valid and ready was 0 from the first
                     sample in reset, ``irq`` was 0 from the first sample,
                     and all 13 outputs stayed known for the 256 cycles

@@ -27,8 +27,9 @@ The features below are not in this release.
        test plan's cover points under coverage are not measured, so CI runs
        lint, test, elab, formal and mutants without coverage.
    * - Release layout and gate-level checks
-     - ``make pnr DESIGN=hx_tile`` passes at ``DIM`` = 4 on the present RTL
-       and ``make gate-reset`` passes on the small build's netlist. The
+     - ``make pnr DESIGN=hx_tile`` passes at ``DIM`` = 4 on the present RTL,
+       and ``make gate-test`` and ``make gate-reset`` pass on the small
+       build's netlist. The
        layout of hx_lta (small build, 44,845 cells) stopped in clock tree
        synthesis on hold at its input ports (Build and Test, section 8.6),
        and no second attempt was run. ``make synth BUILDS=large`` was not

@@ -83,6 +83,7 @@ Every figure below names the make target and the test that measured it.
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +638.0 ps, 2,445,249 cells, 446 macros, on the RTL before the reset distribution and memory error changes | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +698.1 ps (WC), worst hold +19.1 ps (BC), 38,519 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not reached: stopped in clock tree synthesis, worst hold -422.3 ps at the `m_axi_rdata` register after 10,071 hold buffers | `make pnr DESIGN=hx_lta` |
+| Top-level test on the small build's netlist | bit-exact | `test_random_g1_n0` passes: four integrations, eight packets exact | `make gate-test` |
 | Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
 The layout and the gate-level checks run outside CI. `hx_tile` is laid out
