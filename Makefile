@@ -265,4 +265,4 @@ gate-reset:
 # ----------------------------------------------------------------------------
 clean:
 	rm -rf $(BUILD_DIR)/ci $(BUILD_DIR)/lint $(BUILD_DIR)/test $(BUILD_DIR)/verilator_runtime $(BUILD_DIR)/ccache $(BUILD_DIR)/elab $(BUILD_DIR)/mutants \
-	  $(BUILD_DIR)/model $(BUILD_DIR)/formal
+	  $(BUILD_DIR)/model $(BUILD_DIR)/formal $(BUILD_DIR)/gate

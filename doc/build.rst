@@ -18,18 +18,26 @@ slang, Verible, Yosys, SymbiYosys and Icarus) must already be on ``PATH``.
 
 The targets are listed below.
 
-=============  =============================================  ================
-Target         Check                                          In CI
-=============  =============================================  ================
-``lint``       Verilator ``-Wall`` and slang on each build,   yes
-               Verible format of ``rtl/`` and checkers
-``test``       cocotb suites under Verilator with assertions  yes
-``elab``       Yosys structural check of each build           yes
-``mutants``    mutant rows of the enabled units               yes
-``model``      Murphi protocol models with rumur              no
-``formal``     SymbiYosys proofs in ``dv/formal/``            yes
-``clean``      removes the target folders under ``build/``    no
-=============  =============================================  ================
+===============  =============================================  ================
+Target           Check                                          In CI
+===============  =============================================  ================
+``lint``         Verilator ``-Wall`` and slang on each build,   yes
+                 Verible format of ``rtl/`` and checkers
+``test``         cocotb suites under Verilator with assertions  yes
+``elab``         Yosys structural check of each build           yes
+``mutants``      mutant rows of the enabled units               yes
+``model``        Murphi protocol models with rumur              no
+``formal``       SymbiYosys proofs in ``dv/formal/``            yes
+``synth``        OpenROAD flow synthesis and timing             no
+                 (section 8)
+``pnr``          OpenROAD flow layout of one block              no
+                 (section 8)
+``gate-test``    top-level test on the synthesized netlist      no
+                 (section 9)
+``gate-reset``   reset from X of the synthesized netlist        no
+                 (section 9)
+``clean``        removes the target folders under ``build/``    no
+===============  =============================================  ================
 
 ``make ci`` runs ``lint``, ``test``, ``elab``, ``formal`` and ``mutants``.
 ``elab`` and ``formal`` run at nice 19 beside ``test``, so that they use the
