@@ -703,5 +703,6 @@ Target              Result
                     sample in reset, ``irq`` was 0 from the first sample,
                     and all 13 outputs stayed known for the 256 cycles
                     after release. Icarus compiled the netlist in about one
-                    minute and ran it in under two, at 2.9 GB.
+                    minute and ran it in under two, with about 2.9 GB
+                    resident.
 ==================  ========================================================
