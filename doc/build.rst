@@ -496,19 +496,20 @@ Target                                     Cells      Area (um²)    WC setup  W
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 ``make pnr DESIGN=hx_tile``                38,519     4,807.2       698.1     79.5      1,096.8   19.1      0      pass
 ``make synth BUILDS=small``                762,943    398,348.4     663.1     n/j       1,053.9   n/j       n/a    pass
-``make synth BUILDS=large``, earlier RTL   2,445,249  1,201,276.3   638.0     n/j       1,036.6   n/j       n/a    pass
+``make synth BUILDS=large``                2,438,511  1,198,114.4   499.9     n/j       970.3     n/j       n/a    pass
 ``make pnr DESIGN=hx_lta``                 44,845     n/a           n/a       n/a       n/a       n/a       n/a    fail
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged (the worst in the small build is -8.6 ps at WC and -46.2 ps at BC).
+judged (the worst is -8.6 ps in the small build and -8.1 ps in the large
+build at WC, and -46.2 ps at BC in both).
 The ``hx_tile`` layout is of the present RTL at ``DIM`` = 4, with the
 per-row reset copies of ``hx_reset_copy``. It routed every net with no DRC
 violation and checked 119 data inputs and 91 outputs for both port delays,
 and the whole run took 1 hour 50 minutes with 4 threads on the shared
-machine. The small build was synthesized after the reset distribution and
-memory error changes, and its Yosys step took 8.4 minutes. The large-build
-row is from the RTL before those changes and was not repeated. The
+machine. Both builds were synthesized after the reset distribution and memory
+error changes. The Yosys step took 8.4 minutes for the small build and
+18.1 minutes for the large build. The
 ``hx_lta`` layout gives the cell count after synthesis and stopped in clock
 tree synthesis (section 8.6), so it has no routed figures. The layout
 area is standard-cell area, and the synthesis area includes the macros.
@@ -533,7 +534,7 @@ The ten worst setup path groups of each build at WC are given in the two
 tables below. A group holds the paths between one start register (or port)
 and one end register, with bit and array indices merged. The groups are
 formed by ``syn/report.py`` from the 20,000 worst endpoints. The small build
-comes first, from the present RTL.
+comes first.
 
 =====  ==================================  ====================================  ==========  =====
 Rank   Start                               End                                   Slack (ps)  Paths
@@ -554,25 +555,25 @@ Rank   Start                               End                                  
                                            ``mem_reg``
 =====  ==================================  ====================================  ==========  =====
 
-The large-build table below is from the earlier RTL. There the weight banks
-enter the list. Ranks 3 to 6 are the registered address and write enable of
-each ``hx_wgt`` bank into its deep (2048x39) and shallow (256x34) macros.
+In the large build the weight banks enter the list. Ranks 3 to 6 are the
+registered address and write enable of each ``hx_wgt`` bank into its deep
+(2048x39) and shallow (256x34) macros.
 
-=====  ==============================  ====================================  ==========  =====
-Rank   Start                           End                                   Slack (ps)  Paths
-=====  ==============================  ====================================  ==========  =====
-1      ``m_axi_arready``               ``readout.burst_addr_reg``            638.0       23
-2      ``lta.u_datapath.               ``lta.u_datapath.u_rdb`` macros       669.0       192
-       l1_valid_reg``
-3      ``wgt`` bank ``addr_reg``       ``wgt`` bank deep macros              716.9       1,760
-4      ``wgt`` bank ``we_reg``         ``wgt`` bank deep macros              716.9       160
-5      ``wgt`` bank ``addr_reg``       ``wgt`` bank shallow macros           716.9       1,024
-6      ``wgt`` bank ``we_reg``         ``wgt`` bank shallow macros           716.9       128
-7      ``tpg.wait_reg``                ``tpg.lanes_reg``                     740.1       512
-8      ``tpg.wait_reg``                ``tpg.out_data_reg``                  746.1       512
-9      ``tpg.wait_reg``                ``tpg.wait_reg``                      754.5       32
-10     ``tpg.wait_reg``                ``tpg.last_beat_reg``                 763.8       1
-=====  ==============================  ====================================  ==========  =====
+=====  ==================================  ====================================  ==========  =====
+Rank   Start                               End                                   Slack (ps)  Paths
+=====  ==================================  ====================================  ==========  =====
+1      ``m_axi_arready``                   ``readout.burst_addr_reg``            499.9       23
+2      ``tpg.wait_reg``                    ``tpg.t_reg``                         657.9       32
+3      ``wgt`` bank ``addr_reg``           ``wgt`` bank deep macros              716.9       1,760
+4      ``wgt`` bank ``we_reg``             ``wgt`` bank deep macros              716.9       160
+5      ``wgt`` bank ``addr_reg``           ``wgt`` bank shallow macros           716.9       1,024
+6      ``wgt`` bank ``we_reg``             ``wgt`` bank shallow macros           716.9       128
+7      ``lta.u_datapath.                   ``lta.u_datapath.u_rdb`` macros       758.9       176
+       readout_filled_reg``
+8      ``s_axil_araddr``                   ``csr.rdata_reg``                     769.2       32
+9      ``ingest.beat_ant_reg``             ``ingest.u_token_queue`` ``mem_reg``  775.0       1,528
+10     ``m_axi_arready``                   ``readout.burst_count_reg``           804.0       10
+=====  ==================================  ====================================  ==========  =====
 
 OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
 -multiple_clock -loops -generated_clocks``, run by hand on the small build's
@@ -623,8 +624,7 @@ buffers, and neither was made in this release.
 -----------
 
 The following checks were not run on the present RTL and count as not
-passed: ``make synth BUILDS=large`` (the figures above are of the earlier
-RTL), a routed layout of ``hx_lta`` and a second layout attempt after the
+passed: a routed layout of ``hx_lta`` and a second layout attempt after the
 failure above, and any layout of the tile at ``DIM`` = 16.
 
 9 Gate-Level Checks

@@ -32,9 +32,7 @@ The features below are not in this release.
        build's netlist. The
        layout of hx_lta (small build, 44,845 cells) stopped in clock tree
        synthesis on hold at its input ports (Build and Test, section 8.6),
-       and no second attempt was run. ``make synth BUILDS=large`` was not
-       repeated after the reset distribution and memory error changes.
-       The tile has no layout at ``DIM`` = 16, and hx_lta none at the large
+       and no second attempt was run. The tile has no layout at ``DIM`` = 16, and hx_lta none at the large
        build's size.
 
 2 Failing Tests

@@ -80,7 +80,7 @@ Every figure below names the make target and the test that measured it.
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
 | Protocol models of hx_lta | no error | no error (394 and 531,418 states), before the drain credits | `make model` |
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +663.1 ps, 762,943 cells, 214 macros | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +638.0 ps, 2,445,249 cells, 446 macros, on the RTL before the reset distribution and memory error changes | `make synth BUILDS=large` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +499.9 ps, 2,438,511 cells, 446 macros | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +698.1 ps (WC), worst hold +19.1 ps (BC), 38,519 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not reached: stopped in clock tree synthesis, worst hold -422.3 ps at the `m_axi_rdata` register after 10,071 hold buffers | `make pnr DESIGN=hx_lta` |
 | Top-level test on the small build's netlist | bit-exact | `test_random_g1_n0` passes: four integrations, eight packets exact | `make gate-test` |
