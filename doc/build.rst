@@ -18,21 +18,29 @@ slang, Verible, Yosys, SymbiYosys and Icarus) must already be on ``PATH``.
 
 The targets are listed below.
 
-=============  =============================================  ================
-Target         Check                                          In CI
-=============  =============================================  ================
-``lint``       Verilator ``-Wall`` and slang on each build,   yes
-               Verible format of ``rtl/`` and checkers
-``test``       cocotb suites under Verilator with assertions  yes
-               and coverage
-``coverage``   line, branch and cover point coverage of the   yes
-               data that the last ``test`` wrote
-``elab``       Yosys structural check of each build           yes
-``mutants``    mutant rows of the enabled units               yes
-``model``      Murphi protocol models with rumur              no
-``formal``     SymbiYosys proofs in ``dv/formal/``            yes
-``clean``      removes the target folders under ``build/``    no
-=============  =============================================  ================
+===============  =============================================  ================
+Target           Check                                          In CI
+===============  =============================================  ================
+``lint``         Verilator ``-Wall`` and slang on each build,   yes
+                 Verible format of ``rtl/`` and checkers
+``test``         cocotb suites under Verilator with assertions  yes
+                 and coverage
+``coverage``     line, branch and cover point coverage of the   yes
+                 data that the last ``test`` wrote
+``elab``         Yosys structural check of each build           yes
+``mutants``      mutant rows of the enabled units               yes
+``model``        Murphi protocol models with rumur              no
+``formal``       SymbiYosys proofs in ``dv/formal/``            yes
+``synth``        OpenROAD flow synthesis and timing             no
+                 (section 8)
+``pnr``          OpenROAD flow layout of one block              no
+                 (section 8)
+``gate-test``    top-level test on the synthesized netlist      no
+                 (section 9)
+``gate-reset``   reset from X of the synthesized netlist        no
+                 (section 9)
+``clean``        removes the target folders under ``build/``    no
+===============  =============================================  ================
 
 ``make ci`` runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
 ``mutants``. ``elab`` and ``formal`` run at nice 19 beside ``test``, so that
@@ -407,15 +415,17 @@ way each is built are given in the following table.
 ===========  ===============================  =================================
 ``hx_tile``  ``DIM`` = ``TILE_DIM`` (4),      synthesis, layout (``make pnr``)
              16 MAC cells
-``hx_lta``   whole                            synthesis (``make synth
-                                              UNIT=hx_lta``), layout when
-                                              under about 30,000 cells
+``hx_lta``   whole, small build (one          synthesis (``make synth
+             engine)                          UNIT=hx_lta``), layout
+                                              (``make pnr DESIGN=hx_lta``)
 ``hx_xeng``  whole, small and large builds    synthesis and timing only
                                               (``make synth``)
 ===========  ===============================  =================================
 
 ``hx_tile`` takes its reduced size from the ``DIM`` parameter, so no
-wrapper is needed. ``make synth`` runs the builds named in ``BUILDS`` (both
+wrapper is needed. A tile cell maps to 1,873 cells, and ``DIM`` = 8
+synthesizes to 128,597 cells (``make synth UNIT=hx_tile TILE_DIM=8``), so
+``DIM`` = 4 is the largest square tile under 40,000 cells. ``make synth`` runs the builds named in ``BUILDS`` (both
 by default), and ``make pnr`` runs ``DESIGN`` (``hx_tile`` by default).
 ``NUM_CORES`` (default 4) sets the OpenROAD threads.
 
@@ -440,9 +450,15 @@ Output load               2 fF       every output
 ========================  =========  ======================================
 
 The constraint file holds no timing exception. The synthesis figures leave
-out paths that start at a reset source (``rst``, ``rst_n`` or
-``hx_reset_sync``), because the reset nets are unbuffered before placement.
-The layout figures time them in full.
+out paths that start at a reset source (``rst``, ``rst_n``,
+``hx_reset_sync`` or an ``hx_reset_copy`` flop), because the reset nets are
+unbuffered before placement. The layout figures time them in full.
+
+Every data input must carry a minimum and a maximum input delay, and every
+output a minimum and a maximum output delay. ``syn/report.py`` checks this
+for each run against the port list of the timer and the SDC that the flow
+wrote for the stage (``1_synth.sdc`` or ``6_final.sdc``), and a port without
+both delays fails the run.
 
 8.3 Flow Settings
 -----------------
@@ -495,10 +511,12 @@ Unrouted nets               0 (nets of two or more pins without wires)
 Router DRC violations       0
 Setup slack at WC and BC    not negative, extracted parasitics
 Hold slack at WC and BC     not negative, extracted parasitics
+Port delays                 minimum and maximum on every port but ``clk``
 ==========================  ===========================================
 
-After synthesis only the setup slack is judged, with ideal clocks and no
-wires. Hold before clock tree synthesis is printed but not judged.
+After synthesis only the setup slack and the port delays are judged, with
+ideal clocks and no wires. Hold before clock tree synthesis is printed but
+not judged.
 
 8.5 Results
 -----------
@@ -510,21 +528,26 @@ target that produced it. No array was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
-``make pnr DESIGN=hx_tile``                35,029     4,414.1       193.6     82.2      519.0     20.2      0      pass
-``make pnr DESIGN=hx_tile``, no margin     31,478     4,155.3       251.0     37.4      545.1     -11.3     0      fail
-``make synth BUILDS=small``                765,789    398,983.1     530.0     n/j       986.1     n/j       n/a    pass
-``make synth BUILDS=large``                2,445,249  1,201,276.3   638.0     n/j       1,036.6   n/j       n/a    pass
+``make pnr DESIGN=hx_tile``                38,519     4,807.2       698.1     79.5      1,096.8   19.1      0      pass
+``make synth BUILDS=small``                762,943    398,348.4     663.1     n/j       1,053.9   n/j       n/a    pass
+``make synth BUILDS=large``                2,438,511  1,198,114.4   499.9     n/j       970.3     n/j       n/a    pass
+``make pnr DESIGN=hx_lta``                 44,845     n/a           n/a       n/a       n/a       n/a       n/a    fail
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged (the worst is -7.4 ps at WC and -46.2 ps at BC in both builds). The
-second row is the same layout before ``HOLD_SLACK_MARGIN`` was set. Both
-layout rows were taken before ``hx_tile_cell`` registered its own first flag
-and shift, and the layout was not repeated afterwards. The layout area is
-standard-cell area, and the synthesis area includes the macros. Every
-``hx_xeng`` build holds its tiles at ``DIM`` = 16. The Yosys step took 13.5
-minutes for the small build and 44.5 minutes for the large build on the
-shared machine, and the corner timing about 8 minutes each.
+judged (the worst is -8.6 ps in the small build and -8.1 ps in the large
+build at WC, and -46.2 ps at BC in both).
+The ``hx_tile`` layout is of the present RTL at ``DIM`` = 4, with the
+per-row reset copies of ``hx_reset_copy``. It routed every net with no DRC
+violation and checked 119 data inputs and 91 outputs for both port delays,
+and the whole run took 1 hour 50 minutes with 4 threads on the shared
+machine. Both builds were synthesized after the reset distribution and memory
+error changes. The Yosys step took 8.4 minutes for the small build and
+18.1 minutes for the large build. The
+``hx_lta`` layout gives the cell count after synthesis and stopped in clock
+tree synthesis (section 8.6), so it has no routed figures. The layout
+area is standard-cell area, and the synthesis area includes the macros.
+Every ``hx_xeng`` build holds its tiles at ``DIM`` = 16.
 
 The macros of each build are given in the following table.
 
@@ -547,46 +570,50 @@ and one end register, with bit and array indices merged. The groups are
 formed by ``syn/report.py`` from the 20,000 worst endpoints. The small build
 comes first.
 
-=====  ========================  ====================================  ==========  =====
-Rank   Start                     End                                   Slack (ps)  Paths
-=====  ========================  ====================================  ==========  =====
-1      ``m_axi_arready``         ``readout.burst_addr_reg``            530.0       23
-2      ``lta.u_datapath.         ``lta.u_datapath.u_rdb`` macros       666.0       192
-       l1_valid_reg``
-3      ``tpg.wait_reg``          ``tpg.group_reg``                     721.3       9
-4      ``tpg.wait_reg``          ``tpg.t_reg``                         730.7       32
-5      ``tpg.wait_reg``          ``tpg.out_data_reg``                  741.3       512
-6      ``tpg.wait_reg``          ``tpg.lanes_reg``                     751.6       512
-7      ``tpg.wait_reg``          ``tpg.out_header_reg``                755.3       1
-8      ``tpg.wait_reg``          ``tpg.last_beat_reg``                 763.0       1
-9      ``tpg.wait_reg``          ``tpg.turn_reg``                      764.1       2
-10     ``tpg.wait_reg``          ``tpg.frame_active_reg``              793.6       1
-=====  ========================  ====================================  ==========  =====
+=====  ==================================  ====================================  ==========  =====
+Rank   Start                               End                                   Slack (ps)  Paths
+=====  ==================================  ====================================  ==========  =====
+1      ``m_axi_arready``                   ``readout.burst_addr_reg``            663.1       23
+2      ``lta.u_datapath.                   ``lta.u_datapath.u_rdb`` macros       680.0       192
+       readout_filled_reg``
+3      ``s_axil_araddr``                   ``csr.rdata_reg``                     823.0       32
+4      ``lta.u_datapath.                   ``lta.u_datapath.u_wfifo``            887.1       900
+       l1_contribution_reg``               ``mem_reg``
+5      ``ingest.beat_data_reg``            ``ingest.u_token_queue`` ``mem_reg``  895.1       1,016
+6      ``tpg.wait_reg``                    ``tpg.group_reg``                     895.3       9
+7      ``lta.u_datapath.                   ``lta.u_datapath.u_rdb`` macros       897.0       168
+       readout_write_ptr_reg``
+8      ``tpg.wait_reg``                    ``tpg.t_reg``                         904.5       32
+9      ``m_axi_arready``                   ``readout.credit_reg``                907.6       7
+10     ``lta.u_datapath.l1_old_reg``       ``lta.u_datapath.u_wfifo``            910.4       1,148
+                                           ``mem_reg``
+=====  ==================================  ====================================  ==========  =====
 
 In the large build the weight banks enter the list. Ranks 3 to 6 are the
 registered address and write enable of each ``hx_wgt`` bank into its deep
 (2048x39) and shallow (256x34) macros.
 
-=====  ==============================  ====================================  ==========  =====
-Rank   Start                           End                                   Slack (ps)  Paths
-=====  ==============================  ====================================  ==========  =====
-1      ``m_axi_arready``               ``readout.burst_addr_reg``            638.0       23
-2      ``lta.u_datapath.               ``lta.u_datapath.u_rdb`` macros       669.0       192
-       l1_valid_reg``
-3      ``wgt`` bank ``addr_reg``       ``wgt`` bank deep macros              716.9       1,760
-4      ``wgt`` bank ``we_reg``         ``wgt`` bank deep macros              716.9       160
-5      ``wgt`` bank ``addr_reg``       ``wgt`` bank shallow macros           716.9       1,024
-6      ``wgt`` bank ``we_reg``         ``wgt`` bank shallow macros           716.9       128
-7      ``tpg.wait_reg``                ``tpg.lanes_reg``                     740.1       512
-8      ``tpg.wait_reg``                ``tpg.out_data_reg``                  746.1       512
-9      ``tpg.wait_reg``                ``tpg.wait_reg``                      754.5       32
-10     ``tpg.wait_reg``                ``tpg.last_beat_reg``                 763.8       1
-=====  ==============================  ====================================  ==========  =====
+=====  ==================================  ====================================  ==========  =====
+Rank   Start                               End                                   Slack (ps)  Paths
+=====  ==================================  ====================================  ==========  =====
+1      ``m_axi_arready``                   ``readout.burst_addr_reg``            499.9       23
+2      ``tpg.wait_reg``                    ``tpg.t_reg``                         657.9       32
+3      ``wgt`` bank ``addr_reg``           ``wgt`` bank deep macros              716.9       1,760
+4      ``wgt`` bank ``we_reg``             ``wgt`` bank deep macros              716.9       160
+5      ``wgt`` bank ``addr_reg``           ``wgt`` bank shallow macros           716.9       1,024
+6      ``wgt`` bank ``we_reg``             ``wgt`` bank shallow macros           716.9       128
+7      ``lta.u_datapath.                   ``lta.u_datapath.u_rdb`` macros       758.9       176
+       readout_filled_reg``
+8      ``s_axil_araddr``                   ``csr.rdata_reg``                     769.2       32
+9      ``ingest.beat_ant_reg``             ``ingest.u_token_queue`` ``mem_reg``  775.0       1,528
+10     ``m_axi_arready``                   ``readout.burst_count_reg``           804.0       10
+=====  ==================================  ====================================  ==========  =====
 
 OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
--multiple_clock -loops -generated_clocks``, run by hand on each build's
-netlist from ``make synth``, reported nothing, so the gated stage clocks of
-the tiles are timed and every endpoint is constrained.
+-multiple_clock -loops -generated_clocks``, run by hand on the small build's
+netlist of the present RTL and on both builds' netlists of the earlier RTL,
+reported nothing, so the gated stage clocks of the tiles are timed and every
+endpoint is constrained.
 
 8.6 Timing Fixes and Findings
 -----------------------------
@@ -612,10 +639,104 @@ of a register written in the RTL to split a fanout are merged back into one
 flop. A copy survives only inside a module kept with ``keep_hierarchy``, as
 the per-cell registers of ``hx_tile_cell`` do.
 
+The ``hx_lta`` layout of the small build stopped in clock tree synthesis.
+Hold repair found 9,368 endpoints below the 30 ps margin, with the worst
+at -422.3 ps on ``u_axi.rdb_wr_data[444]``, the register that takes
+``m_axi_rdata`` from the port. It inserted 10,071 hold buffers, reached the
+flow's buffer limit (``RSZ-0060``) and stopped. The clock tree gives the
+7,363 register sinks six buffers from the clock pin, while the minimum
+input delay of 40 ps is taken from the ideal clock edge at the port. An
+input that reaches a flop directly is therefore expected to miss hold by
+about the insertion delay of that tree, which was not measured because the
+step stopped before writing its database. The tile, on a smaller die, met
+hold. Closing this needs a
+decision on the port model (input and output delays referred to the
+block's clock latency) or a register stage that is allowed more hold
+buffers, and neither was made in this release.
+
 8.7 Not Run
 -----------
 
-The following checks were not run in this release and count as not passed:
-``make synth BUILDS=large``, ``make synth UNIT=hx_lta`` on the present
-``hx_lta``, a layout of ``hx_lta``, and the gate-level netlist test (one top-level test on the synthesized netlist, and
-a reset from X in Icarus with every control output known).
+The following checks were not run on the present RTL and count as not
+passed: a routed layout of ``hx_lta`` and a second layout attempt after the
+failure above, and any layout of the tile at ``DIM`` = 16.
+
+9 Gate-Level Checks
+===================
+
+The small build's synthesized netlist
+(``build/syn/results/asap7/hx_xeng_small/base/1_2_yosys.v``, written by
+``make synth BUILDS=small``) is simulated by the two targets in the
+following table. Both run outside CI and fail when the netlist, the ASAP7
+cell models under ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` or the
+simulator is missing. The macros are simulated by the project's models in
+``syn/macros/``, and no checker is bound.
+
+==================  ===============================================  =========
+Target              Check                                            Simulator
+==================  ===============================================  =========
+``gate-test``       ``test_top.test_random_g1_n0`` on the netlist:   Verilator
+                    one group, n = 0, four frames and their
+                    readout, bit-exact against the model
+``gate-reset``      reset from X, every control output known         Icarus
+==================  ===============================================  =========
+
+9.1 Top-Level Test
+------------------
+
+``dv/gate/run_gate.py`` builds the netlist with the PDK models of the
+combinational cells and runs the test with the cocotb top-level testbench
+and the seed of the ``top_small`` suite, so the RTL and the netlist see the
+same stimulus. Verilator turns the UDP tables of the PDK flop and clock gate
+models into several kilobytes of C++ per instance, so the sequential cells
+are simulated by the behavioral models in ``dv/gate/asap7_seq_models.v``.
+The script stops when the netlist holds a sequential cell that has no model
+there. Verilator also writes the code of a module once per instance, so
+every netlist module used four times or more (the tile cell) is built as a
+hierarchical block.
+
+9.2 Reset from X
+----------------
+
+``dv/gate/hx_xeng_reset_x_tb.v`` runs the netlist in Icarus with the PDK
+models of every cell, so each flop and each macro word starts at X and
+nothing is initialized at random. ``rst_n`` is held low from time 0 for 32
+cycles and then released for 256 cycles with idle inputs (no valid offered,
+every ready high). The outputs are sampled at each falling clock edge and
+checked as given in the following table.
+
+==========================================  ====================================
+Outputs                                     Rule
+==========================================  ====================================
+``s_axis_tready``, ``m_axis_tvalid``,       0 at every sample while ``rst_n``
+``m_axi_awvalid``, ``m_axi_wvalid``,        is low, 0 or 1 at every sample
+``m_axi_bready``, ``m_axi_arvalid``,        after it rises
+``m_axi_rready``, ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_bvalid``,
+``s_axil_arready``, ``s_axil_rvalid``
+``irq``                                     0 or 1 at the last sample in reset
+                                            and at every sample after it
+==========================================  ====================================
+
+9.3 Results
+-----------
+
+The results on the small build's netlist of the present RTL (762,943
+cells, 214 macros) are given in the following table.
+
+==================  ========================================================
+Target              Result
+==================  ========================================================
+``gate-test``       pass. Four integrations and their eight output packets
+                    (data and weights) matched the model bit for bit over
+                    about 48,000 cycles (96,093 ns), which took 51 s. The
+                    build took 22 minutes with 2 compile jobs, of which
+                    Verilator took 14 minutes and 5.1 GB for the top level
+                    and wrote 113 MB of C++.
+``gate-reset``      pass. Every valid and ready was 0 from the first
+                    sample in reset, ``irq`` was 0 from the first sample,
+                    and all 13 outputs stayed known for the 256 cycles
+                    after release. Icarus compiled the netlist in about one
+                    minute and ran it in under two, with about 2.9 GB
+                    resident.
+==================  ========================================================
