@@ -25,11 +25,10 @@ The features below are not in this release.
    * - Release layout and gate-level checks
      - ``make pnr DESIGN=hx_tile`` passes at ``DIM`` = 4 on the present RTL,
        and ``make gate-test`` and ``make gate-reset`` pass on the small
-       build's netlist. The
-       layout of hx_lta (small build, 44,845 cells) stopped in clock tree
-       synthesis on hold at its input ports (Build and Test, section 8.6),
-       and no second attempt was run. The tile has no layout at ``DIM`` = 16, and hx_lta none at the large
-       build's size.
+       build's netlist. The layout of hx_lta (small build, 44,845 cells)
+       stopped in clock tree synthesis on hold at its input ports (Build and
+       Test, section 8.6), and no second attempt was run. The tile has no
+       layout at ``DIM`` = 16, and hx_lta none at the large build's size.
 
 2 Failing Tests
 ===============
@@ -62,7 +61,11 @@ No test in ``dv/known_failures.txt`` fails at present.
        -422.3 ps at the register that takes ``m_axi_rdata``, after 10,071
        hold buffers reached the flow's limit. The 40 ps minimum input delay
        against the clock insertion delay inside the block limits it (Build
-       and Test, section 8.6).
+       and Test, section 8.6). A neighbour's launching flop sits behind a
+       clock tree of about the same depth, so the port delays are to be
+       referred to the clock latency inside the block (a virtual clock with
+       the estimated insertion delay) before the second attempt. That change
+       was not made or run in this release.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
