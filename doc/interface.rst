@@ -13,10 +13,12 @@ Holbrook-XENG (``hx_xeng``) is the X-engine of an FX correlator. Antenna
 packets arrive on a 512-bit AXI4-Stream port and are corner-turned into a frame
 buffer. Tile engines form the complex products of every signal pair for one
 channel at a time, and a long-term accumulator adds each finished tile-channel
-into 2x32-bit words in external memory over an AXI4 master port. Two memory
-regions alternate between accumulation and readout. Finished integrations
-leave on a 512-bit AXI4-Stream port as data packets followed by weight
-packets. Software controls the block through an AXI4-Lite slave.
+into 2x32-bit words in external memory over an AXI4 master port. The array
+can be split into up to four subarrays, each with its own integration interval
+and boundaries, and each subarray alternates between two regions of its own,
+one in each half of the memory area. Finished integrations leave on a 512-bit
+AXI4-Stream port as data packets followed by weight packets. Software controls
+the block through an AXI4-Lite slave.
 
 The whole block runs on one clock (``clk``, 480 MHz) with one reset
 (``rst_n``). This document gives everything that is visible at the ports and
@@ -44,7 +46,8 @@ Signals (2 polarizations each)         128        64
 Tiles, full polarization (T)           36         10
 Tiles, parallel hand (T)               20         6
 Rounds per frame, full polarization    9          10
-Antenna pairs in a weight packet       2,080      528
+Blocks of 8 antennas (``NUM_BLOCKS``)  8          4
+Block pairs, one weight square each    36         10
 Frame buffer slots                     6          6
 Slot size                              128 KB     64 KB
 =====================================  =========  =========
@@ -65,6 +68,17 @@ Every comparison of t in the block uses this rule.
 An *integration* covers 2^n consecutive time indices (n = 0 to 10) of every
 active group, aligned so that its index I = t >> n is the same for all of its
 frames.
+
+A *block* is 8 antennas (16 signals), so block b holds antennas 8b to 8b+7 and
+is the full-polarization tile block b. A *subarray* s (0 to 3 in both builds)
+is a set of blocks, given by its 8-bit block mask M_s, with its own interval
+n_s. The masks of the four subarrays are disjoint. A tile belongs to subarray
+s when every block of its row and column signals is in M_s, and a tile that
+belongs to no subarray is *skipped*. A *half* is one of the two parts of the
+memory area, at ``REGION0_BASE`` (half 0) or ``REGION1_BASE`` (half 1). A
+*record* is one subarray's integration in one half. There are eight records,
+numbered r = 2s + h, and a *region* is the set of words that the tiles of one
+record's subarray take in its half.
 
 2 Ports
 =======
@@ -355,17 +369,21 @@ frames arrive every 12,288).
 4.1 External memory
 -------------------
 
-Each region holds one integration. Its base address is ``REGION0_BASE`` or
-``REGION1_BASE`` (4 KB aligned). A cell word is 8 bytes, with the real part in
+The memory area has two halves, whose base addresses are ``REGION0_BASE``
+and ``REGION1_BASE`` (4 KB aligned). A cell word is 8 bytes, with the real part in
 bits 31:0 and the imaginary part in bits 63:32, both two's complement. The word
 for group g, memory tile index k, channel c (0 to 3 within the group) and cell
 (r, col) is at byte address
 
 ``base + ((((g * T + k) * 4 + c) * 256) + 16 * r + col) * 8``
 
-where T is the tile count of the integration's mode. A region therefore takes
-``G * T * 8`` KB, and one tile-channel is 2 KB, aligned. Software must place
-the two regions so that they do not overlap. The block does not check this.
+where base is the base of the record's half and T is the tile count of the
+mode's table, whichever subarray holds the tile. A tile therefore has one
+address in each half, the layout does not depend on the subarrays, and a half
+takes ``G * T * 8`` KB. One tile-channel is 2 KB, aligned. Software must place
+the two halves so that they do not overlap. The block does not check this.
+Records of one half use disjoint words as long as their masks are disjoint and
+their modes equal (6.1).
 
 The memory tile index is the position of a tile in its mode's table. In full
 polarization block b holds signals 16b to 16b+15 and the table lists the tiles
@@ -384,45 +402,57 @@ an integration is written without a read, which is how a region is cleared.
 4.2 Output packets
 ------------------
 
-For every integration, the readout sends, for each group g from 0 to G-1, one
-data packet and then one weight packet. Every packet is a header beat followed
-by its payload beats, with ``tlast`` on the last beat. The header fields are
-listed below. Bits not listed are zero.
+For every record read out, the readout sends, for each group g from 0 to G-1,
+one data packet and then one weight packet. Every packet is a header beat
+followed by its payload beats, with ``tlast`` on the last beat. The output
+format version is 2. The header fields are listed below, where s is the
+record's subarray, n = n_s its interval, T_s the number of tiles of the mode's
+table that belong to s and P_s the number of block pairs (bi <= bj) with both
+blocks in M_s. Bits not listed are zero.
 
 ==============  ========  ==================================================================
 Field           Bits      Value
 ==============  ========  ==================================================================
 MAGIC           31:0      ``HX_OUT_MAGIC`` = 0x4858_4F55
-VERSION         39:32     1
+VERSION         39:32     2
 TYPE            47:40     0 data, 1 weights
 MODE            48        0 full polarization, 1 parallel hand
 WIDTH           49        0 4-bit, 1 8-bit
 SATURATED       50        A component of this group saturated in this integration
 PARTIAL         51        FRAMES is less than 2^n
-ERROR           52        A memory error response belongs to this integration (7.3)
+ERROR           52        A memory error response belongs to this record's integration (7.3)
 INTERVAL        59:56     n
 GROUP           79:64     g
 GROUPS          95:80     G
-INDEX           127:96    Integration index I = t >> n
+INDEX           127:96    Integration index I = t >> n of subarray s
 START_T         159:128   First time index of the integration, I * 2^n mod 2^32
 FRAMES          175:160   Frames of group g accumulated in this integration
-TILES           191:176   T
-BEATS           223:192   Payload beats that follow: T * 128 (data), pairs / 16 (weights)
+TILES           191:176   T_s
+BEATS           223:192   Payload beats that follow: T_s * 128 (data), 4 * P_s (weights)
 ANTENNAS        231:224   ``NUM_ANT``
+SUBARRAY        233:232   s
+BLOCKS          247:240   M_s, the record's block mask
 ==============  ========  ==================================================================
 
-A data packet's payload is the group's words in memory order: beat j holds the
-words at byte offsets 64j to 64j+63 of the group's part of the region, word i of
-the beat in bits 64i+63:64i. A group with FRAMES = 0 is sent as zeros without
-reading memory.
+A data packet's payload is, for each tile k of the mode's table that belongs
+to s, in table order, the 128 beats of that tile's four channels in memory
+order. The beats of tile k are the words from ``base + (g * T + k) * 8192`` on,
+beat j of the tile holding the words at byte offsets 64j to 64j+63 from there,
+word i of the beat in bits 64i+63:64i. A group with FRAMES = 0 is sent as zeros
+without reading memory.
 
-A weight packet's payload is one 32-bit count per antenna pair (i <= j), in
-row-major order (0,0), (0,1), ... (0, ``NUM_ANT``-1), (1,1), and so on; count m
-of the packet sits in beat m / 16, bits 32(m mod 16)+31:32(m mod 16). A count
-is 1,024 times the number of frames of group g in this integration in which
-both antennas of the pair were present (4 channels of 256 samples each). The
-weights of one group therefore match that group's visibilities exactly. A
+A weight packet's payload holds one 8 by 8 square of counts for each block pair
+(bi, bj) with bi <= bj and both blocks in M_s, in full-polarization tile order
+(row-major over bi <= bj, whatever the mode). Each square takes four beats.
+Count (i, j) of a square, for antenna 8bi+i and antenna 8bj+j, is entry m = 8i
++ j of the square and sits in beat m / 16 of the square, bits 32(m mod 16)+31:
+32(m mod 16). A count is 1,024 times the number of frames of group g in this
+integration in which both antennas were present (4 channels of 256 samples
+each), so the weights of one group match that group's visibilities exactly. A
+diagonal square (bi = bj) holds every (i, j), so it is symmetric. A
 cross-polarization or same-antenna product uses the count of its antenna pair.
+With one subarray holding every block, a weight packet holds 2,304 counts (144
+beats) in the large build and 640 (40 beats) in the small one.
 
 The header of a weight packet repeats the data packet's fields, with TYPE 1 and
 its own BEATS.
@@ -445,10 +475,11 @@ Address     Name                Access  Reset               Fields
 0x000       ``ID``              RO      0x4858_0100         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
 0x004       ``BUILD``           RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
                                                             23:16 tiles full, 31:24 tiles parallel
-0x008       ``CTRL``            WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS
+0x008       ``CTRL``            WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
+                                                            7:4 SUBARRAYS (named by a COMMIT, 5.3)
 0x00C       ``STATUS``          RO      0                   1:0 run state (0 stopped, 1 running,
                                                             2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
-                                                            5:4 region 0 state, 7:6 region 1 state,
+                                                            5:4 record 0 state, 7:6 record 1 state,
                                                             8 CONFIG_ERROR, 9 COMMIT_REFUSED
 0x010       ``CONFIG``          RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
 0x014       ``ANT_ENABLE_LO``   RW      all ones            Enables of antennas 31:0
@@ -469,13 +500,31 @@ Address     Name                Access  Reset               Fields
 0x05C       ``TPG_T0``          RWS     0                   t of the first pattern frame after a start
 0x060       ``TPG_ANT_LO``      RWS     all ones            Pattern antennas 31:0 that send
 0x064       ``TPG_ANT_HI``      RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
-0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 25 (5.4)
+0x070+4s    ``SUB_CONFIG[s]``   RW      see below           7:0 BLOCKS, 11:8 INTERVAL of subarray s,
+                                                            s = 0 to 3 (shadow)
+0x080+4s    ``ACTIVE_SUB[s]``   RO      as ``SUB_CONFIG``   Subarray configuration in force, fields as
+                                                            ``SUB_CONFIG``
+0x090+4s    ``SUB_SENT[s]``     RO      0                   Integrations of subarray s whose last weight
+                                                            packet was sent
+0x0A0       ``RECORD_STATE``    RO      0                   Bits 2r+1:2r hold the state of record r
+0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 26 (5.4)
 0x180       ``CYCLES``          RO      0                   Cycles spent running or stopping
 0x184+4k    ``ENGINE_BUSY[k]``  RO      0                   Cycles in which engine k takes a sample,
                                                             k = 0 to 3 (zero beyond ``NUM_ENG``)
 ==========  ==================  ======  ==================  ===============================================
 
-``STATUS`` region states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3.
+Record states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3. ``STATUS``
+shows records 0 and 1, subarray 0 in halves 0 and 1, which are the regions of
+release 1.0 when subarray 0 holds every block.
+
+``SUB_CONFIG[s]`` resets to BLOCKS = all blocks of the build (0xFF large,
+0x0F small) and INTERVAL = 0 for s = 0, and to zero for s = 1 to 3. All eight
+BLOCKS bits are stored in both builds, so that a mask naming a missing block
+can be refused (5.3). The INTERVAL field of ``SUB_CONFIG[0]`` and the INTERVAL
+field of ``CONFIG`` are one register: a write to either changes both, and both
+read the same value. Likewise ``ACTIVE_CONFIG.INTERVAL`` is
+``ACTIVE_SUB[0].INTERVAL``. ``SUB_SENT`` counters are 32 bits, wrap, and are
+cleared by reset and by CLEAR_COUNTERS.
 
 ``ID`` identifies the block and its version. MAJOR and MINOR give the release
 of the block, which is 1.0, and IDENT holds the characters "HX" in ASCII. The
@@ -494,54 +543,94 @@ Bits   Field      Access  Value   Meaning
 ------------------
 
 The block leaves reset stopped. Writing START while stopped, with no sweep in
-progress and a legal shadow configuration, copies ``CONFIG`` and the antenna
-enables into the active configuration, invalidates the high-water mark, the
-anchor and the candidate set, and starts the block. A START with an illegal
-shadow configuration (GROUPS 0 or above 256, or INTERVAL above 10) is refused
-and sets CONFIG_ERROR, which the next accepted START or COMMIT clears. A START
-also cancels a pending commit and clears COMMIT_REFUSED. START while
-running, stopping or sweeping is ignored.
+progress and a legal shadow configuration, copies ``CONFIG``, the antenna
+enables and every ``SUB_CONFIG`` into the active configuration, invalidates
+the high-water mark, the anchor and the candidate set, and starts the block. A
+START with an illegal shadow configuration (GROUPS 0 or above 256, or the
+INTERVAL of any subarray above 10) is refused and sets CONFIG_ERROR, which the
+next accepted START or COMMIT clears. A START whose shadow masks break rule 1,
+2, 3 or 4 of 5.3 is refused as a refused commit is (COMMIT_REFUSED, the
+COMMIT_REFUSED interrupt cause and event 26). When both apply, both are
+signalled. An accepted START also cancels a pending commit and clears
+COMMIT_REFUSED. START while running, stopping or sweeping is ignored.
 
 Writing STOP while running makes the block stopping. Ingest closes its open
 frames, their tokens leave in order, and packets are then discarded as
-``STOPPED_PKT``. The integration in progress ends with its last frame, is read
-out in full, and when every region is FREE the block is stopped and the STOPPED
-interrupt cause is set. A STOP cancels a pending commit. STOP while stopped or
+``STOPPED_PKT``. The integration in progress of every subarray ends with its last
+frame, is read out in full, and when every record is FREE the block is stopped
+and the STOPPED interrupt cause is set. A STOP cancels a pending commit. STOP while stopped or
 stopping is ignored. When START and STOP are written together, STOP wins.
 
 5.3 Configuration
 -----------------
 
-Mode, sample width, group count, interval and antenna enables are shadowed and
-always change together. A START applies the shadow values at once. A COMMIT
-applies them while running, at a commit time t_c that hx_ingest chooses so that
-every integration stays exactly 2^n frames long and aligned.
+The global fields (mode, sample width, group count and antenna enables) and
+each subarray's block mask and interval are shadowed. A START applies every
+shadow value at once. A COMMIT names the subarrays that it applies to in
+``CTRL.SUBARRAYS`` (bit s names subarray s), and a COMMIT with SUBARRAYS = 0
+names all four. It applies the global fields and the masks and intervals of
+the named subarrays while running, at a commit time t_c that hx_ingest chooses
+so that every integration stays exactly 2^n_s frames long and aligned. The
+subarrays that it does not name keep their masks, intervals and integrations.
 
-A COMMIT is accepted when the block is running, no commit is pending and the
-shadow configuration is legal (5.2). hx_csr then passes a copy of the shadow
-values to hx_ingest, and later writes to the shadow registers do not change the
-pending commit. Let t_new be the newest t of any frame opened since the start
-(a frame opened as dropped counts, an unanchored packet does not), and let m =
-max(n_old, n_new). The commit time t_c is the first multiple of 2^m that is
-later than t_new, in serial order. Every frame whose t is before t_c keeps the
-old configuration and every frame at or after t_c takes the new one, in
-whatever order the frames open and close. The header checks of a packet
+A COMMIT is accepted when the block is running, no commit is pending, the
+shadow configuration is legal (5.2) and the rules below are kept. hx_csr then
+passes a copy of the shadow values and the named set to hx_ingest, and later
+writes to the shadow registers do not change the pending commit. Let t_new be
+the newest t of any frame opened since the start (a frame opened as dropped
+counts, an unanchored packet does not). Let m be the largest interval among
+the named subarrays, counting for each its interval in force if its mask in
+force is not empty and its new interval if its new mask is not empty, and m =
+0 when none of these masks has a block. The commit time t_c is the first
+multiple of 2^m that is later than t_new, in serial order. Every frame whose t
+is before t_c keeps the old configuration and every frame at or after t_c
+takes the new one, in whatever order the frames open and close. The header checks of a packet
 (WIDTH, ANTENNA, GROUP, LENGTH) and the completeness of its frame use the
 configuration of the packet's own t, so the two frames of the window can carry
 different configurations.
 
-If no frame has opened since the start, the commit takes effect at once, as a
-start would, and COMMIT_PENDING is not set. Otherwise COMMIT_PENDING is set
+If no frame has opened since the start, the commit takes effect at once (for
+the named subarrays only), and COMMIT_PENDING is not set. Otherwise COMMIT_PENDING is set
 from the cycle after the COMMIT until the cycle after the first token at or
-after t_c leaves hx_ingest. In that cycle ``ACTIVE_CONFIG`` and the
-``ACTIVE_ANT`` registers take the new values and the COMMIT_DONE interrupt
-cause is set. ``ACTIVE_CONFIG`` always shows the configuration of the newest
-token that has left hx_ingest, or of the start before the first one.
+after t_c leaves hx_ingest. In that cycle ``ACTIVE_CONFIG``, the
+``ACTIVE_ANT`` registers and ``ACTIVE_SUB`` take the new values and the
+COMMIT_DONE interrupt cause is set. They always show the configuration of the
+newest token that has left hx_ingest, or of the start before the first one.
 
-Every token carries a configuration epoch bit, which toggles at every start and
-at every commit that takes effect (at the first frame at or after t_c, or at
-once). A token whose epoch differs from the current integration's starts a new
-integration (6.1).
+Every token carries a configuration epoch bit per subarray. Every epoch toggles
+at a start, and the epoch of each named subarray toggles at every commit that
+takes effect (at the first frame at or after t_c, or at once). A token whose
+epoch of subarray s differs from that of s's current record starts a new
+integration of s (6.1), so a named subarray starts a new integration at t_c
+even when its own values did not change.
+
+The rules that a COMMIT must keep are listed below. R_s is the mask that
+subarray s would have after the commit: the shadow ``SUB_CONFIG[s].BLOCKS``
+for a named subarray and the mask in force for the others. The values in force
+are those that the last accepted START or COMMIT applied.
+
+====  ==========================================================================
+Rule  The COMMIT is refused when
+====  ==========================================================================
+1     Two masks R_s and R_u (s /= u) share a block
+2     The new MODE is parallel hand and a mask R_s holds one block of a pair
+      (2m, 2m+1) without the other
+3     A mask R_s holds a block at or above ``NUM_BLOCKS``
+4     Every mask R_s is empty
+5     MODE, WIDTH or GROUPS of the shadow differs from the value in force while
+      a subarray that is not named has a mask in force that is not empty
+6     The shadow antenna enable of an antenna differs from its enable in force
+      while the antenna's block is in the mask in force of a subarray that is
+      not named
+====  ==========================================================================
+
+A COMMIT refused by a rule has the outcome of a COMMIT refused while pending:
+COMMIT_REFUSED and its interrupt cause are set, event 26 is counted, and
+nothing else changes. A START is checked against rules 1 to 4 with R_s the
+shadow masks (5.2). A COMMIT that names only subarrays whose masks are empty
+before and after is legal when the rules hold, and takes effect with m = 0, so
+it changes only antenna enables of blocks in no subarray (and the global
+fields, if no subarray outside it has blocks).
 
 The cases in which a COMMIT meets another event are listed below.
 
@@ -549,14 +638,15 @@ The cases in which a COMMIT meets another event are listed below.
 Case                                            Outcome
 ==============================================  =============================================================
 COMMIT while a commit is pending                Refused: no effect on the pending commit, COMMIT_REFUSED
-                                                (sticky, cleared by the next accepted COMMIT or START) and
-                                                the COMMIT_REFUSED interrupt cause are set
+                                                (sticky, cleared by the next accepted COMMIT or START),
+                                                the COMMIT_REFUSED interrupt cause and event 26 are set
+COMMIT breaking a rule of the table above       Refused as while pending
 COMMIT in the cycle in which the pending        Refused, because COMMIT_PENDING is still set in that cycle
 commit's first token leaves
 COMMIT with an illegal shadow configuration     Refused with CONFIG_ERROR only (no COMMIT_REFUSED, no
                                                 interrupt cause); the configuration in force stays. If a
-                                                commit is also pending, both CONFIG_ERROR and
-                                                COMMIT_REFUSED are set
+                                                commit is also pending or a rule is broken, both
+                                                CONFIG_ERROR and COMMIT_REFUSED are set
 COMMIT while stopped or stopping                Ignored; the next START applies the shadow registers
 COMMIT written with START                       START applies the shadow registers, the COMMIT is ignored
 COMMIT written with STOP                        STOP wins, the COMMIT is ignored
@@ -601,13 +691,16 @@ e     Name                      Counts
 17    ``FRAME_TIMEOUT``         Frames closed by the timeout
 18    ``FRAME_INCOMPLETE``      Tokens with at least one enabled antenna missing
 19    ``SATURATION``            Memory writes of a beat in which a component newly saturated
-20    ``INTEGRATION_SENT``      Integrations whose last weight packet was sent
-21    ``TOKEN_HELD``            Tokens held because their integration's region was not FREE
+20    ``INTEGRATION_SENT``      Records whose last weight packet was sent (one per integration of
+                                each subarray)
+21    ``TOKEN_HELD``            Tokens held because a record they open could not open (6.1)
 22    ``EXT_DISCARDED``         Packets on ``s_axis`` discarded because the test pattern source
                                 is enabled, counted at their ``tlast`` beat
 23    ``MEM_WRITE_ERROR``       Write responses with ``m_axi_bresp`` SLVERR or DECERR
 24    ``MEM_RMW_ERROR``         RMW read beats (ID 0) with ``m_axi_rresp`` SLVERR or DECERR
 25    ``MEM_READ_ERROR``        Readout read beats (ID 1) with ``m_axi_rresp`` SLVERR or DECERR
+26    ``COMMIT_REFUSED``        COMMIT writes refused while pending or by a rule, and START
+                                writes refused by a rule (5.2, 5.3)
 ====  ========================  ==============================================================
 
 5.5 Interrupt
@@ -621,13 +714,13 @@ bit changes.
 ===  ====================  ====================================================
 Bit  Name                  Set by
 ===  ====================  ====================================================
-0    ``INTEGRATION_SENT``  An integration's last weight packet sent
+0    ``INTEGRATION_SENT``  A record's last weight packet sent
 1    ``FRAME_DROPPED``     ``FRAME_DROPPED`` event
 2    ``BAD_PACKET``        Any of events 1 to 9
 3    ``SATURATION``        ``SATURATION`` event
 4    ``STOPPED``           The block became stopped after a STOP
 5    ``COMMIT_DONE``       A pending commit took effect, or a COMMIT took effect at once
-6    ``COMMIT_REFUSED``    A COMMIT was refused (5.3)
+6    ``COMMIT_REFUSED``    A COMMIT or START was refused by event 26's rules
 7    ``MEM_ERROR``         Any of events 23 to 25
 ===  ====================  ====================================================
 
@@ -696,41 +789,84 @@ exactly. With the independent pattern (P = 1) no rotation is applied.
 6 Integration and Readout
 =========================
 
-6.1 Boundaries and regions
+6.1 Records and boundaries
 --------------------------
 
-Frame tokens reach the integration control (hx_dump) in key order. A token whose
-index t >> n or whose configuration differs from that of the current
-integration ends the current one and starts a new one, and so does the first
-token after a start. The configuration test matters when the interval changes,
-because t >> n can then keep its value across the change. Integrations
-in which no frame was accepted are therefore never started or sent. The two
-regions are used alternately by started integrations, region 0 first after
-reset.
+Frame tokens reach the integration control (hx_dump) in key order. Each token
+carries the global configuration and, per subarray, the block mask, interval
+and epoch of its frame (8.1). A subarray has blocks in a token when its mask
+there is not empty. Every subarray that has blocks in a token has a current
+record, and the frame belongs to the current record of each of them. A
+subarray without blocks has no current record.
 
-A region is FREE, ACCUM (its integration takes frames), CLOSING (ended, writes
-still outstanding) or READOUT. It passes from CLOSING to READOUT when every
-write of its frames has been acknowledged, and back to FREE after the weight
-packet of its last group has been sent, its weights cleared and its record used.
-A token that starts an integration whose region is not FREE is held, and
-``TOKEN_HELD`` is counted once for it. While it is held, no further token is
-taken, the frame buffer fills, and ingest drops new frames and counts them.
-Frames already in the buffer are never lost. Readout never reads a region in
-ACCUM or CLOSING, and only one region is in READOUT at a time.
+A record is FREE, ACCUM (its integration takes frames), CLOSING (ended, writes
+still outstanding) or READOUT. It holds its integration's configuration (the
+global fields and the subarray's interval), block mask, index I = t >> n_s,
+start time, memory error flag, and per group the frame count and saturation
+flag. hx_dump handles each token in three steps.
+
+1. Close every current record that the token ends. A token ends the current
+   record of subarray s when s has no blocks in the token, when its epoch of s
+   differs from the record's, when t >> n_s differs from the record's index,
+   or when its mask of s, interval of s or global fields differ from the
+   record's. A stop marker ends every current record. A closed record passes
+   from ACCUM to CLOSING.
+2. For every subarray s that has blocks in the token and no current record
+   after step 1, choose the half h of its new record. A subarray that had a
+   current record before the token opens in the other half. Any other
+   subarray opens in the lowest half in which it can open at once. Record (s,
+   h) can open when it is FREE and every other record of half h that is not
+   FREE has the token's mode and a mask that shares no block with the token's
+   mask of s. While any new record cannot open, the token is held and
+   ``TOKEN_HELD`` is counted once for it. A subarray without a record before
+   the token that can open in neither half takes the lowest half that allows
+   it first, with every choice made again each cycle.
+3. Open the new records, all in one cycle, mark the frame first for each
+   subarray and group whose frame count in that subarray's record is zero, add
+   one to those counts, and pass the frame on with each subarray's half and
+   first mark (8.2).
+
+Only closed records can keep a token waiting, and a closed record becomes FREE
+without another token, so every hold ends. The longest hold is a mode change
+while the records of the subarrays sit in both halves: the new records wait for
+the readout of the old ones, no further token is taken, the frame buffer
+fills, and ingest drops new frames and counts them. Frames already in the
+buffer are never lost. A record in ACCUM or CLOSING is never read, and records
+of one half that are not FREE never share a word.
+
+Integrations in which no frame was accepted are never started or sent. After a
+START every subarray with blocks opens in half 0, because every record is
+FREE. With subarray 0 holding every block and the others empty, the records
+of subarray 0 are the two regions of release 1.0 and alternate per started
+integration.
+
+A record passes from CLOSING to READOUT when every write of its frames has been
+acknowledged. A frame's completion (``frame_done``) counts against every
+record that the frame belongs to, whether or not any of that record's tiles
+was computed in that frame. A record returns to FREE after the weight packet of
+its last group has been sent, its weights cleared and the record used.
 
 The first frame of each group in an integration is marked first and written
-without a read. Per region and group, the number of accumulated frames is kept
-and cleared after that group's header has been sent. The per-group frame counts
-and the weight counts live in RAM, which reset does not clear, so both are
-cleared by a sweep after reset (``STATUS.SWEEP_BUSY``), and a start waits for
-it.
+without a read, per subarray. Per record and group, the number of accumulated
+frames is kept and cleared after that group's data header has been sent. The
+per-group frame counts and the weight counts live in RAM, which reset does not
+clear, so both are cleared by a sweep after reset (``STATUS.SWEEP_BUSY``), and
+a start waits for it.
 
 6.2 Readout
 -----------
 
-The readout takes each region in READOUT in integration order and sends, for
-each group g from 0 to G-1, the data packet and then the weight packet (4.2).
-It sends at full rate while ``m_axis_tready`` is high.
+Closed records are read out one at a time in the order in which they closed.
+When one token or stop closes several records, they are read out in subarray
+order. For each group g from 0 to G-1 of a record, the readout sends the data
+packet and then the weight packet (4.2). It sends at full rate while
+``m_axis_tready`` is high.
+
+Readout reads of memory run ahead of the packets being sent, across headers,
+weight packets, groups and records, so that only the read data buffer of
+hx_lta paces them. hx_lta gives the readout a share of that buffer that
+sustains 0.40 beats per cycle at a read latency of 256 cycles. A readout read
+is issued only for a record in READOUT.
 
 7 Reset, Ordering and Contention
 ================================
@@ -797,14 +933,18 @@ Slot request with no FREE slot                 The frame is dropped (3.4)
 Slot release and a slot request in one cycle   The request sees the slot still in COMPUTE
 RMW of one address by consecutive frames       The later frame's read waits until the earlier frame's
                                                write of that burst has its response
-RMW reads (ID 0) and readout reads (ID 1)      Both issue; they never touch the same region at once
-Token of a new integration, region not FREE    The token is held until the region is FREE
+RMW reads (ID 0) and readout reads (ID 1)      Both issue; they never touch one word at once, because a
+                                               record is read only in READOUT
+Token that opens a record that cannot open     The token is held until every record it opens can open
+                                               (6.1)
+Weight update and weight readout in one half   Both proceed on different storage rows; the banks arbitrate
+                                               their ports, and neither result changes
 Stop and a token in flight                     Tokens already issued are integrated; the stop ends the
                                                integration after them
 Commit and a boundary                          Frames before t_c keep the old configuration, frames at
                                                or after it take the new one (5.3)
 Register read and write in one cycle           The read returns the old value
-Memory error response and region handover      The error is recorded in its region before the region
+Memory error response and record handover      The error is recorded in its record before the record
                                                leaves CLOSING, because CLOSING waits for every write
                                                response and every RMW read precedes its write (7.3)
 Reset with a memory response outstanding       The response is abandoned with the transaction; no
@@ -830,21 +970,22 @@ table below gives the packets that carry it.
 ======================================  ==============================================================
 Memory error                            Packets with ERROR set
 ======================================  ==============================================================
-Write response or RMW read beat (ID 0)  Every data and weight packet of the integration held in the
-                                        region of that burst
+Write response or RMW read beat (ID 0)  Every data and weight packet of the record of that burst
+                                        (its subarray and half)
 Readout read beat (ID 1) of the data    The weight packet of group g and every later packet of the
-of group g                              same integration
+of group g                              same record
 ======================================  ==============================================================
 
-The ID 0 errors are kept as one flag per region. The flag is cleared when the
-region starts an integration and set by an error of any burst of that region.
-Every such error reaches the flag before the region leaves CLOSING (7.2), so
-the flag is final before the first packet of the integration is sent.
+The ID 0 errors are kept as one flag per record. The flag is cleared when the
+record opens and set by an error of any burst of that record's subarray in
+that half. Every such error reaches the flag before the record leaves CLOSING
+(7.2), so the flag is final before the first packet of the record is sent.
+Saturation is kept in the same way per record and group.
 
 A readout error takes effect when the errored beat is sent on ``m_axis``. A
 header sent after that beat carries ERROR and a header sent before it does not,
 however far the readout has read ahead. The readout error is cleared when the
-next integration's readout starts. A group with FRAMES = 0 reads no memory and
+next record's first header is sent. A group with FRAMES = 0 reads no memory and
 cannot cause a readout error.
 
 8 Unit Interfaces
@@ -869,18 +1010,29 @@ Signal                     Width          Meaning
 ``tok_slot2``              3              Second slot of an 8-bit frame (times 128 to 255);
                                           equal to ``tok_slot`` at 4 bits
 ``tok_mask``               ``NUM_ANT``    Antennas present
-``tok_cfg``                ``HX_CFG_W``   Frame configuration {groups, interval, width, mode}
-``tok_epoch``              1              Configuration epoch of the frame (5.3)
+``tok_cfg``                ``HX_CFG_W``   Global configuration {groups, interval, width,
+                                          mode}; the interval field is subarray 0's
+``tok_blocks``             32             Block mask of subarray s in bits 8s+7:8s
+``tok_intervals``          16             Interval of subarray s in bits 4s+3:4s
+``tok_epochs``             4              Configuration epoch of subarray s in bit s (5.3)
 =========================  =============  ====================================================
+
+The subarray fields of a stop marker are don't care.
 
 8.2 Frame command (hx_dump to hx_tsched)
 ----------------------------------------
 
-The frame token fields (without ``tok_stop`` and ``tok_epoch``), renamed
-``frm_*``, plus ``frm_region`` (1 bit) and ``frm_first`` (1 bit, the frame is
-the first of its group in its integration), with handshake
-``frm_valid/frm_ready``. hx_tsched acquires the frame's slots when it starts
-the frame. Mode, width and tile table are taken from ``frm_cfg`` of each frame.
+The frame token fields ``slot``, ``slot2``, ``group``, ``mask``, ``cfg`` and
+``blocks``, renamed ``frm_*``, plus ``frm_halves`` (4 bits, bit s the half of
+subarray s's current record) and ``frm_firsts`` (4 bits, bit s set when the
+frame is the first of its group in subarray s's record), with handshake
+``frm_valid/frm_ready``. Bits of subarrays without blocks are zero. hx_tsched
+acquires the frame's slots when it starts the frame. Mode, width and tile
+table are taken from ``frm_cfg`` of each frame, and each tile's subarray from
+``frm_blocks``: full-polarization tile (rb, cb) belongs to s when blocks rb and
+cb are in M_s, and parallel-hand tile (RB, CB) of either half when blocks 2RB,
+2RB+1, 2CB and 2CB+1 are. A tile of no subarray is skipped: no engine computes
+it, and a round whose engines are all skipped may be left out.
 
 8.3 Frame buffer ownership and fill port (hx_ingest to hx_ftbuf)
 ----------------------------------------------------------------
@@ -974,8 +1126,10 @@ shadow bank is empty when the last pass reaches it. hx_lta must raise
 ``drain_ready`` within two cycles of a reservation.
 
 The unit tag fields are channel (1:0), memory tile index (7:2), group (15:8),
-region (16), first (17), frame_last (18, the final unit of its frame on that
-engine) and mode (19).
+half (16, of the tile's subarray's record), first (17, of that record), frame_last
+(18, the final unit of its frame on that engine), mode (19) and subarray
+(21:20). frame_last is set on the final unit that the engine computes in the
+frame, so skipped units after it do not delay it.
 
 8.6 Drain and drain credits (hx_tile to hx_lta)
 -----------------------------------------------
@@ -992,30 +1146,106 @@ high, and hx_lta holds ``drain_ready`` high for each of them until the drain's
 progress covers nothing. hx_tsched makes at most one reservation per engine and
 unit, and ``drain_room`` may still read high in the cycle after a reservation.
 
+An engine that computes no unit of a frame carries no frame_last for it. For
+such an engine hx_tsched pulses ``frame_skip`` (per engine) once for the
+frame, with ``frame_skip_units`` (2 bits per engine) holding the number of
+units issued to that engine since reset, modulo 4, at the pulse. hx_lta counts
+the frame as drained by that engine once it has accepted the ``drain_last``
+cell of that many units (modulo 4), so the skip takes its place in the frame
+order behind the engine's drains still in flight. hx_lta takes every skip
+pulse, and holds as many uncounted skips per engine as its frame window lets
+hx_tsched run ahead. Fewer than four units of an engine are ever issued and
+not yet drained, so the count modulo 4 is unambiguous.
+
 8.7 Integration control and readout
 -----------------------------------
 
-=========================  ============================  =======================================
-Signal                     From, to                      Meaning
-=========================  ============================  =======================================
-``frame_done``             hx_lta to hx_dump             One pulse per frame, in frame order,
-                                                         after every write of it is acknowledged
-``sat_event``,             hx_lta to hx_dump, hx_csr     A written beat newly saturated a
-``sat_region``,                                          component of that region and group
-``sat_group``
-``rd_*``                   hx_readout to hx_lta          Region reads on ID 1 (address, length,
-                                                         data, last); no data ready
-``rd_error``               hx_lta to hx_readout          With each ``rd_*`` data beat: its
-                                                         ``m_axi_rresp`` was SLVERR or DECERR
-``err_valid``,             hx_lta to hx_dump             Pulse: a write response or RMW read
-``err_region``                                           beat of that region had an error; never
-                                                         later than the ``frame_done`` pulse of
-                                                         its frame
-``mem_errors``             hx_lta to hx_csr              Event pulses 23 to 25 (5.4)
-``region_error``           hx_dump to hx_readout         With the region in READOUT: its memory
-                                                         error flag (7.3)
-``stop_done``              hx_dump to hx_csr             Stop finished: every region FREE
-=========================  ============================  =======================================
+The signals between hx_lta, hx_dump, hx_readout and hx_csr are listed below.
+``*_region`` signals name a half.
+
+==============================  ============================  =========================================
+Signal                          From, to                      Meaning
+==============================  ============================  =========================================
+``frame_done``                  hx_lta to hx_dump             One pulse per frame, in frame order,
+                                                              after every write of it is acknowledged,
+                                                              also for frames with skipped units
+``sat_event``,                  hx_lta to hx_dump, hx_csr     A written beat newly saturated a
+``sat_region``, ``sat_sub``,                                  component of the record of that half and
+``sat_group``                                                 subarray, in that group
+``rd_*``                        hx_readout to hx_lta          Reads on ID 1 (address, length, data,
+                                                              last); no data ready
+``rd_error``                    hx_lta to hx_readout          With each ``rd_*`` data beat: its
+                                                              ``m_axi_rresp`` was SLVERR or DECERR
+``err_valid``,                  hx_lta to hx_dump             Pulse: a write response or RMW read
+``err_region``, ``err_sub``                                   beat of that half and subarray had an
+                                                              error; never later than the
+                                                              ``frame_done`` pulse of its frame
+``mem_errors``                  hx_lta to hx_csr              Event pulses 23 to 25 (5.4)
+``record_state``                hx_dump to hx_csr             State of record r in bits 2r+1:2r
+``stop_done``                   hx_dump to hx_csr             Stop finished: every record FREE
+``integration_sent``,           hx_readout to hx_csr          Pulse: the last weight packet of a record
+``integration_sent_sub``                                      of that subarray was sent
+==============================  ============================  =========================================
+
+hx_dump hands closed records to hx_readout in READOUT order (6.2). The
+signals are listed below.
+
+==============================  =====  =====================================================
+Signal                          Width  Meaning
+==============================  =====  =====================================================
+``record_valid/record_ready``   1      The oldest record in READOUT not yet taken
+``record_sub``                  2      Its subarray
+``record_region``               1      Its half
+``record_index``                32     Its integration index I
+``record_cfg``                  15     Its configuration, interval field n_s
+``record_blocks``               8      Its block mask
+``record_error``                1      Its ID 0 memory error flag, final when offered
+``record_done``                 1      Pulse: the oldest taken record not yet freed is done
+                                       and returns FREE
+``info_valid/info_ready``       1      Group information request
+``info_sub``, ``info_region``,  2, 1,  Record and group asked for
+``info_group``                  8
+``info_clear``                  1      Clear that group's frame count and saturation flag
+                                       at the transfer
+``info_frames``                 11     Frame count, valid in the cycle of the transfer
+``info_saturated``              1      Saturation flag, valid in the cycle of the transfer
+==============================  =====  =====================================================
+
+hx_readout may take a second record before the first is done, so that its
+reads run ahead across records, and it never holds more than two. hx_dump
+counts a record as taken from the transfer on, and records are done in the
+order taken. An information request with ``info_clear`` low changes nothing.
+
+The signals between hx_dump, hx_readout and hx_wgt are listed below.
+
+==============================  =========  ===============================================
+Signal                          Width      Meaning
+==============================  =========  ===============================================
+``update_valid/update_ready``   1          Weight update of one frame (hx_dump to hx_wgt)
+``update_group``                8          Group g of the frame
+``update_mask``                 NUM_ANT    Antennas present in the frame
+``update_blocks``               32         Block mask of subarray s in bits 8s+7:8s
+``update_regions``              4          Half of subarray s's current record in bit s
+``update_busy``                 1          hx_wgt to hx_dump: an update pass is running
+``read_valid/read_ready``       1          Weight read of one group (hx_readout to hx_wgt)
+``read_region``                 1          Half
+``read_group``                  8          Group
+``read_blocks``                 8          Block mask of the record
+``weight_valid/weight_ready``   1          Weight beats (hx_wgt to hx_readout)
+``weight_data``                 512        One beat of the weight payload (4.2)
+``weight_last``                 1          Last beat of the read
+``read_busy``                   1          hx_wgt to hx_readout: a read-and-clear is still
+                                           clearing rows
+``sweep_busy``                  1          hx_wgt to hx_dump: the reset sweep is running
+==============================  =========  ===============================================
+
+A weight update adds, for each block pair (bi <= bj) whose blocks are both in
+the mask of one subarray s, one to count (i, j) of that pair's row of group g
+in half h_s, for every i and j whose antennas 8bi+i and 8bj+j are both present.
+Rows of block pairs of no subarray are not touched. A weight read returns the
+squares of every block pair of ``read_blocks`` in full-polarization tile
+order, four beats each (4.2), and clears those rows. An update and a read in
+the same half touch different rows and may run at the same time.
 
 8.8 Configuration and commit (hx_csr to hx_ingest)
 --------------------------------------------------
@@ -1036,10 +1266,19 @@ Signal                         Width             From, to                     Me
 ``commit_done``                1                 hx_ingest to hx_csr          Pulse: a commit took effect
 ``cfg_active``                 ``HX_CFG_W``      hx_ingest to hx_csr          Configuration of the newest token, or of
 ``ant_enable_active``          ``NUM_ANT``                                    the start before the first token
+``sub_blocks_shadow``          32                hx_csr to hx_ingest          Subarray masks and intervals that a start or
+``sub_intervals_shadow``       16                                             commit applies, held as ``cfg_shadow``
+``commit_subs``                4                 hx_csr to hx_ingest          Subarrays named by the accepted COMMIT (all
+                                                                              four when SUBARRAYS was 0)
+``sub_blocks_active``          32                hx_ingest to hx_csr          Subarray masks and intervals of the newest
+``sub_intervals_active``       16                                             token, or of the start before the first token
 =============================  ================  ===========================  ================================================
 
-hx_csr refuses a COMMIT while ``commit_pending`` is high. ``run_start``,
-``run_stop`` and ``commit`` are never high together.
+hx_csr refuses a COMMIT while ``commit_pending`` is high, and checks the rules
+of 5.3 against its own copy of the values that the last accepted START or
+COMMIT applied. ``run_start``, ``run_stop`` and ``commit`` are never high
+together. The interval field of ``cfg_shadow`` is subarray 0's shadow interval,
+and hx_ingest applies it only when subarray 0 is named.
 
 8.9 Test pattern source (hx_tpg)
 --------------------------------
@@ -1051,6 +1290,5 @@ it ``tpg_enable``, ``tpg_pattern``, ``tpg_width``, ``tpg_groups``,
 registers, and ``running`` (high from an accepted START until a STOP). hx_tpg
 returns the ``EXT_DISCARDED`` event pulse.
 
-The interfaces between hx_dump, hx_wgt and hx_readout, and between hx_tsched
-and hx_opnet, are internal to those unit pairs and are described in their own
-sections.
+The interface between hx_tsched and hx_opnet is internal to that unit pair and
+is described in its own section.

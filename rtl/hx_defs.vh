@@ -26,6 +26,26 @@
 `define HX_SIG_PER_BLOCK       16
 
 // ----------------------------------------------------------------------------
+// Subarrays and blocks
+// ----------------------------------------------------------------------------
+// A block is 8 antennas (16 signals, one full-polarization tile block). Masks
+// are 8 bits in both builds; bits at or above NUM_ANT / 8 name missing blocks.
+`define HX_ANT_PER_BLOCK       8
+`define HX_LARGE_NUM_BLOCKS    8
+`define HX_SMALL_NUM_BLOCKS    4
+`define HX_MAX_BLOCKS          8
+`define HX_BLOCK_W             3
+`define HX_NUM_SUB             4
+`define HX_SUB_W               2
+`define HX_SUB_MASKS_W         32
+`define HX_SUB_INTERVALS_W     16
+`define HX_NUM_RECORDS         8
+`define HX_RECORD_W            3
+`define HX_LARGE_PAIRS         36
+`define HX_SMALL_PAIRS         10
+`define HX_PAIR_W              6
+
+// ----------------------------------------------------------------------------
 // Frames, channels and samples
 // ----------------------------------------------------------------------------
 `define HX_CH_PER_FRAME        4
@@ -98,7 +118,7 @@
 
 // Output packet header (beat 0 of data and weight packets)
 `define HX_OUT_MAGIC           32'h4858_4F55
-`define HX_OUT_VERSION         8'h01
+`define HX_OUT_VERSION         8'h02
 `define HX_OUT_TYPE_DATA       8'h00
 `define HX_OUT_TYPE_WEIGHT     8'h01
 `define HX_OUT_MAGIC_LSB       0
@@ -130,11 +150,18 @@
 `define HX_OUT_BEATS_W         32
 `define HX_OUT_NUM_ANT_LSB     224
 `define HX_OUT_NUM_ANT_W       8
+`define HX_OUT_SUB_LSB         232
+`define HX_OUT_SUB_W           2
+`define HX_OUT_BLOCKS_LSB      240
+`define HX_OUT_BLOCKS_W        8
 
-// Weight payload: 32-bit count per antenna pair, 16 per beat
+// Weight payload: 32-bit count per antenna pair, 16 per beat, one 8 x 8
+// square of antennas per block pair in four beats
 `define HX_WEIGHT_W            32
 `define HX_WEIGHTS_PER_BEAT    16
 `define HX_WEIGHT_PER_FRAME    1024
+`define HX_SQUARE_COUNTS       64
+`define HX_SQUARE_BEATS        4
 
 // ----------------------------------------------------------------------------
 // Tiles, cells and external memory
@@ -200,8 +227,10 @@
 `define HX_SLOT_COMPUTE        2'd3
 
 // ----------------------------------------------------------------------------
-// Integration regions
+// Integration halves and records
 // ----------------------------------------------------------------------------
+// A record is one subarray in one half, numbered 2 * subarray + half. Its
+// states are the region states of release 1.0.
 `define HX_NUM_REGIONS         2
 `define HX_REGION_STATE_W      2
 `define HX_REGION_FREE         2'd0
@@ -212,7 +241,8 @@
 // ----------------------------------------------------------------------------
 // Frame configuration carried by every token
 // ----------------------------------------------------------------------------
-// {groups[8:0], interval[3:0], width, mode}
+// {groups[8:0], interval[3:0], width, mode}; on tokens and in hx_csr the
+// interval field is subarray 0's, and each record's copy holds its own
 `define HX_CFG_MODE_LSB        0
 `define HX_CFG_WIDTH_LSB       1
 `define HX_CFG_INTERVAL_LSB    2
@@ -222,7 +252,8 @@
 // ----------------------------------------------------------------------------
 // Unit tag carried from hx_tsched through hx_tile to hx_lta
 // ----------------------------------------------------------------------------
-// {frame_last, first, region, group[7:0], tile[5:0], channel[1:0]}
+// {subarray[1:0], mode, frame_last, first, half, group[7:0], tile[5:0],
+// channel[1:0]}; half and first are those of the unit's subarray record
 `define HX_UTAG_CH_LSB         0
 `define HX_UTAG_TILE_LSB       2
 `define HX_UTAG_GROUP_LSB      8
@@ -230,7 +261,8 @@
 `define HX_UTAG_FIRST_LSB      17
 `define HX_UTAG_FRAME_LAST_LSB 18
 `define HX_UTAG_MODE_LSB       19
-`define HX_UTAG_W              20
+`define HX_UTAG_SUB_LSB        20
+`define HX_UTAG_W              22
 
 // ----------------------------------------------------------------------------
 // MAC pipeline stages of hx_tile (one gated clock each)
@@ -275,6 +307,7 @@
 `define HX_EV_MEM_WRITE_ERROR  23
 `define HX_EV_MEM_RMW_ERROR    24
 `define HX_EV_MEM_READ_ERROR   25
-`define HX_NUM_EVENTS          26
+`define HX_EV_COMMIT_REFUSED   26
+`define HX_NUM_EVENTS          27
 
 `endif
