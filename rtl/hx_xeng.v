@@ -206,209 +206,230 @@ module hx_xeng #(
   // Interconnect
   // --------------------------------------------------------------------------
   // Control and static configuration
-  wire                                          run_start;
-  wire                                          run_stop;
-  wire                                          csr_running;
-  wire                                          commit;
-  wire                                          commit_pending;
-  wire                                          commit_done;
-  wire [                         `HX_CFG_W-1:0] cfg_shadow;
-  wire [                           NUM_ANT-1:0] ant_enable_shadow;
-  wire [                         `HX_CFG_W-1:0] cfg_active;
-  wire [                           NUM_ANT-1:0] ant_enable_active;
-  wire [                    `HX_AXI_ADDR_W-1:0] region0_base;
-  wire [                    `HX_AXI_ADDR_W-1:0] region1_base;
-  wire [                                  31:0] close_timeout;
-  wire [                                   7:0] ahead_limit;
-  wire [                                   6:0] quorum;
-  wire                                          stop_done;
-  wire                                          sweep_busy;
-  wire [`HX_NUM_REGIONS*`HX_REGION_STATE_W-1:0] region_state;
-  wire [                    `HX_NUM_EVENTS-1:0] events;
-  wire [                           NUM_ENG-1:0] engine_busy;
-  wire                                          ingest_running;
+  wire                                      run_start;
+  wire                                      run_stop;
+  wire                                      csr_running;
+  wire                                      commit;
+  wire                                      commit_pending;
+  wire                                      commit_done;
+  wire [                     `HX_CFG_W-1:0] cfg_shadow;
+  wire [                       NUM_ANT-1:0] ant_enable_shadow;
+  wire [                     `HX_CFG_W-1:0] cfg_active;
+  wire [                       NUM_ANT-1:0] ant_enable_active;
+  wire [               `HX_SUB_MASKS_W-1:0] sub_blocks_shadow;
+  wire [           `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow;
+  wire [                   `HX_NUM_SUB-1:0] commit_subs;
+  wire [               `HX_SUB_MASKS_W-1:0] sub_blocks_active;
+  wire [           `HX_SUB_INTERVALS_W-1:0] sub_intervals_active;
+  wire [                `HX_AXI_ADDR_W-1:0] region0_base;
+  wire [                `HX_AXI_ADDR_W-1:0] region1_base;
+  wire [                              31:0] close_timeout;
+  wire [                               7:0] ahead_limit;
+  wire [                               6:0] quorum;
+  wire                                      stop_done;
+  wire                                      sweep_busy;
+  wire [             2*`HX_NUM_RECORDS-1:0] record_state;
+  wire [                `HX_NUM_EVENTS-1:0] events;
+  wire [                       NUM_ENG-1:0] engine_busy;
+  wire                                      ingest_running;
 
   // Test pattern source
-  wire                                          tpg_enable;
-  wire                                          tpg_pattern;
-  wire                                          tpg_width;
-  wire [                 `HX_GROUP_COUNT_W-1:0] tpg_groups;
-  wire [                                  31:0] tpg_period;
-  wire [                                  31:0] tpg_seed;
-  wire [                           `HX_T_W-1:0] tpg_t0;
-  wire [                           NUM_ANT-1:0] tpg_ant;
-  wire                                          ext_discarded;
-  wire [                        `HX_AXIS_W-1:0] in_tdata;
-  wire [                   `HX_AXIS_KEEP_W-1:0] in_tkeep;
-  wire                                          in_tlast;
-  wire                                          in_tvalid;
-  wire                                          in_tready;
+  wire                                      tpg_enable;
+  wire                                      tpg_pattern;
+  wire                                      tpg_width;
+  wire [             `HX_GROUP_COUNT_W-1:0] tpg_groups;
+  wire [                              31:0] tpg_period;
+  wire [                              31:0] tpg_seed;
+  wire [                       `HX_T_W-1:0] tpg_t0;
+  wire [                       NUM_ANT-1:0] tpg_ant;
+  wire                                      ext_discarded;
+  wire [                    `HX_AXIS_W-1:0] in_tdata;
+  wire [               `HX_AXIS_KEEP_W-1:0] in_tkeep;
+  wire                                      in_tlast;
+  wire                                      in_tvalid;
+  wire                                      in_tready;
 
   // Ingest to frame buffer
-  wire                                          buf_fill_start;
-  wire [                        `HX_SLOT_W-1:0] buf_fill_start_slot;
-  wire                                          buf_fill_start_pair;
-  wire [                        `HX_SLOT_W-1:0] buf_fill_start_slot2;
-  wire                                          buf_fill_done;
-  wire [                        `HX_SLOT_W-1:0] buf_fill_done_slot;
-  wire                                          buf_fill_done_pair;
-  wire [                        `HX_SLOT_W-1:0] buf_fill_done_slot2;
-  wire                                          buf_wr_valid;
-  wire [                        `HX_SLOT_W-1:0] buf_wr_slot;
-  wire [                         `HX_ANT_W-1:0] buf_wr_ant;
-  wire [                          `HX_CH_W-1:0] buf_wr_ch;
-  wire [                       `HX_CHUNK_W-2:0] buf_wr_pair;
-  wire [                        `HX_AXIS_W-1:0] buf_wr_data;
-  wire [                     `HX_NUM_SLOTS-1:0] buf_slot_free;
-  wire [    `HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
-  wire                                          slot_ready_valid;
-  wire [                        `HX_SLOT_W-1:0] slot_ready_head;
-  wire                                          slot_ready_pair;
-  wire [                        `HX_SLOT_W-1:0] slot_ready_head2;
-  wire                                          slot_access_error;
-  wire [                           `HX_T_W-1:0] commit_time;
+  wire                                      buf_fill_start;
+  wire [                    `HX_SLOT_W-1:0] buf_fill_start_slot;
+  wire                                      buf_fill_start_pair;
+  wire [                    `HX_SLOT_W-1:0] buf_fill_start_slot2;
+  wire                                      buf_fill_done;
+  wire [                    `HX_SLOT_W-1:0] buf_fill_done_slot;
+  wire                                      buf_fill_done_pair;
+  wire [                    `HX_SLOT_W-1:0] buf_fill_done_slot2;
+  wire                                      buf_wr_valid;
+  wire [                    `HX_SLOT_W-1:0] buf_wr_slot;
+  wire [                     `HX_ANT_W-1:0] buf_wr_ant;
+  wire [                      `HX_CH_W-1:0] buf_wr_ch;
+  wire [                   `HX_CHUNK_W-2:0] buf_wr_pair;
+  wire [                    `HX_AXIS_W-1:0] buf_wr_data;
+  wire [                 `HX_NUM_SLOTS-1:0] buf_slot_free;
+  wire [`HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state;
+  wire                                      slot_ready_valid;
+  wire [                    `HX_SLOT_W-1:0] slot_ready_head;
+  wire                                      slot_ready_pair;
+  wire [                    `HX_SLOT_W-1:0] slot_ready_head2;
+  wire                                      slot_access_error;
+  wire [                       `HX_T_W-1:0] commit_time;
 
   // Frame tokens
-  wire                                          tok_valid;
-  wire                                          tok_ready;
-  wire                                          tok_stop;
-  wire [                           `HX_T_W-1:0] tok_t;
-  wire [                       `HX_GROUP_W-1:0] tok_group;
-  wire [                        `HX_SLOT_W-1:0] tok_slot;
-  wire [                        `HX_SLOT_W-1:0] tok_slot2;
-  wire [                           NUM_ANT-1:0] tok_mask;
-  wire [                         `HX_CFG_W-1:0] tok_cfg;
-  wire                                          tok_epoch;
+  wire                                      tok_valid;
+  wire                                      tok_ready;
+  wire                                      tok_stop;
+  wire [                       `HX_T_W-1:0] tok_t;
+  wire [                   `HX_GROUP_W-1:0] tok_group;
+  wire [                    `HX_SLOT_W-1:0] tok_slot;
+  wire [                    `HX_SLOT_W-1:0] tok_slot2;
+  wire [                       NUM_ANT-1:0] tok_mask;
+  wire [                     `HX_CFG_W-1:0] tok_cfg;
+  wire [               `HX_SUB_MASKS_W-1:0] tok_blocks;
+  wire [           `HX_SUB_INTERVALS_W-1:0] tok_intervals;
+  wire [                   `HX_NUM_SUB-1:0] tok_epochs;
 
   // Frame commands
-  wire                                          frm_valid;
-  wire                                          frm_ready;
-  wire [                        `HX_SLOT_W-1:0] frm_slot;
-  wire [                        `HX_SLOT_W-1:0] frm_slot2;
-  wire [                       `HX_GROUP_W-1:0] frm_group;
-  wire [                           NUM_ANT-1:0] frm_mask;
-  wire [                         `HX_CFG_W-1:0] frm_cfg;
-  wire                                          frm_region;
-  wire                                          frm_first;
+  wire                                      frm_valid;
+  wire                                      frm_ready;
+  wire [                    `HX_SLOT_W-1:0] frm_slot;
+  wire [                    `HX_SLOT_W-1:0] frm_slot2;
+  wire [                   `HX_GROUP_W-1:0] frm_group;
+  wire [                       NUM_ANT-1:0] frm_mask;
+  wire [                     `HX_CFG_W-1:0] frm_cfg;
+  wire [               `HX_SUB_MASKS_W-1:0] frm_blocks;
+  wire [                   `HX_NUM_SUB-1:0] frm_halves;
+  wire [                   `HX_NUM_SUB-1:0] frm_firsts;
 
   // Frame buffer compute port
-  wire                                          acquire;
-  wire [                        `HX_SLOT_W-1:0] acquire_slot;
-  wire                                          acquire_pair;
-  wire [                        `HX_SLOT_W-1:0] acquire_slot2;
-  wire                                          release_valid;
-  wire [                        `HX_SLOT_W-1:0] release_slot;
-  wire                                          release_pair;
-  wire [                        `HX_SLOT_W-1:0] release_slot2;
-  wire                                          rd_valid;
-  wire [                        `HX_SLOT_W-1:0] rd_slot;
-  wire [                         `HX_ANT_W-3:0] rd_quad;
-  wire [                          `HX_CH_W-1:0] rd_ch;
-  wire [                       `HX_CHUNK_W-1:0] rd_chunk;
-  wire                                          rd_final;
-  wire                                          rd_pair;
-  wire [                        `HX_SLOT_W-1:0] rd_partner;
-  wire [    `HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data;
-  wire                                          rd_data_valid;
+  wire                                      acquire;
+  wire [                    `HX_SLOT_W-1:0] acquire_slot;
+  wire                                      acquire_pair;
+  wire [                    `HX_SLOT_W-1:0] acquire_slot2;
+  wire                                      release_valid;
+  wire [                    `HX_SLOT_W-1:0] release_slot;
+  wire                                      release_pair;
+  wire [                    `HX_SLOT_W-1:0] release_slot2;
+  wire                                      rd_valid;
+  wire [                    `HX_SLOT_W-1:0] rd_slot;
+  wire [                     `HX_ANT_W-3:0] rd_quad;
+  wire [                      `HX_CH_W-1:0] rd_ch;
+  wire [                   `HX_CHUNK_W-1:0] rd_chunk;
+  wire                                      rd_final;
+  wire                                      rd_pair;
+  wire [                    `HX_SLOT_W-1:0] rd_partner;
+  wire [`HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data;
+  wire                                      rd_data_valid;
 
   // Scheduler to operand network
-  wire                                          chunk_valid;
-  wire                                          chunk_ready;
-  wire [                        `HX_SLOT_W-1:0] chunk_slot;
-  wire [                          `HX_CH_W-1:0] chunk_ch;
-  wire [                       `HX_CHUNK_W-1:0] chunk_index;
-  wire                                          chunk_first;
-  wire                                          chunk_last;
-  wire                                          chunk_final;
-  wire                                          chunk_hold;
-  wire [                      `HX_CHUNK8_W-1:0] chunk_hold_time;
-  wire                                          chunk_mode;
-  wire                                          chunk_width;
-  wire [                        `HX_SLOT_W-1:0] chunk_partner;
-  wire [                       `HX_SHIFT_W-1:0] chunk_shift;
-  wire [                           NUM_ANT-1:0] chunk_mask;
-  wire [                           NUM_ENG-1:0] chunk_active;
-  wire [                  NUM_ENG*SELECT_W-1:0] chunk_row_select;
-  wire [                  NUM_ENG*SELECT_W-1:0] chunk_col_select;
-  wire [                NUM_ENG*`HX_UTAG_W-1:0] chunk_tag;
-  wire [                           NUM_ENG-1:0] head_open;
-  wire [                           NUM_ENG-1:0] head_reserve;
-  wire [                           NUM_ENG-1:0] lane_sample;
-  wire                                          lane_last;
+  wire                                      chunk_valid;
+  wire                                      chunk_ready;
+  wire [                    `HX_SLOT_W-1:0] chunk_slot;
+  wire [                      `HX_CH_W-1:0] chunk_ch;
+  wire [                   `HX_CHUNK_W-1:0] chunk_index;
+  wire                                      chunk_first;
+  wire                                      chunk_last;
+  wire                                      chunk_final;
+  wire                                      chunk_hold;
+  wire [                  `HX_CHUNK8_W-1:0] chunk_hold_time;
+  wire                                      chunk_mode;
+  wire                                      chunk_width;
+  wire [                    `HX_SLOT_W-1:0] chunk_partner;
+  wire [                   `HX_SHIFT_W-1:0] chunk_shift;
+  wire [                       NUM_ANT-1:0] chunk_mask;
+  wire [                       NUM_ENG-1:0] chunk_active;
+  wire [              NUM_ENG*SELECT_W-1:0] chunk_row_select;
+  wire [              NUM_ENG*SELECT_W-1:0] chunk_col_select;
+  wire [            NUM_ENG*`HX_UTAG_W-1:0] chunk_tag;
+  wire [                       NUM_ENG-1:0] head_open;
+  wire [                       NUM_ENG-1:0] head_reserve;
+  wire [                       NUM_ENG-1:0] lane_sample;
+  wire                                      lane_last;
 
   // Engine inputs
-  wire [            NUM_ENG*`HX_NUM_STAGES-1:0] stage_en;
-  wire [                   NUM_ENG*LANES_W-1:0] row_re;
-  wire [                   NUM_ENG*LANES_W-1:0] row_im;
-  wire [                   NUM_ENG*LANES_W-1:0] col_re;
-  wire [                   NUM_ENG*LANES_W-1:0] col_im;
-  wire [              NUM_ENG*`HX_TILE_DIM-1:0] row_valid;
-  wire [              NUM_ENG*`HX_TILE_DIM-1:0] col_valid;
-  wire [                NUM_ENG*`HX_UTAG_W-1:0] lane_tag;
-  wire                                          lane_first_pass;
-  wire                                          lane_last_pass;
-  wire [                       `HX_SHIFT_W-1:0] lane_shift;
-  wire [                           NUM_ENG-1:0] drain_tail;
-  wire [                           NUM_ENG-1:0] drain_room;
-  wire [                           NUM_ENG-1:0] drain_reserve;
+  wire [        NUM_ENG*`HX_NUM_STAGES-1:0] stage_en;
+  wire [               NUM_ENG*LANES_W-1:0] row_re;
+  wire [               NUM_ENG*LANES_W-1:0] row_im;
+  wire [               NUM_ENG*LANES_W-1:0] col_re;
+  wire [               NUM_ENG*LANES_W-1:0] col_im;
+  wire [          NUM_ENG*`HX_TILE_DIM-1:0] row_valid;
+  wire [          NUM_ENG*`HX_TILE_DIM-1:0] col_valid;
+  wire [            NUM_ENG*`HX_UTAG_W-1:0] lane_tag;
+  wire                                      lane_first_pass;
+  wire                                      lane_last_pass;
+  wire [                   `HX_SHIFT_W-1:0] lane_shift;
+  wire [                       NUM_ENG-1:0] drain_tail;
+  wire [                       NUM_ENG-1:0] drain_room;
+  wire [                       NUM_ENG-1:0] drain_reserve;
+  wire [                       NUM_ENG-1:0] frame_skip;
+  wire [                     2*NUM_ENG-1:0] frame_skip_units;
 
   // Engine drains
-  wire [                           NUM_ENG-1:0] drain_valid;
-  wire [                           NUM_ENG-1:0] drain_ready;
-  wire [                 NUM_ENG*`HX_LTA_W-1:0] drain_re;
-  wire [                 NUM_ENG*`HX_LTA_W-1:0] drain_im;
-  wire [            NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell;
-  wire [                NUM_ENG*`HX_UTAG_W-1:0] drain_tag;
-  wire [                           NUM_ENG-1:0] drain_last;
+  wire [                       NUM_ENG-1:0] drain_valid;
+  wire [                       NUM_ENG-1:0] drain_ready;
+  wire [             NUM_ENG*`HX_LTA_W-1:0] drain_re;
+  wire [             NUM_ENG*`HX_LTA_W-1:0] drain_im;
+  wire [        NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell;
+  wire [            NUM_ENG*`HX_UTAG_W-1:0] drain_tag;
+  wire [                       NUM_ENG-1:0] drain_last;
 
   // Accumulator to integration control and readout
-  wire                                          frame_done;
-  wire                                          sat_event;
-  wire                                          sat_region;
-  wire [                       `HX_GROUP_W-1:0] sat_group;
-  wire                                          ro_rd_valid;
-  wire                                          ro_rd_ready;
-  wire [                    `HX_AXI_ADDR_W-1:0] ro_rd_addr;
-  wire [                                   7:0] ro_rd_len;
-  wire                                          ro_data_valid;
-  wire [                    `HX_AXI_DATA_W-1:0] ro_data;
-  wire                                          ro_data_last;
-  wire                                          ro_data_error;
-  wire                                          err_valid;
-  wire                                          err_region;
-  wire [                                   2:0] mem_errors;
-  wire                                          lta_idle;
+  wire                                      frame_done;
+  wire                                      sat_event;
+  wire                                      sat_region;
+  wire [                     `HX_SUB_W-1:0] sat_sub;
+  wire [                   `HX_GROUP_W-1:0] sat_group;
+  wire                                      ro_rd_valid;
+  wire                                      ro_rd_ready;
+  wire [                `HX_AXI_ADDR_W-1:0] ro_rd_addr;
+  wire [                               7:0] ro_rd_len;
+  wire                                      ro_data_valid;
+  wire [                `HX_AXI_DATA_W-1:0] ro_data;
+  wire                                      ro_data_last;
+  wire                                      ro_data_error;
+  wire                                      err_valid;
+  wire                                      err_region;
+  wire [                     `HX_SUB_W-1:0] err_sub;
+  wire [                               2:0] mem_errors;
+  wire                                      lta_idle;
 
   // Integration control, weights and readout
-  wire                                          update_valid;
-  wire                                          update_ready;
-  wire                                          update_region;
-  wire [                       `HX_GROUP_W-1:0] update_group;
-  wire [                           NUM_ANT-1:0] update_mask;
-  wire                                          wgt_update_busy;
-  wire                                          wgt_read_busy;
-  wire                                          wgt_sweep_busy;
-  wire                                          region_valid;
-  wire                                          region_id;
-  wire [                           `HX_T_W-1:0] region_index;
-  wire [                         `HX_CFG_W-1:0] region_cfg;
-  wire                                          region_error;
-  wire                                          region_done;
-  wire                                          info_valid;
-  wire                                          info_ready;
-  wire [                       `HX_GROUP_W-1:0] info_group;
-  wire [                 `HX_FRAME_COUNT_W-1:0] info_frames;
-  wire                                          info_saturated;
-  wire                                          weight_read_valid;
-  wire                                          weight_read_ready;
-  wire                                          weight_read_region;
-  wire [                       `HX_GROUP_W-1:0] weight_read_group;
-  wire                                          weight_valid;
-  wire                                          weight_ready;
-  wire [                        `HX_AXIS_W-1:0] weight_data;
-  wire                                          weight_last;
-  wire                                          token_held;
-  wire                                          integration_sent;
+  wire                                      update_valid;
+  wire                                      update_ready;
+  wire [                   `HX_GROUP_W-1:0] update_group;
+  wire [                       NUM_ANT-1:0] update_mask;
+  wire [               `HX_SUB_MASKS_W-1:0] update_blocks;
+  wire [                   `HX_NUM_SUB-1:0] update_regions;
+  wire                                      wgt_update_busy;
+  wire                                      wgt_read_busy;
+  wire                                      wgt_sweep_busy;
+  wire                                      record_valid;
+  wire                                      record_ready;
+  wire [                     `HX_SUB_W-1:0] record_sub;
+  wire                                      record_region;
+  wire [                       `HX_T_W-1:0] record_index;
+  wire [                     `HX_CFG_W-1:0] record_cfg;
+  wire [                `HX_MAX_BLOCKS-1:0] record_blocks;
+  wire                                      record_error;
+  wire                                      record_done;
+  wire                                      info_valid;
+  wire                                      info_ready;
+  wire [                     `HX_SUB_W-1:0] info_sub;
+  wire                                      info_region;
+  wire [                   `HX_GROUP_W-1:0] info_group;
+  wire                                      info_clear;
+  wire [             `HX_FRAME_COUNT_W-1:0] info_frames;
+  wire                                      info_saturated;
+  wire                                      weight_read_valid;
+  wire                                      weight_read_ready;
+  wire                                      weight_read_region;
+  wire [                   `HX_GROUP_W-1:0] weight_read_group;
+  wire [                `HX_MAX_BLOCKS-1:0] weight_read_blocks;
+  wire                                      weight_valid;
+  wire                                      weight_ready;
+  wire [                    `HX_AXIS_W-1:0] weight_data;
+  wire                                      weight_last;
+  wire                                      token_held;
+  wire                                      integration_sent;
+  wire [                     `HX_SUB_W-1:0] integration_sent_sub;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -417,56 +438,62 @@ module hx_xeng #(
       .NUM_ANT(NUM_ANT),
       .NUM_ENG(NUM_ENG)
   ) csr (
-      .clk              (clk),
-      .rst              (csr_rst),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awprot    (s_axil_awprot),
-      .s_axil_awvalid   (s_axil_awvalid_unit),
-      .s_axil_awready   (s_axil_awready_unit),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid_unit),
-      .s_axil_wready    (s_axil_wready_unit),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid_unit),
-      .s_axil_bready    (s_axil_bready_unit),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arprot    (s_axil_arprot),
-      .s_axil_arvalid   (s_axil_arvalid_unit),
-      .s_axil_arready   (s_axil_arready_unit),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid_unit),
-      .s_axil_rready    (s_axil_rready_unit),
-      .irq              (irq_unit),
-      .run_start        (run_start),
-      .run_stop         (run_stop),
-      .running          (csr_running),
-      .commit           (commit),
-      .cfg_shadow       (cfg_shadow),
-      .ant_enable_shadow(ant_enable_shadow),
-      .commit_pending   (commit_pending),
-      .commit_done      (commit_done),
-      .cfg_active       (cfg_active),
-      .ant_enable_active(ant_enable_active),
-      .region0_base     (region0_base),
-      .region1_base     (region1_base),
-      .close_timeout    (close_timeout),
-      .ahead_limit      (ahead_limit),
-      .quorum           (quorum),
-      .tpg_enable       (tpg_enable),
-      .tpg_pattern      (tpg_pattern),
-      .tpg_width        (tpg_width),
-      .tpg_groups       (tpg_groups),
-      .tpg_period       (tpg_period),
-      .tpg_seed         (tpg_seed),
-      .tpg_t0           (tpg_t0),
-      .tpg_ant          (tpg_ant),
-      .stop_done        (stop_done),
-      .sweep_busy       (sweep_busy),
-      .region_state     (region_state),
-      .events           (events),
-      .engine_busy      (engine_busy)
+      .clk                 (clk),
+      .rst                 (csr_rst),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_awvalid      (s_axil_awvalid_unit),
+      .s_axil_awready      (s_axil_awready_unit),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid_unit),
+      .s_axil_wready       (s_axil_wready_unit),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid_unit),
+      .s_axil_bready       (s_axil_bready_unit),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_arvalid      (s_axil_arvalid_unit),
+      .s_axil_arready      (s_axil_arready_unit),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid_unit),
+      .s_axil_rready       (s_axil_rready_unit),
+      .irq                 (irq_unit),
+      .run_start           (run_start),
+      .run_stop            (run_stop),
+      .running             (csr_running),
+      .commit              (commit),
+      .cfg_shadow          (cfg_shadow),
+      .ant_enable_shadow   (ant_enable_shadow),
+      .commit_pending      (commit_pending),
+      .commit_done         (commit_done),
+      .cfg_active          (cfg_active),
+      .ant_enable_active   (ant_enable_active),
+      .sub_blocks_shadow   (sub_blocks_shadow),
+      .sub_intervals_shadow(sub_intervals_shadow),
+      .commit_subs         (commit_subs),
+      .sub_blocks_active   (sub_blocks_active),
+      .sub_intervals_active(sub_intervals_active),
+      .region0_base        (region0_base),
+      .region1_base        (region1_base),
+      .close_timeout       (close_timeout),
+      .ahead_limit         (ahead_limit),
+      .quorum              (quorum),
+      .tpg_enable          (tpg_enable),
+      .tpg_pattern         (tpg_pattern),
+      .tpg_width           (tpg_width),
+      .tpg_groups          (tpg_groups),
+      .tpg_period          (tpg_period),
+      .tpg_seed            (tpg_seed),
+      .tpg_t0              (tpg_t0),
+      .tpg_ant             (tpg_ant),
+      .stop_done           (stop_done),
+      .sweep_busy          (sweep_busy),
+      .record_state        (record_state),
+      .integration_sent_sub(integration_sent_sub),
+      .events              (events),
+      .engine_busy         (engine_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -522,6 +549,11 @@ module hx_xeng #(
       .commit_done         (commit_done),
       .cfg_active          (cfg_active),
       .ant_enable_active   (ant_enable_active),
+      .sub_blocks_shadow   (sub_blocks_shadow),
+      .sub_intervals_shadow(sub_intervals_shadow),
+      .commit_subs         (commit_subs),
+      .sub_blocks_active   (sub_blocks_active),
+      .sub_intervals_active(sub_intervals_active),
       .commit_time         (commit_time),
       .buf_fill_start      (buf_fill_start),
       .buf_fill_start_slot (buf_fill_start_slot),
@@ -547,7 +579,9 @@ module hx_xeng #(
       .m_tok_slot2         (tok_slot2),
       .m_tok_mask          (tok_mask),
       .m_tok_cfg           (tok_cfg),
-      .m_tok_epoch         (tok_epoch),
+      .m_tok_blocks        (tok_blocks),
+      .m_tok_intervals     (tok_intervals),
+      .m_tok_epochs        (tok_epochs),
       .events              (events[`HX_EV_FRAME_INCOMPLETE:0])
   );
 
@@ -600,78 +634,92 @@ module hx_xeng #(
   hx_dump #(
       .NUM_ANT(NUM_ANT)
   ) dump (
-      .clk            (clk),
-      .rst            (dump_rst),
-      .s_tok_valid    (tok_valid),
-      .s_tok_ready    (tok_ready),
-      .s_tok_stop     (tok_stop),
-      .s_tok_t        (tok_t),
-      .s_tok_group    (tok_group),
-      .s_tok_slot     (tok_slot),
-      .s_tok_slot2    (tok_slot2),
-      .s_tok_mask     (tok_mask),
-      .s_tok_cfg      (tok_cfg),
-      .s_tok_epoch    (tok_epoch),
-      .m_frm_valid    (frm_valid),
-      .m_frm_ready    (frm_ready),
-      .m_frm_slot     (frm_slot),
-      .m_frm_slot2    (frm_slot2),
-      .m_frm_group    (frm_group),
-      .m_frm_mask     (frm_mask),
-      .m_frm_cfg      (frm_cfg),
-      .m_frm_region   (frm_region),
-      .m_frm_first    (frm_first),
-      .frame_done     (frame_done),
-      .sat_event      (sat_event),
-      .sat_region     (sat_region),
-      .sat_group      (sat_group),
-      .err_valid      (err_valid),
-      .err_region     (err_region),
-      .m_update_valid (update_valid),
-      .m_update_ready (update_ready),
-      .m_update_region(update_region),
-      .m_update_group (update_group),
-      .m_update_mask  (update_mask),
-      .wgt_update_busy(wgt_update_busy),
-      .wgt_sweep_busy (wgt_sweep_busy),
-      .m_region_valid (region_valid),
-      .m_region_id    (region_id),
-      .m_region_index (region_index),
-      .m_region_cfg   (region_cfg),
-      .m_region_error (region_error),
-      .region_done    (region_done),
-      .s_info_valid   (info_valid),
-      .s_info_ready   (info_ready),
-      .s_info_group   (info_group),
-      .info_frames    (info_frames),
-      .info_saturated (info_saturated),
-      .stop_done      (stop_done),
-      .sweep_busy     (sweep_busy),
-      .region_state   (region_state),
-      .token_held     (token_held)
+      .clk             (clk),
+      .rst             (dump_rst),
+      .s_tok_valid     (tok_valid),
+      .s_tok_ready     (tok_ready),
+      .s_tok_stop      (tok_stop),
+      .s_tok_t         (tok_t),
+      .s_tok_group     (tok_group),
+      .s_tok_slot      (tok_slot),
+      .s_tok_slot2     (tok_slot2),
+      .s_tok_mask      (tok_mask),
+      .s_tok_cfg       (tok_cfg),
+      .s_tok_blocks    (tok_blocks),
+      .s_tok_intervals (tok_intervals),
+      .s_tok_epochs    (tok_epochs),
+      .m_frm_valid     (frm_valid),
+      .m_frm_ready     (frm_ready),
+      .m_frm_slot      (frm_slot),
+      .m_frm_slot2     (frm_slot2),
+      .m_frm_group     (frm_group),
+      .m_frm_mask      (frm_mask),
+      .m_frm_cfg       (frm_cfg),
+      .m_frm_blocks    (frm_blocks),
+      .m_frm_halves    (frm_halves),
+      .m_frm_firsts    (frm_firsts),
+      .frame_done      (frame_done),
+      .sat_event       (sat_event),
+      .sat_region      (sat_region),
+      .sat_sub         (sat_sub),
+      .sat_group       (sat_group),
+      .err_valid       (err_valid),
+      .err_region      (err_region),
+      .err_sub         (err_sub),
+      .m_update_valid  (update_valid),
+      .m_update_ready  (update_ready),
+      .m_update_group  (update_group),
+      .m_update_mask   (update_mask),
+      .m_update_blocks (update_blocks),
+      .m_update_regions(update_regions),
+      .wgt_update_busy (wgt_update_busy),
+      .wgt_sweep_busy  (wgt_sweep_busy),
+      .m_record_valid  (record_valid),
+      .m_record_ready  (record_ready),
+      .m_record_sub    (record_sub),
+      .m_record_region (record_region),
+      .m_record_index  (record_index),
+      .m_record_cfg    (record_cfg),
+      .m_record_blocks (record_blocks),
+      .m_record_error  (record_error),
+      .record_done     (record_done),
+      .s_info_valid    (info_valid),
+      .s_info_ready    (info_ready),
+      .s_info_sub      (info_sub),
+      .s_info_region   (info_region),
+      .s_info_group    (info_group),
+      .s_info_clear    (info_clear),
+      .info_frames     (info_frames),
+      .info_saturated  (info_saturated),
+      .stop_done       (stop_done),
+      .sweep_busy      (sweep_busy),
+      .record_state    (record_state),
+      .token_held      (token_held)
   );
 
   hx_wgt #(
       .NUM_ANT(NUM_ANT)
   ) wgt (
-      .clk            (clk),
-      .rst            (wgt_rst),
-      .s_update_valid (update_valid),
-      .s_update_ready (update_ready),
-      .s_update_region(update_region),
-      .s_update_group (update_group),
-      .s_update_mask  (update_mask),
-      .s_read_valid   (weight_read_valid),
-      .s_read_ready   (weight_read_ready),
-      .s_read_region  (weight_read_region),
-      .s_read_group   (weight_read_group),
-      .m_weight_valid (weight_valid),
-      .m_weight_ready (weight_ready),
-      .m_weight_data  (weight_data),
-      .m_weight_last  (weight_last),
-      .update_busy    (wgt_update_busy),
-      .read_busy      (wgt_read_busy),
-      .sweep_busy     (wgt_sweep_busy)
+      .clk             (clk),
+      .rst             (wgt_rst),
+      .s_update_valid  (update_valid),
+      .s_update_ready  (update_ready),
+      .s_update_group  (update_group),
+      .s_update_mask   (update_mask),
+      .s_update_blocks (update_blocks),
+      .s_update_regions(update_regions),
+      .s_read_valid    (weight_read_valid),
+      .s_read_ready    (weight_read_ready),
+      .s_read_region   (weight_read_region),
+      .s_read_group    (weight_read_group),
+      .s_read_blocks   (weight_read_blocks),
+      .m_weight_valid  (weight_valid),
+      .m_weight_ready  (weight_ready),
+      .m_weight_data   (weight_data),
+      .m_weight_last   (weight_last),
+      .update_busy     (wgt_update_busy),
+      .read_busy       (wgt_read_busy),
+      .sweep_busy      (wgt_sweep_busy)
   );
 
   // --------------------------------------------------------------------------
@@ -690,8 +738,9 @@ module hx_xeng #(
       .s_frm_group       (frm_group),
       .s_frm_mask        (frm_mask),
       .s_frm_cfg         (frm_cfg),
-      .s_frm_region      (frm_region),
-      .s_frm_first       (frm_first),
+      .s_frm_blocks      (frm_blocks),
+      .s_frm_halves      (frm_halves),
+      .s_frm_firsts      (frm_firsts),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
       .acquire_pair      (acquire_pair),
@@ -732,6 +781,8 @@ module hx_xeng #(
       .drain_tail        (drain_tail),
       .drain_room        (drain_room),
       .drain_reserve     (drain_reserve),
+      .frame_skip        (frame_skip),
+      .frame_skip_units  (frame_skip_units),
       .engine_busy       (engine_busy)
   );
 
@@ -821,70 +872,74 @@ module hx_xeng #(
   hx_lta #(
       .NUM_ENG(NUM_ENG)
   ) lta (
-      .clk          (clk),
-      .rst          (lta_rst),
-      .s_drain_valid(drain_valid),
-      .s_drain_ready(drain_ready),
-      .s_drain_re   (drain_re),
-      .s_drain_im   (drain_im),
-      .s_drain_cell (drain_cell),
-      .s_drain_tag  (drain_tag),
-      .s_drain_last (drain_last),
-      .drain_reserve(drain_reserve),
-      .drain_room   (drain_room),
-      .region0_base (region0_base),
-      .region1_base (region1_base),
-      .frame_done   (frame_done),
-      .sat_event    (sat_event),
-      .sat_region   (sat_region),
-      .sat_group    (sat_group),
-      .s_rd_valid   (ro_rd_valid),
-      .s_rd_ready   (ro_rd_ready),
-      .s_rd_addr    (ro_rd_addr),
-      .s_rd_len     (ro_rd_len),
-      .m_rd_valid   (ro_data_valid),
-      .m_rd_data    (ro_data),
-      .m_rd_last    (ro_data_last),
-      .m_rd_error   (ro_data_error),
-      .err_valid    (err_valid),
-      .err_region   (err_region),
-      .mem_errors   (mem_errors),
-      .idle         (lta_idle),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awvalid(m_axi_awvalid_unit),
-      .m_axi_awready(m_axi_awready_unit),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid_unit),
-      .m_axi_wready (m_axi_wready_unit),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid_unit),
-      .m_axi_bready (m_axi_bready_unit),
-      .m_axi_arid   (m_axi_arid),
-      .m_axi_araddr (m_axi_araddr),
-      .m_axi_arlen  (m_axi_arlen),
-      .m_axi_arsize (m_axi_arsize),
-      .m_axi_arburst(m_axi_arburst),
-      .m_axi_arlock (m_axi_arlock),
-      .m_axi_arcache(m_axi_arcache),
-      .m_axi_arprot (m_axi_arprot),
-      .m_axi_arvalid(m_axi_arvalid_unit),
-      .m_axi_arready(m_axi_arready_unit),
-      .m_axi_rid    (m_axi_rid),
-      .m_axi_rdata  (m_axi_rdata),
-      .m_axi_rresp  (m_axi_rresp),
-      .m_axi_rlast  (m_axi_rlast),
-      .m_axi_rvalid (m_axi_rvalid_unit),
-      .m_axi_rready (m_axi_rready_unit)
+      .clk             (clk),
+      .rst             (lta_rst),
+      .s_drain_valid   (drain_valid),
+      .s_drain_ready   (drain_ready),
+      .s_drain_re      (drain_re),
+      .s_drain_im      (drain_im),
+      .s_drain_cell    (drain_cell),
+      .s_drain_tag     (drain_tag),
+      .s_drain_last    (drain_last),
+      .drain_reserve   (drain_reserve),
+      .drain_room      (drain_room),
+      .frame_skip      (frame_skip),
+      .frame_skip_units(frame_skip_units),
+      .region0_base    (region0_base),
+      .region1_base    (region1_base),
+      .frame_done      (frame_done),
+      .sat_event       (sat_event),
+      .sat_region      (sat_region),
+      .sat_sub         (sat_sub),
+      .sat_group       (sat_group),
+      .s_rd_valid      (ro_rd_valid),
+      .s_rd_ready      (ro_rd_ready),
+      .s_rd_addr       (ro_rd_addr),
+      .s_rd_len        (ro_rd_len),
+      .m_rd_valid      (ro_data_valid),
+      .m_rd_data       (ro_data),
+      .m_rd_last       (ro_data_last),
+      .m_rd_error      (ro_data_error),
+      .err_valid       (err_valid),
+      .err_region      (err_region),
+      .err_sub         (err_sub),
+      .mem_errors      (mem_errors),
+      .idle            (lta_idle),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awlock    (m_axi_awlock),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid_unit),
+      .m_axi_awready   (m_axi_awready_unit),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid_unit),
+      .m_axi_wready    (m_axi_wready_unit),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid_unit),
+      .m_axi_bready    (m_axi_bready_unit),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arlock    (m_axi_arlock),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arvalid   (m_axi_arvalid_unit),
+      .m_axi_arready   (m_axi_arready_unit),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid_unit),
+      .m_axi_rready    (m_axi_rready_unit)
   );
 
   // --------------------------------------------------------------------------
@@ -893,44 +948,52 @@ module hx_xeng #(
   hx_readout #(
       .NUM_ANT(NUM_ANT)
   ) readout (
-      .clk             (clk),
-      .rst             (readout_rst),
-      .m_axis_tdata    (m_axis_tdata),
-      .m_axis_tkeep    (m_axis_tkeep),
-      .m_axis_tlast    (m_axis_tlast),
-      .m_axis_tvalid   (m_axis_tvalid_unit),
-      .m_axis_tready   (m_axis_tready_unit),
-      .m_rd_valid      (ro_rd_valid),
-      .m_rd_ready      (ro_rd_ready),
-      .m_rd_addr       (ro_rd_addr),
-      .m_rd_len        (ro_rd_len),
-      .s_rd_valid      (ro_data_valid),
-      .s_rd_data       (ro_data),
-      .s_rd_last       (ro_data_last),
-      .s_rd_error      (ro_data_error),
-      .region0_base    (region0_base),
-      .region1_base    (region1_base),
-      .s_region_valid  (region_valid),
-      .s_region_id     (region_id),
-      .s_region_index  (region_index),
-      .s_region_cfg    (region_cfg),
-      .s_region_error  (region_error),
-      .region_done     (region_done),
-      .m_info_valid    (info_valid),
-      .m_info_ready    (info_ready),
-      .m_info_group    (info_group),
-      .info_frames     (info_frames),
-      .info_saturated  (info_saturated),
-      .m_read_valid    (weight_read_valid),
-      .m_read_ready    (weight_read_ready),
-      .m_read_region   (weight_read_region),
-      .m_read_group    (weight_read_group),
-      .s_weight_valid  (weight_valid),
-      .s_weight_ready  (weight_ready),
-      .s_weight_data   (weight_data),
-      .s_weight_last   (weight_last),
-      .weight_read_busy(wgt_read_busy),
-      .integration_sent(integration_sent)
+      .clk                 (clk),
+      .rst                 (readout_rst),
+      .m_axis_tdata        (m_axis_tdata),
+      .m_axis_tkeep        (m_axis_tkeep),
+      .m_axis_tlast        (m_axis_tlast),
+      .m_axis_tvalid       (m_axis_tvalid_unit),
+      .m_axis_tready       (m_axis_tready_unit),
+      .m_rd_valid          (ro_rd_valid),
+      .m_rd_ready          (ro_rd_ready),
+      .m_rd_addr           (ro_rd_addr),
+      .m_rd_len            (ro_rd_len),
+      .s_rd_valid          (ro_data_valid),
+      .s_rd_data           (ro_data),
+      .s_rd_last           (ro_data_last),
+      .s_rd_error          (ro_data_error),
+      .region0_base        (region0_base),
+      .region1_base        (region1_base),
+      .s_record_valid      (record_valid),
+      .s_record_ready      (record_ready),
+      .s_record_sub        (record_sub),
+      .s_record_region     (record_region),
+      .s_record_index      (record_index),
+      .s_record_cfg        (record_cfg),
+      .s_record_blocks     (record_blocks),
+      .s_record_error      (record_error),
+      .record_done         (record_done),
+      .m_info_valid        (info_valid),
+      .m_info_ready        (info_ready),
+      .m_info_sub          (info_sub),
+      .m_info_region       (info_region),
+      .m_info_group        (info_group),
+      .m_info_clear        (info_clear),
+      .info_frames         (info_frames),
+      .info_saturated      (info_saturated),
+      .m_read_valid        (weight_read_valid),
+      .m_read_ready        (weight_read_ready),
+      .m_read_region       (weight_read_region),
+      .m_read_group        (weight_read_group),
+      .m_read_blocks       (weight_read_blocks),
+      .s_weight_valid      (weight_valid),
+      .s_weight_ready      (weight_ready),
+      .s_weight_data       (weight_data),
+      .s_weight_last       (weight_last),
+      .weight_read_busy    (wgt_read_busy),
+      .integration_sent    (integration_sent),
+      .integration_sent_sub(integration_sent_sub)
   );
 
   // --------------------------------------------------------------------------
@@ -943,6 +1006,7 @@ module hx_xeng #(
   assign events[`HX_EV_MEM_WRITE_ERROR]  = mem_errors[0];
   assign events[`HX_EV_MEM_RMW_ERROR]    = mem_errors[1];
   assign events[`HX_EV_MEM_READ_ERROR]   = mem_errors[2];
+  assign events[`HX_EV_COMMIT_REFUSED]   = 1'b0;
 
   // Status outputs used only by the bound checkers and the tests
   wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,

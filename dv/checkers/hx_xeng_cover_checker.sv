@@ -41,14 +41,17 @@ module hx_xeng_cover_checker #(
     input logic                              acquire_pair,
     input logic                              frm_valid,
     input logic                              frm_ready,
-    input logic                              frm_region,
+    input logic [           `HX_NUM_SUB-1:0] frm_halves,
     input logic [             `HX_CFG_W-1:0] frm_cfg,
     input logic                              sat_event,
     input logic                              sat_region,
-    input logic                              region_valid,
-    input logic                              region_id,
-    input logic [               `HX_T_W-1:0] region_index,
-    input logic [             `HX_CFG_W-1:0] region_cfg,
+    input logic [             `HX_SUB_W-1:0] sat_sub,
+    input logic [     2*`HX_NUM_RECORDS-1:0] record_state,
+    input logic                              record_valid,
+    input logic                              record_ready,
+    input logic                              record_region,
+    input logic [               `HX_T_W-1:0] record_index,
+    input logic [             `HX_CFG_W-1:0] record_cfg,
     input logic                              info_valid,
     input logic                              info_ready,
     input logic [     `HX_FRAME_COUNT_W-1:0] info_frames,
@@ -205,71 +208,68 @@ module hx_xeng_cover_checker #(
   // Integrations in readout
   // ==========================================================================
   logic                 region_seen;
-  logic                 previous_region_valid;
   logic [  `HX_T_W-1:0] previous_index;
   logic [`HX_CFG_W-1:0] previous_cfg;
   logic                 commit_seen;
-  wire                  region_enter = region_valid && !previous_region_valid;
+  wire                  region_enter = record_valid && record_ready;
 
   always @(posedge clk) begin
     if (rst) begin
-      region_seen           <= 1'b0;
-      previous_region_valid <= 1'b0;
-      commit_seen           <= 1'b0;
+      region_seen <= 1'b0;
+      commit_seen <= 1'b0;
     end else begin
-      previous_region_valid <= region_valid;
       if (commit_done) commit_seen <= 1'b1;
       if (region_enter) begin
         region_seen    <= 1'b1;
-        previous_index <= region_index;
-        previous_cfg   <= region_cfg;
+        previous_index <= record_index;
+        previous_cfg   <= record_cfg;
       end
     end
   end
 
   c_interval_0 :
   cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_interval(
-      region_cfg
+      record_cfg
   ) == 4'd0);
   c_interval_1 :
   cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_interval(
-      region_cfg
+      record_cfg
   ) == 4'd1);
   c_interval_2 :
   cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_interval(
-      region_cfg
+      record_cfg
   ) == 4'd2);
   c_groups_1 :
   cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_groups(
-      region_cfg
+      record_cfg
   ) == 9'd1);
   c_groups_2 :
   cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_groups(
-      region_cfg
+      record_cfg
   ) == 9'd2);
   c_groups_3 :
   cover property (@(posedge clk) disable iff (inactive) region_enter && cfg_groups(
-      region_cfg
+      record_cfg
   ) == 9'd3);
   c_region_0 :
-  cover property (@(posedge clk) disable iff (inactive) region_enter && region_id == 1'b0);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && record_region == 1'b0);
   c_region_1 :
-  cover property (@(posedge clk) disable iff (inactive) region_enter && region_id == 1'b1);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && record_region == 1'b1);
   c_index_wrap :
-  cover property (@(posedge clk) disable iff (inactive) region_enter && region_seen && region_index < previous_index);
+  cover property (@(posedge clk) disable iff (inactive) region_enter && region_seen && record_index < previous_index);
 
   // Consecutive integrations differ, with a commit applied since reset
   c_mode_change_at_boundary :
   cover property (@(posedge clk) disable iff (inactive)
       region_enter && region_seen && commit_seen && cfg_mode(
-      region_cfg
+      record_cfg
   ) != cfg_mode(
       previous_cfg
   ));
   c_interval_change_at_boundary :
   cover property (@(posedge clk) disable iff (inactive)
       region_enter && region_seen && commit_seen && cfg_interval(
-      region_cfg
+      record_cfg
   ) != cfg_interval(
       previous_cfg
   ));
@@ -277,7 +277,7 @@ module hx_xeng_cover_checker #(
   cover property (@(posedge clk) disable iff (inactive) commit_refused);
 
   wire info_take = info_valid && info_ready;
-  wire [`HX_FRAME_COUNT_W-1:0] full_frames = `HX_FRAME_COUNT_W'(1) << cfg_interval(region_cfg);
+  wire [`HX_FRAME_COUNT_W-1:0] full_frames = `HX_FRAME_COUNT_W'(1) << cfg_interval(record_cfg);
 
   c_integration_full :
   cover property (@(posedge clk) disable iff (inactive) info_take && info_frames == full_frames);
@@ -295,11 +295,11 @@ module hx_xeng_cover_checker #(
   logic [`HX_CFG_W-1:0] open_cfg[0:1];
 
   always @(posedge clk) begin
-    if (frm_valid && frm_ready) open_cfg[frm_region] <= frm_cfg;
+    if (frm_valid && frm_ready) open_cfg[frm_halves[0]] <= frm_cfg;
   end
 
   c_saturation_8bit_long :
-  cover property (@(posedge clk) disable iff (inactive) sat_event && cfg_width(
+  cover property (@(posedge clk) disable iff (inactive) sat_event && sat_sub == 0 && cfg_width(
       open_cfg[sat_region]
   ) == `HX_WIDTH_8BIT && cfg_interval(
       open_cfg[sat_region]
@@ -363,6 +363,14 @@ module hx_xeng_cover_checker #(
   // Resets in traffic and in readout
   // ==========================================================================
   logic in_packet;
+  logic readout_any;
+
+  always_comb begin
+    readout_any = 1'b0;
+    for (int r = 0; r < `HX_NUM_RECORDS; r++) begin
+      if (record_state[2*r+:2] == `HX_REGION_READOUT) readout_any = 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) in_packet <= 1'b0;
@@ -372,7 +380,7 @@ module hx_xeng_cover_checker #(
   c_reset_in_packet :
   cover property (@(posedge clk) reset_seen && !rst && in_packet && !lta_idle ##1 rst);
   c_reset_in_readout :
-  cover property (@(posedge clk) reset_seen && !rst && region_valid ##1 rst);
+  cover property (@(posedge clk) reset_seen && !rst && readout_any ##1 rst);
 
   // ==========================================================================
   // Diagonal tiles and real autocorrelations
