@@ -8,61 +8,67 @@ module hx_csr #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT,
     parameter NUM_ENG = `HX_BUILD_NUM_ENG
 ) (
-    input  wire                                          clk,
-    input  wire                                          rst,
+    input  wire                                clk,
+    input  wire                                rst,
     // AXI4-Lite slave
-    input  wire [                   `HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  wire [                                   2:0] s_axil_awprot,
-    input  wire                                          s_axil_awvalid,
-    output wire                                          s_axil_awready,
-    input  wire [                   `HX_AXIL_DATA_W-1:0] s_axil_wdata,
-    input  wire [                 `HX_AXIL_DATA_W/8-1:0] s_axil_wstrb,
-    input  wire                                          s_axil_wvalid,
-    output wire                                          s_axil_wready,
-    output wire [                                   1:0] s_axil_bresp,
-    output wire                                          s_axil_bvalid,
-    input  wire                                          s_axil_bready,
-    input  wire [                   `HX_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  wire [                                   2:0] s_axil_arprot,
-    input  wire                                          s_axil_arvalid,
-    output wire                                          s_axil_arready,
-    output wire [                   `HX_AXIL_DATA_W-1:0] s_axil_rdata,
-    output wire [                                   1:0] s_axil_rresp,
-    output wire                                          s_axil_rvalid,
-    input  wire                                          s_axil_rready,
-    output wire                                          irq,
+    input  wire [         `HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                         2:0] s_axil_awprot,
+    input  wire                                s_axil_awvalid,
+    output wire                                s_axil_awready,
+    input  wire [         `HX_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [       `HX_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  wire                                s_axil_wvalid,
+    output wire                                s_axil_wready,
+    output wire [                         1:0] s_axil_bresp,
+    output wire                                s_axil_bvalid,
+    input  wire                                s_axil_bready,
+    input  wire [         `HX_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                         2:0] s_axil_arprot,
+    input  wire                                s_axil_arvalid,
+    output wire                                s_axil_arready,
+    output wire [         `HX_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                         1:0] s_axil_rresp,
+    output wire                                s_axil_rvalid,
+    input  wire                                s_axil_rready,
+    output wire                                irq,
     // run control and commit
-    output wire                                          run_start,
-    output wire                                          run_stop,
-    output wire                                          running,
-    output wire                                          commit,
-    output wire [                         `HX_CFG_W-1:0] cfg_shadow,
-    output wire [                           NUM_ANT-1:0] ant_enable_shadow,
-    input  wire                                          commit_pending,
-    input  wire                                          commit_done,
-    input  wire [                         `HX_CFG_W-1:0] cfg_active,
-    input  wire [                           NUM_ANT-1:0] ant_enable_active,
+    output wire                                run_start,
+    output wire                                run_stop,
+    output wire                                running,
+    output wire                                commit,
+    output wire [               `HX_CFG_W-1:0] cfg_shadow,
+    output wire [                 NUM_ANT-1:0] ant_enable_shadow,
+    input  wire                                commit_pending,
+    input  wire                                commit_done,
+    input  wire [               `HX_CFG_W-1:0] cfg_active,
+    input  wire [                 NUM_ANT-1:0] ant_enable_active,
+    output wire [         `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
+    output wire [     `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
+    output wire [             `HX_NUM_SUB-1:0] commit_subs,
+    input  wire [         `HX_SUB_MASKS_W-1:0] sub_blocks_active,
+    input  wire [     `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
     // static configuration
-    output wire [                    `HX_AXI_ADDR_W-1:0] region0_base,
-    output wire [                    `HX_AXI_ADDR_W-1:0] region1_base,
-    output wire [                                  31:0] close_timeout,
-    output wire [          `HX_WINDOW_AHEAD_LIMIT_W-1:0] ahead_limit,
-    output wire [               `HX_WINDOW_QUORUM_W-1:0] quorum,
+    output wire [          `HX_AXI_ADDR_W-1:0] region0_base,
+    output wire [          `HX_AXI_ADDR_W-1:0] region1_base,
+    output wire [                        31:0] close_timeout,
+    output wire [`HX_WINDOW_AHEAD_LIMIT_W-1:0] ahead_limit,
+    output wire [     `HX_WINDOW_QUORUM_W-1:0] quorum,
     // test pattern source
-    output wire                                          tpg_enable,
-    output wire                                          tpg_pattern,
-    output wire                                          tpg_width,
-    output wire [                 `HX_GROUP_COUNT_W-1:0] tpg_groups,
-    output wire [                                  31:0] tpg_period,
-    output wire [                                  31:0] tpg_seed,
-    output wire [                           `HX_T_W-1:0] tpg_t0,
-    output wire [                           NUM_ANT-1:0] tpg_ant,
+    output wire                                tpg_enable,
+    output wire                                tpg_pattern,
+    output wire                                tpg_width,
+    output wire [       `HX_GROUP_COUNT_W-1:0] tpg_groups,
+    output wire [                        31:0] tpg_period,
+    output wire [                        31:0] tpg_seed,
+    output wire [                 `HX_T_W-1:0] tpg_t0,
+    output wire [                 NUM_ANT-1:0] tpg_ant,
     // status from the units
-    input  wire                                          stop_done,
-    input  wire                                          sweep_busy,
-    input  wire [`HX_NUM_REGIONS*`HX_REGION_STATE_W-1:0] region_state,
-    input  wire [                    `HX_NUM_EVENTS-1:0] events,
-    input  wire [                           NUM_ENG-1:0] engine_busy
+    input  wire                                stop_done,
+    input  wire                                sweep_busy,
+    input  wire [       2*`HX_NUM_RECORDS-1:0] record_state,
+    input  wire [          `HX_NUM_EVENTS-1:0] events,
+    input  wire [               `HX_SUB_W-1:0] integration_sent_sub,
+    input  wire [                 NUM_ENG-1:0] engine_busy
 );
 
   // --------------------------------------------------------------------------
@@ -75,6 +81,12 @@ module hx_csr #(
   localparam NUM_COUNTERS = `HX_NUM_EVENTS;
   localparam COUNT_SEL_W = $clog2(NUM_COUNTERS);
   localparam BUSY_SEL_W = (NUM_ENG > 1) ? $clog2(NUM_ENG) : 1;
+  localparam NUM_SUB = `HX_NUM_SUB;
+  localparam BLOCKS = `HX_MAX_BLOCKS;
+  localparam INTERVAL_W = `HX_INTERVAL_W;
+  localparam MASKS_W = `HX_SUB_MASKS_W;
+  localparam INTERVALS_W = `HX_SUB_INTERVALS_W;
+  localparam UPPER_W = INTERVALS_W - INTERVAL_W;
   localparam RESP_OKAY = 2'b00;
   localparam RESP_SLVERR = 2'b10;
 
@@ -100,6 +112,14 @@ module hx_csr #(
 
   localparam [`HX_AXIL_ADDR_W-1:0] COUNT_BASE = `HX_REG_COUNT_PKT_ACCEPTED;
   localparam [`HX_AXIL_ADDR_W-1:0] BUSY_BASE = `HX_REG_ENGINE_BUSY0;
+  localparam [`HX_AXIL_ADDR_W-1:0] SUB_CONFIG_BASE = `HX_REG_SUB_CONFIG0;
+  localparam [`HX_AXIL_ADDR_W-1:0] ACTIVE_SUB_BASE = `HX_REG_ACTIVE_SUB0;
+  localparam [`HX_AXIL_ADDR_W-1:0] SUB_SENT_BASE = `HX_REG_SUB_SENT0;
+
+  // Subarray 0 holds every block of the build after reset
+  localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
+  localparam [BLOCKS-1:0] BUILD_BLOCKS = (1 << NUM_BLOCKS) - 1;
+  localparam [MASKS_W-1:0] SUB_BLOCKS_RESET = {{(MASKS_W - BLOCKS) {1'b0}}, BUILD_BLOCKS};
 
   // --------------------------------------------------------------------------
   // Write channel
@@ -139,6 +159,10 @@ module hx_csr #(
   wire wr_ant_hi = write_fire && (wr_addr == `HX_REG_ANT_ENABLE_HI);
   wire wr_irq_status = write_fire && (wr_addr == `HX_REG_IRQ_STATUS);
   wire wr_irq_enable = write_fire && (wr_addr == `HX_REG_IRQ_ENABLE);
+  wire [`HX_AXIL_ADDR_W-1:0] wr_sub_offset = wr_addr - SUB_CONFIG_BASE;
+  wire wr_sub_addr = (wr_addr >= SUB_CONFIG_BASE) && (wr_addr < SUB_CONFIG_BASE + 4 * NUM_SUB);
+  wire wr_sub_config = write_fire && wr_sub_addr;
+  wire [`HX_SUB_W-1:0] wr_sub = wr_sub_offset[2+:`HX_SUB_W];
   wire wr_static_addr = (wr_addr == `HX_REG_REGION0_BASE) || (wr_addr == `HX_REG_REGION1_BASE) ||
       (wr_addr == `HX_REG_CLOSE_TIMEOUT) || (wr_addr == `HX_REG_WINDOW) ||
       (wr_addr == `HX_REG_TPG_CTRL) || (wr_addr == `HX_REG_TPG_PERIOD) ||
@@ -147,12 +171,14 @@ module hx_csr #(
   wire wr_ro_addr = (wr_addr == `HX_REG_ID) || (wr_addr == `HX_REG_BUILD) ||
       (wr_addr == `HX_REG_STATUS) || (wr_addr == `HX_REG_ACTIVE_CONFIG) ||
       (wr_addr == `HX_REG_ACTIVE_ANT_LO) || (wr_addr == `HX_REG_ACTIVE_ANT_HI) ||
-      (wr_addr == `HX_REG_CYCLES) ||
+      (wr_addr == `HX_REG_CYCLES) || (wr_addr == `HX_REG_RECORD_STATE) ||
+      ((wr_addr >= ACTIVE_SUB_BASE) && (wr_addr < ACTIVE_SUB_BASE + 4 * NUM_SUB)) ||
+      ((wr_addr >= SUB_SENT_BASE) && (wr_addr < SUB_SENT_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= COUNT_BASE) && (wr_addr < COUNT_BASE + 4 * NUM_COUNTERS)) ||
       ((wr_addr >= BUSY_BASE) && (wr_addr < BUSY_BASE + 4 * MAX_ENG));
   wire wr_rw_addr = (wr_addr == `HX_REG_CTRL) || (wr_addr == `HX_REG_CONFIG) ||
       (wr_addr == `HX_REG_ANT_ENABLE_LO) || (wr_addr == `HX_REG_ANT_ENABLE_HI) ||
-      (wr_addr == `HX_REG_IRQ_STATUS) || (wr_addr == `HX_REG_IRQ_ENABLE);
+      (wr_addr == `HX_REG_IRQ_STATUS) || (wr_addr == `HX_REG_IRQ_ENABLE) || wr_sub_addr;
 
   reg [1:0] run_state_reg;
   wire stopped = (run_state_reg == RUN_STOPPED);
@@ -239,7 +265,12 @@ module hx_csr #(
       (1 << `HX_TPG_CTRL_WIDTH_LSB) | (1 << `HX_TPG_CTRL_PATTERN_LSB) |
       (1 << `HX_TPG_CTRL_ENABLE_LSB);
 
+  localparam [DATA_W-1:0] SUB_CONFIG_MASK =
+      (((1 << `HX_SUB_CONFIG0_INTERVAL_W) - 1) << `HX_SUB_CONFIG0_INTERVAL_LSB) |
+      (((1 << `HX_SUB_CONFIG0_BLOCKS_W) - 1) << `HX_SUB_CONFIG0_BLOCKS_LSB);
+
   wire [DATA_W-1:0] write_value = w_data_reg & byte_mask;
+  wire [DATA_W-1:0] sub_config_next;
 
   function [DATA_W-1:0] merge;
     input [DATA_W-1:0] old_value;
@@ -266,6 +297,9 @@ module hx_csr #(
       tpg_ant_hi_reg <= ANT_HI_MASK;
     end else begin
       if (wr_config) config_reg <= merge(config_reg, CONFIG_MASK);
+      if (wr_sub_config && (wr_sub == 0))
+        config_reg[`HX_CONFIG_INTERVAL_LSB+:INTERVAL_W] <=
+            sub_config_next[`HX_SUB_CONFIG0_INTERVAL_LSB+:INTERVAL_W];
       if (wr_ant_lo) ant_lo_reg <= merge(ant_lo_reg, ANT_LO_MASK);
       if (wr_ant_hi) ant_hi_reg <= merge(ant_hi_reg, ANT_HI_MASK);
       if (wr_static && (wr_addr == `HX_REG_REGION0_BASE))
@@ -290,26 +324,82 @@ module hx_csr #(
   end
 
   // --------------------------------------------------------------------------
+  // Subarray shadow registers
+  // --------------------------------------------------------------------------
+  // The INTERVAL of subarray 0 is the INTERVAL field of CONFIG, so only
+  // subarrays 1 to 3 keep an interval here.
+  reg  [    MASKS_W-1:0] sub_blocks_reg;
+  reg  [    UPPER_W-1:0] sub_upper_reg;
+  wire [INTERVALS_W-1:0] sub_intervals;
+  wire [     DATA_W-1:0] sub_config_value[0:NUM_SUB-1];
+
+  assign sub_intervals = {sub_upper_reg, config_reg[`HX_CONFIG_INTERVAL_LSB+:INTERVAL_W]};
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SUB; s = s + 1) begin : g_sub_config
+      assign sub_config_value[s] =
+          ({{(DATA_W - INTERVAL_W) {1'b0}}, sub_intervals[INTERVAL_W*s+:INTERVAL_W]}
+           << `HX_SUB_CONFIG0_INTERVAL_LSB) |
+          ({{(DATA_W - BLOCKS) {1'b0}}, sub_blocks_reg[BLOCKS*s+:BLOCKS]}
+           << `HX_SUB_CONFIG0_BLOCKS_LSB);
+    end
+  endgenerate
+
+  assign sub_config_next = merge(sub_config_value[wr_sub], SUB_CONFIG_MASK);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sub_blocks_reg <= SUB_BLOCKS_RESET;
+      sub_upper_reg  <= {UPPER_W{1'b0}};
+    end else if (wr_sub_config) begin
+      sub_blocks_reg[BLOCKS*wr_sub+:BLOCKS] <= sub_config_next[`HX_SUB_CONFIG0_BLOCKS_LSB+:BLOCKS];
+      if (wr_sub != 0)
+        sub_upper_reg[INTERVAL_W*(wr_sub-1'b1)+:INTERVAL_W] <=
+            sub_config_next[`HX_SUB_CONFIG0_INTERVAL_LSB+:INTERVAL_W];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Run state
   // --------------------------------------------------------------------------
   wire [`HX_CONFIG_GROUPS_W-1:0] shadow_groups =
       config_reg[`HX_CONFIG_GROUPS_LSB+:`HX_CONFIG_GROUPS_W];
   wire [`HX_CONFIG_INTERVAL_W-1:0] shadow_interval =
       config_reg[`HX_CONFIG_INTERVAL_LSB+:`HX_CONFIG_INTERVAL_W];
+  wire [NUM_SUB-1:0] interval_legal;
+
+  generate
+    for (s = 0; s < NUM_SUB; s = s + 1) begin : g_interval_legal
+      assign interval_legal[s] = (sub_intervals[INTERVAL_W*s+:INTERVAL_W] <= `HX_MAX_INTERVAL);
+    end
+  endgenerate
+
   wire shadow_legal = (shadow_groups != 0) && (shadow_groups <= `HX_MAX_GROUPS) &&
-      (shadow_interval <= `HX_MAX_INTERVAL);
+      (&interval_legal);
   wire is_running = (run_state_reg == RUN_RUNNING);
 
-  wire start_accept = stopped && ctrl_start && !ctrl_stop && !sweep_busy && shadow_legal;
-  wire start_refuse = stopped && ctrl_start && !ctrl_stop && !sweep_busy && !shadow_legal;
+  // Subarrays named by the write, all four for a START or SUBARRAYS of 0
+  wire [NUM_SUB-1:0] ctrl_subs = w_data_reg[`HX_CTRL_SUBARRAYS_LSB+:`HX_CTRL_SUBARRAYS_W];
+  wire [NUM_SUB-1:0] named = (ctrl_start || (ctrl_subs == 0)) ? {NUM_SUB{1'b1}} : ctrl_subs;
+  wire [5:0] rule_broken;
+  wire rules_broken = |rule_broken;
+
+  // The rules are about 15 gate levels deep with no operand wider than the
+  // 64 antenna enables, so they are checked in the write cycle.
+  wire start_try = stopped && ctrl_start && !ctrl_stop && !sweep_busy;
+  wire start_accept = start_try && shadow_legal && !rules_broken;
+  wire start_illegal = start_try && !shadow_legal;
+  wire start_refuse = start_try && rules_broken;
   wire stop_accept = is_running && ctrl_stop;
   wire stop_finish = (run_state_reg == RUN_STOPPING) && stop_done;
 
   // Commit requests
   wire commit_try = is_running && ctrl_commit && !ctrl_start && !ctrl_stop;
-  wire commit_accept = commit_try && !commit_pending && shadow_legal;
-  wire commit_refuse = commit_try && commit_pending;
+  wire commit_accept = commit_try && !commit_pending && shadow_legal && !rules_broken;
+  wire commit_refuse = commit_try && (commit_pending || rules_broken);
   wire commit_illegal = commit_try && !shadow_legal;
+  wire refusal = commit_refuse || start_refuse;
 
   reg run_start_reg;
   reg run_stop_reg;
@@ -318,6 +408,9 @@ module hx_csr #(
   reg commit_refused_reg;
   reg [`HX_CFG_W-1:0] cfg_shadow_reg;
   reg [NUM_ANT-1:0] ant_shadow_reg;
+  reg [MASKS_W-1:0] sub_blocks_shadow_reg;
+  reg [INTERVALS_W-1:0] sub_intervals_shadow_reg;
+  reg [NUM_SUB-1:0] commit_subs_reg;
   wire [NUM_ANT-1:0] ant_enable_value;
 
   wire [`HX_CFG_W-1:0] config_as_cfg;
@@ -328,14 +421,17 @@ module hx_csr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      run_state_reg      <= RUN_STOPPED;
-      run_start_reg      <= 1'b0;
-      run_stop_reg       <= 1'b0;
-      commit_reg         <= 1'b0;
-      config_error_reg   <= 1'b0;
-      commit_refused_reg <= 1'b0;
-      cfg_shadow_reg     <= CFG_RESET;
-      ant_shadow_reg     <= {NUM_ANT{1'b1}};
+      run_state_reg            <= RUN_STOPPED;
+      run_start_reg            <= 1'b0;
+      run_stop_reg             <= 1'b0;
+      commit_reg               <= 1'b0;
+      config_error_reg         <= 1'b0;
+      commit_refused_reg       <= 1'b0;
+      cfg_shadow_reg           <= CFG_RESET;
+      ant_shadow_reg           <= {NUM_ANT{1'b1}};
+      sub_blocks_shadow_reg    <= SUB_BLOCKS_RESET;
+      sub_intervals_shadow_reg <= {INTERVALS_W{1'b0}};
+      commit_subs_reg          <= {NUM_SUB{1'b0}};
     end else begin
       run_start_reg <= start_accept;
       run_stop_reg  <= stop_accept;
@@ -344,13 +440,16 @@ module hx_csr #(
       // The copy is what a start or commit applies, so later shadow writes
       // cannot reach a pending commit.
       if (start_accept || commit_accept) begin
-        config_error_reg   <= 1'b0;
-        commit_refused_reg <= 1'b0;
-        cfg_shadow_reg     <= config_as_cfg;
-        ant_shadow_reg     <= ant_enable_value;
+        config_error_reg         <= 1'b0;
+        commit_refused_reg       <= 1'b0;
+        cfg_shadow_reg           <= config_as_cfg;
+        ant_shadow_reg           <= ant_enable_value;
+        sub_blocks_shadow_reg    <= sub_blocks_reg;
+        sub_intervals_shadow_reg <= sub_intervals;
+        commit_subs_reg          <= named;
       end else begin
-        if (start_refuse || commit_illegal) config_error_reg <= 1'b1;
-        if (commit_refuse) commit_refused_reg <= 1'b1;
+        if (start_illegal || commit_illegal) config_error_reg <= 1'b1;
+        if (refusal) commit_refused_reg <= 1'b1;
       end
 
       if (start_accept) run_state_reg <= RUN_RUNNING;
@@ -365,12 +464,28 @@ module hx_csr #(
   assign commit = commit_reg;
   assign cfg_shadow = cfg_shadow_reg;
   assign ant_enable_shadow = ant_shadow_reg;
+  assign sub_blocks_shadow = sub_blocks_shadow_reg;
+  assign sub_intervals_shadow = sub_intervals_shadow_reg;
+  assign commit_subs = commit_subs_reg;
+
+  hx_csr_rules #(
+      .NUM_ANT(NUM_ANT)
+  ) u_rules (
+      .clk          (clk),
+      .rst          (rst),
+      .named        (named),
+      .shadow_blocks(sub_blocks_reg),
+      .shadow_cfg   (config_as_cfg),
+      .shadow_enable(ant_enable_value),
+      .apply        (start_accept || commit_accept),
+      .broken       (rule_broken)
+  );
 
   // Active configuration as the CONFIG register lays it out
   wire [DATA_W-1:0] active_config_value =
       ({{(DATA_W - `HX_GROUP_COUNT_W) {1'b0}}, cfg_active[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W]}
        << `HX_CONFIG_GROUPS_LSB) |
-      ({{(DATA_W - `HX_INTERVAL_W) {1'b0}}, cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]}
+      ({{(DATA_W - `HX_INTERVAL_W) {1'b0}}, sub_intervals_active[0+:`HX_INTERVAL_W]}
        << `HX_CONFIG_INTERVAL_LSB) |
       ({{(DATA_W - 1) {1'b0}}, cfg_active[`HX_CFG_WIDTH_LSB]} << `HX_CONFIG_WIDTH_LSB) |
       ({{(DATA_W - 1) {1'b0}}, cfg_active[`HX_CFG_MODE_LSB]} << `HX_CONFIG_MODE_LSB);
@@ -412,24 +527,36 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   // Events are registered once before counting to keep the unit outputs off
   // the 32-bit increment path.
-  reg [`HX_NUM_EVENTS-1:0] events_reg;
-  reg [       NUM_ENG-1:0] busy_reg;
-  reg                      clear_reg;
-  reg [        DATA_W-1:0] count_reg     [0:NUM_COUNTERS-1];
-  reg [        DATA_W-1:0] busy_count_reg[     0:NUM_ENG-1];
-  reg [        DATA_W-1:0] cycles_reg;
+  reg  [`HX_NUM_EVENTS-1:0] events_reg;
+  reg                       refusal_reg;
+  reg  [     `HX_SUB_W-1:0] sent_sub_reg;
+  reg  [       NUM_ENG-1:0] busy_reg;
+  reg                       clear_reg;
+  reg  [        DATA_W-1:0] sent_count_reg[     0:NUM_SUB-1];
+  wire [`HX_NUM_EVENTS-1:0] counted;
+  reg  [        DATA_W-1:0] count_reg     [0:NUM_COUNTERS-1];
+  reg  [        DATA_W-1:0] busy_count_reg[     0:NUM_ENG-1];
+  reg  [        DATA_W-1:0] cycles_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      events_reg <= {`HX_NUM_EVENTS{1'b0}};
-      busy_reg   <= {NUM_ENG{1'b0}};
-      clear_reg  <= 1'b0;
+      events_reg   <= {`HX_NUM_EVENTS{1'b0}};
+      refusal_reg  <= 1'b0;
+      sent_sub_reg <= {`HX_SUB_W{1'b0}};
+      busy_reg     <= {NUM_ENG{1'b0}};
+      clear_reg    <= 1'b0;
     end else begin
-      events_reg <= events;
-      busy_reg   <= engine_busy;
-      clear_reg  <= ctrl_clear;
+      events_reg   <= events;
+      refusal_reg  <= refusal;
+      sent_sub_reg <= integration_sent_sub;
+      busy_reg     <= engine_busy;
+      clear_reg    <= ctrl_clear;
     end
   end
+
+  // Own refusals join the event 26 pulse of the units
+  assign counted = events_reg | ({{(`HX_NUM_EVENTS - 1) {1'b0}}, refusal_reg}
+                                 << `HX_EV_COMMIT_REFUSED);
 
   genvar e;
   generate
@@ -437,8 +564,17 @@ module hx_csr #(
       always @(posedge clk) begin
         if (rst || clear_reg) begin
           count_reg[e] <= {DATA_W{1'b0}};
-        end else if (events_reg[e]) begin
+        end else if (counted[e]) begin
           count_reg[e] <= count_reg[e] + 1'b1;
+        end
+      end
+    end
+    for (e = 0; e < NUM_SUB; e = e + 1) begin : g_sent
+      always @(posedge clk) begin
+        if (rst || clear_reg) begin
+          sent_count_reg[e] <= {DATA_W{1'b0}};
+        end else if (events_reg[`HX_EV_INTEGRATION_SENT] && (sent_sub_reg == e)) begin
+          sent_count_reg[e] <= sent_count_reg[e] + 1'b1;
         end
       end
     end
@@ -471,7 +607,6 @@ module hx_csr #(
   reg irq_reg;
   reg stopped_event_reg;
   reg commit_done_reg;
-  reg commit_refuse_reg;
   wire [IRQ_W-1:0] irq_set;
   wire [IRQ_W-1:0] irq_clear = wr_irq_status ? write_value[IRQ_W-1:0] : {IRQ_W{1'b0}};
   wire [DATA_W-1:0] irq_enable_next = merge(
@@ -484,7 +619,7 @@ module hx_csr #(
   assign irq_set[`HX_IRQ_STATUS_SATURATION_LSB] = events_reg[`HX_EV_SATURATION];
   assign irq_set[`HX_IRQ_STATUS_STOPPED_LSB] = stopped_event_reg;
   assign irq_set[`HX_IRQ_STATUS_COMMIT_DONE_LSB] = commit_done_reg;
-  assign irq_set[`HX_IRQ_STATUS_COMMIT_REFUSED_LSB] = commit_refuse_reg;
+  assign irq_set[`HX_IRQ_STATUS_COMMIT_REFUSED_LSB] = counted[`HX_EV_COMMIT_REFUSED];
   assign irq_set[`HX_IRQ_STATUS_MEM_ERROR_LSB] = |events_reg[`HX_EV_MEM_READ_ERROR:`HX_EV_MEM_WRITE_ERROR];
 
   always @(posedge clk) begin
@@ -494,11 +629,9 @@ module hx_csr #(
       irq_reg           <= 1'b0;
       stopped_event_reg <= 1'b0;
       commit_done_reg   <= 1'b0;
-      commit_refuse_reg <= 1'b0;
     end else begin
       stopped_event_reg <= stop_finish;
       commit_done_reg   <= commit_done;
-      commit_refuse_reg <= commit_refuse;
       irq_status_reg    <= (irq_status_reg & ~irq_clear) | irq_set;
       if (wr_irq_enable) irq_enable_reg <= irq_enable_next[IRQ_W-1:0];
       irq_reg <= |(irq_status_reg & irq_enable_reg);
@@ -522,18 +655,39 @@ module hx_csr #(
   wire [`HX_AXIL_ADDR_W-1:0] busy_offset = rd_addr - BUSY_BASE;
   wire [`HX_AXIL_ADDR_W-3:0] count_index = count_offset[`HX_AXIL_ADDR_W-1:2];
   wire [`HX_AXIL_ADDR_W-3:0] busy_index = busy_offset[`HX_AXIL_ADDR_W-1:2];
+  wire [`HX_AXIL_ADDR_W-1:0] sub_offset = rd_addr - SUB_CONFIG_BASE;
+  wire [`HX_AXIL_ADDR_W-3:0] sub_index = sub_offset[`HX_AXIL_ADDR_W-1:2];
   wire [         DATA_W-1:0] status_value;
 
   assign status_value =
       ({{(DATA_W - 1) {1'b0}}, commit_refused_reg} << `HX_STATUS_COMMIT_REFUSED_LSB) |
       ({{(DATA_W - 1) {1'b0}}, config_error_reg} << `HX_STATUS_CONFIG_ERROR_LSB) |
-      ({{(DATA_W - 2) {1'b0}}, region_state[`HX_REGION_STATE_W+:`HX_REGION_STATE_W]}
-       << `HX_STATUS_REGION1_STATE_LSB) |
-      ({{(DATA_W - 2) {1'b0}}, region_state[0+:`HX_REGION_STATE_W]}
-       << `HX_STATUS_REGION0_STATE_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, record_state[`HX_REGION_STATE_W+:`HX_REGION_STATE_W]}
+       << `HX_STATUS_RECORD1_STATE_LSB) |
+      ({{(DATA_W - 2) {1'b0}}, record_state[0+:`HX_REGION_STATE_W]}
+       << `HX_STATUS_RECORD0_STATE_LSB) |
       ({{(DATA_W - 1) {1'b0}}, commit_pending} << `HX_STATUS_COMMIT_PENDING_LSB) |
       ({{(DATA_W - 1) {1'b0}}, sweep_busy} << `HX_STATUS_SWEEP_BUSY_LSB) |
       ({{(DATA_W - 2) {1'b0}}, run_state_reg} << `HX_STATUS_RUN_STATE_LSB);
+
+  // SUB_CONFIG, ACTIVE_SUB and SUB_SENT as twelve words from SUB_CONFIG0
+  localparam SUB_WORDS = 3 * NUM_SUB;
+  wire sub_hit = (sub_index < SUB_WORDS);
+  wire [`HX_SUB_W-1:0] sub_select = sub_index[`HX_SUB_W-1:0];
+  wire [DATA_W-1:0] active_sub_value =
+      ({{(DATA_W - INTERVAL_W) {1'b0}}, sub_intervals_active[INTERVAL_W*sub_select+:INTERVAL_W]}
+       << `HX_ACTIVE_SUB0_INTERVAL_LSB) |
+      ({{(DATA_W - BLOCKS) {1'b0}}, sub_blocks_active[BLOCKS*sub_select+:BLOCKS]}
+       << `HX_ACTIVE_SUB0_BLOCKS_LSB);
+  reg [DATA_W-1:0] sub_value;
+
+  always @(*) begin
+    case (sub_index[`HX_SUB_W+:2])
+      2'd0:    sub_value = sub_config_value[sub_select];
+      2'd1:    sub_value = active_sub_value;
+      default: sub_value = sent_count_reg[sub_select];
+    endcase
+  end
 
   wire count_hit = (count_index < NUM_COUNTERS);
   wire busy_hit = (busy_index < MAX_ENG);
@@ -568,8 +722,11 @@ module hx_csr #(
       `HX_REG_IRQ_STATUS:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_reg};
       `HX_REG_IRQ_ENABLE:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
       `HX_REG_CYCLES:        read_value = cycles_reg;
+      `HX_REG_RECORD_STATE:  read_value = {{(DATA_W - 2 * `HX_NUM_RECORDS) {1'b0}}, record_state};
       default: begin
-        if (count_hit) begin
+        if (sub_hit) begin
+          read_value = sub_value;
+        end else if (count_hit) begin
           read_value = count_value;
         end else if (busy_hit) begin
           read_value = busy_built ? busy_value : {DATA_W{1'b0}};
@@ -601,6 +758,8 @@ module hx_csr #(
 
   // Protection bits and byte offsets carry no meaning here
   wire unused_bits = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0],
-                       irq_enable_next[DATA_W-1:IRQ_W], count_offset[1:0], busy_offset[1:0]};
+                       irq_enable_next[DATA_W-1:IRQ_W], count_offset[1:0], busy_offset[1:0],
+                       sub_offset[1:0], wr_sub_offset, sub_config_next,
+                       cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]};
 
 endmodule

@@ -28,7 +28,7 @@
 #define HX_BUILD_TILES_PARALLEL_SHIFT   24u
 #define HX_BUILD_TILES_PARALLEL_MASK    0xFF000000u
 
-/* Control pulses (WO) */
+/* Control pulses and the subarrays a commit names (WO) */
 #define HX_CTRL                         0x008u
 #define HX_CTRL_RESET                   0x00000000u
 #define HX_CTRL_START_SHIFT             0u
@@ -39,8 +39,10 @@
 #define HX_CTRL_COMMIT_MASK             0x00000004u
 #define HX_CTRL_CLEAR_COUNTERS_SHIFT    3u
 #define HX_CTRL_CLEAR_COUNTERS_MASK     0x00000008u
+#define HX_CTRL_SUBARRAYS_SHIFT         4u
+#define HX_CTRL_SUBARRAYS_MASK          0x000000F0u
 
-/* Run state, commit and region states (RO) */
+/* Run state, commit and states of records 0 and 1 (RO) */
 #define HX_STATUS                       0x00Cu
 #define HX_STATUS_RESET                 0x00000000u
 #define HX_STATUS_RUN_STATE_SHIFT       0u
@@ -49,10 +51,10 @@
 #define HX_STATUS_SWEEP_BUSY_MASK       0x00000004u
 #define HX_STATUS_COMMIT_PENDING_SHIFT  3u
 #define HX_STATUS_COMMIT_PENDING_MASK   0x00000008u
-#define HX_STATUS_REGION0_STATE_SHIFT   4u
-#define HX_STATUS_REGION0_STATE_MASK    0x00000030u
-#define HX_STATUS_REGION1_STATE_SHIFT   6u
-#define HX_STATUS_REGION1_STATE_MASK    0x000000C0u
+#define HX_STATUS_RECORD0_STATE_SHIFT   4u
+#define HX_STATUS_RECORD0_STATE_MASK    0x00000030u
+#define HX_STATUS_RECORD1_STATE_SHIFT   6u
+#define HX_STATUS_RECORD1_STATE_MASK    0x000000C0u
 #define HX_STATUS_CONFIG_ERROR_SHIFT    8u
 #define HX_STATUS_CONFIG_ERROR_MASK     0x00000100u
 #define HX_STATUS_COMMIT_REFUSED_SHIFT  9u
@@ -96,11 +98,11 @@
 /* Enables in force, antennas 63:32 (RO) */
 #define HX_ACTIVE_ANT_HI                0x028u
 
-/* Region 0 byte address, 4 KB aligned (RWS) */
+/* Half 0 byte address, 4 KB aligned (RWS) */
 #define HX_REGION0_BASE                 0x030u
 #define HX_REGION0_BASE_RESET           0x00000000u
 
-/* Region 1 byte address, 4 KB aligned (RWS) */
+/* Half 1 byte address, 4 KB aligned (RWS) */
 #define HX_REGION1_BASE                 0x034u
 #define HX_REGION1_BASE_RESET           0x08000000u
 
@@ -187,6 +189,104 @@
 /* Pattern antennas 63:32 that send (RWS) */
 #define HX_TPG_ANT_HI                   0x064u
 
+/* Shadow block mask and interval of subarray 0 (RW) */
+#define HX_SUB_CONFIG0                  0x070u
+#define HX_SUB_CONFIG0_BLOCKS_SHIFT     0u
+#define HX_SUB_CONFIG0_BLOCKS_MASK      0x000000FFu
+#define HX_SUB_CONFIG0_INTERVAL_SHIFT   8u
+#define HX_SUB_CONFIG0_INTERVAL_MASK    0x00000F00u
+
+/* Shadow block mask and interval of subarray 1 (RW) */
+#define HX_SUB_CONFIG1                  0x074u
+#define HX_SUB_CONFIG1_RESET            0x00000000u
+#define HX_SUB_CONFIG1_BLOCKS_SHIFT     0u
+#define HX_SUB_CONFIG1_BLOCKS_MASK      0x000000FFu
+#define HX_SUB_CONFIG1_INTERVAL_SHIFT   8u
+#define HX_SUB_CONFIG1_INTERVAL_MASK    0x00000F00u
+
+/* Shadow block mask and interval of subarray 2 (RW) */
+#define HX_SUB_CONFIG2                  0x078u
+#define HX_SUB_CONFIG2_RESET            0x00000000u
+#define HX_SUB_CONFIG2_BLOCKS_SHIFT     0u
+#define HX_SUB_CONFIG2_BLOCKS_MASK      0x000000FFu
+#define HX_SUB_CONFIG2_INTERVAL_SHIFT   8u
+#define HX_SUB_CONFIG2_INTERVAL_MASK    0x00000F00u
+
+/* Shadow block mask and interval of subarray 3 (RW) */
+#define HX_SUB_CONFIG3                  0x07Cu
+#define HX_SUB_CONFIG3_RESET            0x00000000u
+#define HX_SUB_CONFIG3_BLOCKS_SHIFT     0u
+#define HX_SUB_CONFIG3_BLOCKS_MASK      0x000000FFu
+#define HX_SUB_CONFIG3_INTERVAL_SHIFT   8u
+#define HX_SUB_CONFIG3_INTERVAL_MASK    0x00000F00u
+
+/* Block mask and interval of subarray 0 in force (RO) */
+#define HX_ACTIVE_SUB0                  0x080u
+#define HX_ACTIVE_SUB0_BLOCKS_SHIFT     0u
+#define HX_ACTIVE_SUB0_BLOCKS_MASK      0x000000FFu
+#define HX_ACTIVE_SUB0_INTERVAL_SHIFT   8u
+#define HX_ACTIVE_SUB0_INTERVAL_MASK    0x00000F00u
+
+/* Block mask and interval of subarray 1 in force (RO) */
+#define HX_ACTIVE_SUB1                  0x084u
+#define HX_ACTIVE_SUB1_RESET            0x00000000u
+#define HX_ACTIVE_SUB1_BLOCKS_SHIFT     0u
+#define HX_ACTIVE_SUB1_BLOCKS_MASK      0x000000FFu
+#define HX_ACTIVE_SUB1_INTERVAL_SHIFT   8u
+#define HX_ACTIVE_SUB1_INTERVAL_MASK    0x00000F00u
+
+/* Block mask and interval of subarray 2 in force (RO) */
+#define HX_ACTIVE_SUB2                  0x088u
+#define HX_ACTIVE_SUB2_RESET            0x00000000u
+#define HX_ACTIVE_SUB2_BLOCKS_SHIFT     0u
+#define HX_ACTIVE_SUB2_BLOCKS_MASK      0x000000FFu
+#define HX_ACTIVE_SUB2_INTERVAL_SHIFT   8u
+#define HX_ACTIVE_SUB2_INTERVAL_MASK    0x00000F00u
+
+/* Block mask and interval of subarray 3 in force (RO) */
+#define HX_ACTIVE_SUB3                  0x08Cu
+#define HX_ACTIVE_SUB3_RESET            0x00000000u
+#define HX_ACTIVE_SUB3_BLOCKS_SHIFT     0u
+#define HX_ACTIVE_SUB3_BLOCKS_MASK      0x000000FFu
+#define HX_ACTIVE_SUB3_INTERVAL_SHIFT   8u
+#define HX_ACTIVE_SUB3_INTERVAL_MASK    0x00000F00u
+
+/* Integrations of subarray 0 fully sent (RO) */
+#define HX_SUB_SENT0                    0x090u
+#define HX_SUB_SENT0_RESET              0x00000000u
+
+/* Integrations of subarray 1 fully sent (RO) */
+#define HX_SUB_SENT1                    0x094u
+#define HX_SUB_SENT1_RESET              0x00000000u
+
+/* Integrations of subarray 2 fully sent (RO) */
+#define HX_SUB_SENT2                    0x098u
+#define HX_SUB_SENT2_RESET              0x00000000u
+
+/* Integrations of subarray 3 fully sent (RO) */
+#define HX_SUB_SENT3                    0x09Cu
+#define HX_SUB_SENT3_RESET              0x00000000u
+
+/* States of the eight records (RO) */
+#define HX_RECORD_STATE                 0x0A0u
+#define HX_RECORD_STATE_RESET           0x00000000u
+#define HX_RECORD_STATE_RECORD0_SHIFT   0u
+#define HX_RECORD_STATE_RECORD0_MASK    0x00000003u
+#define HX_RECORD_STATE_RECORD1_SHIFT   2u
+#define HX_RECORD_STATE_RECORD1_MASK    0x0000000Cu
+#define HX_RECORD_STATE_RECORD2_SHIFT   4u
+#define HX_RECORD_STATE_RECORD2_MASK    0x00000030u
+#define HX_RECORD_STATE_RECORD3_SHIFT   6u
+#define HX_RECORD_STATE_RECORD3_MASK    0x000000C0u
+#define HX_RECORD_STATE_RECORD4_SHIFT   8u
+#define HX_RECORD_STATE_RECORD4_MASK    0x00000300u
+#define HX_RECORD_STATE_RECORD5_SHIFT   10u
+#define HX_RECORD_STATE_RECORD5_MASK    0x00000C00u
+#define HX_RECORD_STATE_RECORD6_SHIFT   12u
+#define HX_RECORD_STATE_RECORD6_MASK    0x00003000u
+#define HX_RECORD_STATE_RECORD7_SHIFT   14u
+#define HX_RECORD_STATE_RECORD7_MASK    0x0000C000u
+
 /* Packets whose antenna bit was set (RO) */
 #define HX_COUNT_PKT_ACCEPTED           0x100u
 #define HX_COUNT_PKT_ACCEPTED_RESET     0x00000000u
@@ -267,11 +367,11 @@
 #define HX_COUNT_SATURATION             0x14Cu
 #define HX_COUNT_SATURATION_RESET       0x00000000u
 
-/* Integrations fully sent (RO) */
+/* Records fully sent (RO) */
 #define HX_COUNT_INTEGRATION_SENT       0x150u
 #define HX_COUNT_INTEGRATION_SENT_RESET 0x00000000u
 
-/* Tokens held at a region handover (RO) */
+/* Tokens held at a record handover (RO) */
 #define HX_COUNT_TOKEN_HELD             0x154u
 #define HX_COUNT_TOKEN_HELD_RESET       0x00000000u
 
@@ -290,6 +390,10 @@
 /* Readout read beats other than OKAY or EXOKAY (RO) */
 #define HX_COUNT_MEM_READ_ERROR         0x164u
 #define HX_COUNT_MEM_READ_ERROR_RESET   0x00000000u
+
+/* Commits and starts refused (RO) */
+#define HX_COUNT_COMMIT_REFUSED         0x168u
+#define HX_COUNT_COMMIT_REFUSED_RESET   0x00000000u
 
 /* Cycles spent running or stopping (RO) */
 #define HX_CYCLES                       0x180u

@@ -47,26 +47,29 @@ module hx_tpg_harness #(
   // --------------------------------------------------------------------------
   // Register block
   // --------------------------------------------------------------------------
-  wire                         tpg_enable;
-  wire                         tpg_pattern;
-  wire                         tpg_width;
-  wire [`HX_GROUP_COUNT_W-1:0] tpg_groups;
-  wire [                 31:0] tpg_period;
-  wire [                 31:0] tpg_seed;
-  wire [          `HX_T_W-1:0] tpg_t0;
-  wire [          NUM_ANT-1:0] tpg_ant;
-  wire [        `HX_CFG_W-1:0] cfg_shadow;
-  wire [          NUM_ANT-1:0] ant_enable_shadow;
-  wire                         run_start;
-  wire                         run_stop;
-  wire                         commit;
-  wire [   `HX_AXI_ADDR_W-1:0] region0_base;
-  wire [   `HX_AXI_ADDR_W-1:0] region1_base;
-  wire [                 31:0] close_timeout;
-  wire [                  7:0] ahead_limit;
-  wire [                  6:0] quorum;
-  wire                         irq;
-  wire [   `HX_NUM_EVENTS-1:0] events;
+  wire                           tpg_enable;
+  wire                           tpg_pattern;
+  wire                           tpg_width;
+  wire [  `HX_GROUP_COUNT_W-1:0] tpg_groups;
+  wire [                   31:0] tpg_period;
+  wire [                   31:0] tpg_seed;
+  wire [            `HX_T_W-1:0] tpg_t0;
+  wire [            NUM_ANT-1:0] tpg_ant;
+  wire [          `HX_CFG_W-1:0] cfg_shadow;
+  wire [            NUM_ANT-1:0] ant_enable_shadow;
+  wire                           run_start;
+  wire                           run_stop;
+  wire                           commit;
+  wire [     `HX_AXI_ADDR_W-1:0] region0_base;
+  wire [     `HX_AXI_ADDR_W-1:0] region1_base;
+  wire [                   31:0] close_timeout;
+  wire [                    7:0] ahead_limit;
+  wire [                    6:0] quorum;
+  wire                           irq;
+  wire [     `HX_NUM_EVENTS-1:0] events;
+  wire [    `HX_SUB_MASKS_W-1:0] sub_blocks_shadow;
+  wire [`HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow;
+  wire [        `HX_NUM_SUB-1:0] commit_subs;
 
   assign events = {
     {(`HX_NUM_EVENTS - `HX_EV_EXT_DISCARDED - 1) {1'b0}},
@@ -78,56 +81,62 @@ module hx_tpg_harness #(
       .NUM_ANT(NUM_ANT),
       .NUM_ENG(NUM_ENG)
   ) csr (
-      .clk              (clk),
-      .rst              (rst),
-      .s_axil_awaddr    (s_axil_awaddr),
-      .s_axil_awprot    (s_axil_awprot),
-      .s_axil_awvalid   (s_axil_awvalid),
-      .s_axil_awready   (s_axil_awready),
-      .s_axil_wdata     (s_axil_wdata),
-      .s_axil_wstrb     (s_axil_wstrb),
-      .s_axil_wvalid    (s_axil_wvalid),
-      .s_axil_wready    (s_axil_wready),
-      .s_axil_bresp     (s_axil_bresp),
-      .s_axil_bvalid    (s_axil_bvalid),
-      .s_axil_bready    (s_axil_bready),
-      .s_axil_araddr    (s_axil_araddr),
-      .s_axil_arprot    (s_axil_arprot),
-      .s_axil_arvalid   (s_axil_arvalid),
-      .s_axil_arready   (s_axil_arready),
-      .s_axil_rdata     (s_axil_rdata),
-      .s_axil_rresp     (s_axil_rresp),
-      .s_axil_rvalid    (s_axil_rvalid),
-      .s_axil_rready    (s_axil_rready),
-      .irq              (irq),
-      .run_start        (run_start),
-      .run_stop         (run_stop),
-      .running          (running),
-      .commit           (commit),
-      .cfg_shadow       (cfg_shadow),
-      .ant_enable_shadow(ant_enable_shadow),
-      .commit_pending   (1'b0),
-      .commit_done      (1'b0),
-      .cfg_active       (cfg_shadow),
-      .ant_enable_active(ant_enable_shadow),
-      .region0_base     (region0_base),
-      .region1_base     (region1_base),
-      .close_timeout    (close_timeout),
-      .ahead_limit      (ahead_limit),
-      .quorum           (quorum),
-      .tpg_enable       (tpg_enable),
-      .tpg_pattern      (tpg_pattern),
-      .tpg_width        (tpg_width),
-      .tpg_groups       (tpg_groups),
-      .tpg_period       (tpg_period),
-      .tpg_seed         (tpg_seed),
-      .tpg_t0           (tpg_t0),
-      .tpg_ant          (tpg_ant),
-      .stop_done        (stop_done),
-      .sweep_busy       (1'b0),
-      .region_state     ({(`HX_NUM_REGIONS * `HX_REGION_STATE_W) {1'b0}}),
-      .events           (events),
-      .engine_busy      ({NUM_ENG{1'b0}})
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .irq                 (irq),
+      .run_start           (run_start),
+      .run_stop            (run_stop),
+      .running             (running),
+      .commit              (commit),
+      .cfg_shadow          (cfg_shadow),
+      .ant_enable_shadow   (ant_enable_shadow),
+      .commit_pending      (1'b0),
+      .commit_done         (1'b0),
+      .cfg_active          (cfg_shadow),
+      .ant_enable_active   (ant_enable_shadow),
+      .sub_blocks_shadow   (sub_blocks_shadow),
+      .sub_intervals_shadow(sub_intervals_shadow),
+      .commit_subs         (commit_subs),
+      .sub_blocks_active   (sub_blocks_shadow),
+      .sub_intervals_active(sub_intervals_shadow),
+      .region0_base        (region0_base),
+      .region1_base        (region1_base),
+      .close_timeout       (close_timeout),
+      .ahead_limit         (ahead_limit),
+      .quorum              (quorum),
+      .tpg_enable          (tpg_enable),
+      .tpg_pattern         (tpg_pattern),
+      .tpg_width           (tpg_width),
+      .tpg_groups          (tpg_groups),
+      .tpg_period          (tpg_period),
+      .tpg_seed            (tpg_seed),
+      .tpg_t0              (tpg_t0),
+      .tpg_ant             (tpg_ant),
+      .stop_done           (stop_done),
+      .sweep_busy          (1'b0),
+      .record_state        ({(2 * `HX_NUM_RECORDS) {1'b0}}),
+      .events              (events),
+      .integration_sent_sub({`HX_SUB_W{1'b0}}),
+      .engine_busy         ({NUM_ENG{1'b0}})
   );
 
   // --------------------------------------------------------------------------
@@ -166,6 +175,7 @@ module hx_tpg_harness #(
     run_start,
     run_stop,
     commit,
+    commit_subs,
     region0_base,
     region1_base,
     close_timeout,

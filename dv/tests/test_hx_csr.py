@@ -21,7 +21,7 @@ SUITES = [
     {
         "name": f"hx_csr_{build}",
         "toplevel": "hx_csr",
-        "sources": ["rtl/hx_csr.v"],
+        "sources": ["rtl/hx_csr_rules.v", "rtl/hx_csr.v"],
         "includes": ["rtl"],
         "defines": {f"HX_BUILD_{build.upper()}": 1},
         "parameters": {},
@@ -32,7 +32,8 @@ SUITES = [
     for build in ("large", "small")
 ]
 
-EVENTS = 26
+EVENTS = 27
+NUM_SUB = 4
 WATCHDOG_CYCLES = 200_000
 
 
@@ -80,14 +81,17 @@ class Env:
             self.attach_master()
         self.pulses = {"run_start": 0, "run_stop": 0, "commit": 0}
         self.commit_values = []
+        self.commit_subs = []
         self.cycle = 0
         self.write_effects = []
-        for name in ("stop_done", "sweep_busy", "region_state", "events", "engine_busy",
-                     "commit_pending", "commit_done"):
+        for name in ("stop_done", "sweep_busy", "record_state", "events", "engine_busy",
+                     "commit_pending", "commit_done", "integration_sent_sub"):
             getattr(dut, name).value = 0
         # hx_ingest's configuration in force leaves reset at the CONFIG reset values
         dut.cfg_active.value = cfg_bits(int(REGS["CONFIG"][2], 16))
         dut.ant_enable_active.value = (1 << self.num_ant) - 1
+        dut.sub_blocks_active.value = build_blocks(self.num_ant)
+        dut.sub_intervals_active.value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         cocotb.start_soon(self._count_pulses())
         cocotb.start_soon(self._watchdog())
@@ -108,7 +112,8 @@ class Env:
         while True:
             await RisingEdge(dut.clk)
             if apply is not None:
-                dut.cfg_active.value, dut.ant_enable_active.value = apply
+                (dut.cfg_active.value, dut.ant_enable_active.value, dut.sub_blocks_active.value,
+                 dut.sub_intervals_active.value) = apply
                 apply = None
             await ReadOnly()
             self.cycle += 1
@@ -120,6 +125,8 @@ class Env:
                     self.pulses[name] += 1
             if dut.commit.value == 1:
                 self.commit_values.append((int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value)))
+                self.commit_subs.append((int(dut.commit_subs.value), int(dut.sub_blocks_shadow.value),
+                                         int(dut.sub_intervals_shadow.value)))
             if dut.s_axil_awvalid.value == 1 and dut.s_axil_awready.value == 1:
                 aw_cycle = self.cycle
             if dut.s_axil_wvalid.value == 1 and dut.s_axil_wready.value == 1:
@@ -128,7 +135,8 @@ class Env:
                 self.write_effects.append(max(aw_cycle, w_cycle) + 1)
                 aw_cycle = w_cycle = None
             if dut.run_start.value == 1:
-                apply = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value))
+                apply = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value),
+                         int(dut.sub_blocks_shadow.value), int(dut.sub_intervals_shadow.value))
 
     async def reset(self, cycles=5):
         self.dut.rst.value = 1
@@ -162,6 +170,11 @@ class Env:
         await ClockCycles(self.dut.clk, 3)
 
 
+def build_blocks(num_ant):
+    """Every block of the build, 8 antennas each."""
+    return (1 << (num_ant // 8)) - 1
+
+
 def cfg_bits(config):
     """CONFIG register value as a frame configuration {groups, interval, width, mode}."""
     mode = config & 1
@@ -188,6 +201,9 @@ def expected_reset(env, name):
         return env.num_ant | (env.num_eng << 8) | (6 << 12) | (full << 16) | (par << 24)
     if name in ("ANT_ENABLE_HI", "ACTIVE_ANT_HI", "TPG_ANT_HI"):
         return (1 << (env.num_ant - 32)) - 1 if env.num_ant > 32 else 0
+    if name in ("SUB_CONFIG0", "ACTIVE_SUB0"):
+        # Subarray 0 holds every block, interval 0 (section 5.1)
+        return build_blocks(env.num_ant)
     raise KeyError(name)
 
 
@@ -257,7 +273,7 @@ async def read_write_masks(dut):
     assert await env.write("ID", 0) == AxiResp.OKAY
     assert await env.read("ID") == 0x48580100
     # Unmapped addresses answer SLVERR and read zero
-    for a in (0x01C, 0x04C, 0x068, 0x168, 0x194, 0xFFC):
+    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0A4, 0x0B0, 0x16C, 0x194, 0xFFC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
         value, resp = await env.read_resp(a)
         assert resp == AxiResp.SLVERR and value == 0, f"address {a:#x}"
@@ -394,9 +410,9 @@ async def counters_and_interrupt(dut):
     for index, name in enumerate(sorted(names, key=addr)):
         assert await env.read(name) == expected[index] + 1, name
     status = await env.read("IRQ_STATUS")
-    assert status == 0x8F, f"IRQ_STATUS {status:#x}"
+    assert status == 0xCF, f"IRQ_STATUS {status:#x}"
     await env.write("IRQ_STATUS", 0x5)
-    assert await env.read("IRQ_STATUS") == 0x8A
+    assert await env.read("IRQ_STATUS") == 0xCA
     await env.write("CTRL", 0x8)
     await ClockCycles(dut.clk, 2)
     for name in names + ["CYCLES", "ENGINE_BUSY0"]:
@@ -411,8 +427,8 @@ async def counters_and_interrupt(dut):
     for k in range(4):
         value = await env.read(f"ENGINE_BUSY{k}")
         assert value == (busy[k] if k < env.num_eng else 0), f"engine {k}"
-    # Region states show in STATUS
-    dut.region_state.value = 0b1101
+    # Records 0 and 1 show in STATUS
+    dut.record_state.value = 0xA5_0D
     assert (await env.read("STATUS")) >> 4 & 0xF == 0b1101
 
 
@@ -437,6 +453,7 @@ async def irq_cause_per_event(dut):
         expected[event[name]] = 1 << cause_bit[name]
     for name in ("MEM_WRITE_ERROR", "MEM_RMW_ERROR", "MEM_READ_ERROR"):
         expected[event[name]] = 1 << cause_bit["MEM_ERROR"]
+    expected[event["COMMIT_REFUSED"]] = 1 << cause_bit["COMMIT_REFUSED"]
 
     await env.write("IRQ_ENABLE", sum(1 << bit for bit in cause_bit.values()))
     for index in range(EVENTS):
@@ -509,6 +526,8 @@ async def commit_accepted(dut):
         ants = rng.getrandbits(env.num_ant)
         dut.cfg_active.value = cfg
         dut.ant_enable_active.value = ants
+        # hx_ingest reports subarray 0's interval in both places
+        dut.sub_intervals_active.value = (cfg >> 2) & 0xF
         assert await env.read("ACTIVE_CONFIG") == config_value(cfg)
         assert await env.read("ACTIVE_ANT_LO") == ants & 0xFFFF_FFFF
         assert await env.read("ACTIVE_ANT_HI") == ants >> 32
@@ -716,3 +735,385 @@ async def mem_error_counters(dut):
     assert await env.read(IRQ_STATUS_ADDR) == 0
     await ReadOnly()
     assert dut.irq.value == 0
+
+
+# ----------------------------------------------------------------------------
+# Subarrays (sections 5.1 to 5.5)
+# ----------------------------------------------------------------------------
+EVENT_INTEGRATION_SENT = 20
+STATUS_RUN = 0x3
+
+
+def sub_config(blocks, interval=0):
+    return (interval << 8) | blocks
+
+
+class RulesRef:
+    """The refusal rules of section 5.3 on a copy of the values that the last
+    accepted START or COMMIT applied."""
+
+    def __init__(self, num_ant):
+        self.num_blocks = num_ant // 8
+        self.num_ant = num_ant
+        self.blocks = [build_blocks(num_ant), 0, 0, 0]
+        self.globals = (0, 0, 1)
+        self.enable = (1 << num_ant) - 1
+
+    def broken(self, named, shadow_blocks, mode, width, groups, enable):
+        result = [shadow_blocks[s] if named >> s & 1 else self.blocks[s] for s in range(NUM_SUB)]
+        kept = [self.blocks[s] for s in range(NUM_SUB) if not named >> s & 1]
+        rules = set()
+        if any(result[s] & result[u] for s in range(NUM_SUB) for u in range(s + 1, NUM_SUB)):
+            rules.add(1)
+        if mode == 1 and any((r >> (2 * m) & 1) != (r >> (2 * m + 1) & 1)
+                             for r in result for m in range(4)):
+            rules.add(2)
+        if any(r >> self.num_blocks for r in result):
+            rules.add(3)
+        if not any(result):
+            rules.add(4)
+        if (mode, width, groups) != self.globals and any(kept):
+            rules.add(5)
+        kept_blocks = 0
+        for b in kept:
+            kept_blocks |= b
+        changed = enable ^ self.enable
+        if any(changed >> a & 1 and kept_blocks >> (a // 8) & 1 for a in range(self.num_ant)):
+            rules.add(6)
+        return rules, result
+
+    def apply(self, result, mode, width, groups, enable):
+        self.blocks = list(result)
+        self.globals = (mode, width, groups)
+        self.enable = enable
+
+
+class SubEnv:
+    """Register-level view of the shadow values, mirrored for the reference."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ref = RulesRef(env.num_ant)
+        self.blocks = [build_blocks(env.num_ant), 0, 0, 0]
+        self.intervals = [0, 0, 0, 0]
+        self.mode, self.width, self.groups = 0, 0, 1
+        self.enable = (1 << env.num_ant) - 1
+
+    async def set_sub(self, s, blocks, interval=0):
+        self.blocks[s] = blocks
+        self.intervals[s] = interval
+        await self.env.write(f"SUB_CONFIG{s}", sub_config(blocks, interval))
+
+    async def set_config(self, mode=None, width=None, groups=None):
+        self.mode = self.mode if mode is None else mode
+        self.width = self.width if width is None else width
+        self.groups = self.groups if groups is None else groups
+        await self.env.write("CONFIG", (self.groups << 16) | (self.intervals[0] << 4) |
+                             (self.width << 1) | self.mode)
+
+    async def set_enable(self, enable):
+        self.enable = enable
+        await self.env.write("ANT_ENABLE_LO", enable & 0xFFFF_FFFF)
+        await self.env.write("ANT_ENABLE_HI", enable >> 32)
+
+    def expected_rules(self, named):
+        return self.ref.broken(named, self.blocks, self.mode, self.width, self.groups, self.enable)
+
+    async def control(self, bits, named_field, expect=None):
+        """Writes CTRL and checks the outcome against the reference. Returns the
+        set of broken rules."""
+        env = self.env
+        named = named_field if named_field else 0xF
+        if bits & 0x1:
+            named = 0xF
+        rules, result = self.expected_rules(named)
+        if bits & 0x1:
+            rules = {r for r in rules if r <= 4}
+        if expect is not None:
+            assert rules == expect, f"test case breaks rules {rules}, meant {expect}"
+        before_count = await env.read("COUNT_COMMIT_REFUSED")
+        before_commits = env.pulses["commit"]
+        before_starts = env.pulses["run_start"]
+        await env.write("IRQ_STATUS", 0xFF)
+        await env.write("CTRL", bits | (named_field << 4))
+        await ClockCycles(env.dut.clk, 2)
+        status = await env.read("STATUS")
+        count = await env.read("COUNT_COMMIT_REFUSED")
+        irq_status = await env.read("IRQ_STATUS")
+        pulses = env.pulses["run_start"] - before_starts + env.pulses["commit"] - before_commits
+        if rules:
+            assert pulses == 0, f"refused control {bits:#x} still pulsed"
+            assert status & STATUS_REFUSED, f"rules {rules}: STATUS {status:#x}"
+            assert count == before_count + 1, f"rules {rules}: COUNT[26] {before_count} -> {count}"
+            assert irq_status & IRQ_COMMIT_REFUSED, f"rules {rules}: IRQ_STATUS {irq_status:#x}"
+        else:
+            assert pulses == 1, f"accepted control {bits:#x} gave {pulses} pulses"
+            assert not status & STATUS_REFUSED, f"STATUS {status:#x}"
+            assert count == before_count
+            assert not irq_status & IRQ_COMMIT_REFUSED
+            self.ref.apply(result, self.mode, self.width, self.groups, self.enable)
+        return rules
+
+
+async def sub_running(dut, blocks=(0b0011, 0b1100, 0, 0)):
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0xFF)
+    sub = SubEnv(env)
+    for s, b in enumerate(blocks):
+        await sub.set_sub(s, b)
+    await sub.set_config(groups=2)
+    assert await sub.control(0x1, 0, expect=set()) == set()
+    assert (await env.read("STATUS")) & STATUS_RUN == 1
+    return env, sub
+
+
+@cocotb.test()
+async def sub_registers(dut):
+    """SUB_CONFIG fields, the INTERVAL alias with CONFIG, ACTIVE_SUB, ACTIVE_CONFIG and RECORD_STATE."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(31)
+    for s in range(NUM_SUB):
+        value = rng.getrandbits(32)
+        assert await env.write(f"SUB_CONFIG{s}", value) == AxiResp.OKAY
+        assert await env.read(f"SUB_CONFIG{s}") == value & 0xFFF, f"SUB_CONFIG{s}"
+    # All eight BLOCKS bits are stored in both builds
+    await env.write("SUB_CONFIG2", 0xFF)
+    assert await env.read("SUB_CONFIG2") == 0xFF
+
+    # INTERVAL of subarray 0 and of CONFIG are one register
+    await env.write("CONFIG", (3 << 16) | (7 << 4))
+    assert (await env.read("SUB_CONFIG0")) >> 8 & 0xF == 7
+    await env.write("SUB_CONFIG0", sub_config(0x5A, 9))
+    assert await env.read("CONFIG") == (3 << 16) | (9 << 4)
+    assert await env.read("SUB_CONFIG0") == sub_config(0x5A, 9)
+    # A byte write of BLOCKS leaves the interval, a byte write of CONFIG bits
+    # 23:16 leaves it too
+    await env.write("SUB_CONFIG0", 0x0000_0033, strobe_bytes=(0, 1))
+    assert await env.read("SUB_CONFIG0") == sub_config(0x33, 9)
+    await env.write("CONFIG", 0x00FF_0000, strobe_bytes=(2, 3))
+    assert (await env.read("SUB_CONFIG0")) >> 8 & 0xF == 9
+    await env.write("SUB_CONFIG0", 0x0000_0200, strobe_bytes=(1, 2))
+    assert await env.read("SUB_CONFIG0") == sub_config(0x33, 2)
+    assert (await env.read("CONFIG")) >> 4 & 0xF == 2
+    # Other subarrays have their own intervals
+    await env.write("SUB_CONFIG1", sub_config(0x01, 4))
+    assert (await env.read("CONFIG")) >> 4 & 0xF == 2
+    assert await env.read("SUB_CONFIG1") == sub_config(0x01, 4)
+
+    # Values in force come from hx_ingest
+    for _ in range(4):
+        blocks = rng.getrandbits(32)
+        intervals = rng.getrandbits(16)
+        dut.sub_blocks_active.value = blocks
+        dut.sub_intervals_active.value = intervals
+        for s in range(NUM_SUB):
+            expected = ((intervals >> (4 * s) & 0xF) << 8) | (blocks >> (8 * s) & 0xFF)
+            assert await env.read(f"ACTIVE_SUB{s}") == expected, f"ACTIVE_SUB{s}"
+        # ACTIVE_CONFIG.INTERVAL is ACTIVE_SUB[0].INTERVAL
+        assert (await env.read("ACTIVE_CONFIG")) >> 4 & 0xF == intervals & 0xF
+
+    # Record states
+    for _ in range(4):
+        states = rng.getrandbits(16)
+        dut.record_state.value = states
+        assert await env.read("RECORD_STATE") == states
+        fields = field_layout("STATUS")
+        status = await env.read("STATUS")
+        lsb0, _ = fields["RECORD0_STATE"]
+        lsb1, _ = fields["RECORD1_STATE"]
+        assert (status >> lsb0 & 3, status >> lsb1 & 3) == (states & 3, states >> 2 & 3)
+
+    # Writes to the read-only subarray registers are ignored with OKAY
+    for name in ("ACTIVE_SUB1", "SUB_SENT2", "RECORD_STATE"):
+        before = await env.read(name)
+        assert await env.write(name, 0xFFFF_FFFF) == AxiResp.OKAY
+        assert await env.read(name) == before
+
+
+@cocotb.test()
+async def sub_sent_counters(dut):
+    """SUB_SENT counts INTEGRATION_SENT by subarray, COUNT[20] counts all, CLEAR_COUNTERS clears."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(41)
+    expected = [0] * NUM_SUB
+    total = 0
+    for _ in range(40):
+        s = rng.randrange(NUM_SUB)
+        cycles = rng.randint(1, 3)
+        dut.integration_sent_sub.value = s
+        dut.events.value = 1 << EVENT_INTEGRATION_SENT
+        await ClockCycles(dut.clk, cycles)
+        dut.events.value = 0
+        dut.integration_sent_sub.value = rng.randrange(NUM_SUB)
+        await ClockCycles(dut.clk, rng.randint(1, 3))
+        expected[s] += cycles
+        total += cycles
+    for s in range(NUM_SUB):
+        assert await env.read(f"SUB_SENT{s}") == expected[s], f"SUB_SENT{s}"
+    assert await env.read("COUNT_INTEGRATION_SENT") == total
+    await env.write("CTRL", 0x8)
+    await ClockCycles(dut.clk, 2)
+    for s in range(NUM_SUB):
+        assert await env.read(f"SUB_SENT{s}") == 0, f"SUB_SENT{s} after CLEAR_COUNTERS"
+    # Reset clears them too
+    dut.integration_sent_sub.value = 3
+    await env.event(EVENT_INTEGRATION_SENT, 2)
+    assert await env.read("SUB_SENT3") == 2
+    await env.reset()
+    assert await env.read("SUB_SENT3") == 0
+
+
+@cocotb.test()
+async def commit_rules(dut):
+    """Each refusal rule 1 to 6 refuses a COMMIT with the flag, event 26 and the interrupt cause."""
+    env, sub = await sub_running(dut)
+    large = env.num_ant == 64
+
+    # Rule 1: subarray 2 takes a block of subarray 0
+    await sub.set_sub(2, 0b0001)
+    assert await sub.control(0x4, 0b0100, expect={1}) == {1}
+    await sub.set_sub(2, 0)
+
+    # Rule 2: parallel hand with blocks 0 and 1 split
+    await sub.set_config(mode=1)
+    await sub.set_sub(0, 0b0001)
+    await sub.control(0x4, 0, expect={2})
+    await sub.set_sub(0, 0b0011)
+    await sub.control(0x4, 0, expect=set())
+    await sub.set_config(mode=0)
+    await sub.control(0x4, 0, expect=set())
+
+    # Rule 3: a missing block (only the small build lacks block 4)
+    await sub.set_sub(2, 0x10)
+    await sub.control(0x4, 0b0100, expect=({3} if not large else set()))
+    await sub.set_sub(2, 0)
+    if large:
+        await sub.control(0x4, 0b0100, expect=set())
+
+    # Rule 4: every mask empty
+    for s in range(NUM_SUB):
+        await sub.set_sub(s, 0)
+    await sub.control(0x4, 0, expect={4})
+    await sub.set_sub(0, 0b0011)
+    await sub.set_sub(1, 0b1100)
+
+    # Rule 5: a global field changes while unnamed subarray 1 has blocks
+    await sub.set_config(groups=5)
+    await sub.control(0x4, 0b0001, expect={5})
+    await sub.control(0x4, 0b0011, expect=set())
+
+    # Rule 6: an enable of subarray 1's block 2 changes, subarray 1 not named
+    await sub.set_enable(sub.enable & ~(1 << 17))
+    await sub.control(0x4, 0b0001, expect={6})
+    await sub.control(0x4, 0b0010, expect=set())
+    # An enable of subarray 0's own block is fine when 0 is named
+    await sub.set_enable(sub.enable & ~(1 << 3))
+    await sub.control(0x4, 0b0001, expect=set())
+
+    # STATUS.COMMIT_REFUSED is cleared by the accepted commit, and
+    # CONFIG_ERROR was never set by a rule
+    status = await env.read("STATUS")
+    assert not status & (STATUS_REFUSED | STATUS_CONFIG_ERROR), f"STATUS {status:#x}"
+
+
+@cocotb.test()
+async def commit_empty_named(dut):
+    """A COMMIT naming only an empty subarray changes enables of blocks in no subarray."""
+    env, sub = await sub_running(dut, blocks=(0b0011, 0b0100, 0, 0))
+    count = len(env.commit_subs)
+    # Antenna 25 is in block 3, which no subarray holds
+    await sub.set_enable(sub.enable & ~(1 << 25))
+    await sub.set_sub(3, 0, 6)
+    await sub.control(0x4, 0b1000, expect=set())
+    assert env.commit_subs[count:] == [(0b1000, 0b0011 | 0b0100 << 8, 6 << 12)], env.commit_subs
+    # The same change inside subarray 1's block is refused by rule 6
+    await sub.set_enable(sub.enable & ~(1 << 16))
+    await sub.control(0x4, 0b1000, expect={6})
+
+
+@cocotb.test()
+async def commit_named_values(dut):
+    """A COMMIT passes every shadow mask and interval with the named set, 0 naming all four."""
+    env, sub = await sub_running(dut, blocks=(0b0001, 0b0010, 0, 0))
+    rng = random.Random(53)
+    await sub.set_sub(1, 0b0010, 3)
+    await sub.set_sub(2, 0b0100, 5)
+    await sub.set_sub(3, 0, 9)
+    await sub.control(0x4, 0b0100, expect=set())
+    blocks = 0b0001 | 0b0010 << 8 | 0b0100 << 16
+    intervals = 3 << 4 | 5 << 8 | 9 << 12
+    assert env.commit_subs[-1] == (0b0100, blocks, intervals), env.commit_subs[-1]
+    # Later shadow writes do not reach the copy
+    await sub.set_sub(3, 0b1000, 1)
+    assert (int(dut.sub_blocks_shadow.value), int(dut.sub_intervals_shadow.value)) == (blocks, intervals)
+    await sub.control(0x4, 0, expect=set())
+    assert env.commit_subs[-1] == (0xF, blocks | 0b1000 << 24, 3 << 4 | 5 << 8 | 1 << 12)
+
+    # Random commits against the reference
+    accepted = refused = 0
+    for _ in range(30):
+        for s in range(NUM_SUB):
+            if rng.random() < 0.4:
+                await sub.set_sub(s, rng.choice((0, 0b0001, 0b0010, 0b0011, 0b0100, 0b1100,
+                                                 0x30, 0xC0)), rng.randrange(11))
+        if rng.random() < 0.3:
+            await sub.set_config(mode=rng.randrange(2), groups=rng.choice((2, 3)))
+        if rng.random() < 0.3:
+            await sub.set_enable(sub.enable ^ (1 << rng.randrange(env.num_ant)))
+        named = rng.randrange(16)
+        if await sub.control(0x4, named):
+            refused += 1
+        else:
+            accepted += 1
+            want = 0xF if named == 0 else named
+            assert env.commit_subs[-1][0] == want
+    assert accepted and refused, f"{accepted} accepted, {refused} refused"
+
+
+@cocotb.test()
+async def start_rules(dut):
+    """A START is refused on each mask rule 1 to 4, and on a rule and an illegal value both are flagged."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0xFF)
+    sub = SubEnv(env)
+    large = env.num_ant == 64
+    await sub.set_config(groups=2)
+
+    await sub.set_sub(1, 0b0001)
+    await sub.control(0x1, 0, expect={1})
+    await sub.set_sub(1, 0)
+
+    await sub.set_config(mode=1)
+    await sub.set_sub(0, 0b0111)
+    await sub.control(0x1, 0, expect={2})
+    await sub.set_config(mode=0)
+
+    await sub.set_sub(0, 0b1_0000 | 0b0011)
+    if not large:
+        await sub.control(0x1, 0, expect={3})
+
+    await sub.set_sub(0, 0)
+    await sub.control(0x1, 0, expect={4})
+    status = await env.read("STATUS")
+    assert status & STATUS_RUN == 0 and not status & STATUS_CONFIG_ERROR, f"STATUS {status:#x}"
+
+    # An illegal interval of subarray 2 and an overlap: both flags
+    await sub.set_sub(0, 0b0011)
+    await sub.set_sub(2, 0b0010, 11)
+    count = await env.read("COUNT_COMMIT_REFUSED")
+    await env.write("CTRL", 0x1)
+    status = await env.read("STATUS")
+    assert status & STATUS_RUN == 0
+    assert status & STATUS_CONFIG_ERROR and status & STATUS_REFUSED, f"STATUS {status:#x}"
+    assert await env.read("COUNT_COMMIT_REFUSED") == count + 1
+
+    # The legal start clears both flags
+    await sub.set_sub(2, 0b0100, 10)
+    await sub.control(0x1, 0, expect=set())
+    status = await env.read("STATUS")
+    assert status & STATUS_RUN == 1 and not status & (STATUS_CONFIG_ERROR | STATUS_REFUSED)
+    assert (await env.read("ACTIVE_SUB2")) == sub_config(0b0100, 10)
