@@ -19,6 +19,9 @@ module hx_ingest #(
     input  wire                             commit,
     input  wire [            `HX_CFG_W-1:0] cfg_shadow,
     input  wire [              NUM_ANT-1:0] ant_enable_shadow,
+    input  wire [      `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
+    input  wire [  `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
+    input  wire [          `HX_NUM_SUB-1:0] commit_subs,
     input  wire [                     31:0] close_timeout,
     input  wire [                      7:0] ahead_limit,
     input  wire [                      6:0] quorum,
@@ -27,6 +30,8 @@ module hx_ingest #(
     output wire                             commit_done,
     output wire [            `HX_CFG_W-1:0] cfg_active,
     output wire [              NUM_ANT-1:0] ant_enable_active,
+    output wire [      `HX_SUB_MASKS_W-1:0] sub_blocks_active,
+    output wire [  `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
     output wire [              `HX_T_W-1:0] commit_time,
     // Frame buffer
     output wire                             buf_fill_start,
@@ -54,7 +59,9 @@ module hx_ingest #(
     output wire [           `HX_SLOT_W-1:0] m_tok_slot2,
     output wire [              NUM_ANT-1:0] m_tok_mask,
     output wire [            `HX_CFG_W-1:0] m_tok_cfg,
-    output wire                             m_tok_epoch,
+    output wire [      `HX_SUB_MASKS_W-1:0] m_tok_blocks,
+    output wire [  `HX_SUB_INTERVALS_W-1:0] m_tok_intervals,
+    output wire [          `HX_NUM_SUB-1:0] m_tok_epochs,
     // Event pulses
     output wire [`HX_EV_FRAME_INCOMPLETE:0] events
 );
@@ -66,7 +73,9 @@ module hx_ingest #(
   localparam EVENT_W = 5;
   localparam BEAT_W = 6;
   localparam CFG_W = `HX_CFG_W;
-  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + CFG_W + 1 + NUM_ANT;
+  localparam SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB;
+  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + CFG_W + SUB_CFG_W +
+      NUM_ANT;
   localparam TOKEN_DEPTH = 8;
 
   localparam integer LAST4_INDEX = `HX_PAYLOAD4_BEATS - 1;
@@ -127,10 +136,10 @@ module hx_ingest #(
   wire                        header_after;
   wire [           CFG_W-1:0] low_cfg;
   wire [         NUM_ANT-1:0] low_enable;
-  wire                        low_epoch;
+  wire [       SUB_CFG_W-1:0] low_sub;
   wire [           CFG_W-1:0] high_cfg;
   wire [         NUM_ANT-1:0] high_enable;
-  wire                        high_epoch;
+  wire [       SUB_CFG_W-1:0] high_sub;
   wire [                 1:0] width_bad;
   wire [                 1:0] ant_bad;
   wire [                 1:0] group_bad;
@@ -139,7 +148,7 @@ module hx_ingest #(
   wire                        side;
   wire [           CFG_W-1:0] header_cfg;
   wire [         NUM_ANT-1:0] header_enable;
-  wire                        header_epoch;
+  wire [       SUB_CFG_W-1:0] header_sub;
   reg                         reject;
   reg  [         EVENT_W-1:0] reject_event;
 
@@ -179,7 +188,7 @@ module hx_ingest #(
   assign side             = header_after;
   assign header_cfg       = side ? high_cfg : low_cfg;
   assign header_enable    = side ? high_enable : low_enable;
-  assign header_epoch     = side ? high_epoch : low_epoch;
+  assign header_sub       = side ? high_sub : low_sub;
 
   always @(*) begin
     reject       = 1'b1;
@@ -210,17 +219,17 @@ module hx_ingest #(
   // --------------------------------------------------------------------------
   // Beat register, the stage of the frame decision
   // --------------------------------------------------------------------------
-  reg               beat_valid_reg;
-  reg               beat_header_reg;
-  reg               beat_last_reg;
-  reg               beat_keep_ok_reg;
-  reg [ DATA_W-1:0] beat_data_reg;
-  reg               beat_reject_reg;
-  reg [EVENT_W-1:0] beat_event_reg;
-  reg [  ANT_W-1:0] beat_ant_reg;
-  reg [  CFG_W-1:0] beat_cfg_reg;
-  reg [NUM_ANT-1:0] beat_enable_reg;
-  reg               beat_epoch_reg;
+  reg                 beat_valid_reg;
+  reg                 beat_header_reg;
+  reg                 beat_last_reg;
+  reg                 beat_keep_ok_reg;
+  reg [   DATA_W-1:0] beat_data_reg;
+  reg                 beat_reject_reg;
+  reg [  EVENT_W-1:0] beat_event_reg;
+  reg [    ANT_W-1:0] beat_ant_reg;
+  reg [    CFG_W-1:0] beat_cfg_reg;
+  reg [  NUM_ANT-1:0] beat_enable_reg;
+  reg [SUB_CFG_W-1:0] beat_sub_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -241,7 +250,7 @@ module hx_ingest #(
     beat_ant_reg     <= field_ant[ANT_W-1:0];
     beat_cfg_reg     <= header_cfg;
     beat_enable_reg  <= header_enable;
-    beat_epoch_reg   <= header_epoch;
+    beat_sub_reg     <= header_sub;
   end
 
   // --------------------------------------------------------------------------
@@ -267,7 +276,7 @@ module hx_ingest #(
   wire [    NUM_ANT-1:0] push_mask;
   wire [  `HX_CFG_W-1:0] push_cfg;
   wire [    NUM_ANT-1:0] push_enable;
-  wire                   push_epoch;
+  wire [  SUB_CFG_W-1:0] push_sub;
   wire                   anchor_valid;
   wire [    `HX_T_W-1:0] anchor_t;
   wire                   frame_accepted;
@@ -314,7 +323,7 @@ module hx_ingest #(
       .decide_ant       (beat_ant_reg[ANT_INDEX_W-1:0]),
       .decide_cfg       (beat_cfg_reg),
       .decide_enable    (beat_enable_reg),
-      .decide_epoch     (beat_epoch_reg),
+      .decide_sub       (beat_sub_reg),
       .decide_accept    (decide_accept),
       .decide_late      (decide_late),
       .decide_duplicate (decide_duplicate),
@@ -345,7 +354,7 @@ module hx_ingest #(
       .push_mask        (push_mask),
       .push_cfg         (push_cfg),
       .push_enable      (push_enable),
-      .push_epoch       (push_epoch),
+      .push_sub         (push_sub),
       .frame_accepted   (frame_accepted),
       .frame_dropped    (frame_dropped),
       .frame_timeout    (frame_timeout),
@@ -503,15 +512,7 @@ module hx_ingest #(
   wire [          NUM_ANT-1:0] head_enable;
 
   assign push_token = {
-    push_stop,
-    push_t,
-    push_group,
-    push_slot,
-    push_slot2,
-    push_mask,
-    push_cfg,
-    push_epoch,
-    push_enable
+    push_stop, push_t, push_group, push_slot, push_slot2, push_mask, push_cfg, push_sub, push_enable
   };
 
   hx_fifo #(
@@ -532,7 +533,7 @@ module hx_ingest #(
   );
 
   assign {m_tok_stop, m_tok_t, m_tok_group, m_tok_slot, m_tok_slot2, m_tok_mask, m_tok_cfg,
-          m_tok_epoch, head_enable} = head_token;
+          m_tok_blocks, m_tok_intervals, m_tok_epochs, head_enable} = head_token;
 
   // --------------------------------------------------------------------------
   // Configuration and commit
@@ -540,38 +541,44 @@ module hx_ingest #(
   hx_ingest_config #(
       .NUM_ANT(NUM_ANT)
   ) u_config (
-      .clk              (clk),
-      .rst              (rst),
-      .run_start        (run_start),
-      .run_stop         (run_stop),
-      .accepting        (accepting),
-      .commit           (commit),
-      .cfg_shadow       (cfg_shadow),
-      .ant_enable_shadow(ant_enable_shadow),
-      .decide           (decide),
-      .anchor_valid     (anchor_valid),
-      .anchor_t         (anchor_t),
-      .header_t         (field_t),
-      .header_after     (header_after),
-      .low_cfg          (low_cfg),
-      .low_enable       (low_enable),
-      .low_epoch        (low_epoch),
-      .high_cfg         (high_cfg),
-      .high_enable      (high_enable),
-      .high_epoch       (high_epoch),
-      .push_valid       (push_valid),
-      .push_stop        (push_stop),
-      .push_epoch       (push_epoch),
-      .queue_count      (queue_count),
-      .pop_valid        (m_tok_valid && m_tok_ready),
-      .pop_stop         (m_tok_stop),
-      .pop_cfg          (m_tok_cfg),
-      .pop_enable       (head_enable),
-      .commit_pending   (commit_pending),
-      .commit_done      (commit_done),
-      .cfg_active       (cfg_active),
-      .ant_enable_active(ant_enable_active),
-      .commit_t         (commit_time)
+      .clk                 (clk),
+      .rst                 (rst),
+      .run_start           (run_start),
+      .run_stop            (run_stop),
+      .accepting           (accepting),
+      .commit              (commit),
+      .cfg_shadow          (cfg_shadow),
+      .ant_enable_shadow   (ant_enable_shadow),
+      .sub_blocks_shadow   (sub_blocks_shadow),
+      .sub_intervals_shadow(sub_intervals_shadow),
+      .commit_subs         (commit_subs),
+      .decide              (decide),
+      .anchor_valid        (anchor_valid),
+      .anchor_t            (anchor_t),
+      .header_t            (field_t),
+      .header_after        (header_after),
+      .low_cfg             (low_cfg),
+      .low_enable          (low_enable),
+      .low_sub             (low_sub),
+      .high_cfg            (high_cfg),
+      .high_enable         (high_enable),
+      .high_sub            (high_sub),
+      .push_valid          (push_valid),
+      .push_stop           (push_stop),
+      .push_epochs         (push_sub[0+:`HX_NUM_SUB]),
+      .queue_count         (queue_count),
+      .pop_valid           (m_tok_valid && m_tok_ready),
+      .pop_stop            (m_tok_stop),
+      .pop_cfg             (m_tok_cfg),
+      .pop_enable          (head_enable),
+      .pop_sub             ({m_tok_blocks, m_tok_intervals, m_tok_epochs}),
+      .commit_pending      (commit_pending),
+      .commit_done         (commit_done),
+      .cfg_active          (cfg_active),
+      .ant_enable_active   (ant_enable_active),
+      .sub_blocks_active   (sub_blocks_active),
+      .sub_intervals_active(sub_intervals_active),
+      .commit_t            (commit_time)
   );
 
   // --------------------------------------------------------------------------

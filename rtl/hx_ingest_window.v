@@ -4,7 +4,8 @@
 `include "hx_defs.vh"
 
 module hx_ingest_window #(
-    parameter NUM_ANT = `HX_BUILD_NUM_ANT
+    parameter NUM_ANT   = `HX_BUILD_NUM_ANT,
+    parameter SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB
 ) (
     input  wire                       clk,
     input  wire                       rst,
@@ -26,7 +27,7 @@ module hx_ingest_window #(
     input  wire [$clog2(NUM_ANT)-1:0] decide_ant,
     input  wire [      `HX_CFG_W-1:0] decide_cfg,
     input  wire [        NUM_ANT-1:0] decide_enable,
-    input  wire                       decide_epoch,
+    input  wire [      SUB_CFG_W-1:0] decide_sub,
     output wire                       decide_accept,
     output wire                       decide_late,
     output wire                       decide_duplicate,
@@ -60,7 +61,7 @@ module hx_ingest_window #(
     output wire [        NUM_ANT-1:0] push_mask,
     output wire [      `HX_CFG_W-1:0] push_cfg,
     output wire [        NUM_ANT-1:0] push_enable,
-    output wire                       push_epoch,
+    output wire [      SUB_CFG_W-1:0] push_sub,
     // Frame events
     output wire                       frame_accepted,
     output wire                       frame_dropped,
@@ -83,62 +84,62 @@ module hx_ingest_window #(
   localparam [QUORUM_W-1:0] COUNT_ONE = 1;
   localparam [31:0] TIMER_ONE = 1;
 
-  integer                k;
-  integer                entry;
+  integer                 k;
+  integer                 entry;
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg     [         1:0] run_state_reg;
+  reg     [          1:0] run_state_reg;
 
   // Two physical entries, with oldest_reg naming the older one
-  reg     [         1:0] valid_reg;
-  reg     [         1:0] closed_reg;
-  reg     [         1:0] dropped_reg;
-  reg     [     T_W-1:0] entry_t_reg            [0:1];
-  reg     [ GROUP_W-1:0] entry_group_reg        [0:1];
-  reg     [  SLOT_W-1:0] entry_slot_reg         [0:1];
-  reg     [  SLOT_W-1:0] entry_slot2_reg        [0:1];
-  reg     [ NUM_ANT-1:0] bitmap_reg             [0:1];
-  reg     [   CFG_W-1:0] entry_cfg_reg          [0:1];
-  reg     [ NUM_ANT-1:0] entry_enable_reg       [0:1];
-  reg     [         1:0] entry_epoch_reg;
-  reg     [        31:0] timer_reg              [0:1];
-  reg     [         1:0] timer_done_reg;
-  reg                    oldest_reg;
+  reg     [          1:0] valid_reg;
+  reg     [          1:0] closed_reg;
+  reg     [          1:0] dropped_reg;
+  reg     [      T_W-1:0] entry_t_reg            [0:1];
+  reg     [  GROUP_W-1:0] entry_group_reg        [0:1];
+  reg     [   SLOT_W-1:0] entry_slot_reg         [0:1];
+  reg     [   SLOT_W-1:0] entry_slot2_reg        [0:1];
+  reg     [  NUM_ANT-1:0] bitmap_reg             [0:1];
+  reg     [    CFG_W-1:0] entry_cfg_reg          [0:1];
+  reg     [  NUM_ANT-1:0] entry_enable_reg       [0:1];
+  reg     [SUB_CFG_W-1:0] entry_sub_reg          [0:1];
+  reg     [         31:0] timer_reg              [0:1];
+  reg     [          1:0] timer_done_reg;
+  reg                     oldest_reg;
 
-  reg                    hwm_valid_reg;
-  reg     [     T_W-1:0] hwm_t_reg;
-  reg     [ GROUP_W-1:0] hwm_group_reg;
+  reg                     hwm_valid_reg;
+  reg     [      T_W-1:0] hwm_t_reg;
+  reg     [  GROUP_W-1:0] hwm_group_reg;
 
-  reg                    anchor_valid_reg;
-  reg     [     T_W-1:0] anchor_t_reg;
+  reg                     anchor_valid_reg;
+  reg     [      T_W-1:0] anchor_t_reg;
 
-  reg                    candidate_valid_reg;
-  reg     [     T_W-1:0] candidate_t_reg;
-  reg     [ NUM_ANT-1:0] candidate_bits_reg;
-  reg     [QUORUM_W-1:0] candidate_count_reg;
+  reg                     candidate_valid_reg;
+  reg     [      T_W-1:0] candidate_t_reg;
+  reg     [  NUM_ANT-1:0] candidate_bits_reg;
+  reg     [ QUORUM_W-1:0] candidate_count_reg;
 
   // Retire of the previous cycle, for the lookup remap
-  reg                    retired_reg;
-  reg                    retired_entry_reg;
+  reg                     retired_reg;
+  reg                     retired_entry_reg;
 
   // --------------------------------------------------------------------------
   // Lookup stage
   // --------------------------------------------------------------------------
   // Serial differences against the state of this cycle. The decision follows
   // in the next cycle, and a retire in between is remapped there.
-  wire    [     T_W-1:0] diff_entry             [0:1];
-  wire    [     T_W-1:0] diff_hwm;
-  wire    [     T_W-1:0] diff_anchor;
+  wire    [      T_W-1:0] diff_entry             [0:1];
+  wire    [      T_W-1:0] diff_hwm;
+  wire    [      T_W-1:0] diff_anchor;
 
-  reg     [         1:0] lookup_equal_reg;
-  reg     [         1:0] lookup_later_reg;
-  reg                    lookup_later_hwm_reg;
-  reg     [     T_W-1:0] lookup_anchor_diff_reg;
-  reg                    lookup_candidate_reg;
-  reg     [     T_W-1:0] lookup_t_reg;
-  reg     [ GROUP_W-1:0] lookup_group_reg;
+  reg     [          1:0] lookup_equal_reg;
+  reg     [          1:0] lookup_later_reg;
+  reg                     lookup_later_hwm_reg;
+  reg     [      T_W-1:0] lookup_anchor_diff_reg;
+  reg                     lookup_candidate_reg;
+  reg     [      T_W-1:0] lookup_t_reg;
+  reg     [  GROUP_W-1:0] lookup_group_reg;
 
   assign diff_entry[0] = lookup_t - entry_t_reg[0];
   assign diff_entry[1] = lookup_t - entry_t_reg[1];
@@ -330,7 +331,7 @@ module hx_ingest_window #(
   assign push_mask = bitmap_reg[retire_entry];
   assign push_cfg = entry_cfg_reg[retire_entry];
   assign push_enable = entry_enable_reg[retire_entry];
-  assign push_epoch = entry_epoch_reg[retire_entry];
+  assign push_sub = entry_sub_reg[retire_entry];
 
   // Both slots of an 8-bit frame are named together
   assign fill_done = retire_token;
@@ -393,7 +394,7 @@ module hx_ingest_window #(
         entry_slot2_reg[new_entry]  <= decide_wide ? slot_pick2 : slot_pick;
         entry_cfg_reg[new_entry]    <= decide_cfg;
         entry_enable_reg[new_entry] <= decide_enable;
-        entry_epoch_reg[new_entry]  <= decide_epoch;
+        entry_sub_reg[new_entry]    <= decide_sub;
         bitmap_reg[new_entry]       <= {NUM_ANT{1'b0}};
         timer_reg[new_entry]        <= close_timeout;
         timer_done_reg[new_entry]   <= (close_timeout == 32'd0);

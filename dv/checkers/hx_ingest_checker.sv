@@ -29,7 +29,11 @@ module hx_ingest_checker #(
     input logic [              `HX_T_W-1:0] tok_t,
     input logic [          `HX_GROUP_W-1:0] tok_group,
     input logic [            `HX_CFG_W-1:0] tok_cfg,
-    input logic                             tok_epoch,
+    input logic [      `HX_SUB_MASKS_W-1:0] tok_blocks,
+    input logic [  `HX_SUB_INTERVALS_W-1:0] tok_intervals,
+    input logic [          `HX_NUM_SUB-1:0] tok_epochs,
+    input logic                             commit,
+    input logic [          `HX_NUM_SUB-1:0] commit_subs,
     input logic                             commit_pending,
     input logic                             commit_done,
     input logic [`HX_EV_FRAME_INCOMPLETE:0] events
@@ -104,13 +108,15 @@ module hx_ingest_checker #(
   else $error("window entry while stopped");
 
   // Tokens of one run leave in key order
-  logic                   last_valid;
-  logic [    `HX_T_W-1:0] last_t;
-  logic [`HX_GROUP_W-1:0] last_group;
-  logic [  `HX_CFG_W-1:0] last_cfg;
-  logic                   last_epoch;
-  logic [    `HX_T_W-1:0] difference;
-  logic                   key_later;
+  logic                           last_valid;
+  logic [            `HX_T_W-1:0] last_t;
+  logic [        `HX_GROUP_W-1:0] last_group;
+  logic [          `HX_CFG_W-1:0] last_cfg;
+  logic [    `HX_SUB_MASKS_W-1:0] last_blocks;
+  logic [`HX_SUB_INTERVALS_W-1:0] last_intervals;
+  logic [        `HX_NUM_SUB-1:0] last_epochs;
+  logic [            `HX_T_W-1:0] difference;
+  logic                           key_later;
 
   assign difference = tok_t - last_t;
   assign key_later = (tok_t != last_t && !difference[`HX_T_W-1]) ||
@@ -120,11 +126,13 @@ module hx_ingest_checker #(
     if (rst) begin
       last_valid <= 1'b0;
     end else if (tok_valid && tok_ready) begin
-      last_valid <= !tok_stop;
-      last_t     <= tok_t;
-      last_group <= tok_group;
-      last_cfg   <= tok_cfg;
-      last_epoch <= tok_epoch;
+      last_valid     <= !tok_stop;
+      last_t         <= tok_t;
+      last_group     <= tok_group;
+      last_cfg       <= tok_cfg;
+      last_blocks    <= tok_blocks;
+      last_intervals <= tok_intervals;
+      last_epochs    <= tok_epochs;
     end
   end
 
@@ -133,16 +141,55 @@ module hx_ingest_checker #(
       tok_valid && tok_ready && !tok_stop && last_valid |-> key_later)
   else $error("token key %0d/%0d not later than the previous one", tok_t, tok_group);
 
-  // Tokens of one epoch carry one configuration
+  // Tokens of one set of epochs carry one configuration
   a_epoch_cfg :
   assert property (@(posedge clk) disable iff (inactive)
-      tok_valid && tok_ready && !tok_stop && last_valid && tok_epoch == last_epoch |->
+      tok_valid && tok_ready && !tok_stop && last_valid && tok_epochs == last_epochs |->
       tok_cfg == last_cfg)
   else $error("configuration changed within one epoch");
 
+  // A subarray whose epoch stays keeps its mask and interval
+  genvar s;
+  generate
+    for (s = 0; s < `HX_NUM_SUB; s = s + 1) begin : g_sub
+      a_epoch_sub :
+      assert property (@(posedge clk) disable iff (inactive)
+          tok_valid && tok_ready && !tok_stop && last_valid && tok_epochs[s] == last_epochs[s] |->
+          tok_blocks[`HX_MAX_BLOCKS*s+:`HX_MAX_BLOCKS] == last_blocks[`HX_MAX_BLOCKS*s+:`HX_MAX_BLOCKS] &&
+          tok_intervals[`HX_INTERVAL_W*s+:`HX_INTERVAL_W] == last_intervals[`HX_INTERVAL_W*s+:`HX_INTERVAL_W])
+      else $error("subarray %0d changed within one epoch", s);
+    end
+  endgenerate
+
+  // The interval of the global fields is subarray 0's
+  a_interval_alias :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && !tok_stop |->
+      tok_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W] == tok_intervals[0+:`HX_INTERVAL_W])
+  else $error("token interval differs from the interval of subarray 0");
+
+  // Token masks are disjoint
+  a_masks_disjoint :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && !tok_stop |->
+      ((tok_blocks[7:0] & tok_blocks[15:8]) | (tok_blocks[7:0] & tok_blocks[23:16]) |
+       (tok_blocks[7:0] & tok_blocks[31:24]) | (tok_blocks[15:8] & tok_blocks[23:16]) |
+       (tok_blocks[15:8] & tok_blocks[31:24]) | (tok_blocks[23:16] & tok_blocks[31:24])) == 8'd0)
+  else $error("token masks overlap");
+
+  // hx_csr names every subarray for a SUBARRAYS of 0
+  a_commit_names :
+  assert property (@(posedge clk) disable iff (inactive) commit |-> commit_subs != 0)
+  else $error("commit names no subarray");
+
   c_epoch_change :
   cover property (@(posedge clk) disable iff (inactive)
-      tok_valid && tok_ready && !tok_stop && last_valid && tok_epoch != last_epoch);
+      tok_valid && tok_ready && !tok_stop && last_valid && tok_epochs != last_epochs);
+
+  c_partial_epoch_change :
+  cover property (@(posedge clk) disable iff (inactive)
+      tok_valid && tok_ready && !tok_stop && last_valid && tok_epochs != last_epochs &&
+      tok_epochs != ~last_epochs);
 
   c_window_full :
   cover property (@(posedge clk) disable iff (inactive) entry_valid == 2'b11);

@@ -63,20 +63,34 @@ bind hx_ingest hx_ingest_checker #(
     .tok_t           (m_tok_t),
     .tok_group       (m_tok_group),
     .tok_cfg         (m_tok_cfg),
-    .tok_epoch       (m_tok_epoch),
+    .tok_blocks      (m_tok_blocks),
+    .tok_intervals   (m_tok_intervals),
+    .tok_epochs      (m_tok_epochs),
+    .commit          (commit),
+    .commit_subs     (commit_subs),
     .commit_pending  (commit_pending),
     .commit_done     (commit_done),
     .events          (events)
 );
 
 bind hx_ingest hx_handshake_checker #(
-    .WIDTH(1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + `HX_CFG_W + 1)
+    .WIDTH(1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W +
+           `HX_SUB_INTERVALS_W + `HX_NUM_SUB)
 ) u_token_checker (
     .clk(clk),
     .rst(rst),
     .valid(m_tok_valid),
     .ready(m_tok_ready),
     .data({
-      m_tok_stop, m_tok_t, m_tok_group, m_tok_slot, m_tok_slot2, m_tok_mask, m_tok_cfg, m_tok_epoch
+      m_tok_stop,
+      m_tok_t,
+      m_tok_group,
+      m_tok_slot,
+      m_tok_slot2,
+      m_tok_mask,
+      m_tok_cfg,
+      m_tok_blocks,
+      m_tok_intervals,
+      m_tok_epochs
     })
 );

@@ -120,18 +120,53 @@ def t_at_or_after(t, t0):
     return t == t0 or t_later(t, t0)
 
 
-class Config:
-    """One set of shadowed values: mode, width, interval, groups and enables."""
+NUM_SUB = D["HX_NUM_SUB"]
+BLOCK_BITS = D["HX_MAX_BLOCKS"]
+INTERVAL_BITS = D["HX_INTERVAL_W"]
+ALL_SUBS = (1 << NUM_SUB) - 1
 
-    def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None):
+
+def build_blocks(num_ant):
+    """Mask of every block of the build."""
+    return (1 << (num_ant // D["HX_ANT_PER_BLOCK"])) - 1
+
+
+class Config:
+    """One set of shadowed values: mode, width, groups, enables and the masks
+    and intervals of the subarrays. After reset subarray 0 holds every block
+    and takes the interval, and the others are empty (section 5.1)."""
+
+    def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
+                 blocks=None, intervals=None):
         self.groups = groups
         self.wide = wide
         self.mode = mode
-        self.interval = interval
+        self.blocks = list(blocks) if blocks is not None else [build_blocks(num_ant), 0, 0, 0]
+        self.intervals = list(intervals) if intervals is not None else [interval, 0, 0, 0]
+        self.interval = self.intervals[0]
         self.enabled = set(range(num_ant)) if ant_enable is None else {
             a for a in range(num_ant) if (ant_enable >> a) & 1}
-        self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) | (interval << D["HX_CFG_INTERVAL_LSB"]) |
+        self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) |
+                    (self.interval << D["HX_CFG_INTERVAL_LSB"]) |
                     (wide << D["HX_CFG_WIDTH_LSB"]) | (mode << D["HX_CFG_MODE_LSB"]))
+
+    @property
+    def blocks_word(self):
+        return sum(b << (BLOCK_BITS * s) for s, b in enumerate(self.blocks))
+
+    @property
+    def intervals_word(self):
+        return sum(n << (INTERVAL_BITS * s) for s, n in enumerate(self.intervals))
+
+    def merged(self, shadow, named, num_ant):
+        """The values after a commit naming the subarrays in bit mask named:
+        global fields from the shadow, named subarrays from the shadow, the
+        others unchanged."""
+        blocks = [shadow.blocks[s] if named >> s & 1 else self.blocks[s] for s in range(NUM_SUB)]
+        intervals = [shadow.intervals[s] if named >> s & 1 else self.intervals[s]
+                     for s in range(NUM_SUB)]
+        return Config(num_ant, shadow.groups, shadow.wide, shadow.mode,
+                      ant_enable=shadow.enable_mask, blocks=blocks, intervals=intervals)
 
     @property
     def enable_mask(self):
@@ -163,9 +198,10 @@ class Entry:
 
 class IngestRef:
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
-                 close_timeout=24576, ahead_limit=4, quorum=2, num_slots=None):
+                 close_timeout=24576, ahead_limit=4, quorum=2, num_slots=None, blocks=None,
+                 intervals=None):
         self.num_ant = num_ant
-        self.shadow = Config(num_ant, groups, wide, mode, interval, ant_enable)
+        self.shadow = Config(num_ant, groups, wide, mode, interval, ant_enable, blocks, intervals)
         self.close_timeout = close_timeout
         self.ahead_limit = ahead_limit
         self.quorum = quorum
@@ -211,23 +247,37 @@ class IngestRef:
             return self.high, self.epoch_high
         return self.low, self.epoch_low
 
-    def commit(self):
-        """COMMIT accepted by hx_csr; ignored while stopped or pending."""
+    def commit_span(self, named):
+        """m of section 5.3: the largest interval among the named subarrays,
+        old and new, of the masks that hold a block; 0 when none does."""
+        counted = [0]
+        for s in range(NUM_SUB):
+            if named >> s & 1:
+                if self.high.blocks[s]:
+                    counted.append(self.high.intervals[s])
+                if self.shadow.blocks[s]:
+                    counted.append(self.shadow.intervals[s])
+        return max(counted)
+
+    def commit(self, named=ALL_SUBS):
+        """COMMIT accepted by hx_csr, naming the subarrays in bit mask named;
+        ignored while stopped or pending."""
         if not self.running or self.pending:
             return None
+        new = self.high.merged(self.shadow, named, self.num_ant)
         if self.anchor is None:
-            self.low = self.high = self.shadow
-            self.epoch_high ^= 1
+            self.low = self.high = new
+            self.epoch_high ^= named
             self.epoch_low = self.epoch_high
             self.commit_t = None
             self.commits_done += 1
-            self.active = self.shadow
+            self.active = new
             return None
-        m = max(self.high.interval, self.shadow.interval)
+        m = self.commit_span(named)
         self.commit_t = (((self.anchor >> m) + 1) << m) % T_MOD
         self.low, self.epoch_low = self.high, self.epoch_high
-        self.high = self.shadow
-        self.epoch_high ^= 1
+        self.high = new
+        self.epoch_high ^= named
         self.pending = True
         return self.commit_t
 
@@ -238,7 +288,7 @@ class IngestRef:
         self.anchor = None
         self.candidate = None
         self.low = self.high = self.shadow
-        self.epoch_high ^= 1
+        self.epoch_high ^= ALL_SUBS
         self.epoch_low = self.epoch_high
         self.commit_t = None
         self.pending = False
@@ -285,7 +335,9 @@ class IngestRef:
                 continue
             mask = sum(1 << a for a in entry.bitmap)
             self.tokens.append({"stop": 0, "t": entry.key[0], "group": entry.key[1],
-                                "mask": mask, "cfg": entry.config.cfg, "epoch": entry.epoch})
+                                "mask": mask, "cfg": entry.config.cfg,
+                                "blocks": entry.config.blocks_word,
+                                "intervals": entry.config.intervals_word, "epochs": entry.epoch})
             self.events["FRAME_ACCEPTED"] += 1
             if not entry.config.enabled <= entry.bitmap:
                 self.events["FRAME_INCOMPLETE"] += 1

@@ -14,7 +14,7 @@ from cocotb.triggers import (ClockCycles, FallingEdge, ReadOnly, RisingEdge,
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
-from ingest_ref import D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet
+from ingest_ref import ALL_SUBS, D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet, build_blocks
 from unit_ports import NamedPorts, Waiters
 
 HARNESS_SOURCES = [
@@ -186,6 +186,7 @@ class Tb:
         dut.run_start.value = 0
         dut.run_stop.value = 0
         dut.commit.value = 0
+        dut.commit_subs.value = ALL_SUBS
         dut.acquire.value = 0
         dut.acquire_slot.value = 0
         dut.acquire_pair.value = 0
@@ -205,12 +206,18 @@ class Tb:
         """New model and matching control inputs."""
         self.model = IngestRef(self.num_ant, **kw)
         dut = self.dut
-        dut.cfg_shadow.value = self.model.cfg
-        dut.ant_enable_shadow.value = self.model.enable_mask
+        self.drive_shadow(self.model.shadow)
         dut.close_timeout.value = self.model.close_timeout
         dut.ahead_limit.value = self.model.ahead_limit
         dut.quorum.value = self.model.quorum
         return self.model
+
+    def drive_shadow(self, shadow):
+        dut = self.dut
+        dut.cfg_shadow.value = shadow.cfg
+        dut.ant_enable_shadow.value = shadow.enable_mask
+        dut.sub_blocks_shadow.value = shadow.blocks_word
+        dut.sub_intervals_shadow.value = shadow.intervals_word
 
     async def _clock(self):
         # The first edge comes after reset is driven, so no checker samples
@@ -260,7 +267,9 @@ class Tb:
                 if not token["stop"]:
                     token.update(t=read("m_tok_t"), group=read("m_tok_group"),
                                  mask=read("m_tok_mask"), cfg=read("m_tok_cfg"),
-                                 epoch=read("m_tok_epoch"))
+                                 blocks=read("m_tok_blocks"),
+                                 intervals=read("m_tok_intervals"),
+                                 epochs=read("m_tok_epochs"))
                     slots = (read("m_tok_slot"), read("m_tok_slot2"))
                     wide = (token["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1
                     if (slots[0] != slots[1]) != bool(wide):
@@ -365,21 +374,20 @@ class Tb:
         self.model.stop()
         await ClockCycles(self.dut.clk, settle)
 
-    async def commit(self, **kw):
-        """New shadow values and a COMMIT pulse, with the source idle."""
+    async def commit(self, subs=ALL_SUBS, **kw):
+        """New shadow values and a COMMIT pulse naming subs, with the source idle."""
         await self.source_idle()
         await ClockCycles(self.dut.clk, 8)
         self.model.advance(self.cycle)
-        shadow = self.model.set_shadow(**kw)
-        self.dut.cfg_shadow.value = shadow.cfg
-        self.dut.ant_enable_shadow.value = shadow.enable_mask
-        return await self.pulse_commit()
+        self.drive_shadow(self.model.set_shadow(**kw))
+        return await self.pulse_commit(subs)
 
-    async def pulse_commit(self):
+    async def pulse_commit(self, subs=ALL_SUBS):
+        self.dut.commit_subs.value = subs
         self.dut.commit.value = 1
         await RisingEdge(self.dut.clk)
         self.dut.commit.value = 0
-        commit_t = self.model.commit()
+        commit_t = self.model.commit(subs)
         await ClockCycles(self.dut.clk, 2)
         if commit_t is not None:
             assert int(self.dut.commit_pending.value) == 1, "commit not pending"
@@ -471,6 +479,12 @@ class Tb:
         assert value(self.dut.cfg_active) == self.model.active.cfg, \
             f"active configuration {value(self.dut.cfg_active):#x}, model {self.model.active.cfg:#x}"
         assert value(self.dut.ant_enable_active) == self.model.active.enable_mask
+        assert value(self.dut.sub_blocks_active) == self.model.active.blocks_word, \
+            f"masks in force {value(self.dut.sub_blocks_active):#x}, " \
+            f"model {self.model.active.blocks_word:#x}"
+        assert value(self.dut.sub_intervals_active) == self.model.active.intervals_word, \
+            f"intervals in force {value(self.dut.sub_intervals_active):#x}, " \
+            f"model {self.model.active.intervals_word:#x}"
         if expect_reads:
             assert self.read_checks > 0, "no slot word was compared"
 
@@ -951,7 +965,7 @@ async def test_commit_out_of_order(dut):
     await tb.drain()
     await tb.stop()
     tb.check()
-    cfgs = [(t["t"], t["cfg"] & 1, t["epoch"]) for t in tb.tokens if not t["stop"]]
+    cfgs = [(t["t"], t["cfg"] & 1, t["epochs"]) for t in tb.tokens if not t["stop"]]
     assert [c[:2] for c in cfgs] == [(5, 0), (7, 0), (8, 1)], cfgs
     assert cfgs[1][2] == cfgs[0][2] != cfgs[2][2]
     assert tb.commit_done == 1
@@ -1208,7 +1222,7 @@ async def test_commit_before_frame(dut):
     await tb.drain()
     await tb.stop()
     tb.check()
-    assert tb.tokens[0]["epoch"] == tb.model.epoch_high
+    assert tb.tokens[0]["epochs"] == tb.model.epoch_high
 
 
 # ----------------------------------------------------------------------------
@@ -1232,3 +1246,111 @@ async def test_stuck_counter_at_start(dut):
     tb.check()
     assert [t["t"] for t in tb.tokens if not t["stop"]] == [1000, 1001]
     assert "LATE" not in tb.model.events
+
+
+# ----------------------------------------------------------------------------
+# Subarrays
+# ----------------------------------------------------------------------------
+def tokens_at(tb):
+    return {t["t"]: t for t in tb.tokens if not t["stop"]}
+
+
+@cocotb.test()
+async def test_sub_commit_named(dut):
+    """A commit naming subarray 0 counts only its intervals; subarray 1 keeps its values."""
+    tb = await setup(dut, quorum=1, close_timeout=200000,
+                     blocks=[0b0011, 0b1100, 0, 0], intervals=[1, 3, 0, 0])
+    await tb.start()
+    await tb.frame(9)
+    # Shadow values of subarray 1 differ but are not named, so neither they nor
+    # its interval in force (3) count: m = max(1, 2) = 2, t_c = 12
+    assert await tb.commit(subs=0b0001, blocks=[0b0011, 0b0100, 0, 0],
+                           intervals=[2, 5, 0, 0]) == 12
+    for t in (11, 12):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    tokens = tokens_at(tb)
+    assert tokens[11]["epochs"] == tokens[9]["epochs"]
+    assert tokens[12]["epochs"] ^ tokens[11]["epochs"] == 0b0001
+    assert tokens[11]["intervals"] == 1 | 3 << 4 and tokens[12]["intervals"] == 2 | 3 << 4
+    assert tokens[12]["blocks"] == 0b0011 | 0b1100 << 8
+    assert (tokens[12]["cfg"] >> D["HX_CFG_INTERVAL_LSB"]) & 0xF == 2
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
+async def test_sub_commit_move(dut):
+    """A commit naming subarrays 1 and 2 moves a block; subarray 0's shadow interval is not applied."""
+    tb = await setup(dut, quorum=1, close_timeout=200000,
+                     blocks=[0b0001, 0b0110, 0, 0], intervals=[0, 3, 0, 0])
+    await tb.start()
+    await tb.frame(9)
+    # m = max(3 old of 1, 1 new of 1, 2 new of 2) = 3, t_c = 16; subarray 0's
+    # shadow interval 5 would give 32
+    assert await tb.commit(subs=0b0110, blocks=[0b0001, 0b0010, 0b0100, 0],
+                           intervals=[5, 1, 2, 0]) == 16
+    for t in (15, 16):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    tokens = tokens_at(tb)
+    assert tokens[16]["epochs"] ^ tokens[15]["epochs"] == 0b0110
+    assert tokens[15]["blocks"] == 0b0001 | 0b0110 << 8
+    assert tokens[16]["blocks"] == 0b0001 | 0b0010 << 8 | 0b0100 << 16
+    assert tokens[16]["intervals"] == 0 | 1 << 4 | 2 << 8
+    assert (tokens[16]["cfg"] >> D["HX_CFG_INTERVAL_LSB"]) & 0xF == 0
+
+
+@cocotb.test()
+async def test_sub_commit_empty_named(dut):
+    """A commit naming only an empty subarray takes m = 0 and changes enables of unused blocks."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=300_000,
+                     blocks=[0b0011, 0, 0, 0], intervals=[2, 0, 0, 0])
+    await tb.start()
+    await tb.frame(9)
+    # Antenna 17 is in block 2, which no subarray holds
+    enable = ((1 << tb.num_ant) - 1) & ~(1 << 17)
+    assert await tb.commit(subs=0b1000, blocks=[0b0011, 0, 0, 0], intervals=[2, 0, 0, 3],
+                           ant_enable=enable) == 10
+    others = [a for a in range(tb.num_ant) if a != 17]
+    assert await tb.frame(10, ants=others) == ["PKT_ACCEPTED"] * len(others)
+    assert await tb.send(tb.good(17, 11)) == "BAD_ANTENNA"
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    tokens = tokens_at(tb)
+    assert tokens[10]["epochs"] ^ tokens[9]["epochs"] == 0b1000
+    assert tokens[10]["mask"] == enable
+    assert tokens[10]["intervals"] == 2 | 3 << 12
+    assert "FRAME_INCOMPLETE" not in tb.model.events
+
+
+@cocotb.test()
+async def test_sub_epochs_start_and_at_once(dut):
+    """A start toggles every epoch, a commit before any frame toggles only the named ones."""
+    tb = await setup(dut, quorum=1, close_timeout=200000,
+                     blocks=[0b0001, 0b0010, 0, 0], intervals=[0, 1, 0, 0])
+    await tb.start()
+    assert value(dut.sub_blocks_active) == 0b0001 | 0b0010 << 8
+    assert value(dut.sub_intervals_active) == 1 << 4
+    assert await tb.commit(subs=0b0010, blocks=[0b0001, 0b0110, 0, 0],
+                           intervals=[0, 4, 0, 0]) is None
+    await ClockCycles(dut.clk, 2)
+    assert tb.commit_done == 1 and tb.pending_seen == 0
+    assert value(dut.sub_blocks_active) == 0b0001 | 0b0110 << 8
+    assert value(dut.sub_intervals_active) == 4 << 4
+    await tb.frame(3)
+    await tb.drain()
+    await tb.stop()
+    await tb.start()
+    await tb.frame(3)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    epochs = [t["epochs"] for t in tb.tokens if not t["stop"]]
+    # Reset 0b0000, start 0b1111, commit of subarray 1 0b1101, start 0b0010
+    assert epochs == [0b1101, 0b0010], [bin(e) for e in epochs]
+    assert [t["blocks"] for t in tb.tokens if not t["stop"]] == [0b0001 | 0b0110 << 8] * 2
