@@ -12,14 +12,16 @@ Input Path (hx_ingest, hx_ftbuf)
 ``hx_ingest`` takes one 512-bit beat per cycle from ``s_axis``, checks each
 packet header, finds or opens the packet's frame and writes the payload into
 that frame's slots of ``hx_ftbuf`` as it arrives. When a frame closes, a token
-with its key, slots, antenna mask, configuration and epoch enters a token
-queue towards hx_dump. ``hx_ftbuf`` holds six slots, tracks the owner of every
+with its key, slots, antenna mask, global configuration and the block mask,
+interval and epoch of each of the four subarrays enters a token queue towards
+hx_dump. ``hx_ftbuf`` holds six slots, tracks the owner of every
 slot and serves the compute port. A 4-bit frame fills one slot and an 8-bit
 frame fills two, which always change owner together.
 
 ``hx_ingest`` also keeps the configuration in force. A start applies the
-shadow values from hx_csr at once, and a commit applies them from a commit
-time t_c onwards, so that frames before t_c keep the old configuration.
+shadow values from hx_csr at once, and a commit applies the global fields and
+the values of the subarrays it names from a commit time t_c onwards, so that
+frames before t_c keep the old configuration.
 
 ``s_axis_tready`` is the inverse of reset, so the port never stalls. Packets
 that cannot be used are discarded and counted. The header checks, the window
@@ -31,7 +33,7 @@ The unit is split into ``hx_ingest`` (input stages, header checks, payload
 checks, slot writes, token queue and events), ``hx_ingest_window`` (frame
 window, high-water mark, anchor, candidate set, timers, stop sequence) and
 ``hx_ingest_config`` (configurations on both sides of t_c, commit time,
-epochs and the configuration in force).
+per-subarray epochs and the configuration in force).
 
 2 Ports
 =======
@@ -40,22 +42,31 @@ The data, window and frame buffer ports follow the specification. The
 configuration ports are listed below. ``commit_time`` is a debug output for
 the unit tests and is left open at the top level.
 
-=======================  ==============  =========  ==========================================
-Port                     Width           Direction  Meaning
-=======================  ==============  =========  ==========================================
-``run_start``            1               in         Start, applies the shadow values at once
-``run_stop``             1               in         Stop, cancels a pending commit
-``commit``               1               in         Commit accepted by hx_csr
-``cfg_shadow``           ``HX_CFG_W``    in         Shadow configuration
-``ant_enable_shadow``    ``NUM_ANT``     in         Shadow antenna enables
-``commit_pending``       1               out        A commit waits for its first token
-``commit_done``          1               out        Pulse, a commit took effect
-``cfg_active``           ``HX_CFG_W``    out        Configuration of the newest token
-``ant_enable_active``    ``NUM_ANT``     out        Antenna enables of the newest token
-``commit_time``          32              out        t_c of the newest commit (debug)
-``m_tok_slot2``          ``HX_SLOT_W``   out        Second slot, equal to ``m_tok_slot`` at 4 bits
-``m_tok_epoch``          1               out        Configuration epoch of the frame
-=======================  ==============  =========  ==========================================
+==========================  ======================  =========  ==========================================
+Port                        Width                   Direction  Meaning
+==========================  ======================  =========  ==========================================
+``run_start``               1                       in         Start, applies the shadow values at once
+``run_stop``                1                       in         Stop, cancels a pending commit
+``commit``                  1                       in         Commit accepted by hx_csr
+``cfg_shadow``              ``HX_CFG_W``            in         Shadow global configuration, interval
+                                                               field of subarray 0
+``ant_enable_shadow``       ``NUM_ANT``             in         Shadow antenna enables
+``sub_blocks_shadow``       ``HX_SUB_MASKS_W``      in         Shadow block masks, 8 bits per subarray
+``sub_intervals_shadow``    ``HX_SUB_INTERVALS_W``  in         Shadow intervals, 4 bits per subarray
+``commit_subs``             ``HX_NUM_SUB``          in         Subarrays named by the commit
+``commit_pending``          1                       out        A commit waits for its first token
+``commit_done``             1                       out        Pulse, a commit took effect
+``cfg_active``              ``HX_CFG_W``            out        Configuration of the newest token
+``ant_enable_active``       ``NUM_ANT``             out        Antenna enables of the newest token
+``sub_blocks_active``       ``HX_SUB_MASKS_W``      out        Block masks of the newest token
+``sub_intervals_active``    ``HX_SUB_INTERVALS_W``  out        Intervals of the newest token
+``commit_time``             32                      out        t_c of the newest commit (debug)
+``m_tok_slot2``             ``HX_SLOT_W``           out        Second slot, equal to ``m_tok_slot`` at
+                                                               4 bits
+``m_tok_blocks``            ``HX_SUB_MASKS_W``      out        Block masks of the frame
+``m_tok_intervals``         ``HX_SUB_INTERVALS_W``  out        Intervals of the frame
+``m_tok_epochs``            ``HX_NUM_SUB``          out        Configuration epoch of each subarray
+==========================  ======================  =========  ==========================================
 
 3 Pipeline
 ==========
@@ -86,7 +97,11 @@ in a cycle with a decision, so at most one token enters the queue per cycle.
 The per-entry close timer is a 32-bit down counter, and the candidate set keeps
 an incremental count of distinct antennas instead of a popcount. The stage 1
 comparison with t_c is one 32-bit add, because t - t_c equals t + ~(t_c - 1)
-and t_c - 1 is the anchor with the interval bits set.
+and t_c - 1 is the anchor with the interval bits set. In the cycle in which a
+commit resolves, the interval bits come from eight interval decodes (old and
+new of each subarray), each gated by its name and mask bits and ORed together,
+so no interval is compared with another. This adds about six gate levels ahead
+of the add. The stage has not been timed by ``make synth``.
 
 4 Frame Window
 ==============
@@ -94,8 +109,9 @@ and t_c - 1 is the anchor with the interval bits set.
 The window has two physical entries and a bit that names the older one. A new
 frame takes the free entry, or the place of the older entry when that one is
 forced out by the third-frame rule, and is ordered by its key. Every entry
-holds its own configuration, antenna enables and epoch, taken from the
-packet that opened it, and completes against its own enables.
+holds its own configuration, antenna enables and subarray fields (masks,
+intervals and epochs), taken from the packet that opened it, and completes
+against its own enables.
 
 An entry is open until it is complete, times out, is forced out or is closed by a
 stop. A closed entry leaves the window when no older entry remains, which pushes
@@ -115,39 +131,55 @@ lowest FREE slots and is opened as dropped when fewer than two are FREE.
 5 Configuration and Commit
 ==========================
 
-``hx_ingest_config`` holds a low and a high configuration (mode, width,
-interval, groups, antenna enables and epoch) and the commit time. A packet
+``hx_ingest_config`` holds a low and a high configuration and the commit
+time. Each holds the global fields (mode, width, groups), the antenna enables,
+and the block mask, interval and epoch of each subarray. The interval field of
+the global configuration is always a copy of subarray 0's interval. A packet
 whose t is at or after t_c, in serial order, takes the high configuration,
 and every other packet the low one. Without a commit time both are the same.
 The header checks (WIDTH, ANTENNA, GROUP, LENGTH), the payload length, the
-slot count and the completeness of a frame all follow that pick.
+slot count and the completeness of a frame all follow that pick. Masks and
+intervals do not change how a packet is checked. They are carried to hx_dump.
 
-The events that change the configuration are listed below. The anchor is the
-newest t of any frame opened since the start, so it is the t_new of the
-specification.
+A commit builds the new high configuration from the old one. The global
+fields and the antenna enables come from the shadow, each named subarray takes
+its shadow mask and interval and toggles its epoch, and every other subarray
+keeps its values and epoch. The interval field of ``cfg_shadow`` is therefore
+used only when subarray 0 is named. A start takes every shadow value and
+toggles all four epochs.
+
+The commit time is the first multiple of 2^m later than the anchor, where m is
+the largest interval among the named subarrays, counting the old interval of a
+subarray whose old mask holds a block and the new interval of one whose new
+mask holds a block. When none of these masks holds a block, m is 0 and t_c is
+the frame after the anchor. The anchor is the newest t of any frame opened
+since the start, so it is the t_new of the specification.
+
+The events that change the configuration are listed below.
 
 ===========================  ==================================================================
 Event                        Effect
 ===========================  ==================================================================
-Start                        Low and high become the shadow, epoch toggles, t_c cleared,
-                             pending commit cancelled, ``cfg_active`` becomes the shadow
-Commit, no frame opened      As a start, and ``commit_done`` pulses without
-                             ``commit_pending``
-Commit, frames opened        Low becomes the old high, high becomes the shadow with the
-                             other epoch, t_c is the first multiple of 2^max(n_old, n_new)
-                             later than the anchor, ``commit_pending`` rises
+Start                        Low and high become the shadow, every epoch toggles, t_c cleared,
+                             pending commit cancelled, the values in force become the shadow
+Commit, no frame opened      Low and high become the new configuration, the named epochs
+                             toggle, and ``commit_done`` pulses without ``commit_pending``
+Commit, frames opened        Low becomes the old high, high becomes the new configuration,
+                             t_c is set as above, ``commit_pending`` rises
 First token at or after t_c  ``commit_pending`` falls and ``commit_done`` pulses in the cycle
 leaves                       after the handshake
-Token leaves                 ``cfg_active`` and ``ant_enable_active`` take its values
+Token leaves                 The values in force take its configuration, enables, masks and
+                             intervals
 Stop                         Pending commit cancelled, open frames keep their configuration
 Commit while pending         Ignored
 ===========================  ==================================================================
 
 A commit in the cycle of a frame decision resolves one cycle later, so that
 t_c counts the frame that the decision opens. The first token at or after t_c
-is found by its epoch when it enters the queue and is then counted down to the
-queue head, so a token left in the queue from an earlier run cannot end a
-commit.
+is found by its epochs when it enters the queue and is then counted down to
+the queue head, so a token left in the queue from an earlier run cannot end a
+commit. Because a commit names at least one subarray, its epochs differ from
+those of every frame before t_c.
 
 6 Ingest to Frame Buffer Interface
 ==================================
@@ -261,6 +293,9 @@ The specification leaves the following open, and the unit behaves as stated.
 * A commit is ignored unless the unit is running, and while another commit is
   pending. Packets before the first start are checked against the reset
   configuration and are ``STOPPED_PKT`` in any case.
+* ``commit_subs`` is used as given. hx_csr never sends an empty set, because
+  SUBARRAYS of 0 names all four, and the bound checker fails a commit that
+  names none.
 
 10 Resources
 ============
@@ -274,7 +309,7 @@ Item                                 Large      Small
 Frame buffer macros (256 x 256)      96         48
 Frame buffer capacity                768 KB     384 KB
 Token queue entries                  8          8
-Token queue width (bits)             191        127
+Token queue width (bits)             242        178
 Window entries                       2          2
 ===================================  =========  =========
 
@@ -298,8 +333,8 @@ runner of ``make test``.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  30     Complete frames, every header and payload rejection,
-``ingest_small``  30     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  35     Complete frames, every header and payload rejection,
+``ingest_small``  35     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
@@ -310,19 +345,33 @@ Suite             Tests  Covers
                          lowered, enable mask and width across t_c, commit while
                          pending, stop and reset cancelling, commit with a token
                          leaving, commit in a decision cycle, commit before any
-                         frame, a stuck counter 2^30 ahead at the start
+                         frame, a stuck counter 2^30 ahead at the start, a commit
+                         naming subarray 0 only, one moving a block between
+                         subarrays 1 and 2, one naming only an empty subarray
+                         (m = 0), epochs at a start and at a commit before any
+                         frame
 ``ftbuf_large``   7      Ownership errors, READY order, release and request in one
 ``ftbuf_small``   7      cycle, writes and reads every cycle on two slots, reset
                          under reads and writes, paired ownership, random requests
 ================  =====  ===========================================================
 
-All 74 tests pass with the bound checkers (``hx_ftbuf_checker``,
+After the subarray fields were added, ``ingest_large`` and ``ingest_small``
+passed 35 of 35 each with the bound checkers (``hx_ftbuf_checker``,
 ``hx_ingest_checker`` and the token handshake checker) enabled, run with
-``dv/run_tests.py --suite 'ftbuf_*' --suite 'ingest_*'``. The ingest checker
-also requires the tokens of one run to leave in key order, tokens of one epoch
-to carry one configuration, an 8-bit frame to open on two distinct FREE slots
-and ``commit_done`` never to pulse while ``commit_pending`` is high. The top
-level was not run, because its wiring of the new ports is not yet in place.
+``dv/run_tests.py --suite ingest_small`` and ``--suite ingest_large``. Every
+test compares the masks, intervals and epochs of each token with the model, so
+the 31 tests that keep the reset configuration check that subarray 0 holds
+every block with the interval of ``CONFIG``. The ``ftbuf`` suites were not run
+again, because ``hx_ftbuf`` did not change. The ingest checker also requires
+the tokens of one run to leave in key order, tokens whose epochs are all
+unchanged to carry one configuration, a subarray whose epoch is unchanged to
+keep its mask and interval, the interval of the global fields to be subarray
+0's, the token masks to be disjoint, every commit to name a subarray, an 8-bit
+frame to open on two distinct FREE slots and ``commit_done`` never to pulse
+while ``commit_pending`` is high. Verilator ``-Wall``, slang and
+``verible-verilog-format --verify`` passed on the three ingest files in both
+builds. The top level was not run, because its wiring of the new ports is not
+yet in place.
 
 ``dv/formal/hx_ftbuf_own.sby`` proves the ownership properties of
 ``hx_ftbuf_checker`` by k-induction (depth 3, bitwuzla) on the small build
@@ -350,10 +399,18 @@ B4    ``hx_ingest_config``  A commit in a decision cycle resolves at   ``ingest_
                             once, without that frame
 B5    ``hx_ingest_window``  Completeness against the packet's enables  ``ingest_small::test_commit_enable_mask``
                             instead of the entry's own
+B6    ``hx_ingest_config``  Old intervals of unnamed subarrays         ``ingest_small::test_sub_commit_named``
+                            counted in m
+B7    ``hx_ingest_config``  Every epoch toggled at a commit            ``ingest_small::test_sub_commit_named``
+B8    ``hx_ingest_config``  Interval of ``cfg_shadow`` applied         ``ingest_small::test_sub_commit_move``
+                            without subarray 0 named                   (checker ``a_interval_alias``)
+B9    ``hx_ingest_config``  New interval counted for an empty new      ``ingest_small::test_sub_commit_empty_named``
+                            mask
 ====  ====================  =========================================  ==============================================
 
 B1 is caught in simulation by the bound assertion ``a_pair_together``, which
 ends the test. On the same copy ``hx_ftbuf_own.sby`` fails induction, and the
 same job in bounded mode (depth 8) finds a trace from reset in which one slot
-of a pair goes FREE alone. The other bugs fail the named test on its own
-expected values.
+of a pair goes FREE alone. B8 is caught by the bound assertion
+``a_interval_alias``. The other bugs fail the named test on its own expected
+values. B6 to B9 were run on the revision that added the subarray fields.

@@ -10,11 +10,15 @@ Registers and Test Patterns (hx_csr, hx_tpg)
 ========
 
 ``hx_csr`` is the AXI4-Lite slave of the block. It holds the shadow and static
-registers of interface section 5.1, runs the start, stop and commit controls,
-counts the events of section 5.4 and raises the interrupt of section 5.5. The
-configuration in force is kept by hx_ingest, which resolves commits, so
-``hx_csr`` passes a copy of the shadow registers to it and reads the active
-configuration back for ``ACTIVE_CONFIG`` and the ``ACTIVE_ANT`` registers.
+registers of interface section 5.1, including the block mask and interval of
+each of the four subarrays, runs the start, stop and commit controls, checks
+the refusal rules of section 5.3, counts the events of section 5.4 and raises
+the interrupt of section 5.5. The configuration in force is kept by hx_ingest,
+which resolves commits, so ``hx_csr`` passes a copy of the shadow registers and
+the named subarrays to it and reads the values in force back for
+``ACTIVE_CONFIG``, the ``ACTIVE_ANT`` registers and ``ACTIVE_SUB``. The
+refusal rules and the copy of the values that the last accepted START or
+COMMIT applied are in ``hx_csr_rules``.
 ``ID`` is a constant that holds the block identifier and version 1.0 of the
 block in its fields IDENT, MAJOR and MINOR (interface section 5.1).
 
@@ -49,10 +53,18 @@ Port                       Width              Dir  Meaning
 ``commit``                 1                  out  Pulse: COMMIT accepted
 ``cfg_shadow``             ``HX_CFG_W``       out  Copy of ``CONFIG`` taken at an accepted START
 ``ant_enable_shadow``      ``NUM_ANT``        out  or COMMIT, valid with ``run_start``/``commit``
+``sub_blocks_shadow``      32                 out  Copy of every ``SUB_CONFIG``, taken with
+``sub_intervals_shadow``   16                 out  ``cfg_shadow``
+``commit_subs``            4                  out  Subarrays named, all four for a START or
+                                                   for SUBARRAYS of 0
 ``commit_pending``         1                  in   From hx_ingest, shown in ``STATUS``
 ``commit_done``            1                  in   Pulse from hx_ingest, sets cause 5
 ``cfg_active``             ``HX_CFG_W``       in   From hx_ingest, read as ``ACTIVE_CONFIG``
+                                                   except INTERVAL
 ``ant_enable_active``      ``NUM_ANT``        in   From hx_ingest, read as ``ACTIVE_ANT_LO/HI``
+``sub_blocks_active``      32                 in   From hx_ingest, read as ``ACTIVE_SUB``;
+``sub_intervals_active``   16                 in   subarray 0's interval is also
+                                                   ``ACTIVE_CONFIG.INTERVAL``
 ``region0_base``,          32                 out  Static registers
 ``region1_base``
 ``close_timeout``          32                 out  Static register
@@ -68,8 +80,10 @@ Port                       Width              Dir  Meaning
 ``tpg_ant``                ``NUM_ANT``        out  ``TPG_ANT_HI``, ``TPG_ANT_LO``
 ``stop_done``              1                  in   From hx_dump
 ``sweep_busy``             1                  in   From hx_dump and hx_wgt
-``region_state``           4                  in   Region states for ``STATUS``
+``record_state``           16                 in   Record states for ``RECORD_STATE`` and
+                                                   ``STATUS``
 ``events``                 ``HX_NUM_EVENTS``  in   Event pulses, bit e is counter e
+``integration_sent_sub``   2                  in   Subarray of the ``INTEGRATION_SENT`` pulse
 ``engine_busy``            ``NUM_ENG``        in   Engine sample cycles
 =========================  =================  ===  ===============================================
 
@@ -108,17 +122,48 @@ cycle return the old value. Field masks are applied at the write, so a read
 returns only defined bits. RWS registers answer SLVERR and keep their value
 unless the run state is stopped.
 
-3.2 Run control and commit
+3.2 Subarray registers
+----------------------
+
+``SUB_CONFIG[s]`` keeps all eight BLOCKS bits in both builds, so that a mask
+naming a missing block can be refused. Subarray 0 resets to every block of the
+build (0xFF large, 0x0F small) and the others to zero. The INTERVAL of
+subarray 0 is stored once, in the INTERVAL field of ``CONFIG``, and a write to
+either register changes it. ``ACTIVE_SUB[s]`` is read from
+``sub_blocks_active`` and ``sub_intervals_active``, and
+``ACTIVE_CONFIG.INTERVAL`` is taken from the same interval of subarray 0, so
+the two always agree. ``RECORD_STATE`` shows ``record_state`` directly, and
+the record fields of ``STATUS`` are its bits 3:0.
+
+``SUB_SENT[s]`` counts the ``INTEGRATION_SENT`` pulses whose
+``integration_sent_sub`` is s. The pulse and the subarray are registered
+together, as every other event, and the counters are cleared by reset and by
+CLEAR_COUNTERS.
+
+3.3 Run control and commit
 --------------------------
 
-A START is accepted when stopped, with no sweep in progress and a legal
-``CONFIG`` (GROUPS 1 to 256, INTERVAL 0 to 10). Both sample widths are legal.
-A COMMIT is taken into account only while running and only when neither START
-nor STOP is set in the same write. It is accepted when ``commit_pending`` is
-low and ``CONFIG`` is legal. An accepted START or COMMIT copies ``CONFIG`` and
-the antenna enables into ``cfg_shadow`` and ``ant_enable_shadow`` at the same
-edge that raises ``run_start`` or ``commit``, and clears CONFIG_ERROR and
-COMMIT_REFUSED. The copy holds until the next accepted START or COMMIT.
+A START is accepted when stopped, with no sweep in progress, a legal shadow
+(GROUPS 1 to 256, the INTERVAL of every subarray 0 to 10) and masks that keep
+rules 1 to 4 of interface section 5.3 with every subarray named. Both sample
+widths are legal. A COMMIT is taken into account only while running and only
+when neither START nor STOP is set in the same write. It is accepted when
+``commit_pending`` is low, the shadow is legal and rules 1 to 6 hold. An
+accepted START or COMMIT copies ``CONFIG``, the antenna enables and every
+``SUB_CONFIG`` into the shadow outputs and the named set into ``commit_subs``,
+at the same edge that raises ``run_start`` or ``commit``, and clears
+CONFIG_ERROR and COMMIT_REFUSED. The copy holds until the next accepted START
+or COMMIT.
+
+The rules are checked in ``hx_csr_rules`` against its own copy of the masks,
+global fields and enables that the last accepted START or COMMIT applied,
+which is updated at the same edge. The masks after the commit are the shadow
+masks of the named subarrays and the applied masks of the others. With every
+subarray named, rules 5 and 6 cannot fire, so one rule block serves the START
+and the COMMIT. The check is done in the write cycle. Its deepest path is
+rule 6 (the named set, an OR of the kept masks, the 64-bit change mask and a
+64-input OR), about 15 gate levels with no adder, which should fit one
+2.08 ns cycle. It has not been timed by ``make synth``.
 
 The decisions of ``hx_csr`` for a COMMIT are listed below. The cases of
 interface section 5.3 that depend on frames and tokens are decided by
@@ -127,33 +172,55 @@ hx_ingest.
 ==========================================  ===========================================================
 COMMIT written                              Decision of ``hx_csr``
 ==========================================  ===========================================================
-Running, not pending, legal ``CONFIG``      ``commit`` pulse with the new copy
-Running, ``commit_pending`` high            Refused: STATUS.COMMIT_REFUSED (sticky) and cause 6 set
-(including its last high cycle)
-Running, illegal ``CONFIG``                 Refused: CONFIG_ERROR set, no cause, copy unchanged
-Running, pending and illegal                Both refusals are flagged
+Running, not pending, legal, rules kept     ``commit`` pulse with the new copy
+Running, ``commit_pending`` high            Refused: STATUS.COMMIT_REFUSED (sticky), cause 6 and
+(including its last high cycle)             event 26
+Running, a rule of 5.3 broken               Refused as while pending
+Running, illegal shadow                     Refused: CONFIG_ERROR set, no cause, copy unchanged
+Running, illegal and pending or a rule      Both refusals are flagged
 Stopped or stopping                         Ignored, no flag
 With START (CTRL bits 0 and 2)              The START is decided alone
 With STOP (CTRL bits 1 and 2)               The STOP is decided alone
 ==========================================  ===========================================================
 
+A START that breaks rule 1, 2, 3 or 4 is refused with COMMIT_REFUSED, cause 6
+and event 26, and one that is also illegal sets CONFIG_ERROR as well.
+
 ``STATUS.COMMIT_PENDING`` shows ``commit_pending`` directly. Two writes to
 ``CTRL`` take effect at least three cycles apart, so a ``commit_pending`` that
 rises within two cycles of the ``commit`` pulse is always seen by the next
 COMMIT. ``COMMIT_DONE`` (cause 5) is set one cycle after each ``commit_done``
-pulse. ``ACTIVE_CONFIG`` is ``cfg_active`` laid out as ``CONFIG``.
+pulse.
 
-3.3 Counters and interrupt
+3.4 Counters and interrupt
 --------------------------
 
-The event inputs, ``engine_busy``, ``commit_done`` and the refusal are
+The event inputs, ``engine_busy``, ``commit_done`` and the refusals are
 registered once before they reach a 32-bit increment or an interrupt bit, so no
-unit output drives an adder directly. CLEAR_COUNTERS clears every counter one
-cycle after its write. ``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
+unit output drives an adder directly. ``COUNT[26]`` and cause 6 take the OR of
+the registered own refusal and of event bit 26 from the units, which the top
+level ties low. CLEAR_COUNTERS clears every counter one cycle after its write.
+``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
 
 Events 23 to 25 come from hx_lta's ``mem_errors`` and are counted like every
 other event. Cause 7 (``MEM_ERROR``) is the OR of the three registered event
 bits, so it is set in the same cycle as the counters increment.
+
+3.5 Rules chosen here
+---------------------
+
+The specification leaves the following open, and the unit behaves as stated.
+
+* A COMMIT is legal only when the INTERVAL of every subarray is 10 or less,
+  named or not, as for a START.
+* Rule 3 cannot fire in the large build, whose eight blocks fill the mask.
+* Event bit 26 from the units, which the top level ties low, is counted and
+  sets cause 6 as an own refusal does.
+* ``commit_subs`` is all four after an accepted START, and hx_ingest ignores
+  it there.
+* The ``STATUS`` fields of records 0 and 1 are named ``RECORD0_STATE`` and
+  ``RECORD1_STATE`` in the register table, so the ``REGION0_STATE`` and
+  ``REGION1_STATE`` macros of release 1.0 are gone from the C header.
 
 4 Test Pattern Source
 =====================
@@ -227,7 +294,11 @@ the block.
 ``test_hx_csr.py`` drives ``hx_csr`` alone with the cocotbext-axi AXI4-Lite
 master. A monitor counts the control pulses, records the cycle in which each
 write takes effect from the port handshakes, and stands in for hx_ingest at a
-start (``cfg_active`` takes ``cfg_shadow`` in the cycle after ``run_start``).
+start (``cfg_active``, ``ant_enable_active`` and the subarray values in force
+take the shadow copy in the cycle after ``run_start``). The subarray tests
+keep a reference of the refusal rules, written from interface section 5.3, on
+their own copy of the applied values, and check every COMMIT and START against
+it.
 The meeting of a COMMIT with the last pending cycle is placed exactly by
 lowering ``commit_pending`` in or after the write's effect cycle.
 
@@ -252,7 +323,8 @@ Test                                Checks
                                     lane ignored with OKAY
 ``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
                                     running, START with STOP, stop on ``stop_done``, ``running``
-``counters_and_interrupt``          All 26 counters, simultaneous events, clear, busy counters
+``counters_and_interrupt``          All 27 counters, simultaneous events, clear, busy counters,
+                                    records 0 and 1 in ``STATUS``
 ``irq_cause_per_event``             Each event sets only its own cause
 ``mem_error_counters``              Events 23 to 25 at 0x15C to 0x164, cause 7 and ``irq``, W1C,
                                     all three in one cycle, reset clears counts and cause
@@ -262,6 +334,19 @@ Test                                Checks
                                     and illegal together
 ``commit_meets_token``              COMMIT in the last pending cycle refused, one cycle later accepted
 ``irq_clear_meets_commit_done``     A clear of cause 5 in the cycle it is set leaves it set
+``sub_registers``                   ``SUB_CONFIG`` fields, the INTERVAL alias in both directions
+                                    and under byte strobes, ``ACTIVE_SUB``,
+                                    ``ACTIVE_CONFIG.INTERVAL``, ``RECORD_STATE`` and ``STATUS``
+``sub_sent_counters``               ``SUB_SENT`` per subarray, ``COUNT[20]``, CLEAR_COUNTERS, reset
+``commit_rules``                    Rules 1 to 6 each refusing a COMMIT (rule 3 on the small build
+                                    only) with flag, ``COUNT[26]`` and cause 6, and the legal
+                                    variant of each accepted
+``commit_empty_named``              A COMMIT naming only an empty subarray changes an enable of a
+                                    block in no subarray, and is refused inside another's block
+``commit_named_values``             Shadow copy and ``commit_subs`` for a named set and for
+                                    SUBARRAYS of 0, then 30 random COMMITs against the reference
+``start_rules``                     START refused on rules 1, 2, 4 and (small) 3, an illegal
+                                    interval with an overlap flags both, a legal START clears them
 ``patterns_bit_exact``              Both patterns at both widths, two groups, seven antennas with
                                     every a mod 4, t across 2^32, visibility rule
 ``pacing``                          Periods 0, 1, frame length -1, 0, +1, +57, 8-bit frames
@@ -285,15 +370,22 @@ listed below.
 ================  =====  ======
 Suite             Tests  Passed
 ================  =====  ======
-``hx_csr_large``  12     12
-``hx_csr_small``  12     12
+``hx_csr_large``  18     18
+``hx_csr_small``  18     18
 ``tpg_large``     8      8
 ``tpg_small``     8      8
 ================  =====  ======
 
-The ``hx_csr`` rows were taken again after the ``ID`` fields and
-``id_fields`` were added. The ``tpg`` rows are from an earlier run and were
-not repeated.
+All four rows are from one run of
+``dv/run_tests.py --suite 'tpg_*' --suite 'hx_csr_*'`` after the subarray
+registers were added. ``tpg_*`` has no bound checker on ``hx_csr``, and
+``hx_csr`` has no bound checker of its own. For that revision Verilator
+``-Wall`` with ``lint/hx_xeng.vlt``, slang with ``lint/slang.f`` and
+``verible-verilog-format --verify`` passed on ``hx_csr`` and ``hx_csr_rules``
+alone in both builds, ``python3 sw/gen_regs.py --check`` passed, and the C
+header compiled with the options of ``make lint``. ``make lint`` and the
+top-level suites were not run, because the top level does not yet connect the
+new ports.
 
 The test reference and the transaction model's pattern source
 (``dv/model/hx_tpg_model.py``), written separately from section 5.6, give the
@@ -337,8 +429,15 @@ c8     Refusal while pending not flagged for an illegal shadow       ``commit_il
 c9     Cause 7 set by event 23 only                                  ``irq_cause_per_event``, ``mem_error_counters``
 c10    ``ID`` MINOR reads 1                                          ``id_fields``
 c11    Write to ``ID`` answered SLVERR                               ``id_fields``
+c12    Rule 5 never raised                                           ``commit_rules``
+c13    Rule 6 checks the antennas outside the unnamed subarrays      ``commit_empty_named``
+c14    ``SUB_CONFIG0`` write leaves ``CONFIG.INTERVAL``              ``sub_registers``
+c15    ``SUB_SENT`` always counts subarray 0                         ``sub_sent_counters``
+c16    START not refused by the mask rules                           ``start_rules``
+c17    SUBARRAYS of 0 names no subarray                              ``commit_named_values``
 =====  ============================================================  ========================================================
 
-Every one of them made its test fail. Bug c3 first survived, because with one
+Every one of them made its test fail. Bugs c12 to c17 were run on the
+revision that added the subarray registers. Bug c3 first survived, because with one
 shadow write after the commit the wrong copy still held the committed value.
 ``commit_accepted`` now writes the shadow registers twice.
