@@ -24,3 +24,5 @@ dv/checkers/hx_tpg_checker.sv
 dv/checkers/hx_tpg_binds.sv
 dv/checkers/hx_xeng_cover_checker.sv
 dv/checkers/hx_xeng_binds.sv
+dv/checkers/hx_dump_checker.sv
+dv/checkers/hx_dump_binds.sv
