@@ -23,90 +23,243 @@ the parameter ``NUM_ANT`` (64 for the large build, 32 for the small one).
 2 Integration Control (hx_dump)
 ===============================
 
-2.1 Tokens and boundaries
--------------------------
+2.1 Records
+-----------
 
-A token is taken into a one-entry register and handled in a short sequence:
-the integration index ``t >> n`` is registered, the boundary decision is made,
-the frame count of the token's group is read and written back, and the frame
-command and weight update are offered. A token therefore takes seven cycles
-at least, well inside the shortest frame period. The frame command carries
-both slots of the token (``m_frm_slot`` and ``m_frm_slot2``) unchanged.
+``hx_dump`` keeps eight integration records, one per subarray s and half h,
+numbered r = 2s + h. Every subarray with blocks has one current record, which
+takes every frame that the subarray has blocks in. Each record holds the
+fields below. The state, configuration, mask, index, error flag and the
+frames still in flight are flops. The frame counts of all records share one
+``hx_ram_sp`` of 256 words of 88 bits, one word per group with the eleven-bit
+count of record r in bits 11r+10:11r. The 2,048 saturation flags are flops.
 
-A token starts a new integration when no integration is open (after reset or
-a stop marker), when its index differs from the open integration's index, when
-its configuration differs from the open integration's configuration, or when
-its epoch (``s_tok_epoch``) differs from the epoch of the token that started
-the open integration. The epoch test is the one that separates an interval
-increase whose first new index equals the last old one (n from 0 to 1 at
-t_c = 2 gives tokens 2 and 3 the index 1 of the integration begun at t = 1).
-The new integration takes the region after the one last started, region 0
-first after reset, and the region record (index and configuration) is taken
-from its first token. If that region is not FREE the token is held in its
-register and ``token_held`` pulses once for it. While a token is held no
-further token is taken, but requests from the readout are still served, so the
-region in readout can finish and free the held token's region.
+=====================  =======  ================================================
+Field                  Bits     Content
+=====================  =======  ================================================
+State                  2        FREE, ACCUM, CLOSING or READOUT (``HX_REGION_*``)
+Configuration          15       Global fields of the first token, with the
+                                subarray's own interval in the interval field
+Block mask             8        The subarray's mask in the first token
+Index                  32       I = t >> n_s of the first token
+Error flag             1        Set by ``err_valid``, cleared at the open
+Frames in flight       16       Set at the close, counted down by ``frame_done``
+Frame count            11       Per group, in the count RAM
+Saturation flag        1        Per group, set by ``sat_event``
+=====================  =======  ================================================
 
-A stop marker closes the open integration, if any, and is not passed on.
-``stop_done`` pulses once both regions are FREE after it, including the case in
-which nothing was open.
+The start time of an integration is I x 2^n_s and is not stored. Each
+subarray also has a current-record flag, the half of its current record and
+the epoch of the token that opened it. ``record_state`` carries the state of
+record r in bits 2r+1:2r.
 
-2.2 Region states
+2.2 Token handling
+------------------
+
+A token is taken into a one-entry register and handled by the sequence below,
+one state per cycle. ``m_frm_valid`` and ``m_update_valid`` rise nine cycles
+after the token transfer, whether or not the token closes or opens records,
+unless it is held or an information request is served first. Information
+requests are served between tokens and while a token is held, at four cycles
+each. The shortest frame period is 12,288 cycles, so a full-rate stream of four
+subarrays at n = 0, which closes and opens four records with every token, uses
+well under 1% of it.
+
+===============  ==============================================================
+State            Action
+===============  ==============================================================
+INDEX            t >> n_s for each subarray
+COMPARE          Ends of the current records: no blocks, another epoch, index,
+                 mask, interval or global field, or a stop marker
+CLOSE            Ended records pass to CLOSING and join the readout queue in
+                 subarray order. A stop marker ends here and is not passed on
+EVALUATE         The half and the can-open flag of every record to be opened
+DECIDE           Open every new record at once, or hold the token
+COUNT_READ       Read the count word of the token's group
+COUNT_WAIT       Register the RAM output
+COUNT_WRITE      Mark first where a count is zero, add one to the count of each
+                 current record, load the frame command and weight update
+SEND             Wait for both transfers
+===============  ==============================================================
+
+Record (s, h) can open when it is FREE and every other record of half h that
+is not FREE has the token's mode and a mask that shares no block with the
+token's mask of s. A subarray that had a current record before the token opens
+in the other half. Any other subarray takes half 0 if it can open there and
+half 1 otherwise. The decision is registered in EVALUATE and acted on in
+DECIDE. Records only move towards FREE in between, and no mask or mode changes
+without an open, so a registered can-open flag is still true a cycle later.
+
+A held token returns to the idle state, so the readout's information requests
+still reach the count RAM. It then passes through EVALUATE and DECIDE again,
+every third cycle when no request is waiting, and the choice of half is made
+afresh each time. ``token_held`` pulses at the first hold of a token only. No
+further token is taken while one is held.
+
+2.3 Record states
 -----------------
 
-The region states are coded as ``HX_REGION_*`` and reported on
-``region_state`` (region 1 in the upper bits). The transitions are listed
-below.
+The transitions of a record are listed below.
 
-===========  ==========  =====================================================
+===========  ==========  ======================================================
 From         To          Condition
-===========  ==========  =====================================================
-FREE         ACCUM       A token starts an integration in the region
-ACCUM        CLOSING     A token of a later integration, or a stop marker
-CLOSING      READOUT     The region's turn, no frame of it in flight, and no
-                         weight update pending or in progress
-READOUT      FREE        ``hx_readout`` reports the region done
-===========  ==========  =====================================================
+===========  ==========  ======================================================
+FREE         ACCUM       A token opens the record (DECIDE)
+ACCUM        CLOSING     A token or stop marker ends it (CLOSE)
+CLOSING      READOUT     No frame of it in flight, and no weight update pending
+                         or in progress
+READOUT      FREE        ``record_done`` while it is the oldest taken record
+===========  ==========  ======================================================
 
-Frames in flight are counted per region, up from the frame command and down
-at ``frame_done``. Because frames complete in order and integrations alternate
-between the regions, a ``frame_done`` belongs to the only region with frames
-in flight, or to the older of the two when both have some. The older region is
-the one not in ACCUM, or the region whose readout turn comes first when both
-are closing. The readout turn alternates exactly as the integrations do.
+Frames are counted in flight from COUNT_WRITE to ``frame_done``. At the close
+the record copies that count, less one if ``frame_done`` pulses in the same
+cycle, and every later ``frame_done`` counts it down. Frames complete in
+order and the last frame issued before a close always belongs to the closing
+record, so the copy reaches zero exactly when the record's last frame is done.
+This serves every record at once without a queue of frame memberships.
 
-2.3 Frame counts and saturation
--------------------------------
+A stop marker closes every current record. ``stop_done`` pulses once every
+record is FREE after it, which is at once when nothing was open. The state
+vector is sampled through one register, so the stop waits one cycle after its
+closes before it looks.
 
-The frame count of every region and group (``HX_FRAME_COUNT_W`` bits) is kept
-in one ``hx_ram_sp`` of 512 words, addressed by {region, group}. A frame is
-marked first when its count reads zero, and the count is incremented when the
-frame command is loaded. The readout fetches a group's count and saturation
-flag before it formats the header, and the same access writes the count back
-as zero and clears the flag. The region is in READOUT at that time, so no
-frame or ``sat_event`` can reach the entry between the fetch and the header.
-The 512 saturation flags are flops, set by ``sat_event`` and cleared by reset.
-The flag of a request is selected in two registered steps, a 16-flag word
-first and then the flag.
+2.4 Readout handover
+--------------------
 
-2.4 Memory error flags
-----------------------
+Closed records enter an eight-entry queue at their close, in subarray order
+when one token closes several. The first entry not yet taken is offered on
+``m_record_*`` once it is in READOUT, from registers loaded in the cycle
+before ``m_record_valid`` rises. A record leaves CLOSING in close order,
+because frames complete in order, so the head of the queue is always the
+first to be ready. ``hx_readout`` may take a second record before the first is
+done. ``record_done`` frees the queue head, which is the oldest taken record.
 
-Each region has one memory error flag, a flop cleared when an integration
-starts in the region and set by ``err_valid`` for ``err_region``. If both
-happen in one cycle for the same region the set wins, although hx_lta cannot
-report an error for a region that is starting. hx_lta reports every error of a
-frame no later than that frame's ``frame_done``, and the region cannot leave
-CLOSING before its last ``frame_done`` has been counted, so the flag is final
-when the region enters READOUT. The flag of the region in readout is passed to
-hx_readout as ``region_error`` with the rest of the region record.
+The information port serves any record and group. A request is read in
+INFO_READ, the RAM output is registered in INFO_WAIT, the record's count is
+selected in INFO_SELECT and ``s_info_ready`` pulses in INFO_WRITE with
+``info_frames`` and ``info_saturated``. With ``s_info_clear`` high the count is
+written back as zero and the saturation flag cleared in that cycle. With
+``s_info_clear`` low nothing is written. The saturation flag is selected in
+two registered steps, a 32-flag word and then the flag. For a record in
+READOUT no ``sat_event`` can arrive, so the flag is stable across the steps.
 
-2.5 Sweep
+2.5 Saturation and error flags
+------------------------------
+
+``sat_event`` sets the flag of record {``sat_sub``, ``sat_region``} and group
+``sat_group``. ``err_valid`` sets the error flag of record {``err_sub``,
+``err_region``}. The error flag is cleared when the record opens, and a report
+in the cycle of the open sets it, although ``hx_lta`` cannot report for a
+record that is opening. ``hx_lta`` reports every error of a frame no later than
+that frame's ``frame_done``, so the flag is final when the record enters
+READOUT, and it is passed on as ``m_record_error``.
+
+2.6 Sweep
 ---------
 
-After reset the count RAM is swept to zero in 512 cycles. ``sweep_busy`` is
-high until both this sweep and the ``hx_wgt`` sweep have finished, and no
-token is handled before then.
+After reset the count RAM is written to zero in 256 cycles. ``sweep_busy`` is
+high until both this sweep and the ``hx_wgt`` sweep (``wgt_sweep_busy``) have
+finished, and no token or information request is handled before then. The
+saturation and error flags are reset directly.
+
+2.7 Verification
+----------------
+
+``dv/tests/test_hx_dump.py`` drives ``hx_dump`` alone as the toplevel of the
+suites ``hx_dump_large`` and ``hx_dump_small``. Stand-ins for ``hx_tsched``,
+``hx_wgt``, ``hx_lta`` and ``hx_readout`` apply random backpressure to frame
+commands and weight updates, pulse ``wgt_update_busy`` after updates, return
+``frame_done`` in order after a random delay, report saturation and errors for
+the records of a frame, and take records, fetch every group and pulse
+``record_done``. A Python model of the record rules, written from the
+interface specification, gives every expected frame command (slots, halves and
+first marks included), every record offer and its fields, every count and
+flag, and the number of ``token_held`` and ``stop_done`` pulses. The readout
+stand-in never pulses ``record_done`` within 24 cycles of a token transfer or
+of another ``record_done``, so the model and the design always see a freed
+record on the same side of a decision. Every test has a cycle watchdog.
+
+The tests are listed below.
+
+====================================  ========================================================
+Test                                  Checks
+====================================  ========================================================
+``test_record_cycle``                 Every state transition of both records of one
+                                      subarray at n = 1 with two groups, first marks, counts
+``test_epoch_interval_step``          Interval raised from 0 to 1 with an equal index
+``test_epoch_same_config``            An epoch change alone starts a record
+``test_step_order``                   A token ends subarray 0's record in half 0 and opens
+                                      subarray 1 in half 0 at once
+``test_new_subarray_half``            A new subarray takes half 0 when both are free, half 1
+                                      when half 0 holds a meeting record, and waits when
+                                      neither can open, then takes half 0 when it frees
+``test_reopen_in_readout``            A token that would reopen a record in READOUT is held
+                                      until ``record_done``, group 1 still unread
+``test_reopen_in_readout_moved``      As above with a commit that moves the subarray
+``test_split_opens_at_once``          A split of one subarray into two opens without a hold
+``test_mode_change_opposite_halves``  A mode change with two subarrays in opposite halves
+                                      waits for all three readouts
+``test_stop_close_order``             Four subarrays, one token and one stop closing several
+                                      records, offers in subarray order, a stop with nothing
+                                      open
+``test_frames_per_record``            Two intervals, frames held and released one by one,
+                                      a record offered only after its fourth frame is done
+``test_saturation_and_errors``        Flags of named records and groups in both halves, and
+                                      random reports
+``test_info_clear``                   Requests without clear change nothing
+``test_first_marks``                  First marks per subarray and group, two intervals
+``test_sweep``                        Stale counts cleared after reset, ``sweep_busy`` held
+                                      by a 600-cycle weight sweep, no frame before its end
+``test_reset_held_token``             Reset while a token is held, then a clean start
+``test_full_rate_four_subarrays``     Four subarrays at n = 0 with one group, a token every
+                                      200 cycles, no hold, token transfer to frame command
+                                      transfer within 40 cycles (10 measured on both builds)
+``test_random_stream_a``, ``_b``      120 tokens each on fixed seeds with random commits,
+                                      masks, intervals, modes, readout holds and stops
+====================================  ========================================================
+
+``hx_dump_checker`` is bound to the unit. It asserts the legal state steps of
+every record, that a record opens only when FREE and enters ACCUM only by an
+open, that two records of one half that are not FREE never share a block or
+differ in mode, that a record leaves READOUT only at ``record_done`` as the
+oldest taken record, that no record is in READOUT with frames in flight, that
+frame commands name ACCUM records, that ``frame_done``, ``sat_event`` and
+``err_valid`` arrive only where they can belong, that offers name READOUT
+records, and that every valid, ready and pulse is low in reset.
+``hx_handshake_checker`` is bound to the frame command, the weight update and
+the record offer. The checker keeps its own copies of last-cycle values
+because ``$past`` inside its per-record generate loop returned another
+instance's signal in Verilator 5.052.
+
+The table below lists deliberate test bugs. Each was applied to a copy of
+``rtl/`` outside the repository and run with ``--rtl-root`` on the large
+build against the committed bench. They are deliberate test bugs, not switches
+in the product. A failing assertion stops the simulation, so every later test
+of the suite then fails as well.
+
+====  ======================================================  ====================================
+Bug   Change in the copy                                      First failing test or assertion
+====  ======================================================  ====================================
+1     Open without the record's own FREE test                 ``a_open_free``
+2     New subarray prefers half 1                             ``test_record_cycle``
+3     CLOSING to READOUT without waiting for frames           ``a_readout_written``
+4     Error flag never cleared at an open                     ``test_saturation_and_errors``
+5     Saturation flags of half 1 set in half 0                ``test_saturation_and_errors``
+6     Mode left out of the can-open test                      ``a_one_mode``
+7     Epoch left out of the end test                          ``test_epoch_same_config``
+8     Closes of one token queued in reverse slot order        ``test_record_cycle``
+9     ``token_held`` at every evaluation of a held token      ``test_record_cycle``
+10    First mark read from the half 0 record                  ``test_record_cycle``
+11    Count written back as zero without ``s_info_clear``     ``test_info_clear``
+====  ======================================================  ====================================
+
+Both suites were run with ``python3 dv/run_tests.py --suite 'hx_dump_*' -j 2``
+and all 19 tests pass on each (38 in all), in about 4 s of simulation per
+suite. ``hx_dump`` was linted alone with ``verilator --lint-only -Wall`` on both
+builds and formatted with Verible. The lint of the whole design, ``make
+elab``, ``make synth`` and the top-level tests were not run, because
+``hx_xeng`` still wires the release 1.0 ports of the unit. The count RAM was
+simulated as flops only (without ``HX_USE_MACROS``).
 
 3 Weights (hx_wgt)
 ==================

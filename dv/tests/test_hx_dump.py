@@ -988,6 +988,7 @@ async def test_saturation_and_errors(dut):
     bench.sat(0, 0, 2)
     bench.sat(1, 0, 1)
     bench.mem_error(1, 0)
+    bench.mem_error(0, 0)
     for group in range(1, 3):
         bench.send(config, 0, group)
     bench.send(config, 1, 0)
@@ -999,14 +1000,13 @@ async def test_saturation_and_errors(dut):
     for t in range(2, 4):
         for group in range(3):
             bench.send(config, t, group)
-    bench.sat_rate = 0.2
-    bench.err_rate = 0.1
     bench.stop()
     await bench.drain()
     bench.finish()
     flagged = [(n, g) for n, g, _, _, s in bench.info_log if s]
-    assert (0, 2) in flagged and (2, 1) in flagged and (1, 0) in flagged, flagged
-    assert [offer["error"] for offer in bench.offers if offer["number"] == 2][0] == 1
+    assert sorted(flagged) == [(0, 2), (1, 0), (2, 1)], flagged
+    errors = [(offer["number"], offer["error"]) for offer in bench.offers]
+    assert errors == [(0, 1), (1, 1), (2, 1), (0, 0), (1, 0), (3, 0)], errors
 
 
 @cocotb.test()
@@ -1199,6 +1199,7 @@ async def random_stream(dut, seed, tokens):
         waited = 0
         while len(bench.tokens) > 4:
             await ClockCycles(dut.clk, 20)
+            bench.check_errors()
             waited += 20
             if waited > 600:
                 bench.readout_hold = False
