@@ -227,7 +227,8 @@ frame commands name ACCUM records, that ``frame_done``, ``sat_event`` and
 ``err_valid`` arrive only where they can belong, that offers name READOUT
 records, and that every valid, ready and pulse is low in reset.
 ``hx_handshake_checker`` is bound to the frame command, the weight update and
-the record offer. The checker keeps its own copies of last-cycle values
+the record offer, and the common binds put ``hx_ram_sp_checker`` on the count
+RAM. The checker keeps its own copies of last-cycle values
 because ``$past`` inside its per-record generate loop returned another
 instance's signal in Verilator 5.052.
 
@@ -258,8 +259,9 @@ and all 19 tests pass on each (38 in all), in about 4 s of simulation per
 suite. ``hx_dump`` was linted alone with ``verilator --lint-only -Wall`` on both
 builds and formatted with Verible. The lint of the whole design, ``make
 elab``, ``make synth`` and the top-level tests were not run, because
-``hx_xeng`` still wires the release 1.0 ports of the unit. The count RAM was
-simulated as flops only (without ``HX_USE_MACROS``).
+``hx_xeng`` still wires the release 1.0 ports of the unit. The small suite
+builds the count RAM on the ``fakeram7_256x32`` simulation model
+(``HX_USE_MACROS``) and the large suite on flops.
 
 3 Weights (hx_wgt)
 ==================

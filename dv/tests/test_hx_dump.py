@@ -16,14 +16,21 @@ DUMP_SOURCES = [
     "rtl/hx_dump.v",
     "rtl/hx_ram_sp.v",
     "rtl/hx_ram_macro.v",
+    "syn/macros/fakeram7_256x32.v",
     "dv/checkers/hx_handshake_checker.sv",
+    "dv/checkers/hx_fifo_checker.sv",
+    "dv/checkers/hx_reg_slice_checker.sv",
     "dv/checkers/hx_ram_sp_checker.sv",
+    "dv/checkers/hx_reset_sync_checker.sv",
+    "dv/checkers/hx_clock_gate_checker.sv",
+    "dv/checkers/hx_common_binds.sv",
     "dv/checkers/hx_dump_checker.sv",
     "dv/checkers/hx_dump_binds.sv",
 ]
 
 # The common checker list also binds the other units' checkers, so this unit
-# bench names its own and leaves that list out.
+# bench names its own and leaves that list out. The small build runs the count
+# RAM on its macro models, the large build on flops.
 SUITES = [
     {
         "name": "hx_dump_large",
@@ -41,7 +48,7 @@ SUITES = [
         "toplevel": "hx_dump",
         "sources": DUMP_SOURCES,
         "includes": ["rtl"],
-        "defines": {"HX_BUILD_SMALL": 1},
+        "defines": {"HX_BUILD_SMALL": 1, "HX_USE_MACROS": 1},
         "parameters": {},
         "checkers": False,
         "timeout_s": 900,
