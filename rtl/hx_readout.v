@@ -1,5 +1,5 @@
 // ============================================================================
-// hx_readout.v : data and weight packets of finished integrations
+// hx_readout.v : data and weight packets of closed records
 // ============================================================================
 `include "hx_defs.vh"
 
@@ -23,56 +23,67 @@ module hx_readout #(
     input  wire                         s_rd_error,
     input  wire [   `HX_AXI_ADDR_W-1:0] region0_base,
     input  wire [   `HX_AXI_ADDR_W-1:0] region1_base,
-    input  wire                         s_region_valid,
-    input  wire                         s_region_id,
-    input  wire [          `HX_T_W-1:0] s_region_index,
-    input  wire [        `HX_CFG_W-1:0] s_region_cfg,
-    input  wire                         s_region_error,
-    output wire                         region_done,
+    input  wire                         s_record_valid,
+    output wire                         s_record_ready,
+    input  wire [        `HX_SUB_W-1:0] s_record_sub,
+    input  wire                         s_record_region,
+    input  wire [          `HX_T_W-1:0] s_record_index,
+    input  wire [        `HX_CFG_W-1:0] s_record_cfg,
+    input  wire [   `HX_MAX_BLOCKS-1:0] s_record_blocks,
+    input  wire                         s_record_error,
+    output wire                         record_done,
     output wire                         m_info_valid,
     input  wire                         m_info_ready,
+    output wire [        `HX_SUB_W-1:0] m_info_sub,
+    output wire                         m_info_region,
     output wire [      `HX_GROUP_W-1:0] m_info_group,
+    output wire                         m_info_clear,
     input  wire [`HX_FRAME_COUNT_W-1:0] info_frames,
     input  wire                         info_saturated,
     output wire                         m_read_valid,
     input  wire                         m_read_ready,
     output wire                         m_read_region,
     output wire [      `HX_GROUP_W-1:0] m_read_group,
+    output wire [   `HX_MAX_BLOCKS-1:0] m_read_blocks,
     input  wire                         s_weight_valid,
     output wire                         s_weight_ready,
     input  wire [       `HX_AXIS_W-1:0] s_weight_data,
     input  wire                         s_weight_last,
     input  wire                         weight_read_busy,
-    output wire                         integration_sent
+    output wire                         integration_sent,
+    output wire [        `HX_SUB_W-1:0] integration_sent_sub
 );
 
   // --------------------------------------------------------------------------
   // Build figures
   // --------------------------------------------------------------------------
   localparam LARGE = (NUM_ANT == `HX_LARGE_NUM_ANT);
+  localparam BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
+  localparam PAR_BLOCKS = BLOCKS / 2;
   localparam TILES_FULL = LARGE ? `HX_LARGE_TILES_FULL : `HX_SMALL_TILES_FULL;
   localparam TILES_PAR = LARGE ? `HX_LARGE_TILES_PAR : `HX_SMALL_TILES_PAR;
+  localparam TILES_HALF = TILES_PAR / 2;
   localparam BEATS_PER_TILE = `HX_CH_PER_FRAME * `HX_BEATS_PER_UNIT;
-  localparam BYTES_PER_TILE = `HX_CH_PER_FRAME * `HX_UNIT_BYTES;
+  localparam TILE_BYTES_W = $clog2(`HX_CH_PER_FRAME * `HX_UNIT_BYTES);
   localparam BURST_BEATS = `HX_READOUT_BURST_BEATS;
   localparam BURST_BYTES = BURST_BEATS * `HX_BEAT_BYTES;
-  localparam PAIRS = NUM_ANT * (NUM_ANT + 1) / 2;
-  localparam WEIGHT_BEATS = PAIRS / `HX_WEIGHTS_PER_BEAT;
+  localparam BURSTS_PER_TILE = BEATS_PER_TILE / BURST_BEATS;
 
+  localparam TILE_COUNT_W = $clog2(TILES_FULL + 1);
+  localparam TILE_INDEX_W = $clog2(TILES_FULL);
+  localparam PAIR_COUNT_W = $clog2(`HX_LARGE_PAIRS + 1);
+  localparam BLOCK_COUNT_W = $clog2(`HX_MAX_BLOCKS + 1);
   localparam BEAT_COUNT_W = $clog2(TILES_FULL * BEATS_PER_TILE + 1);
-  localparam BURST_COUNT_W = $clog2(TILES_FULL * BEATS_PER_TILE / BURST_BEATS + 1);
+  localparam BURST_COUNT_W = $clog2(BURSTS_PER_TILE);
+  localparam BEATS_SHIFT = $clog2(BEATS_PER_TILE);
+  localparam SQUARE_SHIFT = $clog2(`HX_SQUARE_BEATS);
 
-  localparam [BEAT_COUNT_W-1:0] DATA_BEATS_FULL = TILES_FULL * BEATS_PER_TILE;
-  localparam [BEAT_COUNT_W-1:0] DATA_BEATS_PAR = TILES_PAR * BEATS_PER_TILE;
-  localparam [BURST_COUNT_W-1:0] BURSTS_FULL = TILES_FULL * BEATS_PER_TILE / BURST_BEATS;
-  localparam [BURST_COUNT_W-1:0] BURSTS_PAR = TILES_PAR * BEATS_PER_TILE / BURST_BEATS;
-  localparam [`HX_AXI_ADDR_W-1:0] GROUP_BYTES_FULL = TILES_FULL * BYTES_PER_TILE;
-  localparam [`HX_AXI_ADDR_W-1:0] GROUP_BYTES_PAR = TILES_PAR * BYTES_PER_TILE;
+  localparam [`HX_AXI_ADDR_W-1:0] GROUP_BYTES_FULL = TILES_FULL << TILE_BYTES_W;
+  localparam [`HX_AXI_ADDR_W-1:0] GROUP_BYTES_PAR = TILES_PAR << TILE_BYTES_W;
   localparam [`HX_AXI_ADDR_W-1:0] BURST_STEP = BURST_BYTES;
-  localparam [`HX_OUT_TILES_W-1:0] TILES_FULL_FIELD = TILES_FULL;
-  localparam [`HX_OUT_TILES_W-1:0] TILES_PAR_FIELD = TILES_PAR;
-  localparam [`HX_OUT_BEATS_W-1:0] WEIGHT_BEATS_FIELD = WEIGHT_BEATS;
+  localparam [BURST_COUNT_W-1:0] LAST_BURST = BURSTS_PER_TILE[BURST_COUNT_W-1:0] - 1'b1;
   localparam [`HX_OUT_NUM_ANT_W-1:0] ANTENNAS_FIELD = NUM_ANT;
+  localparam [`HX_MAX_BLOCKS-1:0] BUILD_BLOCKS = (1 << BLOCKS) - 1;
 
   // Read data room: covers one beat per cycle over a 512-cycle read latency
   localparam DATA_DEPTH = 512;
@@ -82,72 +93,188 @@ module hx_readout #(
   localparam INFO_DEPTH = 4;
   localparam INFO_W = `HX_FRAME_COUNT_W + 2;
 
-  // --------------------------------------------------------------------------
-  // Region record
-  // --------------------------------------------------------------------------
-  reg                          active_reg;
-  reg                          setup_reg;
-  reg                          ready_reg;
-  reg                          region_id_reg;
-  reg                          done_reg;
-  reg  [   `HX_AXI_ADDR_W-1:0] base_reg;
-  reg  [          `HX_T_W-1:0] index_reg;
-  reg  [        `HX_CFG_W-1:0] cfg_reg;
-  reg                          region_error_reg;
-  reg  [          `HX_T_W-1:0] start_t_reg;
-  reg  [`HX_FRAME_COUNT_W-1:0] full_frames_reg;
-  reg  [     BEAT_COUNT_W-1:0] data_beats_reg;
-  reg  [    BURST_COUNT_W-1:0] bursts_reg;
-  reg  [   `HX_AXI_ADDR_W-1:0] group_bytes_reg;
-  reg  [  `HX_OUT_TILES_W-1:0] tiles_reg;
+  // Row and column block of tile k of a table over a half matrix of n blocks
+  function integer table_row;
+    input integer blocks;
+    input integer tile;
+    integer row;
+    integer column;
+    integer index;
+    begin
+      table_row = 0;
+      index     = 0;
+      for (row = 0; row < blocks; row = row + 1) begin
+        for (column = row; column < blocks; column = column + 1) begin
+          if (index == tile) begin
+            table_row = row;
+          end
+          index = index + 1;
+        end
+      end
+    end
+  endfunction
 
-  wire                         start = s_region_valid && !active_reg && !done_reg;
-  wire                         finish;
-  wire                         mode = cfg_reg[`HX_CFG_MODE_LSB];
-  wire                         width = cfg_reg[`HX_CFG_WIDTH_LSB];
-  wire [   `HX_INTERVAL_W-1:0] interval = cfg_reg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W];
-  wire [`HX_GROUP_COUNT_W-1:0] groups = cfg_reg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W];
-  wire [      `HX_GROUP_W-1:0] last_group = groups[`HX_GROUP_W-1:0] - 1'b1;
+  function integer table_column;
+    input integer blocks;
+    input integer tile;
+    integer row;
+    integer column;
+    integer index;
+    begin
+      table_column = 0;
+      index        = 0;
+      for (row = 0; row < blocks; row = row + 1) begin
+        for (column = row; column < blocks; column = column + 1) begin
+          if (index == tile) begin
+            table_column = column;
+          end
+          index = index + 1;
+        end
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Record slots
+  // --------------------------------------------------------------------------
+  // Two records can be held, so reads run ahead into the second while the
+  // first is still being sent. Slots are taken, issued and sent in turn.
+  reg take_slot_reg;
+  reg issue_slot_reg;
+  reg seq_slot_reg;
+  reg [1:0] held_reg;
+  reg [1:0] ready_reg;
+  reg [1:0] issued_reg;
+  reg setup_reg;
+  reg setup_count_reg;
+  reg setup_slot_reg;
+
+  reg [`HX_SUB_W-1:0] rec_sub_reg[0:1];
+  reg rec_region_reg[0:1];
+  reg [`HX_T_W-1:0] rec_index_reg[0:1];
+  reg [`HX_CFG_W-1:0] rec_cfg_reg[0:1];
+  reg [`HX_MAX_BLOCKS-1:0] rec_blocks_reg[0:1];
+  reg rec_error_reg[0:1];
+  reg [TILES_FULL-1:0] rec_member_reg[0:1];
+  reg [TILE_COUNT_W-1:0] rec_tiles_reg[0:1];
+  reg [PAIR_COUNT_W-1:0] rec_pairs_reg[0:1];
+  reg [`HX_T_W-1:0] rec_start_t_reg[0:1];
+  reg [`HX_FRAME_COUNT_W-1:0] rec_full_frames_reg[0:1];
+
+  wire take = s_record_valid && s_record_ready;
+  wire finish;
+
+  // Member tiles of a block mask in the mode's table
+  wire [`HX_MAX_BLOCKS-1:0] setup_blocks = rec_blocks_reg[setup_slot_reg] & BUILD_BLOCKS;
+  wire setup_mode = rec_cfg_reg[setup_slot_reg][`HX_CFG_MODE_LSB];
+  wire [`HX_INTERVAL_W-1:0] setup_interval =
+      rec_cfg_reg[setup_slot_reg][`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W];
+  wire [TILES_FULL-1:0] member_full;
+  wire [TILES_FULL-1:0] member_par;
+
+  genvar tile;
+  generate
+    for (tile = 0; tile < TILES_FULL; tile = tile + 1) begin : g_member_full
+      localparam integer ROW = table_row(BLOCKS, tile);
+      localparam integer COLUMN = table_column(BLOCKS, tile);
+      assign member_full[tile] = setup_blocks[ROW] && setup_blocks[COLUMN];
+    end
+
+    for (tile = 0; tile < TILES_FULL; tile = tile + 1) begin : g_member_par
+      if (tile < TILES_PAR) begin : g_used
+        localparam integer ROW = table_row(PAR_BLOCKS, tile % TILES_HALF);
+        localparam integer COLUMN = table_column(PAR_BLOCKS, tile % TILES_HALF);
+        assign member_par[tile] = setup_blocks[2*ROW] && setup_blocks[2*ROW+1] &&
+            setup_blocks[2*COLUMN] && setup_blocks[2*COLUMN+1];
+      end else begin : g_unused
+        assign member_par[tile] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Block pairs of a mask of n blocks, n (n + 1) / 2
+  function [PAIR_COUNT_W-1:0] pairs_of;
+    input [BLOCK_COUNT_W-1:0] count;
+    begin
+      case (count)
+        4'd0:    pairs_of = 6'd0;
+        4'd1:    pairs_of = 6'd1;
+        4'd2:    pairs_of = 6'd3;
+        4'd3:    pairs_of = 6'd6;
+        4'd4:    pairs_of = 6'd10;
+        4'd5:    pairs_of = 6'd15;
+        4'd6:    pairs_of = 6'd21;
+        4'd7:    pairs_of = 6'd28;
+        default: pairs_of = 6'd36;
+      endcase
+    end
+  endfunction
+
+  // Blocks of the record and tiles of its table
+  reg     [BLOCK_COUNT_W-1:0] block_count;
+  reg     [ TILE_COUNT_W-1:0] tile_count;
+  integer                     bit_index;
+
+  always @(*) begin
+    block_count = {BLOCK_COUNT_W{1'b0}};
+    for (bit_index = 0; bit_index < `HX_MAX_BLOCKS; bit_index = bit_index + 1) begin
+      block_count = block_count + {{(BLOCK_COUNT_W - 1) {1'b0}}, setup_blocks[bit_index]};
+    end
+    tile_count = {TILE_COUNT_W{1'b0}};
+    for (bit_index = 0; bit_index < TILES_FULL; bit_index = bit_index + 1) begin
+      tile_count = tile_count +
+          {{(TILE_COUNT_W - 1) {1'b0}}, rec_member_reg[setup_slot_reg][bit_index]};
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      active_reg <= 1'b0;
-      setup_reg  <= 1'b0;
-      ready_reg  <= 1'b0;
-      done_reg   <= 1'b0;
+      take_slot_reg   <= 1'b0;
+      held_reg        <= 2'b00;
+      ready_reg       <= 2'b00;
+      setup_reg       <= 1'b0;
+      setup_count_reg <= 1'b0;
     end else begin
-      setup_reg <= start;
-      done_reg  <= finish;
-      if (start) begin
-        active_reg <= 1'b1;
-      end else if (finish) begin
-        active_reg <= 1'b0;
+      setup_reg <= take;
+      setup_count_reg <= setup_reg;
+      if (take) begin
+        take_slot_reg           <= !take_slot_reg;
+        held_reg[take_slot_reg] <= 1'b1;
       end
-      if (setup_reg) begin
-        ready_reg <= 1'b1;
-      end else if (finish) begin
-        ready_reg <= 1'b0;
+      if (setup_count_reg) begin
+        ready_reg[setup_slot_reg] <= 1'b1;
+      end
+      if (finish) begin
+        held_reg[seq_slot_reg]  <= 1'b0;
+        ready_reg[seq_slot_reg] <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (start) begin
-      region_id_reg    <= s_region_id;
-      base_reg         <= s_region_id ? region1_base : region0_base;
-      index_reg        <= s_region_index;
-      cfg_reg          <= s_region_cfg;
-      region_error_reg <= s_region_error;
+    if (take) begin
+      setup_slot_reg                <= take_slot_reg;
+      rec_sub_reg[take_slot_reg]    <= s_record_sub;
+      rec_region_reg[take_slot_reg] <= s_record_region;
+      rec_index_reg[take_slot_reg]  <= s_record_index;
+      rec_cfg_reg[take_slot_reg]    <= s_record_cfg;
+      rec_blocks_reg[take_slot_reg] <= s_record_blocks;
+      rec_error_reg[take_slot_reg]  <= s_record_error;
     end
     if (setup_reg) begin
-      start_t_reg     <= index_reg << interval;
-      full_frames_reg <= {{(`HX_FRAME_COUNT_W - 1) {1'b0}}, 1'b1} << interval;
-      data_beats_reg  <= mode ? DATA_BEATS_PAR : DATA_BEATS_FULL;
-      bursts_reg      <= mode ? BURSTS_PAR : BURSTS_FULL;
-      group_bytes_reg <= mode ? GROUP_BYTES_PAR : GROUP_BYTES_FULL;
-      tiles_reg       <= mode ? TILES_PAR_FIELD : TILES_FULL_FIELD;
+      rec_member_reg[setup_slot_reg] <= setup_mode ? member_par : member_full;
+      rec_pairs_reg[setup_slot_reg] <= pairs_of(block_count);
+      rec_start_t_reg[setup_slot_reg] <= rec_index_reg[setup_slot_reg] << setup_interval;
+      rec_full_frames_reg[setup_slot_reg] <= {{(`HX_FRAME_COUNT_W - 1) {1'b0}}, 1'b1} <<
+          setup_interval;
+    end
+    if (setup_count_reg) begin
+      rec_tiles_reg[setup_slot_reg] <= tile_count;
     end
   end
+
+  // The setup pipeline takes one record at a time
+  assign s_record_ready = !held_reg[take_slot_reg] && !setup_reg && !setup_count_reg && !rst;
 
   // --------------------------------------------------------------------------
   // Read issue
@@ -155,54 +282,76 @@ module hx_readout #(
   localparam ISSUE_W = 3;
   localparam [ISSUE_W-1:0] ISSUE_IDLE = 3'd0;
   localparam [ISSUE_W-1:0] ISSUE_INFO = 3'd1;
-  localparam [ISSUE_W-1:0] ISSUE_READ = 3'd2;
-  localparam [ISSUE_W-1:0] ISSUE_NEXT = 3'd3;
-  localparam [ISSUE_W-1:0] ISSUE_DONE = 3'd4;
+  localparam [ISSUE_W-1:0] ISSUE_TILE = 3'd2;
+  localparam [ISSUE_W-1:0] ISSUE_ADDR = 3'd3;
+  localparam [ISSUE_W-1:0] ISSUE_READ = 3'd4;
+  localparam [ISSUE_W-1:0] ISSUE_NEXT = 3'd5;
 
   reg [ISSUE_W-1:0] issue_state_reg;
   reg [ISSUE_W-1:0] issue_state_next;
   reg [`HX_GROUP_W-1:0] issue_group_reg;
   reg [`HX_AXI_ADDR_W-1:0] group_addr_reg;
+  reg [`HX_AXI_ADDR_W-1:0] tile_offset_reg;
   reg [`HX_AXI_ADDR_W-1:0] burst_addr_reg;
   reg [BURST_COUNT_W-1:0] burst_count_reg;
+  reg [TILES_FULL-1:0] remaining_reg;
   reg rd_valid_reg;
   reg [`HX_AXI_ADDR_W-1:0] rd_addr_reg;
   reg [CREDIT_W-1:0] credit_reg;
 
-  wire info_room;
+  wire issue_mode = rec_cfg_reg[issue_slot_reg][`HX_CFG_MODE_LSB];
+  wire [`HX_GROUP_W-1:0] issue_last_group =
+      rec_cfg_reg[issue_slot_reg][`HX_CFG_GROUPS_LSB+:`HX_GROUP_W] - 1'b1;
+  wire issue_start = ready_reg[issue_slot_reg] && !issued_reg[issue_slot_reg];
   wire info_accept = m_info_valid && m_info_ready;
+  wire frames_accept = info_accept && !m_info_clear;
   wire data_pop;
   wire rd_slot_free = !rd_valid_reg || m_rd_ready;
-  wire                     issue_burst = (issue_state_reg == ISSUE_READ) && rd_slot_free &&
+  wire                          issue_burst = (issue_state_reg == ISSUE_READ) && rd_slot_free &&
       (credit_reg >= CREDIT_BURST);
-  wire last_burst = (burst_count_reg == bursts_reg - 1'b1);
-  wire last_issue_group = (issue_group_reg == last_group);
+  wire last_burst = (burst_count_reg == LAST_BURST);
+  wire last_issue_group = (issue_group_reg == issue_last_group);
+  wire [TILES_FULL-1:0] next_tile = remaining_reg & (~remaining_reg + 1'b1);
+
+  // Tile index of the lowest remaining tile
+  reg [TILE_INDEX_W-1:0] next_tile_index;
+  integer tile_bit;
+
+  always @(*) begin
+    next_tile_index = {TILE_INDEX_W{1'b0}};
+    for (tile_bit = 0; tile_bit < TILES_FULL; tile_bit = tile_bit + 1) begin
+      if (next_tile[tile_bit]) begin
+        next_tile_index = next_tile_index | tile_bit[TILE_INDEX_W-1:0];
+      end
+    end
+  end
 
   always @(*) begin
     issue_state_next = issue_state_reg;
     case (issue_state_reg)
       ISSUE_IDLE: begin
-        if (ready_reg) begin
+        if (issue_start) begin
           issue_state_next = ISSUE_INFO;
         end
       end
       ISSUE_INFO: begin
-        if (info_accept) begin
-          issue_state_next = (info_frames != {`HX_FRAME_COUNT_W{1'b0}}) ? ISSUE_READ : ISSUE_NEXT;
+        if (frames_accept) begin
+          issue_state_next = (info_frames != {`HX_FRAME_COUNT_W{1'b0}}) ? ISSUE_TILE : ISSUE_NEXT;
         end
+      end
+      ISSUE_TILE: begin
+        issue_state_next = (remaining_reg == {TILES_FULL{1'b0}}) ? ISSUE_NEXT : ISSUE_ADDR;
+      end
+      ISSUE_ADDR: begin
+        issue_state_next = ISSUE_READ;
       end
       ISSUE_READ: begin
         if (issue_burst && last_burst) begin
-          issue_state_next = ISSUE_NEXT;
+          issue_state_next = ISSUE_TILE;
         end
       end
       ISSUE_NEXT: begin
-        issue_state_next = last_issue_group ? ISSUE_DONE : ISSUE_INFO;
-      end
-      ISSUE_DONE: begin
-        if (finish) begin
-          issue_state_next = ISSUE_IDLE;
-        end
+        issue_state_next = last_issue_group ? ISSUE_IDLE : ISSUE_INFO;
       end
       default: issue_state_next = ISSUE_IDLE;
     endcase
@@ -211,10 +360,19 @@ module hx_readout #(
   always @(posedge clk) begin
     if (rst) begin
       issue_state_reg <= ISSUE_IDLE;
+      issue_slot_reg  <= 1'b0;
+      issued_reg      <= 2'b00;
       rd_valid_reg    <= 1'b0;
       credit_reg      <= CREDIT_FULL;
     end else begin
       issue_state_reg <= issue_state_next;
+      if (take) begin
+        issued_reg[take_slot_reg] <= 1'b0;
+      end
+      if (issue_state_reg == ISSUE_NEXT && last_issue_group) begin
+        issued_reg[issue_slot_reg] <= 1'b1;
+        issue_slot_reg             <= !issue_slot_reg;
+      end
       if (issue_burst) begin
         rd_valid_reg <= 1'b1;
       end else if (m_rd_ready) begin
@@ -228,13 +386,20 @@ module hx_readout #(
   always @(posedge clk) begin
     if (issue_state_reg == ISSUE_IDLE) begin
       issue_group_reg <= {`HX_GROUP_W{1'b0}};
-      group_addr_reg  <= base_reg;
+      group_addr_reg  <= rec_region_reg[issue_slot_reg] ? region1_base : region0_base;
     end else if (issue_state_reg == ISSUE_NEXT) begin
       issue_group_reg <= issue_group_reg + 1'b1;
-      group_addr_reg  <= group_addr_reg + group_bytes_reg;
+      group_addr_reg  <= group_addr_reg + (issue_mode ? GROUP_BYTES_PAR : GROUP_BYTES_FULL);
     end
-    if (issue_state_reg == ISSUE_INFO) begin
-      burst_addr_reg  <= group_addr_reg;
+    if (frames_accept) begin
+      remaining_reg <= rec_member_reg[issue_slot_reg];
+    end else if (issue_state_reg == ISSUE_TILE) begin
+      remaining_reg <= remaining_reg & ~next_tile;
+      tile_offset_reg <= {{(`HX_AXI_ADDR_W - TILE_INDEX_W) {1'b0}}, next_tile_index} <<
+          TILE_BYTES_W;
+    end
+    if (issue_state_reg == ISSUE_ADDR) begin
+      burst_addr_reg  <= group_addr_reg + tile_offset_reg;
       burst_count_reg <= {BURST_COUNT_W{1'b0}};
     end else if (issue_burst) begin
       burst_addr_reg  <= burst_addr_reg + BURST_STEP;
@@ -245,16 +410,73 @@ module hx_readout #(
     end
   end
 
-  assign m_info_valid = (issue_state_reg == ISSUE_INFO) && info_room;
-  assign m_info_group = issue_group_reg;
-  assign m_rd_valid   = rd_valid_reg;
-  assign m_rd_addr    = rd_addr_reg;
-  assign m_rd_len     = BURST_BEATS[7:0] - 8'd1;
+  assign m_rd_valid = rd_valid_reg && !rst;
+  assign m_rd_addr  = rd_addr_reg;
+  assign m_rd_len   = BURST_BEATS[7:0] - 8'd1;
+
+  // --------------------------------------------------------------------------
+  // Group information requests
+  // --------------------------------------------------------------------------
+  // The issuer asks for a group's frame count without clearing it. The count
+  // is cleared by a second request once the group's data header has left,
+  // which the sequencer raises at the weight header.
+  reg                    info_valid_reg;
+  reg  [  `HX_SUB_W-1:0] info_sub_reg;
+  reg                    info_region_reg;
+  reg  [`HX_GROUP_W-1:0] info_group_reg;
+  reg                    info_clear_reg;
+  reg                    info_asked_reg;
+  reg                    clear_pending_reg;
+  reg  [`HX_GROUP_W-1:0] clear_group_reg;
+  wire                   info_room;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      info_valid_reg <= 1'b0;
+      info_asked_reg <= 1'b0;
+    end else begin
+      if (info_accept) begin
+        info_valid_reg <= 1'b0;
+        if (!info_clear_reg) begin
+          info_asked_reg <= 1'b0;
+        end
+      end else if (!info_valid_reg) begin
+        if (clear_pending_reg) begin
+          info_valid_reg <= 1'b1;
+        end else if (issue_state_reg == ISSUE_INFO && !info_asked_reg && info_room) begin
+          info_valid_reg <= 1'b1;
+          info_asked_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!info_valid_reg) begin
+      if (clear_pending_reg) begin
+        info_sub_reg    <= rec_sub_reg[seq_slot_reg];
+        info_region_reg <= rec_region_reg[seq_slot_reg];
+        info_group_reg  <= clear_group_reg;
+        info_clear_reg  <= 1'b1;
+      end else begin
+        info_sub_reg    <= rec_sub_reg[issue_slot_reg];
+        info_region_reg <= rec_region_reg[issue_slot_reg];
+        info_group_reg  <= issue_group_reg;
+        info_clear_reg  <= 1'b0;
+      end
+    end
+  end
+
+  assign m_info_valid  = info_valid_reg && !rst;
+  assign m_info_sub    = info_sub_reg;
+  assign m_info_region = info_region_reg;
+  assign m_info_group  = info_group_reg;
+  assign m_info_clear  = info_clear_reg;
 
   // --------------------------------------------------------------------------
   // Group information and read data queues
   // --------------------------------------------------------------------------
-  wire                        info_partial = (info_frames < full_frames_reg);
+  wire                        info_partial = (info_frames < rec_full_frames_reg[issue_slot_reg]);
   wire                        info_valid;
   wire                        info_pop;
   wire [          INFO_W-1:0] info_data;
@@ -269,7 +491,7 @@ module hx_readout #(
   ) u_info (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(info_accept),
+      .s_valid(frames_accept),
       .s_ready(info_room),
       .s_data ({info_saturated, info_partial, info_frames}),
       .m_valid(info_valid),
@@ -306,65 +528,54 @@ module hx_readout #(
       .empty  (data_empty)
   );
 
+  // Error bit of every queued beat, kept beside the data queue
+  wire                        error_valid;
+  wire                        error_ready;
+  wire                        error_bit;
+  wire                        error_full;
+  wire                        error_empty;
+  wire [$clog2(DATA_DEPTH):0] error_count;
+
+  hx_fifo #(
+      .WIDTH  (1),
+      .DEPTH  (DATA_DEPTH),
+      .USE_RAM(0)
+  ) u_error (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rd_valid),
+      .s_ready(error_ready),
+      .s_data (s_rd_error),
+      .m_valid(error_valid),
+      .m_ready(data_pop),
+      .m_data (error_bit),
+      .count  (error_count),
+      .full   (error_full),
+      .empty  (error_empty)
+  );
+
   wire unused_queue = &{1'b0, info_full, info_empty, info_count, data_ready, data_full,
-      data_empty, data_count, s_rd_last};
-
-  // --------------------------------------------------------------------------
-  // Read errors
-  // --------------------------------------------------------------------------
-  // Only the first errored beat of an integration matters, so its place in
-  // the data queue is kept instead of a flag per queued beat. The error
-  // counts from the moment that beat is sent.
-  localparam PLACE_W = $clog2(DATA_DEPTH);
-
-  reg  [PLACE_W-1:0] push_place_reg;
-  reg  [PLACE_W-1:0] pop_place_reg;
-  reg                mark_valid_reg;
-  reg  [PLACE_W-1:0] mark_place_reg;
-  reg                read_error_reg;
-
-  wire               mark_sent = mark_valid_reg && data_pop && (pop_place_reg == mark_place_reg);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      push_place_reg <= {PLACE_W{1'b0}};
-      pop_place_reg  <= {PLACE_W{1'b0}};
-      mark_valid_reg <= 1'b0;
-      read_error_reg <= 1'b0;
-    end else begin
-      if (s_rd_valid) begin
-        push_place_reg <= push_place_reg + 1'b1;
-      end
-      if (data_pop) begin
-        pop_place_reg <= pop_place_reg + 1'b1;
-      end
-      if (start) begin
-        mark_valid_reg <= 1'b0;
-        read_error_reg <= 1'b0;
-      end else begin
-        if (s_rd_valid && s_rd_error && !mark_valid_reg && !read_error_reg) begin
-          mark_valid_reg <= 1'b1;
-        end else if (mark_sent) begin
-          mark_valid_reg <= 1'b0;
-        end
-        if (mark_sent) begin
-          read_error_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (s_rd_valid && !mark_valid_reg) begin
-      mark_place_reg <= push_place_reg;
-    end
-  end
-
-  wire header_error = region_error_reg || read_error_reg;
+      data_empty, data_count, s_rd_last, error_valid, error_ready, error_full, error_empty,
+      error_count};
 
   // --------------------------------------------------------------------------
   // Headers
   // --------------------------------------------------------------------------
+  wire [`HX_CFG_W-1:0] seq_cfg = rec_cfg_reg[seq_slot_reg];
+  wire seq_mode = seq_cfg[`HX_CFG_MODE_LSB];
+  wire seq_width = seq_cfg[`HX_CFG_WIDTH_LSB];
+  wire [`HX_INTERVAL_W-1:0] seq_interval = seq_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W];
+  wire [`HX_GROUP_COUNT_W-1:0] seq_groups = seq_cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W];
+  wire [`HX_GROUP_W-1:0] seq_last_group = seq_groups[`HX_GROUP_W-1:0] - 1'b1;
+  wire [TILE_COUNT_W-1:0] seq_tiles = rec_tiles_reg[seq_slot_reg];
+  wire [PAIR_COUNT_W-1:0] seq_pairs = rec_pairs_reg[seq_slot_reg];
+  wire [      BEAT_COUNT_W-1:0] seq_data_beats = {
+    {(BEAT_COUNT_W - TILE_COUNT_W) {1'b0}}, seq_tiles
+  } << BEATS_SHIFT;
+  wire [   `HX_OUT_BEATS_W-1:0] seq_weight_beats = {
+    {(`HX_OUT_BEATS_W - PAIR_COUNT_W) {1'b0}}, seq_pairs
+  } << SQUARE_SHIFT;
+
   function [`HX_AXIS_W-1:0] header;
     input [`HX_OUT_TYPE_W-1:0] packet_type;
     input [`HX_OUT_BEATS_W-1:0] beats;
@@ -375,25 +586,29 @@ module hx_readout #(
       header[`HX_OUT_MAGIC_LSB+:`HX_OUT_MAGIC_W] = `HX_OUT_MAGIC;
       header[`HX_OUT_VERSION_LSB+:`HX_OUT_VERSION_W] = `HX_OUT_VERSION;
       header[`HX_OUT_TYPE_LSB+:`HX_OUT_TYPE_W] = packet_type;
-      header[`HX_OUT_MODE_LSB] = mode;
-      header[`HX_OUT_WIDTH_LSB] = width;
+      header[`HX_OUT_MODE_LSB] = seq_mode;
+      header[`HX_OUT_WIDTH_LSB] = seq_width;
       header[`HX_OUT_SAT_LSB] = info[`HX_FRAME_COUNT_W+1];
       header[`HX_OUT_PARTIAL_LSB] = info[`HX_FRAME_COUNT_W];
-      header[`HX_OUT_INTERVAL_LSB+:`HX_OUT_INTERVAL_W] = interval;
+      header[`HX_OUT_INTERVAL_LSB+:`HX_OUT_INTERVAL_W] = seq_interval;
       header[`HX_OUT_GROUP_LSB+:`HX_OUT_GROUP_W] = {
         {(`HX_OUT_GROUP_W - `HX_GROUP_W) {1'b0}}, group
       };
       header[`HX_OUT_GCOUNT_LSB+:`HX_OUT_GCOUNT_W] = {
-        {(`HX_OUT_GCOUNT_W - `HX_GROUP_COUNT_W) {1'b0}}, groups
+        {(`HX_OUT_GCOUNT_W - `HX_GROUP_COUNT_W) {1'b0}}, seq_groups
       };
-      header[`HX_OUT_INDEX_LSB+:`HX_OUT_INDEX_W] = index_reg;
-      header[`HX_OUT_START_T_LSB+:`HX_OUT_START_T_W] = start_t_reg;
+      header[`HX_OUT_INDEX_LSB+:`HX_OUT_INDEX_W] = rec_index_reg[seq_slot_reg];
+      header[`HX_OUT_START_T_LSB+:`HX_OUT_START_T_W] = rec_start_t_reg[seq_slot_reg];
       header[`HX_OUT_FRAMES_LSB+:`HX_OUT_FRAMES_W] = {
         {(`HX_OUT_FRAMES_W - `HX_FRAME_COUNT_W) {1'b0}}, info[`HX_FRAME_COUNT_W-1:0]
       };
-      header[`HX_OUT_TILES_LSB+:`HX_OUT_TILES_W] = tiles_reg;
+      header[`HX_OUT_TILES_LSB+:`HX_OUT_TILES_W] = {
+        {(`HX_OUT_TILES_W - TILE_COUNT_W) {1'b0}}, seq_tiles
+      };
       header[`HX_OUT_BEATS_LSB+:`HX_OUT_BEATS_W] = beats;
       header[`HX_OUT_NUM_ANT_LSB+:`HX_OUT_NUM_ANT_W] = ANTENNAS_FIELD;
+      header[`HX_OUT_SUB_LSB+:`HX_OUT_SUB_W] = rec_sub_reg[seq_slot_reg];
+      header[`HX_OUT_BLOCKS_LSB+:`HX_OUT_BLOCKS_W] = rec_blocks_reg[seq_slot_reg];
     end
   endfunction
 
@@ -413,11 +628,14 @@ module hx_readout #(
   reg [SEQ_W-1:0] seq_state_next;
   reg [`HX_GROUP_W-1:0] seq_group_reg;
   reg seq_zero_reg;
+  reg seq_first_reg;
   reg [BEAT_COUNT_W-1:0] seq_beat_reg;
   reg [`HX_AXIS_W-1:0] data_header_reg;
   reg [`HX_AXIS_W-1:0] weight_header_reg;
   reg read_valid_reg;
+  reg read_error_reg;
   reg sent_reg;
+  reg [`HX_SUB_W-1:0] sent_sub_reg;
 
   reg out_valid;
   reg [`HX_AXIS_W-1:0] out_data;
@@ -425,19 +643,24 @@ module hx_readout #(
   wire out_ready;
   wire out_accept = out_valid && out_ready;
 
-  wire last_data_beat = (seq_beat_reg == data_beats_reg - 1'b1);
-  wire last_seq_group = (seq_group_reg == last_group);
+  wire no_weights = (seq_pairs == {PAIR_COUNT_W{1'b0}});
+  wire last_data_beat = (seq_beat_reg == seq_data_beats - 1'b1);
+  wire last_seq_group = (seq_group_reg == seq_last_group);
   wire weight_accept = (seq_state_reg == SEQ_WEIGHT) && out_accept;
-  wire weight_done = weight_accept && s_weight_last;
-  wire                    next_group = (seq_state_reg == SEQ_IDLE) ? (ready_reg && info_valid) :
-      (seq_state_reg == SEQ_WAIT) ? info_valid : (weight_done && !last_seq_group && info_valid);
-  wire [ `HX_GROUP_W-1:0] next_group_index = (seq_state_reg == SEQ_IDLE) ? {`HX_GROUP_W{1'b0}} :
-      seq_group_reg + 1'b1;
+  wire                       group_end = (weight_accept && s_weight_last) ||
+      ((seq_state_reg == SEQ_WEIGHT_HEADER) && out_accept && no_weights);
+  wire                       next_group = (seq_state_reg == SEQ_IDLE) ?
+      (ready_reg[seq_slot_reg] && info_valid) : (seq_state_reg == SEQ_WAIT) ? info_valid :
+      (group_end && !last_seq_group && info_valid);
+  wire [    `HX_GROUP_W-1:0] next_group_index = (seq_state_reg == SEQ_IDLE) ?
+      {`HX_GROUP_W{1'b0}} : seq_group_reg + 1'b1;
   wire output_empty = !m_axis_tvalid;
+  wire header_error = rec_error_reg[seq_slot_reg] || (read_error_reg && !seq_first_reg);
+  wire clear_done = !clear_pending_reg && !(info_valid_reg && info_clear_reg);
 
   assign info_pop = next_group;
   assign finish = (seq_state_reg == SEQ_END) && output_empty && !weight_read_busy &&
-      !read_valid_reg;
+      !read_valid_reg && clear_done;
 
   always @(*) begin
     seq_state_next = seq_state_reg;
@@ -459,11 +682,12 @@ module hx_readout #(
       end
       SEQ_WEIGHT_HEADER: begin
         if (out_accept) begin
-          seq_state_next = SEQ_WEIGHT;
+          seq_state_next = no_weights ? (last_seq_group ? SEQ_END :
+              (info_valid ? SEQ_DATA_HEADER : SEQ_WAIT)) : SEQ_WEIGHT;
         end
       end
       SEQ_WEIGHT: begin
-        if (weight_done) begin
+        if (group_end) begin
           if (last_seq_group) begin
             seq_state_next = SEQ_END;
           end else if (info_valid) begin
@@ -491,34 +715,60 @@ module hx_readout #(
 
   always @(posedge clk) begin
     if (rst) begin
-      seq_state_reg  <= SEQ_IDLE;
-      read_valid_reg <= 1'b0;
-      sent_reg       <= 1'b0;
+      seq_state_reg     <= SEQ_IDLE;
+      seq_slot_reg      <= 1'b0;
+      read_valid_reg    <= 1'b0;
+      read_error_reg    <= 1'b0;
+      clear_pending_reg <= 1'b0;
+      sent_reg          <= 1'b0;
     end else begin
       seq_state_reg <= seq_state_next;
       sent_reg      <= finish;
-      if (next_group) begin
+      if (finish) begin
+        seq_slot_reg <= !seq_slot_reg;
+      end
+      if (next_group && !no_weights) begin
         read_valid_reg <= 1'b1;
       end else if (m_read_ready) begin
         read_valid_reg <= 1'b0;
+      end
+
+      // Read error from the errored beat on, until the next record starts
+      if (seq_state_reg == SEQ_DATA_HEADER && out_accept && seq_first_reg) begin
+        read_error_reg <= 1'b0;
+      end else if (data_pop && error_bit) begin
+        read_error_reg <= 1'b1;
+      end
+
+      if (seq_state_reg == SEQ_WEIGHT_HEADER && out_accept) begin
+        clear_pending_reg <= 1'b1;
+      end else if (!info_valid_reg) begin
+        clear_pending_reg <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (finish) begin
+      sent_sub_reg <= rec_sub_reg[seq_slot_reg];
+    end
+    if (seq_state_reg == SEQ_WEIGHT_HEADER) begin
+      clear_group_reg <= seq_group_reg;
+    end
     if (next_group) begin
       seq_group_reg <= next_group_index;
+      seq_first_reg <= (seq_state_reg == SEQ_IDLE);
       seq_zero_reg <= (info_data[`HX_FRAME_COUNT_W-1:0] == {`HX_FRAME_COUNT_W{1'b0}});
       data_header_reg <= header(
           `HX_OUT_TYPE_DATA,
           {
-            {(`HX_OUT_BEATS_W - BEAT_COUNT_W) {1'b0}}, data_beats_reg
+            {(`HX_OUT_BEATS_W - BEAT_COUNT_W) {1'b0}}, seq_data_beats
           },
           next_group_index,
           info_data
       );
       weight_header_reg <= header(
-          `HX_OUT_TYPE_WEIGHT, WEIGHT_BEATS_FIELD, next_group_index, info_data
+          `HX_OUT_TYPE_WEIGHT, seq_weight_beats, next_group_index, info_data
       );
     end
     if (seq_state_reg == SEQ_DATA_HEADER) begin
@@ -528,13 +778,16 @@ module hx_readout #(
     end
   end
 
-  assign m_read_valid  = read_valid_reg;
-  assign m_read_region = region_id_reg;
+  assign m_read_valid  = read_valid_reg && !rst;
+  assign m_read_region = rec_region_reg[seq_slot_reg];
   assign m_read_group  = seq_group_reg;
+  assign m_read_blocks = rec_blocks_reg[seq_slot_reg];
 
   // --------------------------------------------------------------------------
   // Output beat
   // --------------------------------------------------------------------------
+  // The weight header waits while the previous group's clear is still queued,
+  // which happens only when hx_dump holds the information port.
   always @(*) begin
     out_valid = 1'b0;
     out_data  = data_header_reg;
@@ -550,9 +803,10 @@ module hx_readout #(
         out_last  = last_data_beat;
       end
       SEQ_WEIGHT_HEADER: begin
-        out_valid = 1'b1;
+        out_valid = clear_done;
         out_data = weight_header_reg;
         out_data[`HX_OUT_ERROR_LSB] = header_error;
+        out_last = no_weights;
       end
       SEQ_WEIGHT: begin
         out_valid = s_weight_valid;
@@ -581,8 +835,9 @@ module hx_readout #(
       .m_data ({m_axis_tlast, m_axis_tdata})
   );
 
-  assign m_axis_tkeep     = {`HX_AXIS_KEEP_W{1'b1}};
-  assign region_done      = done_reg;
-  assign integration_sent = sent_reg;
+  assign m_axis_tkeep         = {`HX_AXIS_KEEP_W{1'b1}};
+  assign record_done          = sent_reg;
+  assign integration_sent     = sent_reg;
+  assign integration_sent_sub = sent_sub_reg;
 
 endmodule
