@@ -1,72 +1,35 @@
 // ============================================================================
-// hx_output_binds.sv : checker binds of hx_dump, hx_wgt and hx_readout
+// hx_output_binds.sv : checker binds of hx_wgt and hx_readout
 // ============================================================================
 `ifndef HX_OUTPUT_BINDS_SV
 `define HX_OUTPUT_BINDS_SV
 
-bind hx_dump hx_dump_checker #(
-    .PENDING_W(PENDING_W)
-) u_dump_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .s_tok_ready   (s_tok_ready),
-    .region_state  (region_state),
-    .pending0      (pending_reg[0]),
-    .pending1      (pending_reg[1]),
-    .frame_done    (frame_done),
-    .sat_event     (sat_event),
-    .sat_region    (sat_region),
-    .err_valid     (err_valid),
-    .err_region    (err_region),
-    .m_frm_valid   (m_frm_valid),
-    .m_frm_region  (m_frm_region),
-    .s_info_valid  (s_info_valid),
-    .s_info_ready  (s_info_ready),
-    .m_region_valid(m_region_valid),
-    .token_held    (token_held),
-    .stop_done     (stop_done)
-);
-
-bind hx_dump hx_handshake_checker #(
-    .WIDTH(2 * `HX_SLOT_W + `HX_GROUP_W + NUM_ANT + `HX_CFG_W + 2)
-) u_frame_handshake (
-    .clk  (clk),
-    .rst  (rst),
-    .valid(m_frm_valid),
-    .ready(m_frm_ready),
-    .data ({m_frm_slot, m_frm_slot2, m_frm_group, m_frm_mask, m_frm_cfg, m_frm_region, m_frm_first})
-);
-
-bind hx_dump hx_handshake_checker #(
-    .WIDTH(1 + `HX_GROUP_W + NUM_ANT)
-) u_update_handshake (
-    .clk  (clk),
-    .rst  (rst),
-    .valid(m_update_valid),
-    .ready(m_update_ready),
-    .data ({m_update_region, m_update_group, m_update_mask})
-);
-
-bind hx_wgt hx_wgt_checker u_wgt_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .update_busy   (update_busy),
-    .update_region (update_region_reg),
-    .read_busy     (read_busy),
-    .read_region   (read_region_reg),
-    .sweep_busy    (sweep_busy),
-    .s_update_ready(s_update_ready),
-    .s_read_ready  (s_read_ready),
-    .queue_push    (queue_push),
-    .queue_ready   (queue_ready)
+bind hx_wgt hx_wgt_checker #(
+    .PAIRS(PAIRS)
+) u_wgt_checker (
+    .clk             (clk),
+    .rst             (rst),
+    .update_busy     (update_busy),
+    .update_remaining(update_remaining_reg),
+    .update_half_map (update_half_map_reg),
+    .read_busy       (read_busy),
+    .read_half       (read_half_reg),
+    .read_remaining  (read_remaining_reg),
+    .sweep_busy      (sweep_busy),
+    .s_update_ready  (s_update_ready),
+    .s_read_ready    (s_read_ready),
+    .m_weight_valid  (m_weight_valid),
+    .queue_push      (queue_push),
+    .queue_ready     (queue_ready)
 );
 
 bind hx_wgt_bank hx_wgt_bank_checker #(
-    .MACROS(MACROS)
+    .PAIRS(PAIRS)
 ) u_bank_checker (
     .clk        (clk),
     .rst        (rst),
     .enable     (enable_reg),
+    .we         (we_reg),
     .read_select(read_select_reg)
 );
 
@@ -94,11 +57,12 @@ bind hx_readout hx_readout_checker #(
     .s_rd_valid    (s_rd_valid),
     .data_ready    (data_ready),
     .credit        (credit_reg),
-    .s_region_valid(s_region_valid),
-    .s_region_id   (s_region_id),
-    .region_id     (region_id_reg),
-    .active        (active_reg),
-    .m_info_valid  (m_info_valid)
+    .s_record_ready(s_record_ready),
+    .held          (held_reg),
+    .record_done   (record_done),
+    .m_info_valid  (m_info_valid),
+    .m_read_valid  (m_read_valid),
+    .issue_idle    (issue_state_reg == 3'd0)
 );
 
 bind hx_readout hx_handshake_checker #(
@@ -122,13 +86,23 @@ bind hx_readout hx_handshake_checker #(
 );
 
 bind hx_readout hx_handshake_checker #(
-    .WIDTH(1 + `HX_GROUP_W)
+    .WIDTH(`HX_SUB_W + 1 + `HX_GROUP_W + 1)
+) u_info_handshake (
+    .clk  (clk),
+    .rst  (rst),
+    .valid(m_info_valid),
+    .ready(m_info_ready),
+    .data ({m_info_sub, m_info_region, m_info_group, m_info_clear})
+);
+
+bind hx_readout hx_handshake_checker #(
+    .WIDTH(1 + `HX_GROUP_W + `HX_MAX_BLOCKS)
 ) u_weight_request_handshake (
     .clk  (clk),
     .rst  (rst),
     .valid(m_read_valid),
     .ready(m_read_ready),
-    .data ({m_read_region, m_read_group})
+    .data ({m_read_region, m_read_group, m_read_blocks})
 );
 
 `endif
