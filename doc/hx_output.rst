@@ -114,122 +114,256 @@ token is handled before then.
 3.1 Storage
 -----------
 
-Each region has its own storage, so the updates of the accumulating region and
-the reads of the region in readout never share a port. The storage of a region
-is 16 banks of single-port macros. A bank word holds 3 counts of
-``HX_FRAME_COUNT_W`` bits, and the 16 banks read together give a row of 48
-counts, which is exactly three output beats. Pair m of a group sits in row
-m / 48, bank (m mod 48) / 3, count m mod 3 of the word, with pairs in the
-row-major order of the weight packet. Row r of group g is word g x R + r of
-every bank, where R is the number of rows per group.
+The weight counts have two halves, like the memory area. A storage row holds
+the 64 counts of one block pair (bi <= bj) of one group in one half, so no
+storage word holds counts of two subarrays. Count (i, j), for antennas 8bi+i
+and 8bj+j, is entry m = 8i + j of the row, and each count is
+``HX_FRAME_COUNT_W`` (11) bits wide, so a row is 704 bits.
 
-A bank is a stack of ``fakeram7_256x34`` macros from word 0, as many as the
-words beyond a multiple of 2,048 need, followed by ``fakeram7_2048x39``
-macros, so that the stack is exactly as deep as the bank. The small macros
-come first so that the groups below 70 already have rows on both sides of
-each kind of macro boundary, which keeps the tests of the boundaries short.
-The figures are given below.
+Each half has three banks, which hold entries 0 to 22, 23 to 45 and 46 to 63
+of every row (253, 253 and 198 bits). A bank has one single-port RAM of 256
+words by 256 bits per block pair (``hx_ram_sp``, which maps it to one
+``fakeram7_256x256``), addressed by the group. The slice of the last bank is
+padded to 256 bits, because the wrapper would otherwise build its RAMs from
+six ``fakeram7_256x34`` each. Block pair p of group g is therefore word g of
+macro p of the three banks, and neither a multiply nor a search is needed to
+find a row. The figures are given below.
 
 ==============================  ===============  ===============
 Figure                          Large            Small
 ==============================  ===============  ===============
-Antenna pairs                   2,080            528
-Rows per group (R)              44               11
-Bank word                       33 bits          33 bits
-Words per bank                  11,264           2,816
-Macros per bank, 256x34         4                3
-Macros per bank, 2048x39        5                1
-Macros per region               144              64
-Macros, both regions            288              128
-Count bits per region           5,947,392        1,486,848
-Macro bits per region           6,946,816        1,695,744
-Sweep after reset               11,264 cycles    2,816 cycles
+Block pairs                     36               10
+Macros per bank                 36               10
+Macros per half (3 banks)       108              30
+Macros, both halves             216              60
+Count bits per half             6,488,064        1,802,240
+Macro bits per half             7,077,888        1,966,080
+Sweep after reset               256 cycles       256 cycles
 ==============================  ===============  ===============
 
-The last row of a large-build group holds 16 used counts, and its other
-slots stay zero.
+Each half registers its request (one-hot macro select, write enable, sum flag
+and group) once, and every bank registers its own copy, so the macro pins of a
+bank are driven from flops next to it. A bank selects the word of the macro it
+read with an AND-OR select on the registered read enables and registers it. A
+read therefore returns its row four cycles after the request is decided. Write
+data is the update sum, gated by the sum flag, and is zero for a clearing write
+and the sweep.
 
-Each region registers its request (one-hot macro select, write enable and
-the address within the macro, which is the row address less the 256x34 words
-for a 2048x39 macro) once, and every bank registers its own copy, so the macro
-pins of a bank are driven from flops next to it and no net fans out to more
-than one bank. A bank selects the word of the macro it read with an AND-OR
-select on the registered enables and registers it. A read therefore returns its
-row four cycles after the request is decided. Write data comes from the update
-sum, gated per region, and is zero for a clearing write and the sweep. The
-largest flop arrays of the unit are the presence register (2,112 bits large,
-528 small) and the row queue (2,112 bits).
+After reset the sweep writes zero to word g of every macro of both halves at
+once, for g = 0 to 255, and ``sweep_busy`` is high until it has finished. Note
+that every macro is written in each of these 256 cycles. The largest flop array
+of the unit is the row queue of the readout path (4 rows of 705 bits).
 
-3.2 Update
+3.2 Port schedule
+-----------------
+
+The banks of a half are shared by the update pass and the read-and-clear on a
+fixed four-cycle round, counted from reset. The slots are listed below.
+
+=====  =========================================================
+Cycle  Use
+=====  =========================================================
+0      Read of a row for the readout
+1      Clearing write of the row read in cycle 0
+2      Fetch of a row for the update
+3      Write of the sum of the row fetched in the previous round
+=====  =========================================================
+
+An update and a readout in the same half therefore run at the same time on
+different rows, and neither waits for the other. Each takes at most one row per
+round, which is one output beat per cycle for the readout and four cycles per
+block pair for the update. The interface guarantees that the rows differ,
+because the records of one half that are not FREE have disjoint masks.
+``hx_wgt_checker`` asserts that no row left to read in a half is among the rows
+left to update there.
+
+3.3 Update
 ----------
 
-An update adds one to every pair of the group whose two antennas are both set
-in the frame's mask. In the cycle after the update is taken, the presence bit
-of every pair (R x 48 bits) is formed from the mask by one AND gate per pair
-and loaded into a shift register. A row is read every other cycle. When a
-row returns, the 48 low bits of the shift register are added to its counts and
-the register moves on by one row. The sum is written five cycles after the
-read, so the write always falls between two reads. An update is busy for 2
-cycles per row plus 4, which is 92 cycles in the large build and 26 in the
-small one.
-``s_update_ready`` is low while an update runs, so a token that comes sooner
-waits in ``hx_dump``.
+At the transfer of ``s_update_valid``, the unit registers the block pairs whose
+two blocks are both in the mask of one subarray (``s_update_blocks`` bits
+8s+7:8s) and, for each, the half of that subarray's record (bit s of
+``s_update_regions``). Block pairs of no subarray are skipped and take no round.
+One member pair is fetched per round, lowest first. When the row returns, the
+unit adds one to count (i, j) where antennas 8bi+i and 8bj+j are both set in
+``s_update_mask``, which is the outer product of the two blocks' eight mask
+bits, and writes the sum five cycles after the fetch. An update is busy for
+four cycles per member pair plus three to six, which is at most 150 cycles with
+every block in use in the large build and 46 in the small one.
+``s_update_ready`` is low while an update runs and during the sweep, so a
+token that comes sooner waits in ``hx_dump``.
 
-3.3 Read and clear
+3.4 Read and clear
 ------------------
 
-A read request names a region and group. Each row is read on one cycle and
-written back as zero on the next. Rows enter a four-row queue whose room is
-reserved before each read, and the output takes 16 counts per beat from the
-queue head. Each count leaves as a 32-bit field holding the count times
-``HX_WEIGHT_PER_FRAME``. Reads yield three beats per two cycles, more than the
-output can take, so the weight packet runs at one beat per cycle.
+A read request names a half, a group and the record's block mask. The member
+pairs are those with both blocks in the mask (mask bits of blocks the build
+lacks are ignored), and they are read in full-polarization tile order, one row
+per round, each row cleared in the next cycle. Rows enter a four-row queue
+whose room is reserved before each read, together with a bit that marks the
+last row. The output takes 16 counts per beat, beat q of a row holding entries
+16q to 16q+15, and each count leaves as a 32-bit field holding the count times
+``HX_WEIGHT_PER_FRAME``. ``m_weight_last`` is set on the fourth beat of the last
+row. ``read_busy`` stays high until that beat is taken, by which time every
+clearing write has been issued. A mask without a block pair gives no beats and
+leaves the unit idle.
 
 4 Readout (hx_readout)
 ======================
 
-4.1 Reads
----------
-
-When the region whose turn it is enters READOUT, the unit latches its record
-(index, configuration) and base address. A read issuer then walks the groups.
-For each group it fetches the frame count and saturation flag from
-``hx_dump`` and queues them, together with the PARTIAL bit, in a four-entry
-group queue. A group with frames is read in 8-beat bursts (T x 16 bursts,
-``HX_READOUT_BURST_BEATS``), starting at ``base + g x T x 8 KB``. A group
-without frames is not read.
-
-Read data has no ready, so each burst reserves 8 beats of a 512-beat data
-queue before its request is raised, and the reservation is returned as beats
-leave the queue. The queue covers one beat per cycle over a read latency of
-about 500 cycles.
-
-4.2 Packets
+4.1 Records
 -----------
 
-A sequencer takes one group entry at a time and sends the data header, the T x
-128 payload beats (read data, or zeros for a group without frames), the weight
-header and the weight beats, with ``tlast`` on the last beat of each packet.
-The weight read of a group is requested when its data header is formatted, so
-the weight beats are ready when the data packet ends. Both headers are built
-from the region record and the group entry in one registered step. MODE,
-WIDTH, INTERVAL, GROUPS, TILES and the data packet length all come from the
-region record, so consecutive integrations with different configurations are
-each sent with their own. START_T is formed once per region as the index
-shifted left by n. The output passes through a full-throughput register slice,
+The unit holds up to two records in two slots. A record is taken when the slot
+after the last one taken is free and the setup pipeline is idle, so a second
+record can be taken while the first is still being sent. In the two cycles
+after a take, the slot is completed with the member tiles of the record's
+block mask in the mode's table, the tile count T_s, the block pair count P_s,
+START_T (the index shifted left by n) and the full frame count 2^n. A tile of
+the full-polarization table is a member when its row and column blocks are both
+in the mask, and a parallel-hand tile when the two 8-antenna blocks of its row
+and of its column are all in it.
+
+Records are read and sent in the order taken. When the last packet of a record
+has left ``m_axis``, its weight read has finished and its last group clear has
+been sent to ``hx_dump``, the slot is freed, and ``record_done``,
+``integration_sent`` and ``integration_sent_sub`` pulse in the next cycle.
+
+4.2 Reads
+---------
+
+A read issuer walks the groups of the oldest record that it has not finished.
+For each group it asks ``hx_dump`` for the frame count and saturation flag with
+``m_info_clear`` low and queues them, with the PARTIAL bit, in a four-entry
+group queue. A group with frames is then read in 8-beat bursts, 16 per member
+tile, from ``base + (g x T + k) x 8 KB`` in table order. A group without frames
+is not read. After the last group of a record the issuer moves to the next
+record held, without waiting for that record's packets, so reads continue
+across headers, weight packets, groups and records.
+
+Read data has no ready, so each burst reserves 8 beats of a 512-beat data queue
+before its request is raised, and the reservation is returned as beats leave
+the queue. Reads are then paced only by ``m_rd_ready``, that is by the readout
+share of the read data buffer in ``hx_lta``, and by this queue when the output
+is held. The issuer spends two cycles per tile and the information request per
+group outside the burst issue, which is far below the 20 cycles per burst of a
+0.40-beat share.
+
+4.3 Packets
+-----------
+
+A sequencer takes one group entry at a time and sends the data header, the
+T_s x 128 payload beats (read data, or zeros for a group without frames), the
+weight header and the 4 x P_s weight beats, with ``tlast`` on the last beat of
+each packet. The weight read of a group is requested, with the record's half,
+group and block mask, when its data header is formatted, so the weight beats
+are queued before the data packet ends. Both headers are built from the record
+slot and the group entry in one registered step, with the fields of output
+format version 2. The output passes through a full-throughput register slice,
 so the stream runs at one beat per cycle while ``m_axis_tready`` is high.
 
-The ERROR bit of both headers is set at the output, not when the headers are
-built, from two registers. The region flag is latched with the region record.
-The read error is set when the first data beat with ``rd_error`` leaves the
-data queue for the output, and both are cleared when the next region record is
-latched. Only the queue position of the first errored beat is kept, as a
-pointer compared with a count of beats taken from the queue, so read-ahead of
-later groups can never mark an earlier header.
+The frame count of a group is cleared by a second information request with
+``m_info_clear`` high, raised when the group's weight header enters the output.
+The data header has left the port by then, because at least 128 beats lie
+between them and the register slice holds two. Clear requests take precedence
+over the issuer's requests on the information port. Each request is
+registered and held until its transfer, and a weight header waits while the
+clear of the previous group is still queued.
 
-After the last weight beat of the last group has left the port and the weight
-read has finished, ``region_done`` and ``integration_sent`` pulse, and
-``hx_dump`` returns the region to FREE.
+The ERROR bit of both headers is set at the output from two flags. The record
+flag is taken with the record. The read error is set when a data beat with
+``rd_error`` leaves the data queue for the output, and it is cleared when the
+next record's first data header is sent, which does not carry it. The error
+bit of every queued beat is kept in a 512-entry flop queue beside the data
+queue, so beats of two records in the queue are told apart.
+
+4.4 Tests
+---------
+
+``dv/tests/test_hx_output.py`` drives ``hx_wgt`` and ``hx_readout`` through
+``dv/tests/hx_output_harness.v`` on both builds, with the record, information
+and update ports of ``hx_dump`` driven from Python. A memory model answers
+reads in order after a random latency of 20 to 300 cycles unless a test says
+otherwise. Expected headers, data words and weights come from a NumPy model of
+the interface specification (sections 4.2 and 8.7), which keeps the counts by
+half, block pair and group and forms each square with ``einsum``. The bench
+also fails a run on a read outside the member tiles of the records held, a
+clear before its group's data header, a group cleared other than once, and
+more than two records held. The tests are listed below.
+
+==================================  ====================================================
+Test                                Checks
+==================================  ====================================================
+``test_weights_one_subarray``       One subarray of every block, random masks, squares by
+                                    block pair, diagonal squares symmetric
+``test_weights_per_group``          An antenna missing in one group changes only that
+                                    group's weights, parallel hand, SATURATED per group
+``test_weights_subarrays``          Four subarrays (block 0 alone, the last block alone)
+                                    in both halves, member tiles and squares only
+``test_read_and_clear``             A record read twice gives zeros the second time, and
+                                    another subarray keeps its counts
+``test_update_during_readout``      Updates of one subarray in the half whose other
+                                    subarray is read, under output backpressure
+``test_headers``                    Every header field, parallel hand and 8-bit, PARTIAL,
+                                    n = 3 and 10, START_T across the 2^32 wrap
+``test_zero_group``                 A group without frames is zeros and is not read
+``test_full_rate``                  No idle output cycle inside a record with the sink
+                                    always ready and a read latency of 300 to 340
+``test_read_ahead_rate``            Read rate across three records with a 112-beat share
+                                    and a fixed 256-cycle latency, at least 0.40
+``test_errors``                     Record flag on every packet, and a read error from
+                                    the next weight packet to the end of its record only
+``test_integration_sent``           One pulse per record with its subarray, in order
+``test_reset_in_readout``           Reset in a data packet, then a record taken and an
+                                    update offered in the first cycle after it
+``test_reset_in_update``            Reset in an update pass, then weights from the sweep
+``test_backpressure``               Output, information and read backpressure over six
+                                    records of random subarrays and halves
+==================================  ====================================================
+
+The checkers in ``dv/checkers/hx_output_checker.sv`` are bound to both units.
+They assert the row separation of 3.2, the room of the row queue and of the
+read data queue, quiet ports in reset and during the sweep, one-hot bank
+enables outside the sweep, and the burst shape of every read. Handshake
+checkers cover the weight stream, the output, the read requests, the
+information requests and the weight requests.
+
+The readout read rate was measured by ``test_read_ahead_rate`` (``make test``)
+with a behavioural read port that admits a burst while at most 104 beats are
+outstanding, so that 112 beats (0.40 beats per cycle over 256 cycles and 24
+cycles of loop stages) are in flight, and returns the data 256 cycles after
+the request. The rate is counted from the first read to the last, leaving out
+the first 112 beats. The results are listed below against the port's bound of
+112 / 264 = 0.424 beats per cycle.
+
+=====  ========================================  ==================
+Build  Records x groups x tiles                  Beats per cycle
+=====  ========================================  ==================
+Large  3 x 2 x 10 (7,680 beats)                  0.4187
+Small  3 x 2 x 3 (2,304 beats)                   0.4093
+=====  ========================================  ==================
+
+Both suites (``hx_output_large`` and ``hx_output_small``) were run with the 14
+tests above, and all 28 pass (42 s and 12 s of simulation). Both units and the
+harness were linted with ``verilator --lint-only -Wall`` on both builds, with
+and without ``HX_USE_MACROS``, and formatted with Verible. ``make elab``,
+``make synth`` and the whole-design lint were not run, so the timing of the
+pair select (a 36-bit lowest-set-bit pick followed by an AND-OR of the block
+masks in one stage, in both units) has not been measured.
+
+The table below lists deliberate test bugs. Each was applied to a copy of
+``rtl/`` outside the repository and run with ``--rtl-root`` on the small
+build. They are deliberate test bugs, not switches in the product.
+
+====  ======================================================  ==================================
+Bug   Change in the copy                                      Failing test
+====  ======================================================  ==================================
+9     Update sum written to the other half                    ``test_update_during_readout``
+10    Clearing write of a weight row issued as a read         ``test_read_and_clear``
+11    Full-polarization tile taken on its row block alone     ``test_weights_subarrays``
+12    Reads of a record start only once the sequencer idles   ``test_read_ahead_rate`` (0.3907)
+13    Read error never cleared at the next record             ``test_errors``
+====  ======================================================  ==================================
 
 5 Unit Interfaces
 =================
