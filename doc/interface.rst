@@ -574,7 +574,8 @@ so that every integration stays exactly 2^n_s frames long and aligned. The
 subarrays that it does not name keep their masks, intervals and integrations.
 
 A COMMIT is accepted when the block is running, no commit is pending, the
-shadow configuration is legal (5.2) and the rules below are kept. hx_csr then
+shadow configuration is legal (5.2, with the INTERVAL of every subarray
+checked, named or not) and the rules below are kept. hx_csr then
 passes a copy of the shadow values and the named set to hx_ingest, and later
 writes to the shadow registers do not change the pending commit. Let t_new be
 the newest t of any frame opened since the start (a frame opened as dropped
@@ -615,7 +616,8 @@ Rule  The COMMIT is refused when
 1     Two masks R_s and R_u (s /= u) share a block
 2     The new MODE is parallel hand and a mask R_s holds one block of a pair
       (2m, 2m+1) without the other
-3     A mask R_s holds a block at or above ``NUM_BLOCKS``
+3     A mask R_s holds a block at or above ``NUM_BLOCKS`` (small build only,
+      since the large build has all eight)
 4     Every mask R_s is empty
 5     MODE, WIDTH or GROUPS of the shadow differs from the value in force while
       a subarray that is not named has a mask in force that is not empty
@@ -801,9 +803,9 @@ subarray without blocks has no current record.
 
 A record is FREE, ACCUM (its integration takes frames), CLOSING (ended, writes
 still outstanding) or READOUT. It holds its integration's configuration (the
-global fields and the subarray's interval), block mask, index I = t >> n_s,
-start time, memory error flag, and per group the frame count and saturation
-flag. hx_dump handles each token in three steps.
+global fields and the subarray's interval), block mask, index I = t >> n_s
+(from which its start time I * 2^n_s follows), memory error flag, and per
+group the frame count and saturation flag. hx_dump handles each token in three steps.
 
 1. Close every current record that the token ends. A token ends the current
    record of subarray s when s has no blocks in the token, when its epoch of s
@@ -841,7 +843,7 @@ of subarray 0 are the two regions of release 1.0 and alternate per started
 integration.
 
 A record passes from CLOSING to READOUT when every write of its frames has been
-acknowledged. A frame's completion (``frame_done``) counts against every
+acknowledged and no weight update is pending or running. A frame's completion (``frame_done``) counts against every
 record that the frame belongs to, whether or not any of that record's tiles
 was computed in that frame. A record returns to FREE after the weight packet of
 its last group has been sent, its weights cleared and the record used.
@@ -1214,7 +1216,7 @@ Signal                          Width  Meaning
 hx_readout may take a second record before the first is done, so that its
 reads run ahead across records, and it never holds more than two. hx_dump
 counts a record as taken from the transfer on, and records are done in the
-order taken. An information request with ``info_clear`` low changes nothing.
+order taken. A record can be taken in the cycle of another's ``record_done``. An information request with ``info_clear`` low changes nothing.
 
 The signals between hx_dump, hx_readout and hx_wgt are listed below.
 
