@@ -312,3 +312,83 @@ plan, and are handled in the same way.
        ``hx_output_*::test_error_read_beats``,
        ``hx_output_*::test_error_reset``,
        ``hx_csr_*::mem_error_counters``
+
+6 Review of the Subarray Plan
+=============================
+
+The subarray section of the plan (Architecture, section 11) was reviewed by
+one reader with the requirements and the plan alone, before any of its RTL
+was written. The findings are numbered as in the Design Review of the
+Architecture Plan, section Review of the subarray plan, and are separate from
+the rows of section 5. Findings 18 and 19 were fixed in the plan before
+design work. The suites are ``subarray_small``, ``subarray_small_hold_*`` and
+one large-build suite per test, ``subarray_large_<test>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - A record in READOUT, whose readout reads are held, is reopened by the
+       next boundary because the new mask meets nothing in its half. Its mask
+       and index are overwritten under the readout and a group keeps its old
+       frame count, so its next frame adds onto stale words. The same happens
+       with one subarray under read backpressure.
+     - High
+     - A record opens only when it is itself FREE, as well as when no other
+       record of its half that is not FREE has another mode or a meeting
+       mask (Interface, section 6.1).
+     - ``subarray_*::test_readout_held_commit_move``,
+       ``subarray_*::test_readout_held_no_commit``,
+       ``hx_dump_*::test_reopen_in_readout``,
+       ``hx_dump_*::test_reopen_in_readout_moved``, and the assertion that a
+       record opens only when FREE in ``hx_dump_checker``
+   * - 19
+     - Two subarrays at n = 0 and n = 3 share half 0, so a per-half check
+       that readout never reads an accumulating region fails in ordinary
+       operation.
+     - High
+     - A region is one subarray's tiles in one half, and the invariant is
+       kept per record and checked per word.
+     - The readout monitor of the memory model in every top-level test
+       (Verification), and ``subarray_*::test_two_intervals``
+   * - 20
+     - A split of the default subarray opens the new subarray in the half
+       that the old record just closed, and the token waits for that whole
+       readout while every frame is dropped.
+     - Medium
+     - A subarray without a current record opens in the lowest half in which
+       it can open at once.
+     - ``subarray_*::test_split_under_traffic``,
+       ``hx_dump_*::test_split_opens_at_once``
+   * - 21
+     - With two subarrays in one half, the reads and writes of that half
+       belong to two integrations, so target 2 cannot be credited by half.
+     - Low
+     - Target 2 is credited per record, by half and by the record's tile
+       addresses.
+     - ``subarray_*::test_target2_per_record``
+   * - 22
+     - A commit that names only an empty subarray leaves the commit time
+       without an interval.
+     - Low
+     - m = 0 when no named subarray has blocks before or after the commit.
+     - ``hx_csr_*::commit_empty_named``,
+       ``ingest_*::test_sub_commit_empty_named``,
+       ``subarray_*::test_commit_refusals``
+   * - 23
+     - The readout share of the read data buffer covers exactly the 0.375
+       beats per cycle of one array at n = 0, so a readout that pauses at
+       headers, weight packets or a record change falls behind and tokens
+       are held.
+     - Medium
+     - The share is sized for 0.40 beats per cycle at a 256-cycle latency,
+       and readout reads run ahead across headers, weight packets, groups and
+       records.
+     - ``subarray_*::test_n0_latency256``,
+       ``hx_output_*::test_read_ahead_rate``
