@@ -249,7 +249,8 @@ Per component, the add is ``sum = old + contribution`` on 33 bits. An old value
 of ``HX_SAT_VALUE`` is kept. A sum outside -2^31+1 to 2^31-1 gives
 ``HX_SAT_VALUE`` and marks the component newly saturated. ``sat_event`` is
 registered from the add stage for every beat with at least one newly saturated
-component, with ``sat_region`` and ``sat_group`` from the burst descriptor.
+component, with ``sat_region``, ``sat_sub`` and ``sat_group`` from the burst
+descriptor.
 
 3.6 Write response and retirement
 ---------------------------------
@@ -303,6 +304,12 @@ barrier then waits only for the last bursts of frame f to reach the issue queue
 update), about 10 cycles per frame. The frame window (3.2, rule 3) keeps a counter set from being reused
 before its frame is done.
 
+With subarrays the head of hx_tsched waits only on the engines active in a
+unit, so an engine whose drain is held while it is idle in the next rounds no
+longer holds the others. The barrier then makes the others wait at the first
+cell of the next frame until the held drain ends, which stops them at the head
+in turn. Section 3.12 adds the frames in which an engine has no unit.
+
 3.9 Region handover
 -------------------
 
@@ -347,7 +354,7 @@ beat from the RDB it also reads that beat's error flag, and a registered pulse
 then sets the entry's flag. The write response is captured in the B register
 with bit 1 of BRESP. When the response retires the head entry, ``err_valid`` is
 registered if the response or the entry's flag shows an error, with
-``err_region`` from the entry's descriptor. The pulse comes one cycle after the
+``err_region`` and ``err_sub`` from the entry's descriptor. The pulse comes one cycle after the
 retirement, while the ``frame_done`` that the retirement can cause comes two
 cycles after it at the earliest, so hx_dump always sees a frame's errors first.
 An RMW beat is read from the RDB before the burst's write data leaves, so its
@@ -356,6 +363,51 @@ flag is set long before the response arrives.
 A readout beat carries its error flag through the readout ring and the two
 output registers to ``m_rd_error``. hx_lta does not decide which packets an
 error marks. hx_dump keeps the region flags and hx_readout the readout error.
+
+3.12 Skipped units
+------------------
+
+With subarrays, a tile that belongs to no subarray is not computed, and an
+engine may have no unit in a frame, or its last units may be skipped. hx_tsched
+sets frame_last on the final unit that the engine computes, so a frame whose
+last units are skipped ends as before. For an engine with no unit at all it
+pulses ``frame_skip`` with the engine's count of issued units (interface 8.6).
+
+Each packer keeps a 2-bit count of the units it has drained (the cells with
+``s_drain_last`` accepted) and a queue of four skips, each holding its count.
+The skip at the head is counted when the drained count equals its count and
+the engine's frame is less than the done frame plus 2 (the frame window of 3.2).
+It then advances the engine's frame number like the last cell of a frame_last
+unit and pulses a skip into the issue block with the frame set it ends, which
+adds one to that set's end count. Skips of several engines in one cycle are all
+counted. A frame all of whose engines skip reaches an end count of
+``NUM_ENG`` with no burst outstanding, so ``frame_done`` follows at once, in
+frame order.
+
+The skip takes its place behind the drains of earlier frames, which are
+counted, and ahead of the units of later frames. No cell 0 of a unit is
+accepted while a pending skip has the drained count, or in the cycle after
+such a skip arrives, so a later unit can never be counted in the skipped frame.
+The frame window alone does not ensure this. An engine whose last drain of
+frame f was held (by memory backpressure) can present its next unit, of frame
+f+2, in the cycle after that drain ends, because the head of hx_tsched does not
+wait on an engine that is idle in a unit, and frame f+1, in which the engine
+was idle, may already be inside the window. ``test_unit_right_after_skip``
+builds this case, and ``a_no_cell_past_skip`` checks the rule in every test.
+The frame barrier of 3.2 waits for a skipped engine only until its skip is
+counted, so the other packers and the drain credits never wait on an engine
+that has no unit. The skip itself is not held by the barrier, because it adds
+no burst.
+
+hx_tsched pulses a frame's skip when it starts the frame, after every unit of
+the frame before was issued. At that point the frame before is no more than
+two frames past the done frame, and a skip is counted as soon as its frame is
+inside the window, so at most three skips of an engine are waiting. The queue
+holds four, and ``a_skip_queue_room`` checks that no skip arrives at a full
+queue. Frames with no unit on any engine do not wait at the head of
+hx_tsched, so a run of more than four of them while a drain is held could fill
+the queue. Such frames need every block mask empty, which the commit rules
+refuse.
 
 4 Sizes
 =======
@@ -374,15 +426,20 @@ RDB RMW ring           176 beats          Reserved from issue to the select stag
                                           read latency up to about 350 cycles, and at least 144 beats
                                           are in flight
 RDB readout ring       208 beats          Reserved from grant to the read out of the ring: AR
-                       (26 bursts)        register 1, read latency 256, R register 1, RDB write 1,
-                                          port wait up to 2, about 261 cycles. At interval n = 0 the
-                                          large build reads a whole region (4,608 beats) per frame
-                                          period of 12,288 cycles, 0.375 beats per cycle or about 98
-                                          beats in flight. An 80-beat ring allowed only 0.3 beats
-                                          per cycle and failed target 1 at n = 0 in the large build
-                                          (busy 62.7%). 208 beats fill the third row of macros
-RDB                    384 beats, 1R1W    Both rings. 0.375 beats per cycle each way over about
-                                          270 cycles needs about 205 beats
+                       (26 bursts)        arbitration up to 2, AR register 1, read latency 256, R
+                                          register 1, RDB write 1, port wait up to 2, ring read and
+                                          macro output 2, about 265 cycles. The readout of one
+                                          array at n = 0 moves 4,608 beats and, with the larger
+                                          weight packets, 14 more per group in a frame period of
+                                          12,288 cycles, and the ring is sized for 0.40 beats per
+                                          cycle, 0.40 x 265 = 106 beats or 14 bursts (112 beats).
+                                          208 beats fill the third row of macros and allow about
+                                          0.78 beats per cycle. An 80-beat ring allowed only 0.3
+                                          beats per cycle and failed target 1 at n = 0 in the large
+                                          build (busy 62.7%)
+RDB                    384 beats, 1R1W    Both rings. 0.375 beats per cycle of RMW reads and 0.40
+                                          of readout reads over about 270 cycles need about 210
+                                          beats
 Tracker                32 entries         An entry lives about 290 cycles without write latency, or
                                           18 bursts. 32 entries leave about 200 cycles for the write
                                           response
@@ -393,6 +450,7 @@ Issue queue            ``NUM_ENG`` x 8    One entry per CB slot, cannot overflow
 W FIFO                 4 beats            Three-stage credit loop plus one
 Completion registers   1 per engine       Emptied in at most ``NUM_ENG`` cycles, refilled after 64
 Frame counter sets     2                  At most two frames between queue entry and frame_done
+Skip queue             4 per engine       At most three skips wait (3.12)
 =====================  =================  ============================================================
 
 The CB partitions and the RDB are 1R1W RAMs (one write port, one read port,
@@ -1076,6 +1134,79 @@ with and without ``HX_USE_MACROS``                             ``ALL_ENGINES`` i
 Yosys ``hierarchy`` and ``flatten`` with ``HX_USE_MACROS``     Macro counts of section 4
 Deliberate test bugs of 9.5                                    As listed there
 =============================================================  ======================================
+
+For the subarrays (3.12) the unit suites were run again with the tests below.
+The testbench plays hx_tsched's side of interface 8.6. It pulses the skips of a
+frame in frame order, once no engine has more than three units of earlier
+frames not yet drained, at least 64 cycles apart, and starts no unit of a later
+frame before them. A skipped round is a marker that lets the other engines'
+units of that round start. ``frame_done`` is checked against the units each
+engine drained, and saturation and error reports against the half, subarray
+and group of their bursts.
+
+=================================  ==============================================================
+Test                               Scenario and expected outcome
+=================================  ==============================================================
+test_skip_frames                   Sixteen frames with skipped units at random, frames whose last
+                                   round is skipped on every engine, frames with no unit, an
+                                   engine without a unit and units right behind frames with no
+                                   unit, over four subarrays whose halves change. Memory, traffic
+                                   and every ``frame_done`` are exact
+test_skip_behind_held_drain        Engine 0's last drain of frame 0 held for 3,000 cycles while
+                                   engine 1 (all engines in the small build) has no unit in the
+                                   next three frames. No ``frame_done`` while it is held, at
+                                   least one skip sent meanwhile, all frames done in order after
+                                   the release
+test_unit_right_after_skip         Engines run free. Engine 0's last drain of frame 0 is held
+                                   until the skip of frame 1, in which it has no unit, is sent,
+                                   and its frame 2 unit follows its release at once
+test_saturation_subarrays          Near-limit values after a first frame of units of subarrays 1
+                                   to 3 (a skipped unit in the large build), and write and RMW
+                                   errors at random. ``sat_sub`` and ``err_sub`` name the
+                                   subarrays of the bursts
+test_readout_share_rate            Read latency fixed at 256 cycles, readout requests back to
+                                   back, alone and then beside RMW traffic with a read on every
+                                   burst. The readout rate over 1,200 cycles must reach 0.40
+                                   beats per cycle
+=================================  ==============================================================
+
+The results are listed below. The rates are those logged by
+``test_readout_share_rate`` (``make test`` runs it in both suites).
+
+=====================================================  ======================================================
+Run                                                    Result
+=====================================================  ======================================================
+``dv/run_tests.py --suite hx_lta_large``               29 passed, 0 failed
+``dv/run_tests.py --suite hx_lta_small``               27 passed, 0 failed
+Readout rate, large build                              0.797 beats per cycle alone, 0.576 beside RMW writes
+                                                       of 0.402 beats per cycle
+Readout rate, small build                              0.797 beats per cycle alone, 0.758 beside RMW writes
+                                                       of 0.127 beats per cycle
+``make formal``                                        Every job PASS: ``hx_ftbuf_own``, both tasks of
+                                                       ``hx_lta_hazard`` at their depths, ``hx_lta_pack``
+=====================================================  ======================================================
+
+The deliberate test bugs below were applied to copies of ``rtl/`` outside the
+repository and run with ``--rtl-root`` on the small build. They are
+deliberate test bugs, not switches in the product.
+
+==================================================  ============================================================
+Change in the copy                                  Caught by
+==================================================  ============================================================
+``skip_hold`` left out of ``ready_next``            ``a_no_cell_past_skip`` in test_unit_right_after_skip. The
+                                                    other skip tests pass with it, because the frame window
+                                                    holds the later cell there
+Skips not added to the end counts                   test_skip_frames (cycle watchdog at 150,000 cycles)
+``sat_sub`` tied to 0                               test_saturation_subarrays (events of subarray 0)
+==================================================  ============================================================
+
+In the large build the frame barrier holds engine 0's frame 2 unit until the
+other engines have finished frame 1 (its first cell came about 1,000 cycles
+after the release), so test_unit_right_after_skip is not expected to catch the
+first fault there, and the copy was not run on that build. The Murphi models of section 6 and the
+hazard proof were not extended to skips. The hazard proof ties the new skip
+inputs of ``hx_lta_issue`` low, and the drain acceptance proof of
+``hx_lta_pack`` leaves ``frame_skip`` and ``frame_skip_units`` free (9.4).
 
 9.7 Memory errors
 -----------------

@@ -20,6 +20,9 @@ module hx_lta #(
     // Drain credits
     input  wire [               NUM_ENG-1:0] drain_reserve,
     output wire [               NUM_ENG-1:0] drain_room,
+    // Engines without a unit in a frame
+    input  wire [               NUM_ENG-1:0] frame_skip,
+    input  wire [             2*NUM_ENG-1:0] frame_skip_units,
     // Static configuration
     input  wire [        `HX_AXI_ADDR_W-1:0] region0_base,
     input  wire [        `HX_AXI_ADDR_W-1:0] region1_base,
@@ -27,6 +30,7 @@ module hx_lta #(
     output wire                              frame_done,
     output wire                              sat_event,
     output wire                              sat_region,
+    output wire [             `HX_SUB_W-1:0] sat_sub,
     output wire [           `HX_GROUP_W-1:0] sat_group,
     // Readout reads
     input  wire                              s_rd_valid,
@@ -40,6 +44,7 @@ module hx_lta #(
     // Memory errors
     output wire                              err_valid,
     output wire                              err_region,
+    output wire [             `HX_SUB_W-1:0] err_sub,
     output wire [                       2:0] mem_errors,
     // Status
     output wire                              idle,
@@ -109,6 +114,9 @@ module hx_lta #(
   wire    [               NUM_ENG-1:0] cmp_frame_end;
   wire    [        NUM_ENG*SLOT_W-1:0] cmp_slot;
   wire    [               NUM_ENG-1:0] cmp_region;
+  wire    [     NUM_ENG*`HX_SUB_W-1:0] cmp_sub;
+  wire    [               NUM_ENG-1:0] skip;
+  wire    [               NUM_ENG-1:0] skip_set;
   wire    [   NUM_ENG*`HX_GROUP_W-1:0] cmp_group;
   wire    [               NUM_ENG-1:0] cb_rd_en;
   wire    [             CB_ADDR_W-1:0] cb_rd_addr;
@@ -137,35 +145,40 @@ module hx_lta #(
           .NUM_ENG (NUM_ENG),
           .CB_SLOTS(CB_SLOTS)
       ) u_pack (
-          .clk            (clk),
-          .rst            (rst),
-          .s_drain_valid  (s_drain_valid[engine]),
-          .s_drain_ready  (drain_ready[engine]),
-          .s_drain_re     (s_drain_re[engine*`HX_LTA_W+:`HX_LTA_W]),
-          .s_drain_im     (s_drain_im[engine*`HX_LTA_W+:`HX_LTA_W]),
-          .s_drain_cell   (s_drain_cell[engine*`HX_CELL_IDX_W+:`HX_CELL_IDX_W]),
-          .s_drain_tag    (s_drain_tag[engine*`HX_UTAG_W+:`HX_UTAG_W]),
-          .s_drain_last   (s_drain_last[engine]),
-          .region0_base   (region0_base),
-          .region1_base   (region1_base),
-          .done_frame     (done_frame),
-          .slowest_ahead  (slowest_ahead),
-          .frame_ahead    (frame_ahead[2*engine+:2]),
-          .drain_room     (drain_room[engine]),
-          .m_cmp_valid    (cmp_valid[engine]),
-          .m_cmp_ready    (cmp_ready[engine]),
-          .m_cmp_burst    (cmp_burst[engine*BURST_W+:BURST_W]),
-          .m_cmp_first    (cmp_first[engine]),
-          .m_cmp_frame_set(cmp_frame_set[engine]),
-          .m_cmp_frame_end(cmp_frame_end[engine]),
-          .m_cmp_slot     (cmp_slot[engine*SLOT_W+:SLOT_W]),
-          .m_cmp_region   (cmp_region[engine]),
-          .m_cmp_group    (cmp_group[engine*`HX_GROUP_W+:`HX_GROUP_W]),
-          .cb_rd_en       (cb_rd_en[engine]),
-          .cb_rd_addr     (cb_rd_addr),
-          .cb_rd_data     (cb_rd_data[engine*`HX_AXI_DATA_W+:`HX_AXI_DATA_W]),
-          .cb_free        (cb_free[engine]),
-          .busy           (pack_busy[engine])
+          .clk             (clk),
+          .rst             (rst),
+          .s_drain_valid   (s_drain_valid[engine]),
+          .s_drain_ready   (drain_ready[engine]),
+          .s_drain_re      (s_drain_re[engine*`HX_LTA_W+:`HX_LTA_W]),
+          .s_drain_im      (s_drain_im[engine*`HX_LTA_W+:`HX_LTA_W]),
+          .s_drain_cell    (s_drain_cell[engine*`HX_CELL_IDX_W+:`HX_CELL_IDX_W]),
+          .s_drain_tag     (s_drain_tag[engine*`HX_UTAG_W+:`HX_UTAG_W]),
+          .s_drain_last    (s_drain_last[engine]),
+          .region0_base    (region0_base),
+          .region1_base    (region1_base),
+          .frame_skip      (frame_skip[engine]),
+          .frame_skip_units(frame_skip_units[2*engine+:2]),
+          .done_frame      (done_frame),
+          .slowest_ahead   (slowest_ahead),
+          .frame_ahead     (frame_ahead[2*engine+:2]),
+          .drain_room      (drain_room[engine]),
+          .m_cmp_valid     (cmp_valid[engine]),
+          .m_cmp_ready     (cmp_ready[engine]),
+          .m_cmp_burst     (cmp_burst[engine*BURST_W+:BURST_W]),
+          .m_cmp_first     (cmp_first[engine]),
+          .m_cmp_frame_set (cmp_frame_set[engine]),
+          .m_cmp_frame_end (cmp_frame_end[engine]),
+          .m_cmp_slot      (cmp_slot[engine*SLOT_W+:SLOT_W]),
+          .m_cmp_region    (cmp_region[engine]),
+          .m_cmp_sub       (cmp_sub[engine*`HX_SUB_W+:`HX_SUB_W]),
+          .m_skip          (skip[engine]),
+          .m_skip_set      (skip_set[engine]),
+          .m_cmp_group     (cmp_group[engine*`HX_GROUP_W+:`HX_GROUP_W]),
+          .cb_rd_en        (cb_rd_en[engine]),
+          .cb_rd_addr      (cb_rd_addr),
+          .cb_rd_data      (cb_rd_data[engine*`HX_AXI_DATA_W+:`HX_AXI_DATA_W]),
+          .cb_free         (cb_free[engine]),
+          .busy            (pack_busy[engine])
       );
     end
   endgenerate
@@ -183,6 +196,7 @@ module hx_lta #(
   wire [      ENG_W-1:0] write_engine;
   wire [     SLOT_W-1:0] write_slot;
   wire                   write_region;
+  wire [  `HX_SUB_W-1:0] write_sub;
   wire [`HX_GROUP_W-1:0] write_group;
   wire [    TRACK_W-1:0] write_entry;
   wire                   rmw_error_valid;
@@ -208,6 +222,9 @@ module hx_lta #(
       .s_cmp_frame_end(cmp_frame_end),
       .s_cmp_slot     (cmp_slot),
       .s_cmp_region   (cmp_region),
+      .s_cmp_sub      (cmp_sub),
+      .s_skip         (skip),
+      .s_skip_set     (skip_set),
       .s_cmp_group    (cmp_group),
       .done_frame     (done_frame),
       .frame_done     (frame_done_int),
@@ -221,6 +238,7 @@ module hx_lta #(
       .m_write_engine (write_engine),
       .m_write_slot   (write_slot),
       .m_write_region (write_region),
+      .m_write_sub    (write_sub),
       .m_write_group  (write_group),
       .m_write_entry  (write_entry),
       .rdb_release    (rdb_release),
@@ -230,6 +248,7 @@ module hx_lta #(
       .rmw_error_entry(rmw_error_entry),
       .err_valid      (err_valid_int),
       .err_region     (err_region),
+      .err_sub        (err_sub),
       .busy           (issue_busy)
   );
 
@@ -265,6 +284,7 @@ module hx_lta #(
       .s_write_engine (write_engine),
       .s_write_slot   (write_slot),
       .s_write_region (write_region),
+      .s_write_sub    (write_sub),
       .s_write_group  (write_group),
       .s_write_entry  (write_entry),
       .cb_rd_en       (cb_rd_en),
@@ -293,6 +313,7 @@ module hx_lta #(
       .m_axi_wlast    (m_axi_wlast),
       .sat_event      (sat_event_int),
       .sat_region     (sat_region),
+      .sat_sub        (sat_sub),
       .sat_group      (sat_group),
       .busy           (datapath_busy)
   );

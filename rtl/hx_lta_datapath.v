@@ -22,6 +22,7 @@ module hx_lta_datapath #(
     input  wire [                        ((NUM_ENG>1)?$clog2(NUM_ENG) : 1)-1:0] s_write_engine,
     input  wire [                                         $clog2(CB_SLOTS)-1:0] s_write_slot,
     input  wire                                                                 s_write_region,
+    input  wire [                                                `HX_SUB_W-1:0] s_write_sub,
     input  wire [                                              `HX_GROUP_W-1:0] s_write_group,
     input  wire [                                    $clog2(TRACK_ENTRIES)-1:0] s_write_entry,
     // Contribution buffer read ports
@@ -56,6 +57,7 @@ module hx_lta_datapath #(
     // Saturation events
     output wire                                                                 sat_event,
     output wire                                                                 sat_region,
+    output wire [                                                `HX_SUB_W-1:0] sat_sub,
     output wire [                                              `HX_GROUP_W-1:0] sat_group,
     // Status
     output wire                                                                 busy
@@ -232,6 +234,7 @@ module hx_lta_datapath #(
   reg [ENG_W-1:0] select_engine_reg;
   reg [SLOT_W-1:0] select_slot_reg;
   reg select_region_reg;
+  reg [`HX_SUB_W-1:0] select_sub_reg;
   reg [`HX_GROUP_W-1:0] select_group_reg;
   reg [TRACK_W-1:0] select_entry_reg;
   reg aw_valid_reg;
@@ -281,6 +284,7 @@ module hx_lta_datapath #(
       select_engine_reg <= s_write_engine;
       select_slot_reg   <= s_write_slot;
       select_region_reg <= s_write_region;
+      select_sub_reg    <= s_write_sub;
       select_group_reg  <= s_write_group;
       select_entry_reg  <= s_write_entry;
       aw_burst_reg      <= s_write_burst;
@@ -329,10 +333,12 @@ module hx_lta_datapath #(
   reg                          ram_last_reg;
   reg     [         ENG_W-1:0] ram_engine_reg;
   reg                          ram_region_reg;
+  reg     [     `HX_SUB_W-1:0] ram_sub_reg;
   reg     [   `HX_GROUP_W-1:0] ram_group_reg;
   reg                          l1_first_reg;
   reg                          l1_last_reg;
   reg                          l1_region_reg;
+  reg     [     `HX_SUB_W-1:0] l1_sub_reg;
   reg     [   `HX_GROUP_W-1:0] l1_group_reg;
   reg     [`HX_AXI_DATA_W-1:0] l1_contribution_reg;
   reg     [`HX_AXI_DATA_W-1:0] l1_old_reg;
@@ -366,12 +372,14 @@ module hx_lta_datapath #(
       ram_last_reg   <= select_last;
       ram_engine_reg <= select_engine_reg;
       ram_region_reg <= select_region_reg;
+      ram_sub_reg    <= select_sub_reg;
       ram_group_reg  <= select_group_reg;
     end
     if (ram_valid_reg) begin
       l1_first_reg        <= ram_first_reg;
       l1_last_reg         <= ram_last_reg;
       l1_region_reg       <= ram_region_reg;
+      l1_sub_reg          <= ram_sub_reg;
       l1_group_reg        <= ram_group_reg;
       l1_contribution_reg <= engine_beat;
       l1_old_reg          <= rdb_rd_data;
@@ -412,6 +420,7 @@ module hx_lta_datapath #(
 
   reg                   sat_event_reg;
   reg                   sat_region_reg;
+  reg [  `HX_SUB_W-1:0] sat_sub_reg;
   reg [`HX_GROUP_W-1:0] sat_group_reg;
 
   always @(posedge clk) begin
@@ -425,12 +434,14 @@ module hx_lta_datapath #(
   always @(posedge clk) begin
     if (l1_valid_reg) begin
       sat_region_reg <= l1_region_reg;
+      sat_sub_reg    <= l1_sub_reg;
       sat_group_reg  <= l1_group_reg;
     end
   end
 
   assign sat_event  = sat_event_reg;
   assign sat_region = sat_region_reg;
+  assign sat_sub    = sat_sub_reg;
   assign sat_group  = sat_group_reg;
 
   // --------------------------------------------------------------------------

@@ -23,7 +23,11 @@ module hx_lta_issue #(
     input  wire [                          NUM_ENG-1:0] s_cmp_frame_end,
     input  wire [         NUM_ENG*$clog2(CB_SLOTS)-1:0] s_cmp_slot,
     input  wire [                          NUM_ENG-1:0] s_cmp_region,
+    input  wire [                NUM_ENG*`HX_SUB_W-1:0] s_cmp_sub,
     input  wire [              NUM_ENG*`HX_GROUP_W-1:0] s_cmp_group,
+    // Skipped frames counted by the packers
+    input  wire [                          NUM_ENG-1:0] s_skip,
+    input  wire [                          NUM_ENG-1:0] s_skip_set,
     // Frame state
     output wire [                                  1:0] done_frame,
     output wire                                         frame_done,
@@ -39,6 +43,7 @@ module hx_lta_issue #(
     output wire [((NUM_ENG>1)?$clog2(NUM_ENG) : 1)-1:0] m_write_engine,
     output wire [                 $clog2(CB_SLOTS)-1:0] m_write_slot,
     output wire                                         m_write_region,
+    output wire [                        `HX_SUB_W-1:0] m_write_sub,
     output wire [                      `HX_GROUP_W-1:0] m_write_group,
     output wire [            $clog2(TRACK_ENTRIES)-1:0] m_write_entry,
     // Read data buffer beats consumed by the add path
@@ -50,6 +55,7 @@ module hx_lta_issue #(
     input  wire [            $clog2(TRACK_ENTRIES)-1:0] rmw_error_entry,
     output wire                                         err_valid,
     output wire                                         err_region,
+    output wire [                        `HX_SUB_W-1:0] err_sub,
     // Status
     output wire                                         busy
 );
@@ -70,10 +76,11 @@ module hx_lta_issue #(
   localparam [RES_W-1:0] RDB_LIMIT = RDB_BEATS;
   localparam [TRACK_COUNT_W-1:0] TRACK_FULL = TRACK_ENTRIES;
 
-  // Descriptor: {burst, first, frame set, frame end, engine, slot, region, group}
+  // Descriptor: {burst, first, frame set, frame end, engine, slot, subarray, region, group}
   localparam GROUP_LSB = 0;
   localparam REGION_LSB = GROUP_LSB + `HX_GROUP_W;
-  localparam SLOT_LSB = REGION_LSB + 1;
+  localparam SUB_LSB = REGION_LSB + 1;
+  localparam SLOT_LSB = SUB_LSB + `HX_SUB_W;
   localparam ENGINE_LSB = SLOT_LSB + SLOT_W;
   localparam END_LSB = ENGINE_LSB + ENG_W;
   localparam SET_LSB = END_LSB + 1;
@@ -123,6 +130,7 @@ module hx_lta_issue #(
         push_desc[ENGINE_LSB+:ENG_W] = grant;
         push_desc[SLOT_LSB+:SLOT_W] = s_cmp_slot[source*SLOT_W+:SLOT_W];
         push_desc[REGION_LSB] = s_cmp_region[source];
+        push_desc[SUB_LSB+:`HX_SUB_W] = s_cmp_sub[source*`HX_SUB_W+:`HX_SUB_W];
         push_desc[GROUP_LSB+:`HX_GROUP_W] = s_cmp_group[source*`HX_GROUP_W+:`HX_GROUP_W];
       end
     end
@@ -332,6 +340,7 @@ module hx_lta_issue #(
   assign m_write_engine = write_info[ENGINE_LSB+:ENG_W];
   assign m_write_slot   = write_info[SLOT_LSB+:SLOT_W];
   assign m_write_region = write_info[REGION_LSB];
+  assign m_write_sub    = write_info[SUB_LSB+:`HX_SUB_W];
   assign m_write_group  = write_info[GROUP_LSB+:`HX_GROUP_W];
   assign m_write_entry  = track_write_reg;
 
@@ -345,6 +354,7 @@ module hx_lta_issue #(
   reg                     b_error_reg;
   reg                     err_valid_reg;
   reg                     err_region_reg;
+  reg [    `HX_SUB_W-1:0] err_sub_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -366,11 +376,13 @@ module hx_lta_issue #(
   always @(posedge clk) begin
     if (retire) begin
       err_region_reg <= head_info[REGION_LSB];
+      err_sub_reg    <= head_info[SUB_LSB+:`HX_SUB_W];
     end
   end
 
   assign err_valid  = err_valid_reg;
   assign err_region = err_region_reg;
+  assign err_sub    = err_sub_reg;
 
   // --------------------------------------------------------------------------
   // Frame counter sets and done frame
@@ -387,7 +399,23 @@ module hx_lta_issue #(
   wire             complete = (end_count_reg[done_set] == ALL_ENGINES) &&
       (out_count_reg[done_set] == {OUT_W{1'b0}});
 
+  // Skips of one cycle, counted per set
+  reg [END_W-1:0] skip_ends[0:1];
+
   integer set_index;
+  integer skip_set;
+  integer skip_engine;
+
+  always @(*) begin
+    for (skip_set = 0; skip_set < 2; skip_set = skip_set + 1) begin
+      skip_ends[skip_set] = {END_W{1'b0}};
+      for (skip_engine = 0; skip_engine < NUM_ENG; skip_engine = skip_engine + 1) begin
+        if (s_skip[skip_engine] && (s_skip_set[skip_engine] == skip_set[0])) begin
+          skip_ends[skip_set] = skip_ends[skip_set] + 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -404,8 +432,9 @@ module hx_lta_issue #(
             {{(OUT_W - 1) {1'b0}}, retire && (retire_set == set_index[0])};
         if (complete && (done_set == set_index[0])) begin
           end_count_reg[set_index] <= {END_W{1'b0}};
-        end else if (push && push_end && (push_set == set_index[0])) begin
-          end_count_reg[set_index] <= end_count_reg[set_index] + 1'b1;
+        end else begin
+          end_count_reg[set_index] <= end_count_reg[set_index] + skip_ends[set_index] +
+              {{(END_W - 1) {1'b0}}, push && push_end && (push_set == set_index[0])};
         end
       end
       if (complete) begin

@@ -21,6 +21,9 @@ module hx_lta_pack #(
     // Static configuration
     input  wire [                                           `HX_AXI_ADDR_W-1:0] region0_base,
     input  wire [                                           `HX_AXI_ADDR_W-1:0] region1_base,
+    // Frames without a unit on this engine
+    input  wire                                                                 frame_skip,
+    input  wire [                                                          1:0] frame_skip_units,
     // Frame state
     input  wire [                                                          1:0] done_frame,
     input  wire [                                                          1:0] slowest_ahead,
@@ -36,7 +39,11 @@ module hx_lta_pack #(
     output wire                                                                 m_cmp_frame_end,
     output wire [                                         $clog2(CB_SLOTS)-1:0] m_cmp_slot,
     output wire                                                                 m_cmp_region,
+    output wire [                                                `HX_SUB_W-1:0] m_cmp_sub,
     output wire [                                              `HX_GROUP_W-1:0] m_cmp_group,
+    // Skipped frame counted
+    output wire                                                                 m_skip,
+    output wire                                                                 m_skip_set,
     // Contribution buffer read port
     input  wire                                                                 cb_rd_en,
     input  wire [                     $clog2(CB_SLOTS*`HX_RMW_BURST_BEATS)-1:0] cb_rd_addr,
@@ -65,6 +72,8 @@ module hx_lta_pack #(
   localparam INDEX_W = GT_W + `HX_CH_W;
   localparam [COUNT_W-1:0] SLOTS_FULL = CB_SLOTS;
   localparam [1:0] FRAME_WINDOW = 2'd2;
+  localparam SKIP_DEPTH = 4;
+  localparam SKIP_W = $clog2(SKIP_DEPTH);
   localparam [`HX_CELL_IDX_W-1:0] LAST_BURST_CELL = {
     {UNIT_BURST_W{1'b1}}, {(LANE_W + BEAT_W) {1'b0}}
   };
@@ -86,10 +95,66 @@ module hx_lta_pack #(
   reg [`HX_CELL_IDX_W-1:0] next_cell_reg;
   reg room_reg;
 
+  // --------------------------------------------------------------------------
+  // Skipped frames
+  // --------------------------------------------------------------------------
+  // A skip waits in a small queue until the engine has drained as many units
+  // (modulo 4) as hx_tsched had issued at the skip. It then counts as the
+  // end of the engine's frame, in frame order behind the drains before it.
+  // No cell 0 is taken while a skip at the drained count is pending or just
+  // arriving. A unit can follow the engine's last drain of an earlier frame
+  // in the next cycle, and the frame window does not hold it when the frame
+  // before that one is already done.
+  reg [1:0] units_reg;
+  reg [1:0] skip_units_reg[0:SKIP_DEPTH-1];
+  reg [SKIP_W-1:0] skip_head_reg;
+  reg [SKIP_W-1:0] skip_tail_reg;
+  reg [SKIP_W:0] skip_count_reg;
+
+  wire skip_pending = (skip_count_reg != {(SKIP_W + 1) {1'b0}});
+  wire [1:0] skip_head_units = skip_units_reg[skip_head_reg];
+  wire [1:0] frame_lead = frame_reg - done_frame;
+  wire skip_step = skip_pending && (units_reg == skip_head_units) && (frame_lead < FRAME_WINDOW);
+  wire drain_end = accept && s_drain_last;
+  wire [1:0] units_next = units_reg + {1'b0, drain_end};
+  wire skip_hold = (skip_pending && (skip_head_units == units_next)) ||
+      (frame_skip && (frame_skip_units == units_next));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      units_reg      <= 2'd0;
+      skip_head_reg  <= {SKIP_W{1'b0}};
+      skip_tail_reg  <= {SKIP_W{1'b0}};
+      skip_count_reg <= {(SKIP_W + 1) {1'b0}};
+    end else begin
+      units_reg <= units_next;
+      if (frame_skip) begin
+        skip_tail_reg <= skip_tail_reg + 1'b1;
+      end
+      if (skip_step) begin
+        skip_head_reg <= skip_head_reg + 1'b1;
+      end
+      if (frame_skip && !skip_step) begin
+        skip_count_reg <= skip_count_reg + 1'b1;
+      end else if (skip_step && !frame_skip) begin
+        skip_count_reg <= skip_count_reg - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_skip) begin
+      skip_units_reg[skip_tail_reg] <= frame_skip_units;
+    end
+  end
+
+  assign m_skip     = skip_step;
+  assign m_skip_set = frame_reg[0];
+
   wire allocate = accept && burst_start;
-  wire frame_step = accept && s_drain_last && s_drain_tag[`HX_UTAG_FRAME_LAST_LSB];
+  wire frame_step = drain_end && s_drain_tag[`HX_UTAG_FRAME_LAST_LSB];
   wire burst_open_next = accept ? !burst_end : burst_open_reg;
-  wire [1:0] frame_next = frame_reg + {1'b0, frame_step};
+  wire [1:0] frame_next = frame_reg + {1'b0, frame_step} + {1'b0, skip_step};
   wire [`HX_CELL_IDX_W-1:0] next_cell_next = accept ? s_drain_cell + 1'b1 : next_cell_reg;
 
   // Frame barrier: no cell of a frame until every engine has drained the one
@@ -99,7 +164,7 @@ module hx_lta_pack #(
 
   wire next_burst_ok = (slot_count_reg != SLOTS_FULL) && (frame_ahead <= slowest_ahead) &&
       (frame_ahead < FRAME_WINDOW);
-  wire ready_next = burst_open_next || next_burst_ok;
+  wire ready_next = burst_open_next || (next_burst_ok && !skip_hold);
 
   // Room needs no state of its own. It is granted only while no drain is in
   // progress or its last burst already holds a slot, and ready never falls
@@ -181,6 +246,7 @@ module hx_lta_pack #(
   reg                       cbw_first_reg;
   reg                       cbw_frame_last_reg;
   reg                       cbw_region_reg;
+  reg  [     `HX_SUB_W-1:0] cbw_sub_reg;
   reg  [   `HX_GROUP_W-1:0] cbw_group_reg;
   reg                       cbw_frame_set_reg;
 
@@ -206,6 +272,7 @@ module hx_lta_pack #(
       cbw_first_reg      <= d0_tag_reg[`HX_UTAG_FIRST_LSB];
       cbw_frame_last_reg <= d0_tag_reg[`HX_UTAG_FRAME_LAST_LSB];
       cbw_region_reg     <= d0_tag_reg[`HX_UTAG_REGION_LSB];
+      cbw_sub_reg        <= d0_tag_reg[`HX_UTAG_SUB_LSB+:`HX_SUB_W];
       cbw_group_reg      <= d0_tag_reg[`HX_UTAG_GROUP_LSB+:`HX_GROUP_W];
       cbw_frame_set_reg  <= d0_frame_set_reg;
     end
@@ -290,6 +357,7 @@ module hx_lta_pack #(
   reg                    cmp_frame_end_reg;
   reg  [     SLOT_W-1:0] cmp_slot_reg;
   reg                    cmp_region_reg;
+  reg  [  `HX_SUB_W-1:0] cmp_sub_reg;
   reg  [`HX_GROUP_W-1:0] cmp_group_reg;
 
   wire                   complete = cbw_valid_reg && cbw_burst_end_reg;
@@ -313,6 +381,7 @@ module hx_lta_pack #(
       cmp_frame_end_reg <= cbw_frame_last_reg && unit_end;
       cmp_slot_reg      <= cbw_addr_reg[CB_ADDR_W-1:BEAT_W];
       cmp_region_reg    <= cbw_region_reg;
+      cmp_sub_reg       <= cbw_sub_reg;
       cmp_group_reg     <= cbw_group_reg;
     end
   end
@@ -324,13 +393,14 @@ module hx_lta_pack #(
   assign m_cmp_frame_end = cmp_frame_end_reg;
   assign m_cmp_slot = cmp_slot_reg;
   assign m_cmp_region = cmp_region_reg;
+  assign m_cmp_sub = cmp_sub_reg;
   assign m_cmp_group = cmp_group_reg;
 
   // --------------------------------------------------------------------------
   // Status
   // --------------------------------------------------------------------------
   assign busy = d0_valid_reg || cbw_valid_reg || cmp_valid_reg || a1_valid_reg || a2_valid_reg ||
-      (slot_count_reg != {COUNT_W{1'b0}});
+      (slot_count_reg != {COUNT_W{1'b0}}) || skip_pending;
 
 endmodule
 

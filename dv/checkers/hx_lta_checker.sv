@@ -20,11 +20,14 @@ module hx_lta_checker #(
     input logic [               NUM_ENG-1:0] s_drain_last,
     input logic [               NUM_ENG-1:0] drain_reserve,
     input logic [               NUM_ENG-1:0] drain_room,
+    input logic [               NUM_ENG-1:0] frame_skip,
+    input logic [             2*NUM_ENG-1:0] frame_skip_units,
     input logic [        `HX_AXI_ADDR_W-1:0] region0_base,
     input logic [        `HX_AXI_ADDR_W-1:0] region1_base,
     input logic                              frame_done,
     input logic                              sat_event,
     input logic                              sat_region,
+    input logic [             `HX_SUB_W-1:0] sat_sub,
     input logic [           `HX_GROUP_W-1:0] sat_group,
     input logic                              s_rd_valid,
     input logic                              s_rd_ready,
@@ -36,6 +39,7 @@ module hx_lta_checker #(
     input logic                              m_rd_error,
     input logic                              err_valid,
     input logic                              err_region,
+    input logic [             `HX_SUB_W-1:0] err_sub,
     input logic [                       2:0] mem_errors,
     input logic                              idle,
     input logic [          `HX_AXI_ID_W-1:0] m_axi_awid,
@@ -334,6 +338,8 @@ module hx_lta_checker #(
   int                burst_frame_reg      [BURST_DEPTH];
   logic              burst_live_reg       [BURST_DEPTH];
   int                engine_frame_reg     [    NUM_ENG];
+  int                units_drained_reg    [    NUM_ENG];
+  int                skip_pending         [    NUM_ENG] [$];
   int                frame_open_reg       [FRAME_SLOTS];
   int                frame_done_count_reg;
   int                burst_alloc_reg;
@@ -346,7 +352,11 @@ module hx_lta_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       for (int i = 0; i < BURST_DEPTH; i++) burst_live_reg[i] <= 1'b0;
-      for (int e = 0; e < NUM_ENG; e++) engine_frame_reg[e] <= 0;
+      for (int e = 0; e < NUM_ENG; e++) begin
+        engine_frame_reg[e]  <= 0;
+        units_drained_reg[e] <= 0;
+        skip_pending[e].delete();
+      end
       for (int f = 0; f < FRAME_SLOTS; f++) frame_open_reg[f] <= 0;
       frame_done_count_reg <= 0;
       burst_alloc_reg <= 0;
@@ -357,8 +367,10 @@ module hx_lta_checker #(
       automatic int open_delta[FRAME_SLOTS];
       for (int f = 0; f < FRAME_SLOTS; f++) open_delta[f] = 0;
 
-      // Drained bursts
+      // Drained bursts, and skips counted once the units before them drained
       for (int e = 0; e < NUM_ENG; e++) begin
+        automatic int frame_now = engine_frame_reg[e];
+        automatic int drained = units_drained_reg[e];
         if (s_drain_valid[e] && s_drain_ready[e]) begin
           automatic logic [`HX_UTAG_W-1:0] tag = s_drain_tag[e*`HX_UTAG_W+:`HX_UTAG_W];
           automatic
@@ -366,15 +378,21 @@ module hx_lta_checker #(
           cell_index = s_drain_cell[e*`HX_CELL_IDX_W+:`HX_CELL_IDX_W];
           if (cell_index % CELLS_PER_BURST == 0) begin
             burst_addr_reg[alloc%BURST_DEPTH]  <= unit_cell_addr(tag, cell_index);
-            burst_frame_reg[alloc%BURST_DEPTH] <= engine_frame_reg[e];
+            burst_frame_reg[alloc%BURST_DEPTH] <= frame_now;
             burst_live_reg[alloc%BURST_DEPTH]  <= 1'b1;
-            open_delta[engine_frame_reg[e]%FRAME_SLOTS]++;
+            open_delta[frame_now%FRAME_SLOTS]++;
             alloc++;
           end
-          if (s_drain_last[e] && tag[`HX_UTAG_FRAME_LAST_LSB]) begin
-            engine_frame_reg[e] <= engine_frame_reg[e] + 1;
-          end
+          if (s_drain_last[e]) drained++;
+          if (s_drain_last[e] && tag[`HX_UTAG_FRAME_LAST_LSB]) frame_now++;
         end
+        if (frame_skip[e]) skip_pending[e].push_back(int'(frame_skip_units[2*e+:2]));
+        while (skip_pending[e].size() != 0 && drained % 4 == skip_pending[e][0]) begin
+          void'(skip_pending[e].pop_front());
+          frame_now++;
+        end
+        engine_frame_reg[e]  <= frame_now;
+        units_drained_reg[e] <= drained;
       end
       burst_alloc_reg <= alloc;
 
@@ -541,7 +559,7 @@ module hx_lta_checker #(
 
   a_region_report_known :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) err_valid |-> !$isunknown(
-      err_region
+      {err_region, err_sub}
   ))
   else $error("region error report with an unknown region");
 
@@ -558,7 +576,7 @@ module hx_lta_checker #(
 
   a_sat_known :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) sat_event |-> !$isunknown(
-      {sat_region, sat_group}
+      {sat_region, sat_sub, sat_group}
   ))
   else $error("saturation event fields unknown");
 

@@ -187,7 +187,12 @@ module hx_lta_pack_checker #(
     input logic [COUNT_W-1:0] slot_count,
     input logic               room,
     input logic [        7:0] next_cell,
-    input logic               burst_open
+    input logic               burst_open,
+    input logic               frame_skip,
+    input logic [        2:0] skip_count,
+    input logic               skip_step,
+    input logic               skip_due,
+    input logic               frame_step
 );
 
   logic [1:0] reset_history;
@@ -259,6 +264,27 @@ module hx_lta_pack_checker #(
   a_room_exact :
   assert property (@(posedge clk) disable iff (rst || !reset_seen) room == room_expected)
   else $error("drain room differs from the position of the drain");
+
+  // Skip queue of the engine
+  a_skip_queue_room :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      frame_skip |-> skip_count < 3'd4 || skip_step)
+  else $error("frame skip with the skip queue full");
+
+  a_skip_count :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) skip_count <= 3'd4)
+  else $error("skip queue count past its depth");
+
+  // No cell of a later unit while a skip at its place is pending, and a
+  // drained frame never ends in the cycle of a skip
+  a_no_cell_past_skip :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      s_drain_valid && s_drain_ready && s_drain_cell == '0 |-> !skip_due)
+  else $error("cell 0 of a unit taken ahead of a skip at its place");
+
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !(skip_step && frame_step))
+  else $error("skip and frame end in one cycle");
 
   // A burst once open is never refused
   a_open_burst_ready :

@@ -68,6 +68,9 @@ module hx_lta_issue_formal #(
       .s_cmp_frame_end(s_cmp_frame_end),
       .s_cmp_slot     (s_cmp_slot),
       .s_cmp_region   (s_cmp_region),
+      .s_cmp_sub      ({NUM_ENG * `HX_SUB_W{1'b0}}),
+      .s_skip         ({NUM_ENG{1'b0}}),
+      .s_skip_set     ({NUM_ENG{1'b0}}),
       .s_cmp_group    (s_cmp_group),
       .done_frame     (done_frame),
       .frame_done     (frame_done),
@@ -81,6 +84,7 @@ module hx_lta_issue_formal #(
       .m_write_engine (m_write_engine),
       .m_write_slot   (m_write_slot),
       .m_write_region (m_write_region),
+      .m_write_sub    (),
       .m_write_group  (m_write_group),
       .m_write_entry  (),
       .rdb_release    (rdb_release),
@@ -90,6 +94,7 @@ module hx_lta_issue_formal #(
       .rmw_error_entry(rmw_error_entry),
       .err_valid      (),
       .err_region     (),
+      .err_sub        (),
       .busy           (busy)
   );
 

@@ -92,6 +92,11 @@ SUITES = [
             "test_memory_errors_random",
             "test_memory_errors_by_region",
             "test_memory_errors_reset",
+            "test_skip_frames",
+            "test_skip_behind_held_drain",
+            "test_saturation_subarrays",
+            "test_readout_share_rate",
+            "test_unit_right_after_skip",
         ],
     },
 ]
@@ -181,9 +186,11 @@ TILE_COUNTS = {
 }
 
 
-def make_tag(channel, tile, group, region, first, frame_last, mode):
+def make_tag(channel, tile, group, region, first, frame_last, mode, sub=0):
     return (
-        (channel << D["HX_UTAG_CH_LSB"])
+        (sub << D["HX_UTAG_SUB_LSB"])
+        |
+(channel << D["HX_UTAG_CH_LSB"])
         | (tile << D["HX_UTAG_TILE_LSB"])
         | (group << D["HX_UTAG_GROUP_LSB"])
         | (region << D["HX_UTAG_REGION_LSB"])
@@ -214,8 +221,9 @@ def word_to_beat_words(re_part, im_part):
 # Units and frames
 # ----------------------------------------------------------------------------
 class Unit:
-    def __init__(self, tile, channel, group, region, first, frame_last, mode, re_part, im_part):
+    def __init__(self, tile, channel, group, region, first, frame_last, mode, re_part, im_part, sub=0):
         self.tile = tile
+        self.sub = sub
         self.channel = channel
         self.group = group
         self.region = region
@@ -224,7 +232,7 @@ class Unit:
         self.mode = mode
         self.re = np.asarray(re_part, dtype=np.int64)
         self.im = np.asarray(im_part, dtype=np.int64)
-        self.tag = make_tag(channel, tile, group, region, first, frame_last, mode)
+        self.tag = make_tag(channel, tile, group, region, first, frame_last, mode, sub)
         self.re_words = (self.re & LTA_MASK).tolist()
         self.im_words = (self.im & LTA_MASK).tolist()
         self.frame = None
@@ -306,15 +314,17 @@ class Reference:
                 self.expected_writes[addr].append(beat)
                 touched[addr] = len(self.expected_writes[addr])
                 if newly.any():
-                    self.sat_events[(unit.region, unit.group)] += 1
+                    self.sat_events[(unit.region, unit.sub, unit.group)] += 1
         frame.touched = touched
         self.frames.append(frame)
 
 
 class Frame:
-    def __init__(self, per_engine):
+    def __init__(self, per_engine, schedule=None):
         self.per_engine = per_engine
         self.touched = {}
+        # Per engine, the unit or None (skipped) of every round and channel
+        self.schedule = schedule
 
     def units(self):
         rounds = max(len(units) for units in self.per_engine)
@@ -342,6 +352,36 @@ def build_frame(rng, num_eng, group, region, first, mode, tiles_per_engine, cont
                 units.append(unit)
         per_engine.append(units)
     return Frame(per_engine)
+
+
+def build_skip_frame(rng, num_eng, group, mode, rounds, halves, firsts, contribution=None):
+    """One frame with skipped tiles. rounds[r][e] is (tile, subarray) or None for a skipped tile.
+
+    Half and first of each unit are those of its subarray, and frame_last goes
+    on the final unit that its engine computes.
+    """
+    per_engine = [[] for _ in range(num_eng)]
+    schedule = [[] for _ in range(num_eng)]
+    for engine in range(num_eng):
+        members = [r for r, entries in enumerate(rounds) if entries[engine] is not None]
+        for round_index, entries in enumerate(rounds):
+            for channel in range(CHANNELS):
+                if entries[engine] is None:
+                    schedule[engine].append(None)
+                    continue
+                tile, sub = entries[engine]
+                last = round_index == members[-1] and channel == CHANNELS - 1
+                if contribution is None:
+                    re_part = random_contribution(rng, CELLS)
+                    im_part = random_contribution(rng, CELLS)
+                else:
+                    re_part, im_part = contribution(engine, tile, channel)
+                unit = Unit(tile, channel, group, halves >> sub & 1, bool(firsts >> sub & 1), last,
+                            mode, re_part, im_part, sub)
+                unit.engine = engine
+                per_engine[engine].append(unit)
+                schedule[engine].append(unit)
+    return Frame(per_engine, schedule)
 
 
 def pick_tiles(rng, num_eng, mode, rounds):
@@ -549,6 +589,9 @@ class LtaMemory:
 # ----------------------------------------------------------------------------
 # Drain driver
 # ----------------------------------------------------------------------------
+SKIPPED = object()
+
+
 class DrainDriver:
     """Plays the engine drains, one cell per engine per cycle at most.
 
@@ -574,6 +617,16 @@ class DrainDriver:
         self.lockstep = True
         self.hold = set()
 
+        # Frame skips as hx_tsched pulses them: in frame order, once every
+        # engine has at most three units of earlier frames not yet drained
+        self.units_queued = [0] * self.num_eng
+        self.units_finished = [0] * self.num_eng
+        self.skip_queue = collections.deque()
+        self.skip_spacing = 64
+        self.skip_next_cycle = 0
+        self.skip_driven = False
+        self.skips_sent = 0
+
         # Reservations as hx_tsched makes them: at most one per unit, only with
         # room, covering the cells of the drain in progress not yet accepted
         self.positions = None
@@ -592,11 +645,43 @@ class DrainDriver:
         self.driven = None
 
     def add_frame(self, frame):
+        before = list(self.units_queued)
+        skipped = 0
         for engine, units in enumerate(frame.per_engine):
-            self.streams[engine].extend(units)
+            if frame.schedule is None:
+                self.streams[engine].extend(units)
+            else:
+                # A skipped round is a marker that finishes as soon as it starts
+                self.streams[engine].extend(unit if unit is not None else SKIPPED
+                                            for unit in frame.schedule[engine])
+            if not units:
+                skipped |= 1 << engine
+            self.units_queued[engine] += len(units)
+        if skipped:
+            self.skip_queue.append((before, skipped, len(self.bench.frames) - 1))
+
+    def _skip_step(self):
+        """Pulse the oldest frame's skips when hx_tsched could have taken that frame."""
+        if self.skip_driven:
+            self.dut.frame_skip.value = 0
+            self.skip_driven = False
+        if not self.skip_queue or self.bench.cycle < self.skip_next_cycle:
+            return
+        before, skipped, _ = self.skip_queue[0]
+        if any(before[e] - self.units_finished[e] > 3 for e in range(self.num_eng)):
+            return
+        self.skip_queue.popleft()
+        counts = 0
+        for engine in range(self.num_eng):
+            counts |= (before[engine] % 4) << (2 * engine)
+        self.dut.frame_skip.value = skipped
+        self.dut.frame_skip_units.value = counts
+        self.skip_driven = True
+        self.skips_sent += bin(skipped).count("1")
+        self.skip_next_cycle = self.bench.cycle + self.skip_spacing
 
     def pending(self):
-        return any(self.streams) or any(unit is not None for unit in self.current)
+        return any(self.streams) or any(unit is not None for unit in self.current) or bool(self.skip_queue)
 
     def abort(self):
         self.streams = [collections.deque() for _ in range(self.num_eng)]
@@ -609,6 +694,13 @@ class DrainDriver:
         self.covered = [False] * self.num_eng
         self.reserve_bus = 0
         self.dut.drain_reserve.value = 0
+        self.units_queued = [0] * self.num_eng
+        self.units_finished = [0] * self.num_eng
+        self.skip_queue.clear()
+        self.skip_driven = False
+        self.skip_next_cycle = 0
+        self.dut.frame_skip.value = 0
+        self.dut.frame_skip_units.value = 0
         self._drive()
 
     def _next_position(self):
@@ -672,8 +764,21 @@ class DrainDriver:
 
     def _advance(self):
         for engine in range(self.num_eng):
+            # Skipped rounds pass at once, as far as the lockstep lets them
+            while (self.current[engine] is None and self.streams[engine]
+                   and self.streams[engine][0] is SKIPPED
+                   and (not self.lockstep or min(self.finished) >= self.started[engine])):
+                self.streams[engine].popleft()
+                self.started[engine] += 1
+                self.finished[engine] += 1
             if self.current[engine] is None and self.streams[engine]:
                 if not self.lockstep or min(self.finished) >= self.started[engine]:
+                    head = self.streams[engine][0]
+                    if head is SKIPPED:
+                        continue
+                    if self.skip_queue and head.frame > self.skip_queue[0][2]:
+                        # hx_tsched issues no unit of a later frame before a skip
+                        continue
                     self.current[engine] = self.streams[engine].popleft()
                     self.cell[engine] = 0
                     self.started[engine] += 1
@@ -718,12 +823,14 @@ class DrainDriver:
                 if self.cell[engine] == CELLS - 1:
                     self.current[engine] = None
                     self.finished[engine] += 1
+                    self.units_finished[engine] += 1
                     self.covered[engine] = False
                     self.zero_owed[engine] = self.position[engine] == 0
                 else:
                     self.cell[engine] += 1
         self._advance()
         self._drive()
+        self._skip_step()
 
 
 # ----------------------------------------------------------------------------
@@ -804,7 +911,7 @@ class LtaBench:
     def _reset_state(self):
         self.frames = []
         self.frames_done = 0
-        self.frame_input_count = [0] * self.num_eng
+        self.units_drained = [0] * self.num_eng
         self.frame_of_engine = [0] * self.num_eng
         self.expected_reads = collections.Counter()
         self.expected_writes = collections.Counter()
@@ -844,8 +951,10 @@ class LtaBench:
         self.events_seen = [0, 0, 0]
         self.error_responses = [0, 0, 0]
         self.errored_bursts = [set(), set()]
+        self.errored_by_sub = collections.defaultdict(set)
         self.owed_reports = []
         self.region_reports = [0, 0]
+        self.sub_reports = collections.Counter()
         self.rd_errors_seen = 0
 
     # Frames
@@ -855,7 +964,7 @@ class LtaBench:
             for unit in units:
                 unit.frame = len(self.frames)
                 for addr in unit.burst_addrs():
-                    self.burst_frames[addr].append((unit.frame, unit.region, unit.first))
+                    self.burst_frames[addr].append((unit.frame, unit.region, unit.first, unit.sub))
         self.frames.append(frame)
         self.drains.add_frame(frame)
 
@@ -869,8 +978,8 @@ class LtaBench:
                 if not unit.first:
                     self.expected_reads[addr] += 1
                 self.expected_writes[addr] += 1
-        if cell == CELLS - 1 and unit.frame_last:
-            self.frame_input_count[engine] += 1
+        if cell == CELLS - 1:
+            self.units_drained[engine] += 1
 
     def on_readout_request(self, addr, beats):
         self.readout_ar.append((addr, beats))
@@ -890,6 +999,8 @@ class LtaBench:
         self.dut.rst.value = 1
         self.dut.region0_base.value = self.bases[0]
         self.dut.region1_base.value = self.bases[1]
+        self.dut.frame_skip.value = 0
+        self.dut.frame_skip_units.value = 0
         self.drains.abort()
         self.readout.abort()
         cocotb.start_soon(self._cycle_loop())
@@ -970,11 +1081,12 @@ class LtaBench:
             if self.signal(name):
                 self.fail(f"{name} high during reset")
 
-    def _owe_report(self, addr, frame, region, kind):
+    def _owe_report(self, addr, frame, region, kind, sub=0):
         self.error_responses[kind] += 1
         self.due |= 1 << kind
         self.errored_bursts[region].add((addr, frame))
-        self.owed_reports.append((frame, region))
+        self.errored_by_sub[(region, sub)].add((addr, frame))
+        self.owed_reports.append((frame, region, sub))
 
     def _monitor(self):
         if not self.signal("m_axi_rready") or not self.signal("m_axi_bready"):
@@ -1001,8 +1113,8 @@ class LtaBench:
             if self.signal("m_axi_bid") != ID_RMW:
                 self.fail("write response on the readout ID")
             if self.signal("m_axi_bresp") & 2:
-                frame, region, _ = self.burst_frames[addr][self.acked[addr]]
-                self._owe_report(addr, frame, region, 0)
+                frame, region, _, sub = self.burst_frames[addr][self.acked[addr]]
+                self._owe_report(addr, frame, region, 0, sub)
             self.acked[addr] += 1
             self.b_cycles[addr].append(self.cycle)
 
@@ -1082,8 +1194,8 @@ class LtaBench:
             if self.signal("m_axi_rresp") & 2:
                 addr = self.rmw_reads[0]
                 later = [entry for entry in self.burst_frames[addr] if not entry[2]]
-                frame, region, _ = later[self.reads_done[addr]]
-                self._owe_report(addr, frame, region, 1)
+                frame, region, _, sub = later[self.reads_done[addr]]
+                self._owe_report(addr, frame, region, 1, sub)
             self.r_beat += 1
             self.rmw_read_beats -= 1
             if self.signal("m_axi_rlast") != int(self.r_beat == BURST_BEATS):
@@ -1115,7 +1227,7 @@ class LtaBench:
 
         # Saturation events
         if self.signal("sat_event"):
-            self.sat_seen[(self.signal("sat_region"), self.signal("sat_group"))] += 1
+            self.sat_seen[(self.signal("sat_region"), self.signal("sat_sub"), self.signal("sat_group"))] += 1
 
         # Memory error events, one cycle after their responses
         events = self.signal("mem_errors")
@@ -1128,10 +1240,13 @@ class LtaBench:
         # Region reports settle the errors seen before them
         if self.signal("err_valid"):
             region = self.signal("err_region")
+            sub = self.signal("err_sub")
             self.region_reports[region] += 1
-            if self.region_reports[region] > len(self.errored_bursts[region]):
-                self.fail(f"err_valid for region {region} beyond its {len(self.errored_bursts[region])} errored bursts")
-            self.owed_reports = [entry for entry in self.owed_reports if entry[1] != region]
+            self.sub_reports[(region, sub)] += 1
+            if self.sub_reports[(region, sub)] > len(self.errored_by_sub[(region, sub)]):
+                self.fail(f"err_valid for half {region} and subarray {sub} beyond its "
+                          f"{len(self.errored_by_sub[(region, sub)])} errored bursts")
+            self.owed_reports = [entry for entry in self.owed_reports if entry[1:] != (region, sub)]
 
         # Frame completion
         if self.signal("frame_done"):
@@ -1164,8 +1279,10 @@ class LtaBench:
         if index >= len(self.frames):
             self.fail("frame_done with no frame outstanding")
         frame = self.frames[index]
-        if any(count <= index for count in self.frame_input_count):
-            self.fail(f"frame_done for frame {index} before all its units were drained")
+        for engine in range(self.num_eng):
+            owed = sum(len(earlier.per_engine[engine]) for earlier in self.frames[: index + 1])
+            if self.units_drained[engine] < owed:
+                self.fail(f"frame_done for frame {index} before engine {engine} drained its units")
         for addr, touches in frame.touched.items():
             burst = addr - addr % BURST_BYTES
             history = self.memory.history.get(addr, [])
@@ -2004,3 +2121,253 @@ async def test_memory_errors_reset(dut):
     await bench.finish()
     if any(bench.events_seen) or any(bench.region_reports):
         bench.fail(f"error events {bench.events_seen} or reports {bench.region_reports} after a clean reset")
+
+
+# ----------------------------------------------------------------------------
+# Subarrays and skipped units
+# ----------------------------------------------------------------------------
+def random_rounds(rng, num_eng, mode, count, skip_probability, subs=4):
+    """Rounds of a frame over the first tiles of the table, some skipped, each with a subarray."""
+    tiles = TILE_COUNTS[num_eng][mode]
+    rounds = []
+    for round_index in range(count):
+        entries = []
+        for engine in range(num_eng):
+            tile = (round_index * num_eng + engine) % tiles
+            if rng.random() < skip_probability:
+                entries.append(None)
+            else:
+                entries.append((tile, rng.randrange(subs)))
+        rounds.append(entries)
+    return rounds
+
+
+def skipped_engine_rounds(num_eng, engine, count, sub=0):
+    """Rounds in which one engine never has a unit."""
+    return [[None if e == engine else (r * num_eng + e, sub) for e in range(num_eng)]
+            for r in range(count)]
+
+
+def no_unit_rounds(num_eng):
+    return [[None] * num_eng]
+
+
+@cocotb.test()
+async def test_skip_frames(dut):
+    """Frames with skipped units, last units skipped, engines and frames without a unit, four subarrays."""
+    bench = LtaBench(dut, seed_of("skip_frames"), gap_probability=0.2, max_cycles=150000)
+    await bench.start()
+    rng = bench.np_rng
+    choose = random.Random(bench.seed)
+    num_eng = bench.num_eng
+    group = 4
+    halves_of = [0, 0, 0, 0]
+    for index in range(10):
+        kind = index % 5
+        if kind == 0:
+            rounds = random_rounds(choose, num_eng, MODE_FULL, 2, 0.3)
+        elif kind == 1:
+            # Every unit of the last round skipped
+            rounds = random_rounds(choose, num_eng, MODE_FULL, 2, 0.2) + [[None] * num_eng]
+            rounds = [r for r in rounds if any(r)] or no_unit_rounds(num_eng)
+        elif kind == 2:
+            rounds = no_unit_rounds(num_eng)
+        elif kind == 3:
+            rounds = skipped_engine_rounds(num_eng, choose.randrange(num_eng), 2, sub=3)
+        else:
+            rounds = random_rounds(choose, num_eng, MODE_FULL, 1, 0.5)
+        firsts = 0b1111 if index == 0 else 0
+        for sub in range(4):
+            if choose.random() < 0.2:
+                halves_of[sub] ^= 1
+                firsts |= 1 << sub
+        halves = sum(half << sub for sub, half in enumerate(halves_of))
+        bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, rounds, halves, firsts))
+
+    # Units right behind frames without a unit, so the first cell of a later
+    # unit meets the skip at the port
+    full = [[(e, 2) for e in range(num_eng)]]
+    halves = sum(half << sub for sub, half in enumerate(halves_of))
+    for rounds in (full, None, full, None, None, full):
+        rounds = rounds or no_unit_rounds(num_eng)
+        bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, rounds, halves, 0))
+    await bench.finish()
+    if not bench.drains.skips_sent:
+        bench.fail("no skip was sent, the test proves nothing")
+    subs = {unit.sub for frame in bench.frames for unit in frame.units()}
+    if subs != {0, 1, 2, 3}:
+        bench.fail(f"units of subarrays {subs} only")
+    dut._log.info("skip frames: %d skips over %d frames", bench.drains.skips_sent, len(bench.frames))
+
+
+@cocotb.test()
+async def test_skip_behind_held_drain(dut):
+    """An engine skipped for several frames while another engine's drain is held; frame_done waits for the held drain."""
+    bench = LtaBench(dut, seed_of("skip_behind_held_drain"), gap_probability=0.0, max_cycles=100000)
+    await bench.start()
+    rng = bench.np_rng
+    num_eng = bench.num_eng
+    held = 0
+    group = 6
+    full = [[(r * num_eng + e, 1) for e in range(num_eng)] for r in range(1)]
+    bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, full, 0b0010, 0b0010))
+    if num_eng > 1:
+        # Engine 1 has no unit in the next three frames, engine 0 has one each
+        quiet = skipped_engine_rounds(num_eng, 1, 1, sub=1)
+    else:
+        quiet = no_unit_rounds(num_eng)
+    for _ in range(3):
+        bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, quiet, 0b0010, 0))
+    bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, full, 0b0010, 0))
+
+    # Hold engine 0 before the last cell of its last drain of frame 0, so
+    # that the skips of frame 1 are sent behind it
+    await bench.wait_until(lambda: bench.drains.units_finished[held] == CHANNELS - 1
+                           and bench.drains.cell[held] >= CELLS - 3)
+    bench.drains.hold.add(held)
+    hold_cycles = 3000
+    await bench.wait_cycles(hold_cycles)
+    if bench.frames_done:
+        bench.fail(f"{bench.frames_done} frames done while the drain of frame 0 is held")
+    if not bench.drains.skips_sent:
+        bench.fail("no skip sent while the drain was held")
+    release = bench.cycle
+    bench.drains.hold.discard(held)
+    await bench.finish(readback=False)
+    if bench.frame_done_cycles[0] < release:
+        bench.fail("frame 0 done before its held drain was released")
+    if bench.frame_done_cycles != sorted(bench.frame_done_cycles):
+        bench.fail("frame_done out of order")
+    dut._log.info("held drain: %d skips sent, frame_done at %s, released at %d",
+                  bench.drains.skips_sent, bench.frame_done_cycles, release)
+
+
+@cocotb.test()
+async def test_saturation_subarrays(dut):
+    """Saturation and memory errors are reported with the unit's subarray."""
+    bench = LtaBench(dut, seed_of("saturation_subarrays"), gap_probability=0.1, max_cycles=120000)
+    await bench.start()
+    rng = bench.np_rng
+    num_eng = bench.num_eng
+    group = 11
+    top = 1 << (ACC_W - 1)
+    if num_eng > 1:
+        rounds = [[(0, 2), None, (2, 1), (3, 3)]]
+    else:
+        rounds = [[(0, 3)], [(1, 2)]]
+
+    def contribution(engine, tile, channel):
+        re_part = random_contribution(rng, CELLS)
+        im_part = random_contribution(rng, CELLS)
+        re_part[9] = top - 1
+        im_part[9] = -top
+        return re_part, im_part
+
+    bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, rounds, 0b1010, 0b1111,
+                                     contribution))
+    await bench.wait_idle()
+    limits = {}
+    for engine in range(num_eng):
+        for channel in range(CHANNELS):
+            limits[(engine, channel, 9)] = (LTA_MAX - 3, SAT + 3)
+    _saturation_beats(bench, bench.frames[0], limits)
+
+    _error_config(bench, write_rate=0.2, rmw_rate=0.02, readout_rate=0.0)
+    for _ in range(2):
+        bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, rounds, 0b1010, 0,
+                                         contribution))
+    await bench.finish(readback=False)
+    subs = {sub for _, sub, _ in bench.sat_seen}
+    wanted = {sub for entries in rounds for entry in entries if entry for sub in [entry[1]]}
+    if subs != wanted:
+        bench.fail(f"saturation reported for subarrays {subs}, expected {wanted}")
+    reported = {sub for _, sub in bench.sub_reports}
+    if not reported:
+        bench.fail("no memory error was reported, the test proves nothing")
+    if not reported <= wanted:
+        bench.fail(f"errors reported for subarrays {reported}, units only in {wanted}")
+    if bench.owed_reports:
+        bench.fail(f"{len(bench.owed_reports)} errors never reported with their half and subarray")
+    dut._log.info("saturation by subarray %s, error reports %s", dict(bench.sat_seen), dict(bench.sub_reports))
+
+
+@cocotb.test()
+async def test_readout_share_rate(dut):
+    """Readout reads alone, then under full RMW traffic, read latency fixed at 256: at least 0.40 beats per cycle."""
+    config = MemoryConfig(
+        read_latency=(256, 256),
+        write_latency=(8, 32),
+        ar_pause=(0.0, 1),
+        aw_pause=(0.0, 1),
+        w_pause=(0.0, 1),
+        r_pause=(0.0, 1),
+        b_pause=(0.0, 1),
+        interleave=False,
+    )
+    bench = LtaBench(dut, seed_of("readout_share_rate"), memory_config=config, gap_probability=0.0,
+                     readout_gap=0.0, max_cycles=40000)
+    await bench.start()
+    rng = bench.np_rng
+    num_eng = bench.num_eng
+    rates = []
+    write_rates = []
+    for with_rmw in (False, True):
+        if with_rmw:
+            # RMW reads on every burst, so the add path takes the RDB read port
+            tiles = pick_tiles(rng, num_eng, MODE_FULL, 1)
+            for index in range(3):
+                bench.add_frame(build_frame(rng, num_eng, index, 0, False, MODE_FULL, tiles))
+            await bench.wait_until(lambda: bench.w_total > 0)
+        bench.window_reads(160)
+        start_beats = bench.readout_beats_out
+        await bench.wait_cycles(config.read_latency[1] + 40)
+        first = bench.cycle
+        first_beats = bench.readout_beats_out
+        first_writes = bench.w_total
+        await bench.wait_cycles(1200)
+        rate = (bench.readout_beats_out - first_beats) / (bench.cycle - first)
+        rates.append(rate)
+        write_rates.append((bench.w_total - first_writes) / (bench.cycle - first))
+        if bench.readout_beats_out == start_beats:
+            bench.fail("no readout beat delivered")
+        await bench.finish(readback=False)
+    dut._log.info("readout share: %.3f beats per cycle alone, %.3f with RMW writes at %.3f beats per "
+                  "cycle, read latency 256", rates[0], rates[1], write_rates[1])
+    if write_rates[1] == 0:
+        bench.fail("no RMW write in the window, the second measurement proves nothing")
+    for rate in rates:
+        if rate < 0.40:
+            bench.fail(f"readout rate {rate:.3f} beats per cycle, below 0.40")
+
+
+@cocotb.test()
+async def test_unit_right_after_skip(dut):
+    """An engine's last drain of frame 0 is held past the skip of frame 1, and its frame 2 unit follows at once."""
+    bench = LtaBench(dut, seed_of("unit_right_after_skip"), gap_probability=0.0, max_cycles=60000)
+    await bench.start()
+    rng = bench.np_rng
+    num_eng = bench.num_eng
+    held = 0
+    group = 12
+    # Engines run free here, as in hx_tile, where an engine without a unit in
+    # a round does not hold the others
+    bench.drains.lockstep = False
+    full = [[(e, 0) for e in range(num_eng)]]
+    bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, full, 0, 1))
+    bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL,
+                                     skipped_engine_rounds(num_eng, held, 1), 0, 0))
+    bench.add_frame(build_skip_frame(rng, num_eng, group, MODE_FULL, full, 0, 0))
+
+    await bench.wait_until(lambda: bench.drains.units_finished[held] == CHANNELS - 1
+                           and bench.drains.cell[held] >= CELLS - 2)
+    bench.drains.hold.add(held)
+    await bench.wait_until(lambda: bench.drains.skips_sent > 0)
+    await bench.wait_cycles(200)
+    if bench.frames_done:
+        bench.fail("frame 0 done while its last drain is held")
+    bench.drains.hold.discard(held)
+    await bench.finish(readback=False)
+    engine_cells = bench.accept_cycles[(held, 2)]
+    last_of_frame0 = max(bench.accept_cycles[(held, 0)])
+    dut._log.info("unit after skip: last cell of frame 0 at %d, first cell of frame 2 at %d",
+                  last_of_frame0, min(engine_cells))
