@@ -18,7 +18,9 @@ frame buffer one chunk (16 times of one channel at 4 bits, 8 at 8 bits) at a
 time, transposes each chunk into per-time signal vectors and hands every engine
 the 16 row and 16 column lanes of its tile as 5-bit operands. Width, mode and
 tile table are taken from each frame's own ``frm_cfg``, so consecutive frames
-may differ in both.
+may differ in both. The block masks of the four subarrays (``frm_blocks``)
+decide which tiles of the table are computed. A tile of no subarray is skipped,
+and its engine is idle for that round.
 
 All engines work in lockstep on the same slot, channel and time. A round gives
 engine e tile ``NUM_ENG * r + e`` of the mode's table and covers the four
@@ -54,11 +56,71 @@ The tile tables are constant functions of ``NUM_ANT`` and ``NUM_ENG`` in
 ``hx_tsched_tiles``. In full polarization a row or column select b names signals
 16b to 16b+15. In parallel hand the select is {h, b} and names polarization h of
 antennas 16b to 16b+15, so the X half comes first in the table, then the Y half.
-An engine without a tile in a round gets no stage enables.
+An engine without a tile in a round, or whose tile is skipped, gets no stage
+enables.
 
 Each unit carries its tag from the chunk command to the drain. The fields are
-those of the specification, and ``frame_last`` is set on the unit with channel 3
-of the last round in which the engine has a tile.
+those of the specification. The subarray field holds the subarray of the tile,
+and half and first are that subarray's bits of ``frm_halves`` and
+``frm_firsts``. ``frame_last`` is set on the unit with channel 3 of the last
+round in which the engine computes a tile of the frame, so skipped tiles after
+it do not delay it.
+
+2.1 Tile membership
+-------------------
+
+A full-polarization tile (rb, cb) belongs to subarray s when blocks rb and cb
+are both in M_s. A parallel-hand tile (RB, CB) of either half belongs to s when
+blocks 2RB, 2RB+1, 2CB and 2CB+1 are all in M_s. Mask bits of blocks that the
+build lacks are never looked at. The membership of every entry of the table
+(16 rounds by ``NUM_ENG`` engines) and its subarray are formed from
+``s_frm_blocks`` and the mode of ``s_frm_cfg`` when the frame command is taken,
+with two gate levels per entry, and registered with the command. When the frame
+becomes current, three more vectors are registered from them: the rounds that
+have a member, the final member round of each engine, and the engines with no
+member at all. The walk shifts these vectors down one round at every round
+step, so the current round is always in the low entries and no lookup by round
+index follows a register. No path runs from the frame command to a stage
+enable in one cycle.
+
+A round with no member is passed over in one cycle, without a chunk command,
+so it costs neither reads nor compute time. The first round is kept when a
+frame has no member at all (every mask empty, which the commit rules refuse),
+so that its slot is still read to the end and released. A skipped engine in a
+round that is walked has its ``chunk_active`` bit low. It then gets no lane
+sample, no stage enable, no hold check, no reservation and no drain, and its
+operand registers and tag keep their values (section 6).
+
+2.2 Frame skips
+---------------
+
+An engine that computes no unit of a frame would never send a unit with
+``frame_last`` for it, so hx_tsched tells hx_lta about the frame with a skip.
+The ports are listed below.
+
+=======================  ============  ===================================================
+Port                     Width         Meaning
+=======================  ============  ===================================================
+``s_frm_blocks``         32            Block mask of subarray s in bits 8s+7:8s
+``s_frm_halves``         4             Half of subarray s's current record in bit s
+``s_frm_firsts``         4             First frame of its group in subarray s's record
+``frame_skip``           ``NUM_ENG``   Registered pulse: the engine has no unit in the frame
+``frame_skip_units``     2 x engines   Units issued to the engine since reset, modulo 4
+=======================  ============  ===================================================
+
+Each engine has a 2-bit count of issued units, advanced at the first chunk
+command of every unit that the engine computes. The skips are pulsed the cycle
+after a frame becomes current, which is after the last chunk command of the
+frame before and before the first command of the new one, with the counts of
+that moment. hx_lta counts the skip once it has accepted the last cell of that
+many units of the engine (interface 8.6), so the skip waits behind the drains
+still in flight. At most three units of an engine are issued and not yet
+drained (one draining, one computing, one whose first chunk is being read),
+because the hold pass of a unit waits for the previous drain, so the count
+modulo 4 is unambiguous. Every computed tile gives four units, one per
+channel, so the count is always 0 modulo 4 when a skip is pulsed, and hx_lta
+counts the skip when the engine's drained count next reaches a multiple of 4,
+which is when every unit issued before the skip has drained.
 
 3 Interface between hx_tsched and hx_opnet
 ==========================================
@@ -207,7 +269,9 @@ previous frame is still being read.
 A lane is valid when its antenna is present in the frame's mask. A flagged lane,
 and every lane of an engine without a sample, keeps its operand register
 unchanged and drives its valid low, so the engine's operand registers do not
-toggle.
+toggle. A skipped tile is handled in the same way as a round without a tile,
+through the engine's ``chunk_active`` bit, so ``hx_opnet`` needed no change for
+subarrays.
 
 7 Resources
 ===========
@@ -281,7 +345,10 @@ The subsystem testbench (``dv/tests/test_hx_compute.py``) connects
 Frames of random 4-bit or 8-bit samples, with the negative limit in both parts,
 are written through the ingest port of the frame buffer, an 8-bit frame into
 two slots. Every cell of every unit is compared with NumPy einsum over the
-present antennas, and the tag of every unit is checked. The testbench also
+present antennas, and the tag of every unit is checked. The testbench decides
+the member tiles of each frame from its block masks and mode by the rule of
+section 2.1, written from the specification, and expects a unit of exactly those
+tiles, with the subarray, half, first and frame_last of the specification. The testbench also
 plays the drain side of hx_lta (``drain_room``, ``drain_reserve`` and
 ``drain_ready`` as flops) and withholds ready and room at random. The bound
 checkers in ``dv/checkers/hx_compute_checker.sv`` hold the stage enable rule
@@ -289,8 +356,14 @@ checkers in ``dv/checkers/hx_compute_checker.sv`` hold the stage enable rule
 only with tail and room high, and a reserved drain never sees ready low), the
 head bubble, slot ownership and release of single slots and pairs, and the
 lane hold rule in every test, and ``hx_tile_checker`` holds the shadow rule.
-Every test also checks that exactly one reservation was made per unit and that
-no drain or hold is left at the end. The tests are listed below.
+Every test also checks, per engine, the busy cycles of every stage, the number
+of drains and of reservations (one per computed unit), the quad reads of the
+rounds that have a member, that an engine with no unit in the test has zero
+operand register changes, and the skip pulses, one per frame and engine without
+a unit, with the count of units issued to that engine before the frame. The
+checker also requires every slot to be read once per quad for each chunk
+command that names it, in whole rounds. No drain or hold may be left at the
+end. The tests are listed below.
 
 ==================================  ================================================================================
 Test                                Checks
@@ -311,6 +384,18 @@ Test                                Checks
 ``test_last_unit_no_more_work``     One parallel-hand frame, slow drain and no further work: every drain completes
 ``test_8bit_both_modes``            8-bit frames in both modes, -128 in both parts, a flagged antenna
 ``test_width_mode_change``          Four frames alternating width and mode, each from its own configuration
+``test_skip_block0_alone``          Subarray 2 holds block 0 alone, so only tile 0 is computed, on engine 0. Three
+                                    frames, the tags carry subarray 2 and its half and first bits, and engine 0 is
+                                    busy over no more than one round per frame plus the hold cycles
+``test_skip_last_tile_only``        The only member is the last tile of the table (subarray 1 of the last block),
+                                    so the rounds before it are left out, with the same bound on the busy span
+``test_four_subarrays``             Four subarrays of adjacent blocks with random halves and first bits and
+                                    flagged antennas, units of all four subarrays seen
+``test_parallel_subarrays``         Parallel-hand subarrays of paired blocks (a block pair in no subarray in the
+                                    large build), at 4 and 8 bits
+``test_engine_without_unit``        Frames of block 0 alone, of the last block alone, with every mask empty, of
+                                    every block and of blocks 0 and 1, with drain backpressure. Every engine is
+                                    skipped in some frame
 ==================================  ================================================================================
 
 The deliberate test bugs below were applied to copies of the RTL, outside the
@@ -339,13 +424,39 @@ suite as it stood before the full-polarization 8-bit pair was added to
 ``test_slot_reuse`` passes all 13 tests with it, because each of its pairs
 sits in consecutive slots (modulo six).
 
+For the subarrays, two more deliberate test bugs were applied in the same way
+to copies of the RTL and run on the small build. Both were caught.
+
+================================================  ===================================  ================================================
+Deliberate test bug                               Test                                 Caught by
+================================================  ===================================  ================================================
+Skip count one too high                           ``test_engine_without_unit``         Skip list against the reference
+Rounds without a member walked (``round_issue``   ``test_skip_last_tile_only``         Quad read count (10,240 against 1,024)
+tied to the frame valid)
+================================================  ===================================  ================================================
+
 10 Results
 ==========
 
-Both suites were run with ``dv/run_tests.py --suite 'hx_compute_*' -j 2
---make-jobs 2``, with bound checkers, on a shared and loaded machine. The
-top-level suites were not run with this revision of the tests. The results are
-listed below.
+The subarray revision was run suite by suite with ``dv/run_tests.py --suite
+<name> -j 1``, with bound checkers, on a shared and loaded machine. The
+top-level suites, ``make lint`` and ``make elab`` were not run, because the top
+level does not yet connect the new ports of hx_tsched and hx_lta. The results
+are listed below.
+
+====================  =============  =======
+Suite                 Result         CPU (s)
+====================  =============  =======
+``hx_compute_small``  18 of 18 pass  121
+``hx_compute_large``  18 of 18 pass  423
+``hx_tile``           12 of 12 pass  39
+``hx_tile_fast``      12 of 12 pass  4
+====================  =============  =======
+
+The runs of the release, before the subarrays, are kept below. Both suites
+were run then with ``dv/run_tests.py --suite 'hx_compute_*' -j 2 --make-jobs
+2``, with bound checkers, and the top-level suites were not run with that
+revision of the tests. The results are listed below.
 
 ====================  =============  ===============  =======
 Suite                 Result         Wall-clock (s)   CPU (s)

@@ -22,8 +22,9 @@ module hx_tsched #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [             `HX_CFG_W-1:0] s_frm_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                              s_frm_region,
-    input  wire                              s_frm_first,
+    input  wire [       `HX_SUB_MASKS_W-1:0] s_frm_blocks,
+    input  wire [           `HX_NUM_SUB-1:0] s_frm_halves,
+    input  wire [           `HX_NUM_SUB-1:0] s_frm_firsts,
     // Frame buffer slots
     output wire                              acquire,
     output wire [            `HX_SLOT_W-1:0] acquire_slot,
@@ -71,26 +72,23 @@ module hx_tsched #(
     input  wire [               NUM_ENG-1:0] drain_tail,
     input  wire [               NUM_ENG-1:0] drain_room,
     output wire [               NUM_ENG-1:0] drain_reserve,
+    // Engines without a unit in a frame
+    output wire [               NUM_ENG-1:0] frame_skip,
+    output wire [             2*NUM_ENG-1:0] frame_skip_units,
     output wire [               NUM_ENG-1:0] engine_busy
 );
 
   // --------------------------------------------------------------------------
   // Sizes
   // --------------------------------------------------------------------------
-  localparam NUM_BLOCKS = 2 * NUM_ANT / `HX_SIG_PER_BLOCK;
-  localparam HALF_BLOCKS = NUM_ANT / `HX_SIG_PER_BLOCK;
-  localparam TILES_FULL = NUM_BLOCKS * (NUM_BLOCKS + 1) / 2;
-  localparam TILES_PARALLEL = HALF_BLOCKS * (HALF_BLOCKS + 1);
-  localparam ROUNDS_FULL = (TILES_FULL + NUM_ENG - 1) / NUM_ENG;
-  localparam ROUNDS_PARALLEL = (TILES_PARALLEL + NUM_ENG - 1) / NUM_ENG;
+  localparam TABLE_DEPTH = 1 << ROUND_W;
+  localparam ENTRIES = TABLE_DEPTH * NUM_ENG;
 
   localparam integer CH_PER_FRAME = `HX_CH_PER_FRAME;
   localparam integer CHUNKS_PER_CH = `HX_CHUNKS_PER_CH;
   localparam integer CHUNKS8_PER_CH = `HX_CHUNKS8_PER_CH;
   localparam CHUNK_W = `HX_CHUNK8_W;
 
-  localparam [ROUND_W-1:0] FINAL_ROUND_FULL = ROUNDS_FULL[ROUND_W-1:0] - 1'b1;
-  localparam [ROUND_W-1:0] FINAL_ROUND_PARALLEL = ROUNDS_PARALLEL[ROUND_W-1:0] - 1'b1;
   localparam [`HX_CH_W-1:0] FINAL_CH = CH_PER_FRAME[`HX_CH_W-1:0] - 1'b1;
   localparam [CHUNK_W-1:0] FINAL_CHUNK4 = CHUNKS_PER_CH[CHUNK_W-1:0] - 1'b1;
   localparam [CHUNK_W-1:0] FINAL_CHUNK8 = CHUNKS8_PER_CH[CHUNK_W-1:0] - 1'b1;
@@ -120,18 +118,23 @@ module hx_tsched #(
   // --------------------------------------------------------------------------
   // Next frame
   // --------------------------------------------------------------------------
-  reg                    next_valid_reg;
-  reg  [ `HX_SLOT_W-1:0] next_slot_reg;
-  reg  [ `HX_SLOT_W-1:0] next_slot2_reg;
-  reg                    next_width_reg;
-  reg  [`HX_GROUP_W-1:0] next_group_reg;
-  reg  [    NUM_ANT-1:0] next_mask_reg;
-  reg                    next_mode_reg;
-  reg                    next_region_reg;
-  reg                    next_first_reg;
+  reg                          next_valid_reg;
+  reg  [       `HX_SLOT_W-1:0] next_slot_reg;
+  reg  [       `HX_SLOT_W-1:0] next_slot2_reg;
+  reg                          next_width_reg;
+  reg  [      `HX_GROUP_W-1:0] next_group_reg;
+  reg  [          NUM_ANT-1:0] next_mask_reg;
+  reg                          next_mode_reg;
+  reg  [      `HX_NUM_SUB-1:0] next_halves_reg;
+  reg  [      `HX_NUM_SUB-1:0] next_firsts_reg;
+  reg  [          ENTRIES-1:0] next_member_reg;
+  reg  [ENTRIES*`HX_SUB_W-1:0] next_sub_reg;
 
-  reg                    frame_valid_reg;
-  wire                   frame_take = next_valid_reg & ~frame_valid_reg;
+  wire [          ENTRIES-1:0] command_member;
+  wire [ENTRIES*`HX_SUB_W-1:0] command_sub;
+
+  reg                          frame_valid_reg;
+  wire                         frame_take = next_valid_reg & ~frame_valid_reg;
 
   assign s_frm_ready = ~next_valid_reg & ~rst;
 
@@ -153,40 +156,52 @@ module hx_tsched #(
       next_group_reg  <= s_frm_group;
       next_mask_reg   <= s_frm_mask;
       next_mode_reg   <= s_frm_cfg[`HX_CFG_MODE_LSB];
-      next_region_reg <= s_frm_region;
-      next_first_reg  <= s_frm_first;
+      next_halves_reg <= s_frm_halves;
+      next_firsts_reg <= s_frm_firsts;
+      next_member_reg <= command_member;
+      next_sub_reg    <= command_sub;
     end
   end
 
   // --------------------------------------------------------------------------
   // Current frame and position
   // --------------------------------------------------------------------------
-  reg  [ `HX_SLOT_W-1:0] frame_slot_reg;
-  reg  [ `HX_SLOT_W-1:0] frame_slot2_reg;
-  reg                    frame_width_reg;
-  reg  [`HX_GROUP_W-1:0] frame_group_reg;
-  reg  [    NUM_ANT-1:0] frame_mask_reg;
-  reg                    frame_mode_reg;
-  reg                    frame_region_reg;
-  reg                    frame_first_reg;
-  reg                    frame_started_reg;
+  reg [`HX_SLOT_W-1:0] frame_slot_reg;
+  reg [`HX_SLOT_W-1:0] frame_slot2_reg;
+  reg frame_width_reg;
+  reg [`HX_GROUP_W-1:0] frame_group_reg;
+  reg [NUM_ANT-1:0] frame_mask_reg;
+  reg frame_mode_reg;
+  reg [`HX_NUM_SUB-1:0] frame_halves_reg;
+  reg [`HX_NUM_SUB-1:0] frame_firsts_reg;
+  reg frame_started_reg;
 
-  reg  [    ROUND_W-1:0] round_reg;
-  reg  [   `HX_CH_W-1:0] ch_reg;
-  reg  [    CHUNK_W-1:0] chunk_reg;
+  reg [ROUND_W-1:0] round_reg;
+  reg [`HX_CH_W-1:0] ch_reg;
+  reg [CHUNK_W-1:0] chunk_reg;
 
-  reg                    cmd_valid_reg;
-  wire                   cmd_load = frame_valid_reg & (~cmd_valid_reg | m_chunk_ready);
+  // Rounds still to walk, the current one in the low entries. They shift
+  // down by a round at every round step, so no lookup by round is needed.
+  reg [ENTRIES-1:0] walk_member_reg;
+  reg [ENTRIES*`HX_SUB_W-1:0] walk_sub_reg;
+  reg [ENTRIES-1:0] walk_final_reg;
+  reg [TABLE_DEPTH-1:0] walk_issue_reg;
 
-  wire [    ROUND_W-1:0] final_round = frame_mode_reg ? FINAL_ROUND_PARALLEL : FINAL_ROUND_FULL;
-  wire [    CHUNK_W-1:0] final_chunk = frame_width_reg ? FINAL_CHUNK8 : FINAL_CHUNK4;
-  wire [    CHUNK_W-1:0] hold_chunk = frame_width_reg ? HOLD_CHUNK8 : HOLD_CHUNK4;
-  wire                   chunk_wrap = (chunk_reg == final_chunk);
+  wire round_issue = walk_issue_reg[0];
+  wire round_skip = frame_valid_reg & ~round_issue;
+  wire later_rounds = |walk_issue_reg[TABLE_DEPTH-1:1];
+
+  reg cmd_valid_reg;
+  wire cmd_load = frame_valid_reg & round_issue & (~cmd_valid_reg | m_chunk_ready);
+  wire [CHUNK_W-1:0] final_chunk = frame_width_reg ? FINAL_CHUNK8 : FINAL_CHUNK4;
+  wire [CHUNK_W-1:0] hold_chunk = frame_width_reg ? HOLD_CHUNK8 : HOLD_CHUNK4;
+  wire chunk_wrap = (chunk_reg == final_chunk);
 
   // 8-bit chunks 16 to 31 live in the second slot
-  wire                   chunk_upper = frame_width_reg & chunk_reg[CHUNK_W-1];
-  wire                   ch_wrap = chunk_wrap & (ch_reg == FINAL_CH);
-  wire                   frame_end = ch_wrap & (round_reg == final_round);
+  wire chunk_upper = frame_width_reg & chunk_reg[CHUNK_W-1];
+  wire ch_wrap = chunk_wrap & (ch_reg == FINAL_CH);
+  wire frame_end = ch_wrap & ~later_rounds;
+  wire round_step = round_skip | (cmd_load & ch_wrap);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -201,6 +216,8 @@ module hx_tsched #(
       round_reg         <= {ROUND_W{1'b0}};
       ch_reg            <= {`HX_CH_W{1'b0}};
       chunk_reg         <= {CHUNK_W{1'b0}};
+    end else if (round_skip) begin
+      round_reg <= round_reg + 1'b1;
     end else if (cmd_load) begin
       frame_started_reg <= 1'b1;
       chunk_reg         <= chunk_reg + 1'b1;
@@ -225,16 +242,107 @@ module hx_tsched #(
       frame_group_reg  <= next_group_reg;
       frame_mask_reg   <= next_mask_reg;
       frame_mode_reg   <= next_mode_reg;
-      frame_region_reg <= next_region_reg;
-      frame_first_reg  <= next_first_reg;
+      frame_halves_reg <= next_halves_reg;
+      frame_firsts_reg <= next_firsts_reg;
     end
   end
 
   // --------------------------------------------------------------------------
+  // Membership walk
+  // --------------------------------------------------------------------------
+  // Membership comes from the command registers, so the block masks never
+  // reach the stage enables in the cycle they arrive. A round with no member
+  // is passed over in one cycle without a command, except the first round of
+  // a frame with no member at all, which still reads and releases its slot.
+  reg [TABLE_DEPTH-1:0] next_round_any;
+  reg [TABLE_DEPTH-1:0] next_issue;
+  reg [    ENTRIES-1:0] next_final;
+  reg [    NUM_ENG-1:0] next_engine_any;
+  reg [    NUM_ENG-1:0] later_member;
+
+  integer r, k;
+  always @(*) begin
+    for (r = 0; r < TABLE_DEPTH; r = r + 1) begin
+      next_round_any[r] = |next_member_reg[r*NUM_ENG+:NUM_ENG];
+    end
+
+    next_issue = next_round_any;
+    if (~|next_round_any) begin
+      next_issue[0] = 1'b1;
+    end
+
+    later_member = {NUM_ENG{1'b0}};
+    for (r = TABLE_DEPTH - 1; r >= 0; r = r - 1) begin
+      for (k = 0; k < NUM_ENG; k = k + 1) begin
+        next_final[r*NUM_ENG+k] = next_member_reg[r*NUM_ENG+k] & ~later_member[k];
+      end
+      later_member = later_member | next_member_reg[r*NUM_ENG+:NUM_ENG];
+    end
+    next_engine_any = later_member;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walk_issue_reg <= {TABLE_DEPTH{1'b0}};
+    end else if (frame_take) begin
+      walk_issue_reg <= next_issue;
+    end else if (round_step) begin
+      walk_issue_reg <= walk_issue_reg >> 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_take) begin
+      walk_member_reg <= next_member_reg;
+      walk_sub_reg    <= next_sub_reg;
+      walk_final_reg  <= next_final;
+    end else if (round_step) begin
+      walk_member_reg <= walk_member_reg >> NUM_ENG;
+      walk_sub_reg    <= walk_sub_reg >> (NUM_ENG * `HX_SUB_W);
+      walk_final_reg  <= walk_final_reg >> NUM_ENG;
+    end
+  end
+
+  wire    [          NUM_ENG-1:0] round_active = walk_member_reg[NUM_ENG-1:0];
+  wire    [          NUM_ENG-1:0] round_final = walk_final_reg[NUM_ENG-1:0];
+  wire    [NUM_ENG*`HX_SUB_W-1:0] round_sub = walk_sub_reg[NUM_ENG*`HX_SUB_W-1:0];
+
+  // --------------------------------------------------------------------------
+  // Frame skips
+  // --------------------------------------------------------------------------
+  // Units issued per engine, counted at the first command of each unit. A
+  // skip is pulsed when its frame is taken, after every command of the frame
+  // before, and carries the count so that hx_lta can place it behind them.
+  reg     [        2*NUM_ENG-1:0] units_reg;
+  reg     [          NUM_ENG-1:0] skip_reg;
+  reg     [        2*NUM_ENG-1:0] skip_units_reg;
+
+  integer                         unit_engine;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      units_reg      <= {2 * NUM_ENG{1'b0}};
+      skip_reg       <= {NUM_ENG{1'b0}};
+      skip_units_reg <= {2 * NUM_ENG{1'b0}};
+    end else begin
+      skip_reg <= {NUM_ENG{frame_take}} & ~next_engine_any;
+      if (frame_take) begin
+        skip_units_reg <= units_reg;
+      end
+      for (unit_engine = 0; unit_engine < NUM_ENG; unit_engine = unit_engine + 1) begin
+        if (cmd_load & (chunk_reg == {CHUNK_W{1'b0}}) & round_active[unit_engine]) begin
+          units_reg[2*unit_engine+:2] <= units_reg[2*unit_engine+:2] + 2'd1;
+        end
+      end
+    end
+  end
+
+  assign frame_skip       = skip_reg;
+  assign frame_skip_units = skip_units_reg;
+
+  // --------------------------------------------------------------------------
   // Tile table
   // --------------------------------------------------------------------------
-  wire [           NUM_ENG-1:0] round_active;
-  wire [           NUM_ENG-1:0] round_final;
   wire [NUM_ENG*`HX_TILE_W-1:0] round_tile;
   wire [  NUM_ENG*SELECT_W-1:0] round_row_select;
   wire [  NUM_ENG*SELECT_W-1:0] round_col_select;
@@ -247,27 +355,33 @@ module hx_tsched #(
   ) u_tiles (
       .mode       (frame_mode_reg),
       .round      (round_reg),
-      .active     (round_active),
-      .final_round(round_final),
       .tile       (round_tile),
       .row_select (round_row_select),
-      .col_select (round_col_select)
+      .col_select (round_col_select),
+      .member_mode(s_frm_cfg[`HX_CFG_MODE_LSB]),
+      .blocks     (s_frm_blocks),
+      .member     (command_member),
+      .member_sub (command_sub)
   );
 
   // Unit tag of each engine
   reg [NUM_ENG*`HX_UTAG_W-1:0] round_tag;
 
+  reg [`HX_SUB_W-1:0] tag_sub;
+
   integer e;
   always @(*) begin
     round_tag = {NUM_ENG * `HX_UTAG_W{1'b0}};
     for (e = 0; e < NUM_ENG; e = e + 1) begin
+      tag_sub = round_sub[e*`HX_SUB_W+:`HX_SUB_W];
       round_tag[e*`HX_UTAG_W+`HX_UTAG_CH_LSB+:`HX_CH_W] = ch_reg;
       round_tag[e*`HX_UTAG_W+`HX_UTAG_TILE_LSB+:`HX_TILE_W] = round_tile[e*`HX_TILE_W+:`HX_TILE_W];
       round_tag[e*`HX_UTAG_W+`HX_UTAG_GROUP_LSB+:`HX_GROUP_W] = frame_group_reg;
-      round_tag[e*`HX_UTAG_W+`HX_UTAG_REGION_LSB] = frame_region_reg;
-      round_tag[e*`HX_UTAG_W+`HX_UTAG_FIRST_LSB] = frame_first_reg;
+      round_tag[e*`HX_UTAG_W+`HX_UTAG_REGION_LSB] = frame_halves_reg[tag_sub];
+      round_tag[e*`HX_UTAG_W+`HX_UTAG_FIRST_LSB] = frame_firsts_reg[tag_sub];
       round_tag[e*`HX_UTAG_W+`HX_UTAG_FRAME_LAST_LSB] = round_final[e] & (ch_reg == FINAL_CH);
       round_tag[e*`HX_UTAG_W+`HX_UTAG_MODE_LSB] = frame_mode_reg;
+      round_tag[e*`HX_UTAG_W+`HX_UTAG_SUB_LSB+:`HX_SUB_W] = tag_sub;
     end
   end
 

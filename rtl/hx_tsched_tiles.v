@@ -9,13 +9,17 @@ module hx_tsched_tiles #(
     parameter ROUND_W  = 4,
     parameter SELECT_W = $clog2(2 * NUM_ANT / `HX_SIG_PER_BLOCK)
 ) (
-    input  wire                          mode,
-    input  wire [           ROUND_W-1:0] round,
-    output wire [           NUM_ENG-1:0] active,
-    output wire [           NUM_ENG-1:0] final_round,
-    output wire [NUM_ENG*`HX_TILE_W-1:0] tile,
-    output wire [  NUM_ENG*SELECT_W-1:0] row_select,
-    output wire [  NUM_ENG*SELECT_W-1:0] col_select
+    // Entry of one round
+    input  wire                                      mode,
+    input  wire [                       ROUND_W-1:0] round,
+    output wire [            NUM_ENG*`HX_TILE_W-1:0] tile,
+    output wire [              NUM_ENG*SELECT_W-1:0] row_select,
+    output wire [              NUM_ENG*SELECT_W-1:0] col_select,
+    // Membership of every entry, entry r * NUM_ENG + e
+    input  wire                                      member_mode,
+    input  wire [               `HX_SUB_MASKS_W-1:0] blocks,
+    output wire [          (1<<ROUND_W)*NUM_ENG-1:0] member,
+    output wire [(1<<ROUND_W)*NUM_ENG*`HX_SUB_W-1:0] member_sub
 );
 
   // --------------------------------------------------------------------------
@@ -28,13 +32,12 @@ module hx_tsched_tiles #(
   localparam TILES_PARALLEL = 2 * HALF_TILES;
   localparam TABLE_DEPTH = 1 << ROUND_W;
 
-  // Entry: {active, final_round, tile, row_select, col_select}
-  localparam ENTRY_W = 2 + `HX_TILE_W + 2 * SELECT_W;
+  // Entry: {tile, row_select, col_select}
+  localparam ENTRY_W = `HX_TILE_W + 2 * SELECT_W;
   localparam COL_LSB = 0;
   localparam ROW_LSB = SELECT_W;
   localparam TILE_LSB = 2 * SELECT_W;
-  localparam FINAL_LSB = TILE_LSB + `HX_TILE_W;
-  localparam ACTIVE_LSB = FINAL_LSB + 1;
+  localparam MASK_W = `HX_SUB_MASKS_W / `HX_NUM_SUB;
 
   // --------------------------------------------------------------------------
   // Triangle walk
@@ -100,30 +103,19 @@ module hx_tsched_tiles #(
     );
   endfunction
 
-  // Last round in which engine e has a tile
-  function integer final_round_of;
-    input integer tiles;
-    input integer engine;
-    final_round_of = (engine < tiles) ? (tiles - 1 - engine) / NUM_ENG : 0;
-  endfunction
-
   // --------------------------------------------------------------------------
   // Tables
   // --------------------------------------------------------------------------
   wire [NUM_ENG*ENTRY_W-1:0] full_table    [0:TABLE_DEPTH-1];
   wire [NUM_ENG*ENTRY_W-1:0] parallel_table[0:TABLE_DEPTH-1];
 
-  genvar r, e;
+  genvar r, e, u;
   generate
     for (r = 0; r < TABLE_DEPTH; r = r + 1) begin : gen_round
       for (e = 0; e < NUM_ENG; e = e + 1) begin : gen_engine
         localparam K = r * NUM_ENG + e;
         localparam FULL_ACTIVE = (K < TILES_FULL) ? 1 : 0;
         localparam PARALLEL_ACTIVE = (K < TILES_PARALLEL) ? 1 : 0;
-        localparam FULL_FINAL = (FULL_ACTIVE == 1 && r == final_round_of(TILES_FULL, e)) ? 1 : 0;
-        localparam PARALLEL_FINAL = (PARALLEL_ACTIVE == 1 && r == final_round_of(
-            TILES_PARALLEL, e
-        )) ? 1 : 0;
         localparam FULL_TILE = FULL_ACTIVE ? K : 0;
         localparam PARALLEL_TILE = PARALLEL_ACTIVE ? K : 0;
         localparam FULL_ROW = FULL_ACTIVE ? full_row(K) : 0;
@@ -131,21 +123,34 @@ module hx_tsched_tiles #(
         localparam PARALLEL_ROW = PARALLEL_ACTIVE ? parallel_row(K) : 0;
         localparam PARALLEL_COL = PARALLEL_ACTIVE ? parallel_col(K) : 0;
 
+        // 8-antenna blocks of a parallel-hand tile, two per 16-antenna block
+        localparam PAIR_ROW = 2 * (PARALLEL_ROW % HALF_BLOCKS);
+        localparam PAIR_COL = 2 * (PARALLEL_COL % HALF_BLOCKS);
+
         assign full_table[r][e*ENTRY_W+:ENTRY_W] = {
-          FULL_ACTIVE[0],
-          FULL_FINAL[0],
-          FULL_TILE[`HX_TILE_W-1:0],
-          FULL_ROW[SELECT_W-1:0],
-          FULL_COL[SELECT_W-1:0]
+          FULL_TILE[`HX_TILE_W-1:0], FULL_ROW[SELECT_W-1:0], FULL_COL[SELECT_W-1:0]
         };
 
         assign parallel_table[r][e*ENTRY_W+:ENTRY_W] = {
-          PARALLEL_ACTIVE[0],
-          PARALLEL_FINAL[0],
-          PARALLEL_TILE[`HX_TILE_W-1:0],
-          PARALLEL_ROW[SELECT_W-1:0],
-          PARALLEL_COL[SELECT_W-1:0]
+          PARALLEL_TILE[`HX_TILE_W-1:0], PARALLEL_ROW[SELECT_W-1:0], PARALLEL_COL[SELECT_W-1:0]
         };
+
+        // Subarray hits, at most one because the masks are disjoint
+        wire [`HX_NUM_SUB-1:0] full_hit;
+        wire [`HX_NUM_SUB-1:0] parallel_hit;
+
+        for (u = 0; u < `HX_NUM_SUB; u = u + 1) begin : gen_sub
+          wire [MASK_W-1:0] mask = blocks[u*MASK_W+:MASK_W];
+
+          assign full_hit[u] = (FULL_ACTIVE == 1) & mask[FULL_ROW] & mask[FULL_COL];
+          assign parallel_hit[u] = (PARALLEL_ACTIVE == 1) & mask[PAIR_ROW] & mask[PAIR_ROW+1] &
+              mask[PAIR_COL] & mask[PAIR_COL+1];
+        end
+
+        wire [`HX_NUM_SUB-1:0] hit = (member_mode == `HX_MODE_PARALLEL) ? parallel_hit : full_hit;
+
+        assign member[K] = |hit;
+        assign member_sub[K*`HX_SUB_W+:`HX_SUB_W] = {hit[3] | hit[2], hit[3] | hit[1]};
       end
     end
   endgenerate
@@ -160,8 +165,6 @@ module hx_tsched_tiles #(
     for (e = 0; e < NUM_ENG; e = e + 1) begin : gen_output
       wire [ENTRY_W-1:0] entry = entries[e*ENTRY_W+:ENTRY_W];
 
-      assign active[e]                        = entry[ACTIVE_LSB];
-      assign final_round[e]                   = entry[FINAL_LSB];
       assign tile[e*`HX_TILE_W+:`HX_TILE_W]   = entry[TILE_LSB+:`HX_TILE_W];
       assign row_select[e*SELECT_W+:SELECT_W] = entry[ROW_LSB+:SELECT_W];
       assign col_select[e*SELECT_W+:SELECT_W] = entry[COL_LSB+:SELECT_W];

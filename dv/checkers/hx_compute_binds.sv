@@ -22,6 +22,8 @@ bind hx_tsched hx_tsched_checker #(
     .frame_mode   (frame_mode_reg),
     .m_chunk_valid(m_chunk_valid),
     .m_chunk_ready(m_chunk_ready),
+    .m_chunk_slot (m_chunk_slot),
+    .frame_skip   (frame_skip),
     .lane_sample  (lane_sample),
     .stage_en     (stage_en),
     .drain_tail   (drain_tail),

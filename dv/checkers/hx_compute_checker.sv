@@ -26,6 +26,8 @@ module hx_tsched_checker #(
     input logic                              frame_mode,
     input logic                              m_chunk_valid,
     input logic                              m_chunk_ready,
+    input logic [            `HX_SLOT_W-1:0] m_chunk_slot,
+    input logic [               NUM_ENG-1:0] frame_skip,
     input logic [               NUM_ENG-1:0] lane_sample,
     input logic [NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
     input logic [               NUM_ENG-1:0] drain_tail,
@@ -54,6 +56,7 @@ module hx_tsched_checker #(
   localparam int READS_PER_ROUND = `HX_CH_PER_FRAME * `HX_CHUNKS_PER_CH * NUM_ANT / `HX_READ_ANTS;
   localparam int READS_FULL = (TILES_FULL + NUM_ENG - 1) / NUM_ENG * READS_PER_ROUND;
   localparam int READS_PARALLEL = (TILES_PARALLEL + NUM_ENG - 1) / NUM_ENG * READS_PER_ROUND;
+  localparam int QUADS = NUM_ANT / `HX_READ_ANTS;
   localparam int COUNT_W = 16;
 
   // --------------------------------------------------------------------------
@@ -106,14 +109,17 @@ module hx_tsched_checker #(
   // --------------------------------------------------------------------------
   // Slot ownership
   // --------------------------------------------------------------------------
-  // Every acquired slot is read exactly the reads of its mode, the last of
-  // them marked final, and is released in the next cycle, once. Each slot of
-  // an 8-bit frame holds half of every channel's chunks, so it is read as
-  // often as the slot of a 4-bit frame, and both are acquired and released
-  // together.
+  // Every acquired slot is read once per quad for each chunk command that
+  // names it, in whole rounds and no more rounds than its mode has, the last
+  // read marked final, and is released in the next cycle, once. Rounds without
+  // a member tile are left out. Each slot of an 8-bit frame holds half of
+  // every channel's chunks, so it is read as often as the slot of a 4-bit
+  // frame, and both are acquired and released together.
   logic [     SLOTS-1:0] owned;
   logic [     SLOTS-1:0] owned_mode;
-  logic [   COUNT_W-1:0] reads           [SLOTS];
+  logic [   COUNT_W-1:0] reads                                         [SLOTS];
+  logic [   COUNT_W-1:0] commands                                      [SLOTS];
+  wire                   command_fire = m_chunk_valid && m_chunk_ready;
   logic                  final_read_seen;
   logic [`HX_SLOT_W-1:0] final_read_slot;
 
@@ -132,6 +138,13 @@ module hx_tsched_checker #(
         owned_mode[acquire_slot2] <= frame_mode;
         reads[acquire_slot2]      <= '0;
       end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (acquire && (slot == acquire_slot || slot == acquire_slot2)) begin
+          commands[slot] <= COUNT_W'(command_fire && m_chunk_slot == slot);
+        end else if (command_fire && m_chunk_slot == slot) begin
+          commands[slot] <= commands[slot] + 1'b1;
+        end
+      end
       if (rd_valid) begin
         reads[rd_slot] <= reads[rd_slot] + 1'b1;
       end
@@ -142,8 +155,13 @@ module hx_tsched_checker #(
     end
   end
 
-  wire [COUNT_W-1:0] expected_reads = owned_mode[release_slot] ?
+  wire [COUNT_W-1:0] most_reads = owned_mode[release_slot] ?
       COUNT_W'(READS_PARALLEL) : COUNT_W'(READS_FULL);
+
+  function automatic logic reads_complete(logic [COUNT_W-1:0] count, logic [COUNT_W-1:0] issued);
+    return count == issued * QUADS && count != '0 && count % READS_PER_ROUND == 0 &&
+        count <= most_reads;
+  endfunction
 
   assert_acquire_free_slot :
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
@@ -171,8 +189,15 @@ module hx_tsched_checker #(
   assert property (@(posedge clk) disable iff (rst || !reset_seen) final_read_seen |-> release_valid);
 
   assert_release_after_every_read :
-  assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      release_valid |-> reads[release_slot] == expected_reads && reads[release_slot2] == expected_reads);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) release_valid |-> reads_complete(
+      reads[release_slot], commands[release_slot]
+  ) && reads_complete(
+      reads[release_slot2], commands[release_slot2]
+  ));
+
+  // One skip pulse per frame
+  assert_skip_single_pulse :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) |frame_skip |=> !(|frame_skip));
 
 endmodule
 

@@ -17,8 +17,9 @@ module hx_compute_harness #(
     input  wire [              `HX_GROUP_W-1:0] s_frm_group,
     input  wire [                  NUM_ANT-1:0] s_frm_mask,
     input  wire [                `HX_CFG_W-1:0] s_frm_cfg,
-    input  wire                                 s_frm_region,
-    input  wire                                 s_frm_first,
+    input  wire [          `HX_SUB_MASKS_W-1:0] s_frm_blocks,
+    input  wire [              `HX_NUM_SUB-1:0] s_frm_halves,
+    input  wire [              `HX_NUM_SUB-1:0] s_frm_firsts,
     // Slot loading through the ingest port of the frame buffer
     input  wire                                 load_start,
     input  wire                                 load_valid,
@@ -51,6 +52,10 @@ module hx_compute_harness #(
     output wire [               `HX_SLOT_W-1:0] release_slot,
     output wire [   NUM_ENG*`HX_NUM_STAGES-1:0] stage_en,
     output wire [                  NUM_ENG-1:0] engine_busy,
+    output wire [                  NUM_ENG-1:0] frame_skip,
+    output wire [                2*NUM_ENG-1:0] frame_skip_units,
+    output reg  [               NUM_ENG*32-1:0] toggle_counts,
+    output reg  [               NUM_ENG*32-1:0] reserve_counts,
     output wire                                 head_hold,
     output reg  [                         31:0] cycle_count,
     output reg  [                         31:0] hold_count,
@@ -147,8 +152,9 @@ module hx_compute_harness #(
       .s_frm_group       (s_frm_group),
       .s_frm_mask        (s_frm_mask),
       .s_frm_cfg         (s_frm_cfg),
-      .s_frm_region      (s_frm_region),
-      .s_frm_first       (s_frm_first),
+      .s_frm_blocks      (s_frm_blocks),
+      .s_frm_halves      (s_frm_halves),
+      .s_frm_firsts      (s_frm_firsts),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
       .acquire_pair      (acquire_pair),
@@ -189,6 +195,8 @@ module hx_compute_harness #(
       .drain_tail        (drain_tail),
       .drain_room        (drain_room),
       .drain_reserve     (drain_reserve),
+      .frame_skip        (frame_skip),
+      .frame_skip_units  (frame_skip_units),
       .engine_busy       (engine_busy)
   );
 
@@ -399,6 +407,35 @@ module hx_compute_harness #(
           if (!busy_seen[engine]) begin
             busy_first[engine*32+:32] <= cycle_count;
           end
+        end
+      end
+    end
+  end
+
+  // Operand register changes and reservations of each engine
+  reg [NUM_ENG*LANES_W-1:0] row_re_last;
+  reg [NUM_ENG*LANES_W-1:0] row_im_last;
+  reg [NUM_ENG*LANES_W-1:0] col_re_last;
+  reg [NUM_ENG*LANES_W-1:0] col_im_last;
+
+  always @(posedge clk) begin
+    row_re_last <= row_re;
+    row_im_last <= row_im;
+    col_re_last <= col_re;
+    col_im_last <= col_im;
+    if (core_rst) begin
+      toggle_counts  <= {NUM_ENG * 32{1'b0}};
+      reserve_counts <= {NUM_ENG * 32{1'b0}};
+    end else begin
+      for (engine = 0; engine < NUM_ENG; engine = engine + 1) begin
+        if ((row_re[engine*LANES_W+:LANES_W] != row_re_last[engine*LANES_W+:LANES_W]) ||
+            (row_im[engine*LANES_W+:LANES_W] != row_im_last[engine*LANES_W+:LANES_W]) ||
+            (col_re[engine*LANES_W+:LANES_W] != col_re_last[engine*LANES_W+:LANES_W]) ||
+            (col_im[engine*LANES_W+:LANES_W] != col_im_last[engine*LANES_W+:LANES_W])) begin
+          toggle_counts[engine*32+:32] <= toggle_counts[engine*32+:32] + 32'd1;
+        end
+        if (drain_reserve[engine]) begin
+          reserve_counts[engine*32+:32] <= reserve_counts[engine*32+:32] + 32'd1;
         end
       end
     end

@@ -117,7 +117,10 @@ TAG_FIELDS = {
     "first": (DEFS["HX_UTAG_FIRST_LSB"], 1),
     "frame_last": (DEFS["HX_UTAG_FRAME_LAST_LSB"], 1),
     "mode": (DEFS["HX_UTAG_MODE_LSB"], 1),
+    "sub": (DEFS["HX_UTAG_SUB_LSB"], DEFS["HX_SUB_W"]),
 }
+NUM_SUB = DEFS["HX_NUM_SUB"]
+MASK_BITS = DEFS["HX_SUB_MASKS_W"] // NUM_SUB
 FULL, PARALLEL = 0, 1
 CLOCK_NS = 2
 # At full drain rate the head sees 2 cells more than HX_DRAIN_TAIL when the
@@ -145,19 +148,31 @@ def tile_table(num_ant, mode):
     return tiles
 
 
+def tile_blocks(num_ant, mode):
+    """8-antenna blocks that each tile's signals come from, in memory tile order."""
+    blocks = []
+    for rows, cols in tile_table(num_ant, mode):
+        blocks.append({signal // 2 // 8 for signal in rows + cols})
+    return blocks
+
+
 # ----------------------------------------------------------------------------
 # Frames
 # ----------------------------------------------------------------------------
 class Frame:
     """One frame: samples, mask and command fields, with its expected sums."""
 
-    def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1, width=4):
+    def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1, width=4,
+                 blocks=None, halves=None, firsts=None):
         self.num_ant = num_ant
         self.width = width
         self.group = group
         self.mode = mode
-        self.region = region
-        self.first = first
+        # One subarray of every block unless given; half and first per subarray
+        every = (1 << (num_ant // 8)) - 1
+        self.blocks = list(blocks) if blocks is not None else [every, 0, 0, 0]
+        self.halves = halves if halves is not None else region
+        self.firsts = firsts if firsts is not None else first
         self.mask = mask if mask is not None else [1] * num_ant
         shape = (num_ant, CHANNELS, TIMES, 2)
         low = -(1 << (width - 1))
@@ -170,6 +185,32 @@ class Frame:
         self.imag[num_ant - 1, :, TIMES - 1, 1] = -low - 1
         self.slot = None
         self.slot2 = None
+
+    def subarray_of(self, tile):
+        """Subarray whose mask holds every block of the tile, or None (skipped)."""
+        needed = tile_blocks(self.num_ant, self.mode)[tile]
+        for sub in range(NUM_SUB):
+            if all(self.blocks[sub] >> block & 1 for block in needed):
+                return sub
+        return None
+
+    def member_tiles(self):
+        tiles = len(tile_table(self.num_ant, self.mode))
+        return [tile for tile in range(tiles) if self.subarray_of(tile) is not None]
+
+    def engine_tiles(self, num_eng, engine):
+        return [tile for tile in self.member_tiles() if tile % num_eng == engine]
+
+    def busy_rounds(self, num_eng):
+        """Rounds with at least one member tile."""
+        return len({tile // num_eng for tile in self.member_tiles()})
+
+    def walked_rounds(self, num_eng):
+        """Rounds read from the slot: those with a member, or the first when none has."""
+        return max(1, self.busy_rounds(num_eng))
+
+    def blocks_word(self):
+        return sum(mask << (MASK_BITS * sub) for sub, mask in enumerate(self.blocks))
 
     @property
     def passes(self):
@@ -197,7 +238,10 @@ class Frame:
         signals = signals.transpose(0, 3, 1, 2).reshape(2 * self.num_ant, CHANNELS, TIMES)
         present = np.array([self.mask[s // 2] for s in range(2 * self.num_ant)])
         result = {}
+        members = self.member_tiles()
         for index, (rows, cols) in enumerate(tile_table(self.num_ant, self.mode)):
+            if index not in members:
+                continue
             weight = np.outer(present[rows], present[cols])
             for ch in range(CHANNELS):
                 sums = np.einsum("it,jt->ij", signals[rows, ch], np.conj(signals[cols, ch]))
@@ -243,6 +287,7 @@ class ComputeBench:
         self.ports = NamedPorts(dut)
         self.read = self.ports.read
         self.fire_hooks = []
+        self.skips = []
 
     def units_per_engine(self, mode):
         tiles = len(tile_table(self.num_ant, mode))
@@ -280,6 +325,8 @@ class ComputeBench:
         self.free_slots = list(range(SLOTS))
         self.commanded = 0
         self.total_frames = None
+        self.units = []
+        self.skips = []
         self.done.clear()
 
     # Frame buffer and frame commands
@@ -352,8 +399,9 @@ class ComputeBench:
         dut.s_frm_group.value = frame.group
         dut.s_frm_mask.value = sum(bit << a for a, bit in enumerate(frame.mask))
         dut.s_frm_cfg.value = frame.cfg()
-        dut.s_frm_region.value = frame.region
-        dut.s_frm_first.value = frame.first
+        dut.s_frm_blocks.value = frame.blocks_word()
+        dut.s_frm_halves.value = frame.halves
+        dut.s_frm_firsts.value = frame.firsts
         dut.s_frm_valid.value = 1
         while True:
             await ReadOnly()
@@ -429,6 +477,13 @@ class ComputeBench:
                     self.free_slots.append(read("release_slot2"))
                 self.slot_freed.set()
 
+            skip = read("frame_skip")
+            if skip:
+                counts = read("frame_skip_units")
+                for engine in range(self.num_eng):
+                    if skip >> engine & 1:
+                        self.skips.append((engine, counts >> (2 * engine) & 3))
+
             fire = read("drain_valid") & read("drain_ready")
             if fire:
                 re_bus = read("drain_re")
@@ -478,12 +533,12 @@ class ComputeBench:
             self.errors.append(
                 f"unit {key} on engine {engine}: {len(bad)} cells differ, "
                 f"cell ({r},{c}) {got[r, c]} expected {expected[r, c]}")
-        tiles = len(tile_table(self.num_ant, frame.mode))
-        rounds = -(-tiles // self.num_eng)
-        final_round = max(r for r in range(rounds) if r * self.num_eng + engine < tiles)
+        sub = frame.subarray_of(fields["tile"])
+        final_round = max(tile // self.num_eng for tile in frame.engine_tiles(self.num_eng, engine))
         expect_fields = {
-            "region": frame.region,
-            "first": frame.first,
+            "region": frame.halves >> sub & 1,
+            "first": frame.firsts >> sub & 1,
+            "sub": sub,
             "mode": frame.mode,
             "frame_last": int(fields["tile"] // self.num_eng == final_round
                               and fields["ch"] == CHANNELS - 1),
@@ -535,17 +590,40 @@ class ComputeBench:
         assert not self.pending
 
         self.read_counters()
-        busy = sum(self.units_per_engine(f.mode) * TIMES * f.passes for f in frames)
+        toggles = int(self.dut.toggle_counts.value)
+        reserves = int(self.dut.reserve_counts.value)
         for engine in range(self.num_eng):
+            units = sum(len(f.engine_tiles(self.num_eng, engine)) * CHANNELS for f in frames)
+            busy = sum(len(f.engine_tiles(self.num_eng, engine)) * CHANNELS * TIMES * f.passes
+                       for f in frames)
             counts = self.stage_counts[engine]
             assert counts[LANE_STAGE] == busy, \
                 f"engine {engine} busy {counts[LANE_STAGE]} cycles, expected {busy}"
             assert counts == [busy] * STAGES, f"engine {engine} stage enables {counts}"
+            drained = sum(1 for unit_engine, _ in self.units if unit_engine == engine)
+            assert drained == units, f"engine {engine}: {drained} drains, expected {units}"
+            reserved = (reserves >> (32 * engine)) & 0xFFFFFFFF
+            assert reserved == units, f"engine {engine}: {reserved} reservations, expected {units}"
+            toggled = (toggles >> (32 * engine)) & 0xFFFFFFFF
+            if units == 0:
+                assert toggled == 0, f"engine {engine} has no unit but its operands changed {toggled} times"
+
+        # A skip per frame for each engine without a unit, with the units
+        # issued to it before, modulo 4
+        expected_skips = []
+        issued = [0] * self.num_eng
+        for frame in frames:
+            for engine in range(self.num_eng):
+                units = len(frame.engine_tiles(self.num_eng, engine)) * CHANNELS
+                if units == 0:
+                    expected_skips.append((engine, issued[engine] % 4))
+                issued[engine] += units
+        assert self.skips == expected_skips, f"skips {self.skips}, expected {expected_skips}"
 
         dut = self.dut
         assert int(dut.slot_errors.value) == 0, "frame buffer ownership error"
         quads = self.num_ant // READ_ANTS
-        reads = sum(self.units_per_engine(f.mode) * f.chunks * quads for f in frames)
+        reads = sum(f.walked_rounds(self.num_eng) * CHANNELS * f.chunks * quads for f in frames)
         assert int(dut.read_count.value) == reads, \
             f"{int(dut.read_count.value)} reads, expected {reads}"
         assert [slot for _, slot in self.acquires] == [f.slot for f in frames]
@@ -554,7 +632,7 @@ class ComputeBench:
             assert acquired < released
         assert not int(dut.drain_valid.value)
         # One reservation per unit, made in the cycle the head moves on
-        units = sum(self.units_per_engine(f.mode) for f in frames)
+        units = sum(f.busy_rounds(self.num_eng) * CHANNELS for f in frames)
         assert int(dut.reserve_count.value) == units, \
             f"{int(dut.reserve_count.value)} reservations, expected {units}"
         assert int(dut.drain_tail.value) == (1 << self.num_eng) - 1, "a drain did not finish"
@@ -874,3 +952,108 @@ async def test_width_mode_change(dut):
     holds = int(dut.hold_count.value)
     assert holds <= bench.head_bubble_bound(frames), f"{holds} hold cycles at full rate"
     assert span <= per_engine + holds, f"busy span {span}, expected {per_engine} plus {holds}"
+
+
+# ----------------------------------------------------------------------------
+# Subarrays and skipped tiles
+# ----------------------------------------------------------------------------
+async def run_timed(bench, frames, engine):
+    """Busy span of one engine, against the rounds that have a member and the holds.
+
+    Rounds without a member are left out, so they add no cycle between the
+    units of consecutive frames.
+    """
+    await bench.send_watched(frames)
+    await bench.finish(frames)
+    span = bench.busy_last[engine] - bench.busy_first[engine] + 1
+    rounds = sum(f.busy_rounds(bench.num_eng) * CHANNELS * TIMES * f.passes for f in frames)
+    holds = int(bench.dut.hold_count.value)
+    assert holds <= bench.head_bubble_bound(frames), f"{holds} hold cycles at full rate"
+    assert span <= rounds + holds, f"engine {engine}: busy span {span}, expected {rounds} plus {holds} holds"
+
+
+@cocotb.test()
+async def test_skip_block0_alone(dut):
+    """Subarray 2 holds block 0 alone: tile 0 only, on engine 0, in round 0."""
+    bench = await new_bench(dut, 14)
+    blocks = [0, 0, 1, 0]
+    frames = [Frame(bench.rng, bench.num_ant, group=90 + g, blocks=blocks,
+                    halves=0b0100 if g else 0, firsts=0b0100 if g == 0 else 0) for g in range(3)]
+    assert frames[0].member_tiles() == [0]
+    await run_timed(bench, frames, 0)
+
+
+@cocotb.test()
+async def test_skip_last_tile_only(dut):
+    """The only member tile is the last of the table, so every round before it is left out."""
+    bench = await new_bench(dut, 15)
+    last = bench.num_ant // 8 - 1
+    tiles = len(tile_table(bench.num_ant, FULL))
+    frames = [Frame(bench.rng, bench.num_ant, group=95 + g, blocks=[0, 1 << last, 0, 0],
+                    halves=0b0010, firsts=0b0010) for g in range(2)]
+    assert frames[0].member_tiles() == [tiles - 1]
+    await run_timed(bench, frames, (tiles - 1) % bench.num_eng)
+
+
+@cocotb.test()
+async def test_four_subarrays(dut):
+    """Four subarrays of adjacent blocks, each with its own half and first bit."""
+    bench = await new_bench(dut, 16)
+    count = bench.num_ant // 8
+    per_sub = count // NUM_SUB
+    blocks = [((1 << per_sub) - 1) << (per_sub * sub) for sub in range(NUM_SUB)]
+    frames = []
+    for g in range(2):
+        frames.append(Frame(bench.rng, bench.num_ant, group=100 + g, blocks=blocks,
+                            mask=random_mask(bench.random, bench.num_ant, 2),
+                            halves=bench.random.randrange(16), firsts=bench.random.randrange(16)))
+    subs = {frames[0].subarray_of(tile) for tile in frames[0].member_tiles()}
+    assert subs == set(range(NUM_SUB))
+    await bench.send_watched(frames)
+    await bench.finish(frames)
+    seen = {fields["sub"] for _, fields in bench.units}
+    assert seen == set(range(NUM_SUB)), f"units of subarrays {seen}"
+
+
+@cocotb.test()
+async def test_parallel_subarrays(dut):
+    """Parallel-hand subarrays of paired blocks, with a block pair in no subarray (large)."""
+    bench = await new_bench(dut, 17)
+    if bench.num_ant == 64:
+        blocks = [0b00000011, 0b00111100, 0, 0]
+    else:
+        blocks = [0b0011, 0, 0, 0b1100]
+    frames = [
+        Frame(bench.rng, bench.num_ant, group=110, mode=PARALLEL, blocks=blocks,
+              halves=0b1010, firsts=0b1001),
+        Frame(bench.rng, bench.num_ant, group=111, mode=PARALLEL, blocks=blocks, width=8,
+              halves=0b0101, firsts=0b0110),
+    ]
+    await bench.send_watched(frames)
+    await bench.finish(frames)
+
+
+@cocotb.test()
+async def test_engine_without_unit(dut):
+    """Engines without a unit in a frame get a skip with their unit count, frames of every kind mixed."""
+    bench = await new_bench(dut, 18)
+    last = bench.num_ant // 8 - 1
+    every = (1 << (last + 1)) - 1
+    frames = [
+        Frame(bench.rng, bench.num_ant, group=120, blocks=[1, 0, 0, 0]),
+        Frame(bench.rng, bench.num_ant, group=121, blocks=[0, 0, 0, 1 << last], halves=0b1000),
+        # Every mask empty: refused by the commit rules, but the slot must
+        # still be read and released
+        Frame(bench.rng, bench.num_ant, group=122, blocks=[0, 0, 0, 0], halves=0, firsts=0),
+        Frame(bench.rng, bench.num_ant, group=123, blocks=[0, every, 0, 0], halves=0b0010,
+              firsts=0b0010),
+        Frame(bench.rng, bench.num_ant, group=124, blocks=[0b11, 0, 0, 0]),
+    ]
+    bench.ready_probability = 0.7
+    await bench.send_watched(frames)
+    await bench.finish(frames, backpressure=0.6)
+    # Every engine is skipped in some frame. A tile is four units, so every
+    # count is 0 modulo 4 here, and the check against the reference is what
+    # tells a wrong count.
+    assert {engine for engine, _ in bench.skips} == set(range(bench.num_eng)), \
+        f"skips {bench.skips}"
