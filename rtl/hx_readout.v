@@ -96,17 +96,17 @@ module hx_readout #(
   // Row and column block of tile k of a table over a half matrix of n blocks
   function integer table_row;
     input integer blocks;
-    input integer tile;
-    integer row;
-    integer column;
+    input integer position;
+    integer row_block;
+    integer column_block;
     integer index;
     begin
       table_row = 0;
       index     = 0;
-      for (row = 0; row < blocks; row = row + 1) begin
-        for (column = row; column < blocks; column = column + 1) begin
-          if (index == tile) begin
-            table_row = row;
+      for (row_block = 0; row_block < blocks; row_block = row_block + 1) begin
+        for (column_block = row_block; column_block < blocks; column_block = column_block + 1) begin
+          if (index == position) begin
+            table_row = row_block;
           end
           index = index + 1;
         end
@@ -116,17 +116,17 @@ module hx_readout #(
 
   function integer table_column;
     input integer blocks;
-    input integer tile;
-    integer row;
-    integer column;
+    input integer position;
+    integer row_block;
+    integer column_block;
     integer index;
     begin
       table_column = 0;
       index        = 0;
-      for (row = 0; row < blocks; row = row + 1) begin
-        for (column = row; column < blocks; column = column + 1) begin
-          if (index == tile) begin
-            table_column = column;
+      for (row_block = 0; row_block < blocks; row_block = row_block + 1) begin
+        for (column_block = row_block; column_block < blocks; column_block = column_block + 1) begin
+          if (index == position) begin
+            table_column = column_block;
           end
           index = index + 1;
         end

@@ -67,17 +67,17 @@ module hx_wgt #(
 
   // Row and column block of a pair, full-polarization tile order
   function integer pair_row;
-    input integer pair;
-    integer row;
-    integer column;
+    input integer position;
+    integer row_block;
+    integer column_block;
     integer index;
     begin
       pair_row = 0;
       index    = 0;
-      for (row = 0; row < BLOCKS; row = row + 1) begin
-        for (column = row; column < BLOCKS; column = column + 1) begin
-          if (index == pair) begin
-            pair_row = row;
+      for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin
+        for (column_block = row_block; column_block < BLOCKS; column_block = column_block + 1) begin
+          if (index == position) begin
+            pair_row = row_block;
           end
           index = index + 1;
         end
@@ -86,17 +86,17 @@ module hx_wgt #(
   endfunction
 
   function integer pair_column;
-    input integer pair;
-    integer row;
-    integer column;
+    input integer position;
+    integer row_block;
+    integer column_block;
     integer index;
     begin
       pair_column = 0;
       index       = 0;
-      for (row = 0; row < BLOCKS; row = row + 1) begin
-        for (column = row; column < BLOCKS; column = column + 1) begin
-          if (index == pair) begin
-            pair_column = column;
+      for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin
+        for (column_block = row_block; column_block < BLOCKS; column_block = column_block + 1) begin
+          if (index == position) begin
+            pair_column = column_block;
           end
           index = index + 1;
         end
