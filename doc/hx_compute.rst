@@ -447,11 +447,17 @@ are listed below.
 ====================  =============  =======
 Suite                 Result         CPU (s)
 ====================  =============  =======
-``hx_compute_small``  18 of 18 pass  121
-``hx_compute_large``  18 of 18 pass  423
+``hx_compute_small``  18 of 18 pass  130
+``hx_compute_large``  18 of 18 pass  468
 ``hx_tile``           12 of 12 pass  39
 ``hx_tile_fast``      12 of 12 pass  4
 ====================  =============  =======
+
+``dv/mutants/run.py --units hx_tsched`` kills m13 and m14. m15 survives as the
+table's equivalent row, whose eqy proof was made on an earlier RTL and was not
+run again. The table entry of ``hx_tsched_tiles`` holds the tile index in its
+low bits, because with the tile index on top a wider tile select (m14) is cut
+off again by the entry width and changes nothing.
 
 The runs of the release, before the subarrays, are kept below. Both suites
 were run then with ``dv/run_tests.py --suite 'hx_compute_*' -j 2 --make-jobs

@@ -1184,6 +1184,8 @@ Readout rate, small build                              0.797 beats per cycle alo
                                                        of 0.127 beats per cycle
 ``make formal``                                        Every job PASS: ``hx_ftbuf_own``, both tasks of
                                                        ``hx_lta_hazard`` at their depths, ``hx_lta_pack``
+``dv/mutants/run.py --units hx_lta``                   m16 and m17 killed, m18 survives as an equivalent row
+                                                       (its eqy proof is of an earlier RTL, not run again)
 =====================================================  ======================================================
 
 The deliberate test bugs below were applied to copies of ``rtl/`` outside the

@@ -32,11 +32,11 @@ module hx_tsched_tiles #(
   localparam TILES_PARALLEL = 2 * HALF_TILES;
   localparam TABLE_DEPTH = 1 << ROUND_W;
 
-  // Entry: {tile, row_select, col_select}
+  // Entry: {row_select, col_select, tile}
   localparam ENTRY_W = `HX_TILE_W + 2 * SELECT_W;
-  localparam COL_LSB = 0;
-  localparam ROW_LSB = SELECT_W;
-  localparam TILE_LSB = 2 * SELECT_W;
+  localparam TILE_LSB = 0;
+  localparam COL_LSB = `HX_TILE_W;
+  localparam ROW_LSB = `HX_TILE_W + SELECT_W;
   localparam MASK_W = `HX_SUB_MASKS_W / `HX_NUM_SUB;
 
   // --------------------------------------------------------------------------
@@ -128,11 +128,11 @@ module hx_tsched_tiles #(
         localparam PAIR_COL = 2 * (PARALLEL_COL % HALF_BLOCKS);
 
         assign full_table[r][e*ENTRY_W+:ENTRY_W] = {
-          FULL_TILE[`HX_TILE_W-1:0], FULL_ROW[SELECT_W-1:0], FULL_COL[SELECT_W-1:0]
+          FULL_ROW[SELECT_W-1:0], FULL_COL[SELECT_W-1:0], FULL_TILE[`HX_TILE_W-1:0]
         };
 
         assign parallel_table[r][e*ENTRY_W+:ENTRY_W] = {
-          PARALLEL_TILE[`HX_TILE_W-1:0], PARALLEL_ROW[SELECT_W-1:0], PARALLEL_COL[SELECT_W-1:0]
+          PARALLEL_ROW[SELECT_W-1:0], PARALLEL_COL[SELECT_W-1:0], PARALLEL_TILE[`HX_TILE_W-1:0]
         };
 
         // Subarray hits, at most one because the masks are disjoint
