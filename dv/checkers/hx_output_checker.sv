@@ -99,8 +99,12 @@ module hx_wgt_bank_checker #(
   assert property (@(posedge clk) disable iff (rst || !started) !$isunknown(enable))
   else $error("weight bank enables unknown");
 
+  // The select register is cleared by reset, so the cycle after a reset
+  // cycle has no enable to follow
   a_select_follows :
-  assert property (@(posedge clk) disable iff (rst || !started) read_select == ($past(
+  assert property (@(posedge clk) disable iff (rst || !started) $past(
+      rst
+  ) || read_select == ($past(
       we
   ) ? '0 : $past(
       enable
