@@ -455,7 +455,8 @@ F frame done            Completion test, registered ``frame_done``
 =================
 
 Three Murphi models check the protocol, this pipeline and the drain
-reservation. ``make model`` runs every model in ``dv/protocol`` with 2 threads
+reservation, and a fourth checks the integration records of hx_dump (section
+10). ``make model`` runs every model in ``dv/protocol`` with 2 threads
 and a limit of 300 s each, and reports its state count and time. It installs
 rumur with ``apt-get`` when rumur is missing, and fails when rumur still cannot
 be found. ``dv/protocol/model.mk`` holds two targets that the top Makefile can
@@ -1119,3 +1120,214 @@ The protocol models and the formal proofs were run later for the drain
 reservation, with the results of 6.4 and 9.4. For that change the unit suites
 were run again with the new checks and ``test_open_burst_last_slot``:
 ``hx_lta_large`` passed 21 tests and ``hx_lta_small`` 19.
+
+10 Protocol Model of the Integration Records
+============================================
+
+``dv/protocol/hx_subarray.m`` is a message-level model of the integration
+records of hx_dump with subarrays (Architecture, sections 11.3 and 11.8). It
+was written before the RTL of the records. ``make model`` runs it with the
+models of section 6, with the same rules, and ``model-bugs`` runs its
+deliberate test bugs.
+
+10.1 What is modelled
+---------------------
+
+Tokens reach hx_dump in order. Each carries the global mode and, per
+subarray, a block mask, an epoch and a choice of whether its integration index
+changed. The index itself is not modelled. A token is one of the following:
+
+1. a token of the current configuration, with a later integration chosen
+   freely for every subarray that has blocks;
+2. the token at the commit time of a commit that names one or both
+   subarrays. The named subarrays take any new masks from their own blocks and
+   the blocks of no subarray, the masks stay disjoint and at least one is not
+   empty, and the mode changes only when every subarray with blocks is named
+   (Architecture, section 11.4). The subarray not named can end its
+   integration on the same token;
+3. a stop, which closes every record and is followed at once by a start with
+   any accepted configuration.
+
+hx_dump holds one record per subarray and half, each FREE, ACCUM, CLOSING or
+READOUT, and handles a token in the three steps of Architecture, section 11.3.
+Step 1 closes every record that the token ends. Step 2 holds the token until
+every record that it opens is itself FREE and no other record of its half
+that is not FREE has a different mode or a meeting mask. A subarray with a
+current record opens in the other half. A subarray without one takes the
+first half that lets it open, half 0 when both do. Step 3 opens the records
+and passes the frame on to hx_lta, where it belongs to the current record of
+every subarray with blocks.
+
+Up to two frames are in flight in hx_lta. Their RMW writes can land at any time
+while they are in flight, and frames complete in order, each against every
+record that it belongs to. A CLOSING record passes to READOUT when none of
+its frames is in flight. Closed records queue for hx_readout in close order,
+by subarray number within one token. The readout takes the oldest record once
+it is in READOUT, reads the words of that record for as long as it likes and
+then returns it FREE. A word is a block pair of a half in one mode's layout.
+
+The sizes are listed below.
+
+=============================  ======  ========================
+Quantity                       Model   Design
+=============================  ======  ========================
+Subarrays                      2       4
+Halves                         2       2
+Blocks                         3       8 (large), 4 (small)
+Modes                          2       2
+Frames in flight in hx_lta     2       6 slots
+Readout queue                  4       8 records
+=============================  ======  ========================
+
+10.2 Checks
+-----------
+
+The model checks the following:
+
+1. no two records that are not FREE share a word, so in one half their masks
+   are disjoint and their mode is the same;
+2. no RMW write of a frame in flight reaches a record that does not own the
+   frame (a record in READOUT or FREE, or one that has been opened again), and
+   a frame is completed only against the records that own it;
+3. while the readout holds a record, that record is in READOUT and has not
+   been opened again, and none of its words belongs to a record in ACCUM or
+   CLOSING;
+4. a record is opened only when it is FREE (design review, finding 18), a
+   frame is given only to records in ACCUM, and each subarray has at most one
+   record in ACCUM, which is its current record;
+5. a new subarray waits only when neither half lets it open (finding 20);
+6. every token is passed on.
+
+Property 6 is checked as a deadlock. While a token is held no token arrives,
+and every other rule completes a frame or frees a record, so a hold that never
+ends stops in a state with no rule enabled, and rumur reports that state as a
+deadlock. A run with a readout that never ends was reported as a deadlock, as
+expected. No liveness property is used, because it doubles the run time.
+
+10.3 Decisions
+--------------
+
+The following were decided for the model where the architecture leaves the
+choice open:
+
+1. A new subarray that cannot open in either half at its token waits for the
+   first half that lets it open, checked again whenever a record returns to
+   FREE, and takes half 0 when both become free together. Once chosen, the
+   half stays, which is safe because a held token opens nothing else.
+2. Records that one token opens never conflict with each other, because the
+   token's masks are disjoint and its mode is one. Step 2 therefore looks only
+   at records that are already not FREE.
+3. A CLOSING record passes to READOUT in the same step as the completion of
+   its last frame in flight, or at its close when none is in flight.
+4. Epochs are kept relative to the current record, whose epoch is always 0, so
+   a named subarray's token carries 1. A subarray with no record has no epoch.
+5. The readout takes the head of its queue only, so a later record in READOUT
+   waits for an earlier one still in CLOSING. Because frames complete in order,
+   the earlier record is always ready first.
+6. The RMW writes of a frame and the readout's reads of a record are checked
+   in every state while they are outstanding, rather than as single events.
+   This covers every time at which they can land and keeps the state count
+   down.
+
+10.4 Results
+------------
+
+The run below was measured by ``make -f dv/protocol/model.mk protocol-models
+MODEL_NAMES=hx_subarray`` with 2 threads on a machine shared with other jobs.
+A ``make model`` run on the same machine stopped before this model, because
+hx_lta_pipe passed its 300 s limit (section 6.4 notes its small margin), so
+``make model`` has no figure for this model yet.
+
+==================  ==========  ==========  ========
+Model               States      Time        Result
+==================  ==========  ==========  ========
+hx_subarray         1,303,649   124 s       No error
+==================  ==========  ==========  ========
+
+The model found no error in the rules of Architecture, section 11.3. The
+results of ``model-bugs`` for this model are listed below. These are
+deliberate test bugs, applied to copies only. They were run with the target
+on a table holding only these rows.
+
+===========================  ============================================  ==============================================
+Bug                          Change                                        Result
+===========================  ============================================  ==============================================
+sub_reopen_busy              Step 2 without "the record itself is FREE"    Caught: record opened while not FREE
+sub_reopen_busy_unasserted   The same, with that assertion removed         Caught: RMW write reaches a record that does
+                                                                           not own its frame
+sub_new_half0                A new subarray always opens in half 0         Caught: a new subarray waits although a half
+                                                                           lets it open
+sub_new_half0_no_hold_check  The same, without check 5                     Missed, see below
+sub_no_mode_check            Step 2 without the mode comparison            Caught: two records share a word
+sub_early_readout            CLOSING passes to READOUT with frames in      Caught: RMW write reaches a record that does
+                             flight                                        not own its frame
+sub_empty_keeps_record       Step 1 does not close a subarray left         Missed, see below
+                             without blocks
+sub_done_first_record        Frame completion counted against subarray     Caught: pending frame count out of range
+                             0 only
+===========================  ============================================  ==============================================
+
+The copy sub_reopen_busy_unasserted reaches the fault of finding 18 in two
+tokens. A start gives subarray 0 every block in mode 1, and a stop and start
+with the same blocks in mode 0 follows while the first frame is in flight.
+The new record takes half 0, where the record just closed is still CLOSING,
+and the old frame's writes then reach the new integration.
+
+The copy with every new subarray in half 0 breaks no safety check and never
+deadlocks, so finding 20 costs a long hold and not an error. Its trace is a
+split: subarray 0 holds every block in mode 1 in half 0, and a commit naming
+both gives blocks 0 and 1 to subarray 0 and block 2 to subarray 1 in mode 0.
+Subarray 0 opens in half 1 at once, but subarray 1 waits for the readout of
+the closed record in half 0 although half 1 would let it open, and the token is
+held for that whole readout. Only check 5 sees this.
+
+The copy sub_empty_keeps_record cannot fail. Only a named subarray can lose its
+blocks, and a named subarray's epoch changes, so step 1 closes its record on
+the epoch alone. The model keeps the close on an empty mask as the
+architecture states it.
+
+10.5 Directed test cases
+------------------------
+
+The model gives the top-level tests below. Their expected values come from the
+transaction model.
+
+=====  ==================================================================================
+Test   Scenario and expected outcome
+=====  ==================================================================================
+SR1    Reopen while closing (sub_reopen_busy). Start with subarray 0 on every block, then
+       stop and start again with the same blocks and another mode while the first frame's
+       write responses are held. The new integration opens in half 1, and no write of the
+       first frame reaches it.
+SR2    Split without a hold (sub_new_half0, finding 20). Subarray 0 on every block with
+       readout reads held, then a commit naming both subarrays that splits the blocks,
+       with and without a mode change. Subarray 1 opens in the half that is free, the
+       token is not held and no frame is dropped.
+SR3    Mode change across halves (sub_no_mode_check). Two subarrays in opposite halves,
+       then a commit naming both that changes the mode, with readout reads held. No
+       record opens in a half that holds a record of the other mode until that record is
+       FREE, and no readout read reaches a word of an accumulating record.
+SR4    Early readout (sub_early_readout). A subarray's boundary while the write
+       responses of its last frame are held. The record's first readout read follows the
+       last write response.
+=====  ==================================================================================
+
+10.6 What the model leaves out
+------------------------------
+
+The model leaves out the following:
+
+1. block 0 never joins subarray 1, so subarray 1 holds at most two blocks.
+   With every assignment of blocks and a liveness property the run had
+   explored 4.4 million states at five minutes and had not finished, and
+   without stops while running it finished at 3,156,553 states in 226 s,
+   too close to the limit;
+2. a stop without a start straight after it (the block idling after a stop);
+3. the integration index, intervals, commit times, groups, frame counts,
+   first-frame marks, weights and error flags;
+4. the parallel-hand pairing of blocks, so a mode changes only the layout;
+5. more than two frames in flight, hx_ingest, the frame buffer and dropped
+   frames;
+6. the words of a record one at a time (all words of a frame or a readout are
+   checked together while outstanding);
+7. a liveness property (property 6 is checked as a deadlock, see 10.2).

@@ -1,5 +1,5 @@
 # ============================================================================
-# model.mk : Murphi protocol models of hx_lta
+# model.mk : Murphi protocol models of hx_lta and hx_dump
 # ============================================================================
 
 PROTOCOL_DIR   ?= dv/protocol
@@ -8,7 +8,7 @@ MODEL_CC       ?= cc
 MODEL_CFLAGS   ?= -O2 -mcx16
 MODEL_TIMEOUT  ?= 300
 MODEL_THREADS  ?= 2
-MODEL_NAMES    ?= hx_lta_msg hx_lta_pipe hx_drain_reserve
+MODEL_NAMES    ?= hx_lta_msg hx_lta_pipe hx_drain_reserve hx_subarray
 MODEL_BUGS     ?= $(PROTOCOL_DIR)/model_bugs.tsv
 
 .PHONY: protocol-models model-bugs
@@ -56,7 +56,7 @@ model-bugs:
 	  fi; \
 	  rc=0; \
 	  timeout $(MODEL_TIMEOUT) $$copy >> $$copy.log 2>&1 || rc=$$?; \
-	  what=$$(grep -m1 -E "Assertion failed|invariant .* failed|liveness .* failed|deadlock" $$copy.log | sed 's/^[[:space:]]*//' || true); \
+	  what=$$(grep -m1 -E "Assertion failed|invariant .* failed|liveness .* failed|deadlock|out-of-range value" $$copy.log | sed 's/^[[:space:]]*//' || true); \
 	  if [ $$rc -eq 1 ] && [ -n "$$what" ]; then result=caught; else result=missed; fi; \
 	  if [ "$$result" = "$$expected" ]; then tag=OK; else tag=UNEXPECTED; status=1; fi; \
 	  echo "$$tag $$name: $$result (exit $$rc) $$what"; \
