@@ -810,8 +810,8 @@ group the frame count and saturation flag. hx_dump handles each token in three s
 1. Close every current record that the token ends. A token ends the current
    record of subarray s when s has no blocks in the token, when its epoch of s
    differs from the record's, when t >> n_s differs from the record's index,
-   or when its mask of s, interval of s or global fields differ from the
-   record's. A stop marker ends every current record. A closed record passes
+   or when its mask of s, interval of s, mode, width or group count differ
+   from the record's. Antenna enables do not end a record. A stop marker ends every current record. A closed record passes
    from ACCUM to CLOSING.
 2. For every subarray s that has blocks in the token and no current record
    after step 1, choose the half h of its new record. A subarray that had a
