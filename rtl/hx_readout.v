@@ -655,7 +655,10 @@ module hx_readout #(
   wire [    `HX_GROUP_W-1:0] next_group_index = (seq_state_reg == SEQ_IDLE) ?
       {`HX_GROUP_W{1'b0}} : seq_group_reg + 1'b1;
   wire output_empty = !m_axis_tvalid;
-  wire header_error = rec_error_reg[seq_slot_reg] || (read_error_reg && !seq_first_reg);
+  // The first data header of a record still sees the last record's read
+  // error, which its own transfer clears
+  wire first_header = seq_first_reg && (seq_state_reg == SEQ_DATA_HEADER);
+  wire header_error = rec_error_reg[seq_slot_reg] || (read_error_reg && !first_header);
   wire clear_done = !clear_pending_reg && !(info_valid_reg && info_clear_reg);
 
   assign info_pop = next_group;
