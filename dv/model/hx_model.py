@@ -26,6 +26,12 @@ BEAT_BYTES = DEFS["HX_BEAT_BYTES"]
 BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * BEAT_BYTES
 ID_RMW = DEFS["HX_AXI_ID_RMW"]
 ID_READOUT = DEFS["HX_AXI_ID_READOUT"]
+SUBARRAYS = DEFS["HX_NUM_SUB"]
+ANT_PER_BLOCK = DEFS["HX_ANT_PER_BLOCK"]
+MAX_BLOCKS = DEFS["HX_MAX_BLOCKS"]
+SQUARE = DEFS["HX_SQUARE_COUNTS"]
+FULL = DEFS["HX_MODE_FULL"]
+PARALLEL = DEFS["HX_MODE_PARALLEL"]
 ERROR_EVENTS = {"write": "MEM_WRITE_ERROR", "rmw": "MEM_RMW_ERROR", "readout": "MEM_READ_ERROR"}
 
 EVENTS = [
@@ -34,7 +40,7 @@ EVENTS = [
     "DUPLICATE", "UNANCHORED", "DROPPED_PKT", "STOPPED_PKT", "FRAME_ACCEPTED",
     "FRAME_DROPPED", "FRAME_TIMEOUT", "FRAME_INCOMPLETE", "SATURATION",
     "INTEGRATION_SENT", "TOKEN_HELD", "EXT_DISCARDED", "MEM_WRITE_ERROR",
-    "MEM_RMW_ERROR", "MEM_READ_ERROR",
+    "MEM_RMW_ERROR", "MEM_READ_ERROR", "COMMIT_REFUSED",
 ]
 assert all(DEFS[f"HX_EV_{name}"] == index for index, name in enumerate(EVENTS))
 
@@ -60,8 +66,16 @@ def at_or_after(t, t0):
 
 def commit_time(t_new, interval_old, interval_new):
     """First multiple of 2^max(n_old, n_new) later than t_new."""
-    shift = max(interval_old, interval_new)
+    return commit_time_m(t_new, max(interval_old, interval_new))
+
+
+def commit_time_m(t_new, shift):
+    """First multiple of 2^m later than t_new."""
     return ((((t_new & T_MASK) >> shift) + 1) << shift) & T_MASK
+
+
+def mask_blocks(mask):
+    return [b for b in range(MAX_BLOCKS) if (mask >> b) & 1]
 
 
 # ----------------------------------------------------------------------------
@@ -78,7 +92,10 @@ class Build:
                       DEFS["HX_MODE_PARALLEL"]: DEFS[f"{prefix}_TILES_PAR"]}
         self.pairs = self.num_ant * (self.num_ant + 1) // 2
         self.all_antennas = (1 << self.num_ant) - 1
+        self.num_blocks = self.num_ant // ANT_PER_BLOCK
+        self.all_blocks = (1 << self.num_blocks) - 1
         self._tables = {mode: self._table(mode) for mode in self.tiles}
+        self._tile_blocks = {mode: self._blocks_of(mode) for mode in self.tiles}
         for mode, count in self.tiles.items():
             assert len(self._tables[mode]) == count
 
@@ -99,8 +116,25 @@ class Build:
                         tiles.append((rows, cols))
         return tiles
 
+    def _blocks_of(self, mode):
+        """Mask of the 8-antenna blocks that each tile of the table needs."""
+        masks = []
+        for rows, cols in self._tables[mode]:
+            antennas = np.concatenate([rows, cols]) // POLS
+            masks.append(sum(1 << int(b) for b in set(antennas // ANT_PER_BLOCK)))
+        return masks
+
     def table(self, mode):
         return self._tables[mode]
+
+    def member_tiles(self, mode, blocks):
+        """Memory tile indices of the tiles whose blocks all lie in the mask, in table order."""
+        return [k for k, need in enumerate(self._tile_blocks[mode]) if need & blocks == need]
+
+    def block_pairs(self, blocks):
+        """Block pairs (bi <= bj) of the mask in full-polarization tile order."""
+        present = [b for b in mask_blocks(blocks) if b < self.num_blocks]
+        return [(bi, bj) for bi in present for bj in present if bi <= bj]
 
     def diagonal_tiles(self, mode):
         return [k for k, (rows, cols) in enumerate(self._tables[mode]) if rows[0] == cols[0]]
@@ -115,12 +149,20 @@ class Build:
 
 @dataclass
 class Config:
-    """Shadow or active configuration (CONFIG register and antenna enables)."""
+    """Shadow or active configuration: CONFIG, antenna enables and SUB_CONFIG.
+
+    interval is subarray 0's (the INTERVAL field of CONFIG and SUB_CONFIG[0]
+    are one register). blocks holds the four block masks, None for the reset
+    value (subarray 0 on every block of the build), and intervals those of
+    subarrays 1 to 3.
+    """
     mode: int = DEFS["HX_MODE_FULL"]
     bits: int = 4
     interval: int = 0
     groups: int = 1
     enable: int = 0
+    blocks: tuple = None
+    intervals: tuple = (0, 0, 0)
 
     @property
     def width_code(self):
@@ -129,15 +171,103 @@ class Config:
     def register(self):
         return (self.mode | (self.width_code << 1) | (self.interval << 4) | (self.groups << 16))
 
+    def masks(self, build):
+        return tuple(self.blocks) if self.blocks is not None else (build.all_blocks, 0, 0, 0)
+
+    def sub_interval(self, sub):
+        return self.interval if sub == 0 else self.intervals[sub - 1]
+
+    def sub_register(self, build, sub):
+        return self.masks(build)[sub] | (self.sub_interval(sub) << 8)
+
+    def same_global(self, other):
+        return (self.mode, self.bits, self.groups) == (other.mode, other.bits, other.groups)
+
     @property
     def legal(self):
-        return 1 <= self.groups <= DEFS["HX_MAX_GROUPS"] and self.interval <= DEFS["HX_MAX_INTERVAL"]
+        intervals = (self.interval,) + tuple(self.intervals)
+        return (1 <= self.groups <= DEFS["HX_MAX_GROUPS"]
+                and all(n <= DEFS["HX_MAX_INTERVAL"] for n in intervals))
 
     def copy(self, **changes):
         values = dict(mode=self.mode, bits=self.bits, interval=self.interval, groups=self.groups,
-                      enable=self.enable)
+                      enable=self.enable, blocks=self.blocks, intervals=tuple(self.intervals))
         values.update(changes)
         return Config(**values)
+
+    def with_subarray(self, build, sub, blocks, interval):
+        """Copy with subarray sub set to blocks and interval."""
+        masks = list(self.masks(build))
+        masks[sub] = blocks
+        if sub == 0:
+            return self.copy(blocks=tuple(masks), interval=interval)
+        intervals = list(self.intervals)
+        intervals[sub - 1] = interval
+        return self.copy(blocks=tuple(masks), intervals=tuple(intervals))
+
+
+def named_set(bits):
+    """Subarrays named by CTRL.SUBARRAYS; 0 names all four."""
+    bits &= (1 << SUBARRAYS) - 1
+    return frozenset(range(SUBARRAYS)) if not bits else frozenset(s for s in range(SUBARRAYS) if (bits >> s) & 1)
+
+
+def merge_commit(build, in_force, shadow, named):
+    """Configuration after a commit of shadow naming the subarrays in named."""
+    merged = in_force
+    for sub in range(SUBARRAYS):
+        source = shadow if sub in named else in_force
+        merged = merged.with_subarray(build, sub, source.masks(build)[sub], source.sub_interval(sub))
+    return merged.copy(mode=shadow.mode, bits=shadow.bits, groups=shadow.groups, enable=shadow.enable)
+
+
+def mask_rules(build, mode, masks):
+    """Rules 1 to 4 of the commit table broken by the masks R_s."""
+    broken = []
+    if any(masks[s] & masks[u] for s in range(SUBARRAYS) for u in range(s + 1, SUBARRAYS)):
+        broken.append(1)
+    if mode == PARALLEL:
+        for mask in masks:
+            for pair in range(MAX_BLOCKS // 2):
+                if (mask >> (2 * pair)) & 0b11 in (0b01, 0b10):
+                    broken.append(2)
+                    break
+            if 2 in broken:
+                break
+    if any(mask & ~build.all_blocks & 0xFF for mask in masks):
+        broken.append(3)
+    if not any(masks):
+        broken.append(4)
+    return broken
+
+
+def commit_rules(build, in_force, shadow, named):
+    """Rules of the commit table that a COMMIT of shadow, naming named, breaks."""
+    old = in_force.masks(build)
+    new = [shadow.masks(build)[s] if s in named else old[s] for s in range(SUBARRAYS)]
+    broken = mask_rules(build, shadow.mode, new)
+    others = [s for s in range(SUBARRAYS) if s not in named and old[s]]
+    if others and not shadow.same_global(in_force):
+        broken.append(5)
+    changed = (shadow.enable ^ in_force.enable) & build.all_antennas
+    guarded = 0
+    for sub in others:
+        for block in mask_blocks(old[sub]):
+            guarded |= ((1 << ANT_PER_BLOCK) - 1) << (ANT_PER_BLOCK * block)
+    if changed & guarded:
+        broken.append(6)
+    return broken
+
+
+def commit_shift(build, in_force, shadow, named):
+    """m of the commit time: largest interval among the named subarrays with blocks, old and new."""
+    intervals = [0]
+    for sub in named:
+        if in_force.masks(build)[sub]:
+            intervals.append(in_force.sub_interval(sub))
+        if shadow.masks(build)[sub]:
+            intervals.append(shadow.sub_interval(sub))
+    return max(intervals)
 
 
 # ----------------------------------------------------------------------------
@@ -167,10 +297,21 @@ def frame_products(build, mode, samples, mask):
 
 
 def pair_weights(build, mask):
+    """Weight of every antenna pair of one frame as an antenna by antenna matrix."""
     present = np.array([(mask >> a) & 1 for a in range(build.num_ant)], dtype=np.int64)
-    both = np.outer(present, present)
-    rows, cols = np.triu_indices(build.num_ant)
-    return both[rows, cols] * WEIGHT_PER_FRAME
+    return np.outer(present, present) * WEIGHT_PER_FRAME
+
+
+def square_weights(build, weights, blocks):
+    """Weight packet payload: the 8 by 8 square of every block pair of the mask, row-major."""
+    squares = []
+    for bi, bj in build.block_pairs(blocks):
+        rows = slice(ANT_PER_BLOCK * bi, ANT_PER_BLOCK * (bi + 1))
+        cols = slice(ANT_PER_BLOCK * bj, ANT_PER_BLOCK * (bj + 1))
+        squares.append(np.asarray(weights)[rows, cols].reshape(SQUARE))
+    if not squares:
+        return np.zeros(0, dtype=np.int64)
+    return np.concatenate(squares)
 
 
 # ----------------------------------------------------------------------------
@@ -221,7 +362,7 @@ class Token:
     config: Config
     samples: object = dataclass_field(repr=False)
     stop: bool = False
-    epoch: int = 0
+    epoch: tuple = (0,) * SUBARRAYS
 
 
 @dataclass
@@ -233,7 +374,7 @@ class Entry:
     closed: bool = False
     samples: dict = dataclass_field(default_factory=dict)
     config: Config = None
-    epoch: int = 0
+    epoch: tuple = (0,) * SUBARRAYS
 
 
 @dataclass
@@ -242,6 +383,9 @@ class Commit:
     cycle: int
     config: Config
     outcome: str
+    named: frozenset = frozenset(range(SUBARRAYS))
+    rules: tuple = ()
+    config_error: bool = False
     t_new: int = None
     t_c: int = None
     done_cycle: int = None
@@ -275,7 +419,8 @@ class IngestModel:
         self.candidate_t = None
         self.candidates = set()
         self.now = 0
-        self.epoch = 0
+        self.epoch = (0,) * SUBARRAYS
+        self.starts = []
         self.pending = None
         self.newest_t = None
         self.newest_cycle = None
@@ -285,12 +430,22 @@ class IngestModel:
 
     # Control
     def start(self, cycle, config):
+        """START with the shadow values config; returns the outcome."""
         self.advance(cycle)
+        if self.running:
+            self.starts.append("ignored")
+            return "ignored"
+        broken = mask_rules(self.build, config.mode, config.masks(self.build))
+        if broken:
+            self.counts["COMMIT_REFUSED"] += 1
+        if broken or not config.legal:
+            self.starts.append("refused")
+            return "refused"
         self._cancel(cycle)
         self.running = True
         self.config = config
         self.active = config
-        self.epoch ^= 1
+        self.epoch = tuple(e ^ 1 for e in self.epoch)
         self.previous = None
         self.newest_t = None
         self.newest_cycle = None
@@ -298,6 +453,8 @@ class IngestModel:
         self.anchor = None
         self.candidate_t = None
         self.candidates = set()
+        self.starts.append("started")
+        return "started"
 
     def stop(self, cycle):
         self.advance(cycle)
@@ -317,43 +474,52 @@ class IngestModel:
             self.pending.done_cycle = cycle
             self.pending = None
 
-    def commit(self, cycle, config):
-        """COMMIT written in this cycle with the shadow values config."""
+    def _toggled(self, named):
+        return tuple(e ^ int(s in named) for s, e in enumerate(self.epoch))
+
+    def commit(self, cycle, config, subarrays=0):
+        """COMMIT written in this cycle with the shadow values config and CTRL.SUBARRAYS."""
         self.advance(cycle)
-        record = Commit(cycle, config, None)
+        named = named_set(subarrays)
+        record = Commit(cycle, config, None, named)
         self.commits.append(record)
         if not self.running:
             record.outcome = "ignored"
             return record
-        if self.pending is not None:
+        record.rules = tuple(commit_rules(self.build, self.config, config, named))
+        record.config_error = not config.legal
+        if self.pending is not None or record.rules:
             record.outcome = "refused"
+            self.counts["COMMIT_REFUSED"] += 1
             return record
-        if not config.legal:
+        if record.config_error:
             record.outcome = "illegal"
             return record
         for done in self.commits[:-1]:
             if done.done_cycle is not None and abs(done.done_cycle - cycle) <= self.margin:
                 raise Undetermined(f"COMMIT at cycle {cycle} meets the token that completed a commit")
+        merged = merge_commit(self.build, self.config, config, named)
+        record.config = merged
         if self.newest_t is None:
             record.outcome = "at_once"
             record.done_cycle = cycle
-            self.config = config
-            self.active = config
-            self.epoch ^= 1
+            self.config = merged
+            self.active = merged
+            self.epoch = self._toggled(named)
             self.previous = None
             return record
         if self.newest_cycle is not None and abs(self.newest_cycle - cycle) <= self.margin:
             raise Undetermined(f"COMMIT at cycle {cycle} meets the frame opened at {self.newest_cycle}")
         record.outcome = "pending"
         record.t_new = self.newest_t
-        record.t_c = commit_time(self.newest_t, self.config.interval, config.interval)
+        record.t_c = commit_time_m(self.newest_t, commit_shift(self.build, self.config, config, named))
         self.pending = record
         return record
 
     def config_of(self, t):
-        """Configuration and epoch that a frame of time index t takes."""
+        """Configuration and epochs that a frame of time index t takes."""
         if self.pending is not None and at_or_after(t, self.pending.t_c):
-            return self.pending.config, self.epoch ^ 1
+            return self.pending.config, self._toggled(self.pending.named)
         if self.previous is not None and later(self.previous[0], t):
             return self.previous[1], self.previous[2]
         return self.config, self.epoch
@@ -411,7 +577,7 @@ class IngestModel:
                 pending.done_cycle = self.now
                 self.previous = (pending.t_c, self.config, self.epoch)
                 self.config = pending.config
-                self.epoch ^= 1
+                self.epoch = self._toggled(pending.named)
                 self.pending = None
             self.counts["FRAME_ACCEPTED"] += 1
             if oldest.bitmap != oldest.config.enable:
@@ -543,33 +709,74 @@ class GroupState:
     def __init__(self, build, mode):
         self.frames = 0
         self.words = np.zeros((build.tiles[mode], CHANNELS, CELLS, 2), dtype=np.int64)
-        self.weights = np.zeros(build.pairs, dtype=np.int64)
+        self.weights = np.zeros((build.num_ant, build.num_ant), dtype=np.int64)
         self.saturated = False
 
 
-class Integration:
-    def __init__(self, build, config, index, region, epoch=0):
+class Record:
+    """One subarray's integration in one half."""
+
+    def __init__(self, build, sub, half, config, blocks, index, epoch, opened):
         self.build = build
+        self.sub = sub
+        self.half = half
         self.config = config
+        self.blocks = blocks
         self.index = index
-        self.region = region
         self.epoch = epoch
+        self.opened = opened
+        self.closed = None
+        self.tiles = build.member_tiles(config.mode, blocks)
+        self.pairs = build.block_pairs(blocks)
         self.groups = [GroupState(build, config.mode) for _ in range(config.groups)]
         self.error_from = None
+
+    @property
+    def region(self):
+        return self.half
+
+    @property
+    def number(self):
+        return 2 * self.sub + self.half
 
     @property
     def start_t(self):
         return (self.index << self.config.interval) & T_MASK
 
+    def group_bytes(self):
+        return len(self.tiles) * CHANNELS * CELLS * WORD_BYTES
+
+    def bursts(self, base, group):
+        """Byte addresses of the bursts that this record's tiles take in one group."""
+        tiles_total = self.build.tiles[self.config.mode]
+        per_unit = CELLS * WORD_BYTES // BURST_BYTES
+        return [base + ((group * tiles_total + tile) * CHANNELS + channel) * CELLS * WORD_BYTES
+                + burst * BURST_BYTES
+                for tile in self.tiles for channel in range(CHANNELS) for burst in range(per_unit)]
+
+
+Integration = Record
+
 
 class IntegrationModel:
-    """Boundaries, regions, first frames, saturating RMW, weights and packets."""
+    """Records, first frames, saturating RMW, weights and packets, token by token.
 
-    def __init__(self, build, first_region=0):
+    A subarray without a current record opens in the lowest half in which it
+    can open at once, which depends on how far the readout of records closed
+    by earlier tokens has got. With settled set the model takes every record
+    closed by an earlier token as FREE when the next token arrives (the test
+    spaces its commits to make it so), otherwise a choice that depends on
+    them raises Undetermined.
+    """
+
+    def __init__(self, build, settled=False):
         self.build = build
-        self.next_region = first_region
-        self.current = None
-        self.finished = []
+        self.settled = settled
+        self.current = [None] * SUBARRAYS
+        self.records = []
+        self.closed = []
+        self.tokens = 0
+        self.freed = 0
         self.pokes = {}
         self.saturation_beats = 0
         self.error_counts = {name: 0 for name in ERROR_EVENTS.values()}
@@ -578,35 +785,133 @@ class IntegrationModel:
         """Overwrite one word just after frame key was written."""
         self.pokes.setdefault(key, []).append((tile, channel, cell, real, imag))
 
-    def _end(self):
-        if self.current is not None:
-            self.finished.append(self.current)
-            self.current = None
+    # ------------------------------------------------------------------------
+    # Token handling
+    # ------------------------------------------------------------------------
+    def _close(self, sub):
+        record = self.current[sub]
+        record.closed = self.tokens
+        self.closed.append(record)
+        self.current[sub] = None
+
+    def _ends(self, record, token, sub):
+        config = token.config
+        masks = config.masks(self.build)
+        interval = config.sub_interval(sub)
+        return (not masks[sub]
+                or token.epoch[sub] != record.epoch
+                or ((token.t & T_MASK) >> interval) != record.index
+                or masks[sub] != record.blocks
+                or interval != record.config.interval
+                or not config.same_global(record.config))
+
+    def _last(self, sub, half):
+        found = [r for r in self.records if r.sub == sub and r.half == half]
+        return found[-1] if found else None
+
+    def _blockers(self, sub, half, mode, mask):
+        """Records that must be FREE before record (sub, half) can open for this token."""
+        own = self._last(sub, half)
+        found = [own] if own is not None else []
+        for other in range(SUBARRAYS):
+            last = self._last(other, half)
+            if other != sub and last is not None and (last.config.mode != mode or last.blocks & mask):
+                found.append(last)
+        return found
+
+    def _half_state(self, blockers):
+        """'yes', 'maybe' or 'no': whether the record can open at once."""
+        state = "yes"
+        for record in blockers:
+            if record.closed is not None and record.closed <= self.freed:
+                continue
+            if record.closed is None or record.closed == self.tokens:
+                return "no"
+            if not self.settled:
+                state = "maybe"
+        return state
 
     def token(self, token):
+        self.tokens += 1
         if token.stop:
-            self._end()
+            for sub in range(SUBARRAYS):
+                if self.current[sub] is not None:
+                    self._close(sub)
+
+            # The block is stopped only when every record is FREE, and a START needs it stopped
+            self.freed = self.tokens
             return
+        build = self.build
         config = token.config
-        index = (token.t & T_MASK) >> config.interval
-        if self.current is None or self.current.index != index or self.current.epoch != token.epoch:
-            self._end()
-            self.current = Integration(self.build, config, index, self.next_region, token.epoch)
-            self.next_region ^= 1
-        state = self.current.groups[token.group]
-        contribution = frame_products(self.build, config.mode, token.samples, token.mask)
+        masks = config.masks(build)
+
+        # Step 1: close what the token ends
+        had = [self.current[sub] is not None for sub in range(SUBARRAYS)]
+        before = list(self.current)
+        for sub in range(SUBARRAYS):
+            if self.current[sub] is not None and self._ends(self.current[sub], token, sub):
+                self._close(sub)
+
+        # Step 2: halves of the new records
+        openings = []
+        held_now = False
+        choosers = []
+        for sub in range(SUBARRAYS):
+            if not masks[sub] or self.current[sub] is not None:
+                continue
+            if had[sub]:
+                half = before[sub].half ^ 1
+                openings.append((sub, half))
+                blockers = self._blockers(sub, half, config.mode, masks[sub])
+                held_now |= any(r.closed == self.tokens for r in blockers)
+            else:
+                choosers.append(sub)
+        for sub in choosers:
+            blockers = [self._blockers(sub, half, config.mode, masks[sub]) for half in (0, 1)]
+            states = [self._half_state(found) for found in blockers]
+            if held_now and any(r.closed == self.tokens for found in blockers for r in found):
+                states = ["maybe" if state == "no" else state for state in states]
+            if states[0] == "yes":
+                openings.append((sub, 0))
+            elif states[0] == "no" and states[1] == "yes":
+                openings.append((sub, 1))
+            else:
+                raise Undetermined(f"half of subarray {sub} at token {token.t}/{token.group} "
+                                   f"depends on readout timing (halves {states})")
+
+        # Step 3: open, mark first frames, count
+        for sub, half in openings:
+            interval = config.sub_interval(sub)
+            record = Record(build, sub, half, config.copy(interval=interval), masks[sub],
+                            (token.t & T_MASK) >> interval, token.epoch[sub], self.tokens)
+            self.records.append(record)
+            self.current[sub] = record
+        contribution = None
+        for sub in range(SUBARRAYS):
+            record = self.current[sub]
+            if record is None:
+                continue
+            if contribution is None:
+                contribution = frame_products(build, config.mode, token.samples, token.mask)
+            self._accumulate(record, token, contribution)
+
+    def _accumulate(self, record, token, contribution):
+        state = record.groups[token.group]
+        tiles = record.tiles
         if state.frames == 0:
-            state.words = contribution.copy()
+            state.words[tiles] = contribution[tiles]
         else:
-            old = state.words
-            total = old + contribution
+            old = state.words[tiles]
+            total = old + contribution[tiles]
             stuck = old == SAT
             overflow = (~stuck) & ((total > LTA_MAX) | (total < LTA_MIN))
-            state.words = np.where(stuck | overflow, SAT, total)
+            state.words[tiles] = np.where(stuck | overflow, SAT, total)
             beats = overflow.reshape(-1, CELLS_PER_BEAT * 2).any(axis=1)
             self.saturation_beats += int(beats.sum())
             state.saturated |= bool(overflow.any())
         for tile, channel, cell, real, imag in self.pokes.get((token.t & T_MASK, token.group), []):
+            if tile not in tiles:
+                continue
             if real is not None:
                 state.words[tile, channel, cell, 0] = real
             if imag is not None:
@@ -615,72 +920,83 @@ class IntegrationModel:
         state.weights += pair_weights(self.build, token.mask)
 
     def integrations(self):
-        done = list(self.finished)
-        if self.current is not None:
-            done.append(self.current)
-        return done
+        """Closed records in readout order, then the records still open."""
+        return list(self.closed) + [r for r in self.current if r is not None]
 
     # ------------------------------------------------------------------------
     # Memory error responses
     # ------------------------------------------------------------------------
     def memory_spans(self):
-        """Response and beat ordinals of each integration and group, per kind and region.
+        """Response and beat ordinals of each record and group, per kind and half.
 
-        Each region is used by one integration at a time, and an integration's
-        RMW reads, writes and readout reads of a region all end before the
-        next integration in that region starts, so the ordinals since reset
-        of one kind in one region run through the integrations in order.
-        The readout reads the groups with frames in group order.
+        The ordinals since reset of one kind in one half run through the
+        records of that half in order only while one subarray at a time has
+        records there, so errors are placed only in that case.
         """
         spans = {}
         ends = {}
-        for integration in self.integrations():
-            size = self.build.group_bytes(integration.config.mode)
-            for group, state in enumerate(integration.groups):
-                if not state.frames:
-                    continue
-                lengths = {
-                    "write": state.frames * size // BURST_BYTES,
-                    "rmw": (state.frames - 1) * size // BEAT_BYTES,
-                    "readout": size // BEAT_BYTES,
-                }
-                for kind, length in lengths.items():
-                    key = (kind, integration.region)
+        halves = {}
+        for record in self.integrations():
+            halves.setdefault(record.half, set()).add(record.sub)
+        if any(len(subs) > 1 for subs in halves.values()):
+            raise Undetermined("error responses placed by ordinal need one subarray per half")
+        by_open = sorted(self.integrations(), key=lambda r: r.opened)
+        for kind in ("write", "rmw", "readout"):
+            order = self.integrations() if kind == "readout" else by_open
+            for record in order:
+                size = record.group_bytes()
+                for group, state in enumerate(record.groups):
+                    if not state.frames:
+                        continue
+                    length = {
+                        "write": state.frames * size // BURST_BYTES,
+                        "rmw": (state.frames - 1) * size // BEAT_BYTES,
+                        "readout": size // BEAT_BYTES,
+                    }[kind]
+                    key = (kind, record.half)
                     first = ends.get(key, 0)
                     ends[key] = first + length
-                    spans.setdefault(key, []).append((first, first + length, integration, group))
+                    spans.setdefault(key, []).append((first, first + length, record, group))
         return spans
 
     def memory_errors(self, errors):
-        """Apply error responses (kind, region, ordinal): counts, then the ERROR bit.
+        """Apply error responses (kind, half, ordinal): counts, then the ERROR bit.
 
         A write response or RMW read beat error marks every packet of its
-        integration. A readout read error is seen only after the data
-        packet's header has left, so it marks the weight packet of its group
-        and every later packet of the integration.
+        record. A readout read error is seen only after the data packet's
+        header has left, so it marks the weight packet of its group and every
+        later packet of the record.
         """
+        for kind, _, _ in errors:
+            self.error_counts[ERROR_EVENTS[kind]] += 1
+        if not errors:
+            return []
         spans = self.memory_spans()
         unplaced = []
-        for kind, region, ordinal in errors:
-            self.error_counts[ERROR_EVENTS[kind]] += 1
-            owner = [s for s in spans.get((kind, region), []) if s[0] <= ordinal < s[1]]
+        for kind, half, ordinal in errors:
+            owner = [s for s in spans.get((kind, half), []) if s[0] <= ordinal < s[1]]
             if not owner:
-                unplaced.append((kind, region, ordinal))
+                unplaced.append((kind, half, ordinal))
                 continue
-            _, _, integration, group = owner[0]
+            _, _, record, group = owner[0]
             first = 0 if kind != "readout" else 2 * group + 1
-            if integration.error_from is None or first < integration.error_from:
-                integration.error_from = first
+            if record.error_from is None or first < record.error_from:
+                record.error_from = first
         return unplaced
 
-    def packets(self, integration):
-        """Expected (header value, payload array, kind) of one integration, in order."""
+    # ------------------------------------------------------------------------
+    # Output packets
+    # ------------------------------------------------------------------------
+    def packets(self, record):
+        """Expected (header value, payload array, kind) of one record, in order."""
         build = self.build
-        config = integration.config
-        tiles = build.tiles[config.mode]
-        flagged = integration.error_from
+        config = record.config
+        tiles = len(record.tiles)
+        flagged = record.error_from
+        data_beats = tiles * CHANNELS * CELLS // CELLS_PER_BEAT
+        weight_beats = len(record.pairs) * DEFS["HX_SQUARE_BEATS"]
         out = []
-        for group, state in enumerate(integration.groups):
+        for group, state in enumerate(record.groups):
             fields = {
                 "magic": DEFS["HX_OUT_MAGIC"],
                 "version": DEFS["HX_OUT_VERSION"],
@@ -691,15 +1007,18 @@ class IntegrationModel:
                 "interval": config.interval,
                 "group": group,
                 "groups": config.groups,
-                "index": integration.index,
-                "start_t": integration.start_t,
+                "index": record.index,
+                "start_t": record.start_t,
                 "frames": state.frames,
                 "tiles": tiles,
                 "antennas": build.num_ant,
+                "subarray": record.sub,
+                "blocks": record.blocks,
             }
-            data_beats = tiles * CHANNELS * CELLS // CELLS_PER_BEAT
-            weight_beats = build.pairs // DEFS["HX_WEIGHTS_PER_BEAT"]
-            words = state.words.reshape(-1, 2) if state.frames else np.zeros((tiles * CHANNELS * CELLS, 2), dtype=np.int64)
+            if state.frames:
+                words = state.words[record.tiles].reshape(-1, 2)
+            else:
+                words = np.zeros((tiles * CHANNELS * CELLS, 2), dtype=np.int64)
             data_error = int(flagged is not None and 2 * group >= flagged)
             weight_error = int(flagged is not None and 2 * group + 1 >= flagged)
             out.append((output_header(dict(fields, type=DEFS["HX_OUT_TYPE_DATA"], beats=data_beats,
@@ -707,22 +1026,41 @@ class IntegrationModel:
                         words, "data"))
             out.append((output_header(dict(fields, type=DEFS["HX_OUT_TYPE_WEIGHT"], beats=weight_beats,
                                            error=weight_error)),
-                        state.weights, "weight"))
+                        square_weights(build, state.weights, record.blocks), "weight"))
         return out
 
+    # ------------------------------------------------------------------------
+    # Memory traffic
+    # ------------------------------------------------------------------------
+    def record_traffic(self, record):
+        """Expected bytes of one record: (RMW reads, readout reads, writes)."""
+        size = record.group_bytes()
+        rmw = readout = written = 0
+        for state in record.groups:
+            if state.frames:
+                rmw += (state.frames - 1) * size
+                readout += size
+                written += state.frames * size
+        return rmw, readout, written
+
     def memory_traffic(self, build, bases):
-        """Expected bytes per region: (RMW reads, readout reads, writes)."""
-        traffic = {region: [0, 0, 0] for region in range(len(bases))}
-        for integration in self.integrations():
-            size = build.group_bytes(integration.config.mode)
-            for state in integration.groups:
-                if state.frames == 0:
-                    continue
-                entry = traffic[integration.region]
-                entry[0] += (state.frames - 1) * size
-                entry[1] += size
-                entry[2] += state.frames * size
+        """Expected bytes per half: (RMW reads, readout reads, writes)."""
+        traffic = {half: [0, 0, 0] for half in range(len(bases))}
+        for record in self.integrations():
+            for index, value in enumerate(self.record_traffic(record)):
+                traffic[record.half][index] += value
         return traffic
+
+    def burst_owners(self, bases):
+        """Per burst address, the records that take it in readout order, with their frame counts."""
+        owners = {}
+        for record in self.integrations():
+            for group, state in enumerate(record.groups):
+                if not state.frames:
+                    continue
+                for address in record.bursts(bases[record.half], group):
+                    owners.setdefault(address, []).append((record, state.frames))
+        return owners
 
 
 def expected_counts(ingest, integration_model):
@@ -750,10 +1088,11 @@ def mem_error_cause(counts):
 
 
 def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, dropped_keys=(), pokes=(),
-              end_cycle=None, margin=64, first_region=0, memory_errors=()):
+              end_cycle=None, margin=64, memory_errors=(), settled=False):
     """Run ingest and integration over packets and controls in cycle order.
 
-    controls holds (cycle, "start", config), (cycle, "commit", config) and
+    controls holds (cycle, "start", config), (cycle, "commit", config) or
+    (cycle, "commit", config, subarrays) with the CTRL.SUBARRAYS bits, and
     (cycle, "stop", None). memory_errors holds (kind, region, ordinal) of the
     error responses taken since reset; one that no integration's traffic
     explains raises AssertionError.
@@ -768,12 +1107,12 @@ def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, drop
         elif item[1] == "start":
             ingest.start(cycle, item[2])
         elif item[1] == "commit":
-            ingest.commit(cycle, item[2])
+            ingest.commit(cycle, item[2], item[3] if len(item) > 3 else 0)
         else:
             ingest.stop(cycle)
     if end_cycle is not None:
         ingest.finish(end_cycle)
-    integration = IntegrationModel(build, first_region)
+    integration = IntegrationModel(build, settled)
     for key, tile, channel, cell, real, imag in pokes:
         integration.poke(key, tile, channel, cell, real, imag)
     for token in ingest.tokens:

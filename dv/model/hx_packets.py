@@ -181,6 +181,8 @@ OUT_FIELDS = {
     "tiles":     ("HX_OUT_TILES_LSB", "HX_OUT_TILES_W"),
     "beats":     ("HX_OUT_BEATS_LSB", "HX_OUT_BEATS_W"),
     "antennas":  ("HX_OUT_NUM_ANT_LSB", "HX_OUT_NUM_ANT_W"),
+    "subarray":  ("HX_OUT_SUB_LSB", "HX_OUT_SUB_W"),
+    "blocks":    ("HX_OUT_BLOCKS_LSB", "HX_OUT_BLOCKS_W"),
 }
 OUT_BITS = {
     "mode":      "HX_OUT_MODE_LSB",

@@ -107,10 +107,10 @@ def check_products(rng, build, bits=4):
         assert words[tile, channel, cell, 1] == value.imag, ("parallel", tile, channel, cell)
 
     weights = pair_weights(build, mask)
-    assert weights.shape == (build.pairs,)
-    assert weights[0] == DEFS["HX_WEIGHT_PER_FRAME"]
-    assert weights[5] == 0
-    assert weights[build.num_ant] == DEFS["HX_WEIGHT_PER_FRAME"]
+    assert weights.shape == (build.num_ant, build.num_ant)
+    assert weights[0, 0] == DEFS["HX_WEIGHT_PER_FRAME"]
+    assert weights[0, 5] == 0 and weights[5, 0] == 0
+    assert weights[1, 1] == DEFS["HX_WEIGHT_PER_FRAME"]
 
 
 def check_saturation(build):
@@ -121,7 +121,7 @@ def check_saturation(build):
     model.poke((0, 0), 0, 0, 0, real=LTA_MAX - 8, imag=LTA_MIN + 1)
     model.token(Token(0, 0, build.all_antennas, config, frame))
     model.token(Token(1, 0, build.all_antennas, config, frame))
-    state = model.current.groups[0]
+    state = model.current[0].groups[0]
     assert state.words[0, 0, 0, 0] == SAT
     assert state.words[0, 0, 0, 1] == LTA_MIN + 1
     assert state.saturated and model.saturation_beats == 1
@@ -153,8 +153,8 @@ def check_ingest(rng, build):
     assert counts["FRAME_TIMEOUT"] == 1 and counts["FRAME_INCOMPLETE"] == 2
     assert counts["FRAME_ACCEPTED"] == 2
     first = integration.integrations()[0].groups[0]
-    assert first.weights[build.num_ant + 1] == 0
-    assert first.weights[0] == DEFS["HX_WEIGHT_PER_FRAME"]
+    assert first.weights[1, 2] == 0
+    assert first.weights[0, 0] == DEFS["HX_WEIGHT_PER_FRAME"]
 
     # Anchor with a quorum of two
     stray = InPacket(1, 0, 50 + (1 << 20), frame[1], start=100, end=132)
@@ -290,9 +290,8 @@ def check_commit_enable(rng, build):
     assert extra[0].outcome == "BAD_ANTENNA" and late_one[0].outcome == "PKT_ACCEPTED"
     assert ingest.closes["complete"] == 2 and ingest.counts["FRAME_INCOMPLETE"] == 0
     first, second = integration.integrations()
-    pair = dropped * build.num_ant - dropped * (dropped - 1) // 2
-    assert first.groups[0].weights[pair] == DEFS["HX_WEIGHT_PER_FRAME"]
-    assert second.groups[0].weights[pair] == 0 and second.config.enable == new.enable
+    assert first.groups[0].weights[dropped, dropped] == DEFS["HX_WEIGHT_PER_FRAME"]
+    assert second.groups[0].weights[dropped, dropped] == 0 and second.config.enable == new.enable
 
 
 def check_commit_width(rng, build):
