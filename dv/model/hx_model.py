@@ -819,11 +819,14 @@ class IntegrationModel:
                 found.append(last)
         return found
 
-    def _half_state(self, blockers):
-        """'yes', 'maybe' or 'no': whether the record can open at once."""
+    def _half_state(self, blockers, required=()):
+        """'yes', 'maybe' or 'no': whether the record can open when the token passes.
+
+        Records in required must be FREE for the token to pass at all.
+        """
         state = "yes"
         for record in blockers:
-            if record.closed is not None and record.closed <= self.freed:
+            if record.closed is not None and record.closed <= self.freed or record in required:
                 continue
             if record.closed is None or record.closed == self.tokens:
                 return "no"
@@ -856,6 +859,7 @@ class IntegrationModel:
         openings = []
         held_now = False
         choosers = []
+        required = []
         for sub in range(SUBARRAYS):
             if not masks[sub] or self.current[sub] is not None:
                 continue
@@ -864,11 +868,12 @@ class IntegrationModel:
                 openings.append((sub, half))
                 blockers = self._blockers(sub, half, config.mode, masks[sub])
                 held_now |= any(r.closed == self.tokens for r in blockers)
+                required.extend(blockers)
             else:
                 choosers.append(sub)
         for sub in choosers:
             blockers = [self._blockers(sub, half, config.mode, masks[sub]) for half in (0, 1)]
-            states = [self._half_state(found) for found in blockers]
+            states = [self._half_state(found, required) for found in blockers]
             if held_now and any(r.closed == self.tokens for found in blockers for r in found):
                 states = ["maybe" if state == "no" else state for state in states]
             if states[0] == "yes":

@@ -11,10 +11,11 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from hx_model import (  # noqa: E402
-    CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config,
-    InPacket, IntegrationModel, Token, commit_time, frame_products, pair_weights, run_model,
+    CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config, IngestModel,
+    InPacket, IntegrationModel, Token, Undetermined, commit_rules, commit_time, frame_products,
+    pair_weights, run_model,
 )
-from hx_packets import DEFS, input_packet, payload_bytes, unpack_payload  # noqa: E402
+from hx_packets import DEFS, input_packet, parse_output_header, payload_bytes, unpack_payload  # noqa: E402
 
 # The runner collects nothing here; test_top runs these checks in its first test
 SUITES = []
@@ -374,6 +375,291 @@ def check_memory_errors(rng, build):
         raise AssertionError(f"error response {wrong} placed in an integration")
 
 
+# ----------------------------------------------------------------------------
+# Subarrays
+# ----------------------------------------------------------------------------
+FULL = DEFS["HX_MODE_FULL"]
+PARALLEL = DEFS["HX_MODE_PARALLEL"]
+ANT_PER_BLOCK = DEFS["HX_ANT_PER_BLOCK"]
+WEIGHT = DEFS["HX_WEIGHT_PER_FRAME"]
+
+
+def halves_of(build):
+    low = (1 << (build.num_blocks // 2)) - 1
+    return low, build.all_blocks & ~low
+
+
+def split_config(build, low_interval=0, high_interval=0, groups=1):
+    low, high = halves_of(build)
+    return Config(interval=low_interval, groups=groups, enable=build.all_antennas,
+                  blocks=(low, high, 0, 0), intervals=(high_interval, 0, 0))
+
+
+def epochs(*bits):
+    return tuple(bits) + (0,) * (4 - len(bits))
+
+
+def check_membership(build):
+    """Tiles and block pairs of a mask, against the tile coordinates."""
+    rng = np.random.default_rng(7)
+    blocks = build.num_blocks
+    full = [(rb, cb) for rb in range(blocks) for cb in range(rb, blocks)]
+    pairs16 = build.num_ant // DEFS["HX_TILE_DIM"]
+    parallel = [(pol, rb, cb) for pol in range(POLS) for rb in range(pairs16) for cb in range(rb, pairs16)]
+    for _ in range(20):
+        mask = int(rng.integers(1, 1 << blocks))
+        inside = {b for b in range(blocks) if (mask >> b) & 1}
+        want = [k for k, (rb, cb) in enumerate(full) if rb in inside and cb in inside]
+        assert build.member_tiles(FULL, mask) == want, (mask, build.member_tiles(FULL, mask), want)
+        want = [k for k, (_, rb, cb) in enumerate(parallel)
+                if {2 * rb, 2 * rb + 1, 2 * cb, 2 * cb + 1} <= inside]
+        assert build.member_tiles(PARALLEL, mask) == want, ("parallel", mask)
+        count = len(inside)
+        assert build.block_pairs(mask) == [(i, j) for i in sorted(inside) for j in sorted(inside) if i <= j]
+        assert len(build.block_pairs(mask)) == count * (count + 1) // 2
+    counts = len(build.block_pairs(build.all_blocks)) * DEFS["HX_SQUARE_COUNTS"]
+    assert counts == {"large": 2304, "small": 640}[build.name]
+    assert counts // DEFS["HX_WEIGHTS_PER_BEAT"] == {"large": 144, "small": 40}[build.name]
+    assert build.member_tiles(FULL, build.all_blocks) == list(range(build.tiles[FULL]))
+
+
+def check_commit_refusals(build):
+    """Each of the six rules, and the cases that keep them."""
+    low, high = halves_of(build)
+    force = split_config(build, 0, 2)
+    sub1 = frozenset({1})
+    every = frozenset(range(4))
+    cases = [
+        ("interval of subarray 1", force.with_subarray(build, 1, high, 3), sub1, []),
+        ("overlap", force.with_subarray(build, 1, high | 1, 2), sub1, [1]),
+        ("half a pair", force.copy(mode=PARALLEL, blocks=(low & ~1, high, 0, 0)), every, [2]),
+        ("whole pairs", force.copy(mode=PARALLEL), every, []),
+        ("every mask empty", force.copy(blocks=(0, 0, 0, 0)), every, [4]),
+        ("global field", force.copy(groups=2), sub1, [5]),
+        ("global field, all named", force.copy(groups=2), every, []),
+        ("enable in subarray 0", force.copy(enable=build.all_antennas & ~1), sub1, [6]),
+        ("enable in subarray 1", force.copy(enable=build.all_antennas & ~(1 << (build.num_ant - 1))), sub1, []),
+    ]
+    if build.num_blocks < 8:
+        cases.append(("missing block", force.with_subarray(build, 2, 1 << build.num_blocks, 0),
+                      frozenset({2}), [3]))
+    for name, shadow, named, rules in cases:
+        seen = commit_rules(build, force, shadow, named)
+        assert seen == rules, (build.name, name, seen, rules)
+
+
+def check_refusal_outcomes(rng, build):
+    """A refused COMMIT and START change nothing and count event 26."""
+    low, high = halves_of(build)
+    config = split_config(build, 0, 1)
+    data = random_frame(rng, build)
+    packets = frame_packets(build, 4, 0, data, 1000)
+    overlap = config.with_subarray(build, 1, high | low, 1)
+    controls = [(5, "start", overlap), (10, "start", config), (3000, "commit", config.copy(groups=2), 0b10),
+                (3500, "commit", overlap, 0b10), (6000, "stop", None)]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    assert ingest.starts == ["refused", "started"], ingest.starts
+    assert ingest.commit_outcomes() == ["refused", "refused"]
+    assert ingest.commits[0].rules == (5,) and ingest.commits[1].rules == (1,)
+    assert ingest.counts["COMMIT_REFUSED"] == 3
+    assert [(r.sub, r.half, r.blocks) for r in integration.integrations()] == [(0, 0, low), (1, 0, high)]
+
+
+def check_commit_named(rng, build):
+    """COMMIT naming subarray 1: t_c from its own intervals, subarray 0 undisturbed."""
+    low, high = halves_of(build)
+    config = split_config(build, 2, 0)
+    new = config.with_subarray(build, 1, high, 1)
+    packets = []
+    for index, t in enumerate(range(8, 14)):
+        packets += frame_packets(build, t, 0, random_frame(rng, build), 1000 + 3000 * index)
+    controls = [(10, "start", config), (1000 + 3000 + 1500, "commit", new, 0b10), (40_000, "stop", None)]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    record = ingest.commits[0]
+    assert (record.outcome, record.t_new, record.t_c) == ("done", 9, 10), record
+    shape = [(r.sub, r.index, r.config.interval, r.groups[0].frames) for r in integration.integrations()]
+    assert shape == [(1, 8, 0, 1), (1, 9, 0, 1), (0, 2, 2, 4), (1, 5, 1, 2), (0, 3, 2, 2), (1, 6, 1, 2)], shape
+    assert [r.half for r in integration.integrations() if r.sub == 1] == [0, 1, 0, 1]
+
+
+def check_commit_no_blocks(rng, build):
+    """A COMMIT that names only an empty subarray has m = 0 (Design review, finding 22)."""
+    low, _ = halves_of(build)
+    config = Config(interval=3, groups=1, enable=build.all_antennas, blocks=(low, 0, 0, 0))
+    outside = build.num_ant - 1
+    new = config.copy(enable=build.all_antennas & ~(1 << outside))
+    assert commit_rules(build, config, new, frozenset({2})) == []
+    packets = []
+    for index, t in enumerate(range(8, 13)):
+        antennas = [a for a in range(build.num_ant) if t < 10 or a != outside]
+        packets += frame_packets(build, t, 0, random_frame(rng, build), 1000 + 3000 * index, antennas)
+    controls = [(10, "start", config), (1000 + 3000 + 1500, "commit", new, 0b100), (40_000, "stop", None)]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    record = ingest.commits[0]
+    assert (record.outcome, record.t_c) == ("done", 10), (record.outcome, record.t_c)
+    assert ingest.counts["FRAME_INCOMPLETE"] == 0 and ingest.counts["BAD_ANTENNA"] == 0
+    shape = [(r.sub, r.index, r.groups[0].frames) for r in integration.integrations()]
+    assert shape == [(0, 1, 5)], shape
+
+    # The old interval of a named subarray that is emptied still counts
+    split = split_config(build, 0, 2)
+    emptied = split.with_subarray(build, 1, 0, 0)
+    ingest = IngestModel(build, 50_000, 4, 1)
+    ingest.start(10, split)
+    ingest.newest_t, ingest.newest_cycle = 9, 20
+    assert ingest.commit(1000, emptied, 0b10).t_c == 12
+
+
+def independent_cell(frames, masks, row_signal, col_signal, channel):
+    return sum(direct_cell(f, m, row_signal, col_signal, channel) for f, m in zip(frames, masks))
+
+
+def check_two_intervals(rng, build):
+    """Subarray 0 at n = 0 and subarray 1 at n = 3 share half 0 (Design review, finding 19)."""
+    low, high = halves_of(build)
+    config = split_config(build, 0, 3)
+    model = IntegrationModel(build)
+    frames, masks = [], []
+    for t in range(9):
+        data = random_frame(rng, build)
+        mask = build.all_antennas & ~(1 << int(rng.integers(build.num_ant)))
+        frames.append(data)
+        masks.append(mask)
+        model.token(Token(t, 0, mask, config, data, epoch=epochs(1, 1)))
+    model.token(Token(0, 0, 0, config, None, stop=True))
+    records = model.integrations()
+    order = [(r.sub, r.index, r.half) for r in records]
+    want = [(0, t, t % 2) for t in range(8)] + [(1, 0, 0), (0, 8, 0), (1, 1, 1)]
+    assert order == want, order
+    assert {r.number for r in records} == {0, 1, 2, 3}
+
+    # Subarray 1's first record: eight frames, its own tiles and squares
+    record = records[8]
+    out = model.packets(record)
+    data_header = parse_output_header(out[0][0])
+    weight_header = parse_output_header(out[1][0])
+    tiles = build.member_tiles(FULL, high)
+    pairs = build.block_pairs(high)
+    assert data_header["version"] == 2 and data_header["subarray"] == 1 and data_header["blocks"] == high
+    assert (data_header["interval"], data_header["index"], data_header["start_t"]) == (3, 0, 0)
+    assert data_header["frames"] == 8 and not data_header["partial"]
+    assert data_header["tiles"] == len(tiles) and data_header["beats"] == 128 * len(tiles)
+    assert weight_header["beats"] == 4 * len(pairs) and weight_header["type"] == 1
+    words = out[0][1].reshape(len(tiles), CHANNELS, CELLS, 2)
+    dim = DEFS["HX_TILE_DIM"]
+    blocks = build.num_blocks
+    coords = [(rb, cb) for rb in range(blocks) for cb in range(rb, blocks)]
+    for _ in range(12):
+        position = int(rng.integers(len(tiles)))
+        channel = int(rng.integers(CHANNELS))
+        cell = int(rng.integers(CELLS))
+        rb, cb = coords[tiles[position]]
+        value = independent_cell(frames[:8], masks[:8], rb * dim + cell // dim, cb * dim + cell % dim, channel)
+        assert tuple(words[position, channel, cell]) == (value.real, value.imag), (position, channel, cell)
+    weights = out[1][1]
+    for index, (bi, bj) in enumerate(pairs):
+        for i in range(ANT_PER_BLOCK):
+            for j in range(ANT_PER_BLOCK):
+                a, b = ANT_PER_BLOCK * bi + i, ANT_PER_BLOCK * bj + j
+                count = sum(1 for m in masks[:8] if (m >> a) & 1 and (m >> b) & 1)
+                assert weights[index * 64 + 8 * i + j] == WEIGHT * count, (bi, bj, i, j)
+
+    # Subarray 0's records hold one frame each and only its own tiles
+    first = model.packets(records[0])
+    assert parse_output_header(first[0][0])["tiles"] == len(build.member_tiles(FULL, low))
+    assert len(first[1][1]) == 64 * len(build.block_pairs(low))
+
+    # Traffic per record, and every burst of a record in its own half
+    bases = (0, 1 << 24)
+    owners = model.burst_owners(bases)
+    for address, taken in owners.items():
+        subs = {record.sub for record, _ in taken}
+        halves = {record.half for record, _ in taken}
+        assert len(subs) == 1 and len(halves) == 1, address
+    rmw, readout, written = model.record_traffic(record)
+    size = len(tiles) * CHANNELS * CELLS * 8
+    assert (rmw, readout, written) == (7 * size, size, 8 * size)
+
+
+def check_reopen_in_readout(rng, build):
+    """A record opens only when it is itself FREE (Design review, finding 18)."""
+    low, high = halves_of(build)
+    for move in (False, True):
+        config = Config(interval=0, groups=2, enable=build.all_antennas, blocks=(low, 0, 0, 0))
+        moved = config.copy(blocks=(high, 0, 0, 0)) if move else config
+        model = IntegrationModel(build)
+        for t in range(3):
+            for group in range(2):
+                model.token(Token(t, group, build.all_antennas, config, random_frame(rng, build),
+                                  epoch=epochs(1)))
+        in_readout = [r for r in model.records if r.index == 1][0]
+        assert in_readout.half == 1 and in_readout.closed is not None
+        blockers = model._blockers(0, 1, FULL, moved.masks(build)[0])
+        assert in_readout in blockers, "the record being opened is not among the records it waits for"
+        data = random_frame(rng, build)
+        model.token(Token(3, 0, build.all_antennas, moved, data, epoch=epochs(0 if move else 1)))
+        reopened = model.current[0]
+        assert (reopened.half, reopened.index, reopened.blocks) == (1, 3, moved.masks(build)[0])
+        assert in_readout.blocks == low and in_readout.index == 1
+        assert reopened.groups[0].frames == 1 and reopened.groups[1].frames == 0
+        fresh = frame_products(build, FULL, data, build.all_antennas)
+        tiles = reopened.tiles
+        assert np.array_equal(reopened.groups[0].words[tiles], fresh[tiles]), "new record added onto stale words"
+
+
+def check_split_half(rng, build):
+    """A subarray given blocks opens in the first half free at once (Design review, finding 20)."""
+    low, high = halves_of(build)
+    whole = Config(interval=0, groups=1, enable=build.all_antennas)
+    split = split_config(build, 0, 0)
+    model = IntegrationModel(build)
+    model.token(Token(0, 0, build.all_antennas, whole, random_frame(rng, build), epoch=epochs(1)))
+    closing = model.current[0]
+    model.token(Token(1, 0, build.all_antennas, split, random_frame(rng, build), epoch=epochs(0, 1)))
+    assert closing.closed == model.tokens
+    assert [(r.sub, r.half) for r in model.current if r is not None] == [(0, 1), (1, 1)]
+
+    # A later split while the old record may still be read out depends on timing
+    model.token(Token(2, 0, build.all_antennas, split, random_frame(rng, build), epoch=epochs(0, 1)))
+    rejoined = whole.copy()
+    model.token(Token(3, 0, build.all_antennas, rejoined, random_frame(rng, build), epoch=epochs(1, 0)))
+    assert model.current[0].half == 1 and model.current[1] is None
+    again = IntegrationModel(build)
+    for t, config, bits in ((0, whole, (1,)), (1, whole, (1,)), (2, split, (0, 1))):
+        again.token(Token(t, 0, build.all_antennas, config, random_frame(rng, build), epoch=epochs(*bits)))
+    assert [(r.sub, r.half) for r in again.current if r is not None] == [(0, 0), (1, 0)]
+
+    # Half 0 blocked only by the record of an emptied subarray that may still be read out
+    first = Config(interval=0, groups=1, enable=build.all_antennas, blocks=(low, 0, high, 0))
+    emptied = first.copy(blocks=(low, 0, 0, 0))
+    given = first.copy(blocks=(low, high, 0, 0))
+    for settled in (False, True):
+        model = IntegrationModel(build, settled=settled)
+        for t, config, bits in ((0, first, (1, 1, 1)), (1, emptied, (1, 1, 0)), (2, given, (1, 0, 0))):
+            token = Token(t, 0, build.all_antennas, config, random_frame(rng, build), epoch=epochs(*bits))
+            try:
+                model.token(token)
+            except Undetermined:
+                assert not settled and t == 2, (settled, t)
+                break
+        else:
+            assert settled, "half choice after an unsettled readout must be left undetermined"
+            assert (model.current[1].half, model.current[0].half) == (0, 0)
+
+
+def check_eight_records(rng, build):
+    """Four subarrays at n = 0 use all eight records; one token closes four, read in subarray order."""
+    width = build.num_blocks // 4
+    masks = tuple(((1 << width) - 1) << (width * s) for s in range(4))
+    config = Config(interval=0, groups=1, enable=build.all_antennas, blocks=masks)
+    model = IntegrationModel(build)
+    for t in range(3):
+        model.token(Token(t, 0, build.all_antennas, config, random_frame(rng, build), epoch=epochs(1, 1, 1, 1)))
+    closed = [(r.sub, r.half, r.index) for r in model.closed]
+    assert closed == [(s, 0, 0) for s in range(4)] + [(s, 1, 1) for s in range(4)], closed
+    assert {r.number for r in model.records} == set(range(8))
+
+
 def run_all(seed=1):
     rng = np.random.default_rng(seed)
     check_payload(rng)
@@ -393,6 +679,15 @@ def run_all(seed=1):
         check_commit_width(rng, build)
         check_commit_control(rng, build)
         check_memory_errors(rng, build)
+        check_membership(build)
+        check_commit_refusals(build)
+        check_refusal_outcomes(rng, build)
+        check_commit_named(rng, build)
+        check_commit_no_blocks(rng, build)
+        check_two_intervals(rng, build)
+        check_reopen_in_readout(rng, build)
+        check_split_half(rng, build)
+        check_eight_records(rng, build)
     return True
 
 
