@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 
-from hx_memory import HxMemory
+from hx_memory import HxMemory, credit_records
 from hx_model import CHANNELS, EVENTS, POLS, TIMES, Build, Config, expected_counts
 from hx_packets import DEFS, parse_output_header
 from hx_ports import Input, Output
@@ -33,6 +33,10 @@ QUIET_IN_RESET = (
 
 
 class WatchdogExpired(AssertionError):
+    pass
+
+
+class ReadoutFault(AssertionError):
     pass
 
 
@@ -140,6 +144,8 @@ class HxEnv:
                 sink.draw()
             memory.step(cycle, self.rst_n.value)
             sink.step(cycle, self.rst_n.value)
+            if memory.monitor.errors:
+                raise ReadoutFault(f"readout monitor: {memory.monitor.errors[0]}")
 
             # Outputs at edge cycle + 1
             ready = tready()
@@ -252,6 +258,8 @@ class HxEnv:
         ]
         if self.build.num_ant > 32:
             checks.append(("ANT_ENABLE_HI", config.enable >> 32))
+        if config.blocks is not None or any(config.intervals):
+            checks += [(f"SUB_CONFIG[{sub}]", config.sub_register(self.build, sub)) for sub in range(4)]
         for name, value in checks:
             response = await regs.write_resp(name, value)
             assert response == 0, f"write of {name} answered {response}"
@@ -367,9 +375,12 @@ class HxEnv:
         mode = header["mode"]
         dim = DEFS["HX_TILE_DIM"]
         cells = words.reshape(-1, CHANNELS, dim, dim, 2)
+        members = self.build.member_tiles(mode, header["blocks"])
         errors = []
         for tile in self.build.diagonal_tiles(mode):
-            block = cells[tile]
+            if tile not in members:
+                continue
+            block = cells[members.index(tile)]
             if not np.array_equal(block[..., 0], block[..., 0].transpose(0, 2, 1)):
                 errors.append(f"tile {tile}: real part not symmetric")
             if not np.array_equal(block[..., 1], -block[..., 1].transpose(0, 2, 1)):
@@ -378,8 +389,38 @@ class HxEnv:
                 errors.append(f"tile {tile}: autocorrelation with imaginary part")
         return errors
 
+    async def check_sub_sent(self, integration_model):
+        """SUB_SENT of every subarray against the model's records."""
+        errors = []
+        for sub in range(DEFS["HX_NUM_SUB"]):
+            expected = sum(1 for record in integration_model.integrations() if record.sub == sub)
+            seen = await self.regs.read(f"SUB_SENT[{sub}]")
+            if seen != expected:
+                errors.append(f"SUB_SENT[{sub}]: {seen}, expected {expected}")
+        return errors
+
+    def check_records(self, integration_model):
+        """Every burst's accesses against the records that take it, and bytes per record.
+
+        Returns the faults and, per record, (record, seen bytes, expected bytes)
+        as (RMW reads, readout reads, writes).
+        """
+        owners = integration_model.burst_owners(self.bases)
+        errors, credited = credit_records(self.memory.monitor.history, owners)
+        table = []
+        for record in integration_model.integrations():
+            seen = credited.get(id(record), (record, (0, 0, 0)))[1]
+            expected = integration_model.record_traffic(record)
+            if record.closed is None:
+                expected = (expected[0], 0, expected[2])
+            table.append((record, seen, expected))
+            if seen != expected and len(errors) < 40:
+                errors.append(f"record {record.number} (subarray {record.sub}, index {record.index}): "
+                              f"(RMW reads, readout reads, writes) {seen} bytes, expected {expected}")
+        return errors, table
+
     def check_port_rules(self):
-        errors = list(self.errors) + list(self.memory.traffic.errors)
+        errors = list(self.errors) + list(self.memory.traffic.errors) + list(self.memory.monitor.errors)
         if self.tready_low:
             errors.append(f"s_axis_tready low in {self.tready_low} cycles outside reset")
         return errors

@@ -21,6 +21,9 @@ RESP_EXOKAY = 1
 RESP_SLVERR = 2
 RESP_DECERR = 3
 W_QUEUE_BEATS = 2 * DEFS["HX_RMW_BURST_BEATS"]
+BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * BEAT_BYTES
+ID_RMW = DEFS["HX_AXI_ID_RMW"]
+ID_READOUT = DEFS["HX_AXI_ID_READOUT"]
 REQUEST_FIELDS = ("id", "addr", "len", "size", "burst", "lock", "cache", "prot")
 
 
@@ -123,6 +126,109 @@ class ErrorResponse:
 
 
 # ----------------------------------------------------------------------------
+# Readout monitor
+# ----------------------------------------------------------------------------
+class ReadoutMonitor:
+    """Readout reads (ID 1) checked against the RMW traffic (ID 0) of the same burst.
+
+    Every burst of 512 bytes is one unit. A readout read of a burst is a
+    fault while an RMW read of it has no write issued yet or an RMW write of
+    it has no response yet, and the next ID 0 access after a readout read
+    must be a write, because the next integration's first touch of a word
+    is a first-frame write. The order of accesses per burst is kept for the
+    per-record check at the end of a test.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.history = {}
+        self.reads_open = {}
+        self.writes_open = {}
+        self.read_out = set()
+        self.errors = []
+
+    def _fault(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(text)
+
+    def _units(self, address, beats):
+        if address % BURST_BYTES or beats * BEAT_BYTES != BURST_BYTES:
+            self._fault(f"burst 0x{address:08x} of {beats} beats is not one aligned 512-byte unit")
+        return address - address % BURST_BYTES
+
+    def read(self, ident, address, beats, edge):
+        unit = self._units(address, beats)
+        if ident == ID_READOUT:
+            if self.reads_open.get(unit) or self.writes_open.get(unit):
+                self._fault(f"edge {edge}: readout read of 0x{unit:08x} while an RMW of it is outstanding "
+                            f"({self.reads_open.get(unit, 0)} reads without write, "
+                            f"{self.writes_open.get(unit, 0)} writes without response)")
+            self.read_out.add(unit)
+            self.history.setdefault(unit, []).append("O")
+            return
+        if unit in self.read_out:
+            self._fault(f"edge {edge}: RMW read of 0x{unit:08x} after its readout read, "
+                        f"where a first-frame write must come first")
+        self.reads_open[unit] = self.reads_open.get(unit, 0) + 1
+        self.history.setdefault(unit, []).append("R")
+
+    def write(self, ident, address, beats, edge):
+        unit = self._units(address, beats)
+        if ident != ID_RMW:
+            return
+        self.read_out.discard(unit)
+        if self.reads_open.get(unit):
+            self.reads_open[unit] -= 1
+        self.writes_open[unit] = self.writes_open.get(unit, 0) + 1
+        self.history.setdefault(unit, []).append("W")
+
+    def response(self, ident, address):
+        unit = address - address % BURST_BYTES
+        if ident == ID_RMW and self.writes_open.get(unit):
+            self.writes_open[unit] -= 1
+
+
+def credit_records(history, owners):
+    """Per-record accounting of the accesses of every burst.
+
+    owners maps a burst address to the records that take it, in readout
+    order, with the record's frames in that group. The accesses of a burst
+    are split at its readout reads, and the n-th part must be exactly the
+    n-th owner's: a first-frame write, then a read and a write for each
+    further frame, then one readout read. A record still open at the end
+    has no readout read yet. Returns the faults and the bytes credited to
+    each record as [RMW reads, readout reads, writes].
+    """
+    errors = []
+    credited = {}
+    for address in sorted(set(history) | set(owners)):
+        events = history.get(address, [])
+        taken = owners.get(address, [])
+        cursor = 0
+        for record, frames in taken:
+            expected = ["W"] + ["R", "W"] * (frames - 1)
+            if record.closed is not None:
+                expected.append("O")
+            part = events[cursor:cursor + len(expected)]
+            cursor += len(part)
+            if part != expected:
+                if len(errors) < 20:
+                    errors.append(f"burst 0x{address:08x} of record {record.number} (subarray {record.sub}, "
+                                  f"index {record.index}): accesses {''.join(part)}, expected {''.join(expected)}")
+                break
+            entry = credited.setdefault(id(record), [record, 0, 0, 0])
+            entry[1] += part.count("R") * BURST_BYTES
+            entry[2] += part.count("O") * BURST_BYTES
+            entry[3] += part.count("W") * BURST_BYTES
+        else:
+            if cursor < len(events) and len(errors) < 20:
+                errors.append(f"burst 0x{address:08x}: accesses {''.join(events[cursor:])} belong to no record")
+    return errors, {key: (value[0], tuple(value[1:])) for key, value in credited.items()}
+
+
+# ----------------------------------------------------------------------------
 # Channels
 # ----------------------------------------------------------------------------
 class Channel:
@@ -150,6 +256,7 @@ class HxMemory(Memory):
         super().__init__(size, mmap.mmap(-1, size))
         self.rng = random.Random(seed)
         self.traffic = Traffic(ranges)
+        self.monitor = ReadoutMonitor()
         self.latency_range = (4, 64)
         self.delay_range = (2, 32)
         self.hold_responses = False
@@ -202,6 +309,7 @@ class HxMemory(Memory):
         self.b_taken = False
         self.ordinals = {}
         self.error_log = []
+        self.monitor.reset()
         self.read_code = RESP_OKAY
         for port in (self.arready, self.awready, self.wready, self.rvalid, self.bvalid):
             port.set(0)
@@ -320,6 +428,7 @@ class HxMemory(Memory):
         self.b_taken = self.bvalid.value and self.bready()
         if self.b_taken:
             _, ident, code, place = self.responses.popleft()
+            self.monitor.response(ident, place[0])
             if code != RESP_OKAY:
                 self.error_log.append(ErrorResponse("write", ident, *place, code, edge))
             self.responses_sent += 1
@@ -330,6 +439,7 @@ class HxMemory(Memory):
             address, beats = check_burst(traffic, "read", request, "ar")
             ident = request.arid
             traffic.add("read", ident, address, beats * BEAT_BYTES)
+            self.monitor.read(ident, address, beats, edge)
             self.read_due = max(self.read_due, edge + self.read_latency())
             self.pending.append([self.read_due, ident, address, beats, 0])
 
@@ -339,6 +449,7 @@ class HxMemory(Memory):
             address, beats = check_burst(traffic, "write", request, "aw")
             ident = request.awid
             traffic.add("write", ident, address, beats * BEAT_BYTES)
+            self.monitor.write(ident, address, beats, edge)
             self.bursts.append([ident, address, beats, 0])
         if self.wready.value and self.wvalid():
             self.write_beats.append((self.wdata(), self.wstrb(), self.wlast()))

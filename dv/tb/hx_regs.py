@@ -27,15 +27,24 @@ REGISTERS = {
     "WINDOW":         0x03C,
     "IRQ_STATUS":     0x040,
     "IRQ_ENABLE":     0x044,
+    "RECORD_STATE":   0x0A0,
     "CYCLES":         0x180,
 }
-COUNT_BASE = 0x100
-ENGINE_BUSY_BASE = 0x184
+ARRAYS = {
+    "COUNT":          0x100,
+    "ENGINE_BUSY":    0x184,
+    "SUB_CONFIG":     0x070,
+    "ACTIVE_SUB":     0x080,
+    "SUB_SENT":       0x090,
+}
+COUNT_BASE = ARRAYS["COUNT"]
+ENGINE_BUSY_BASE = ARRAYS["ENGINE_BUSY"]
 
 CTRL_START = 1 << 0
 CTRL_STOP = 1 << 1
 CTRL_COMMIT = 1 << 2
 CTRL_CLEAR_COUNTERS = 1 << 3
+CTRL_SUBARRAYS_LSB = 4
 
 RUN_STOPPED = 0
 RUN_RUNNING = 1
@@ -52,11 +61,15 @@ ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 0}
 
 
 def address_of(name):
-    if name.startswith("COUNT[") or name.startswith("ENGINE_BUSY["):
+    if "[" in name:
         index = int(name[name.index("[") + 1:-1])
-        base = COUNT_BASE if name.startswith("COUNT") else ENGINE_BUSY_BASE
-        return base + 4 * index
+        return ARRAYS[name[:name.index("[")]] + 4 * index
     return REGISTERS[name]
+
+
+def ctrl_commit(subarrays=0):
+    """CTRL value of a COMMIT naming the subarrays in the bit mask (0 names all)."""
+    return CTRL_COMMIT | (subarrays << CTRL_SUBARRAYS_LSB)
 
 
 def fields_of(register, value):
@@ -78,8 +91,15 @@ class Status:
         self.run = value & 0x3
         self.sweep_busy = (value >> 2) & 1
         self.commit_pending = (value >> 3) & 1
-        self.regions = ((value >> 4) & 0x3, (value >> 6) & 0x3)
+        self.records = ((value >> 4) & 0x3, (value >> 6) & 0x3)
+        self.regions = self.records
         self.config_error = (value >> 8) & 1
+        self.commit_refused = (value >> 9) & 1
+
+
+def record_states(value):
+    """States of the eight records from RECORD_STATE, record r = 2 * subarray + half."""
+    return tuple((value >> (2 * record)) & 0x3 for record in range(DEFS["HX_NUM_RECORDS"]))
 
 
 class Registers:

@@ -4,7 +4,7 @@
 
 from hx_model import CHANNELS, POLS, TIMES, InPacket, commit_time
 from hx_packets import DEFS
-from hx_regs import CTRL_COMMIT
+from hx_regs import ctrl_commit
 from test_top import FRAME_PERIOD, Session, check_all, new_env  # noqa: F401
 
 FRAME_PERIOD8 = 4 * FRAME_PERIOD
@@ -105,9 +105,12 @@ class ConfigSession(Session):
         await regs.write("ANT_ENABLE_LO", config.enable & 0xFFFF_FFFF)
         if self.env.build.num_ant > 32:
             await regs.write("ANT_ENABLE_HI", config.enable >> 32)
+        if config.blocks is not None or any(config.intervals):
+            for sub in range(DEFS["HX_NUM_SUB"]):
+                await regs.write(f"SUB_CONFIG[{sub}]", config.sub_register(self.env.build, sub))
 
-    async def commit(self, config, at=None, shadow=True):
-        """COMMIT of config, written at cycle at; the model gets the cycle of the write."""
+    async def commit(self, config, at=None, shadow=True, subarrays=0):
+        """COMMIT of config naming subarrays (0: all), written at cycle at; the model gets its cycle."""
         env = self.env
         if shadow:
             await self.write_shadow(config)
@@ -115,9 +118,9 @@ class ConfigSession(Session):
             if env.cycle > at:
                 raise AssertionError(f"commit planned for cycle {at}, testbench already at {env.cycle}")
             await env.until(at)
-        await env.regs.write("CTRL", CTRL_COMMIT)
+        await env.regs.write("CTRL", ctrl_commit(subarrays))
         cycle = env.cycle
-        self.controls.append((cycle, "commit", config))
+        self.controls.append((cycle, "commit", config, subarrays))
         status = await env.regs.read("STATUS")
         self.commit_log.append((cycle, config, status))
         return cycle, status

@@ -9,6 +9,7 @@ from pathlib import Path
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 
 from hx_model import (  # noqa: E402
     CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config, IngestModel,
@@ -660,6 +661,53 @@ def check_eight_records(rng, build):
     assert {r.number for r in model.records} == set(range(8))
 
 
+def check_readout_monitor(rng, build):
+    """The readout monitor and the per-record crediting catch a readout of an open record."""
+    from hx_memory import ReadoutMonitor, credit_records
+
+    unit = 512
+    monitor = ReadoutMonitor()
+    monitor.write(0, 0, 8, 1)
+    monitor.response(0, 0)
+    monitor.read(0, 0, 8, 2)
+    monitor.read(1, 0, 8, 3)
+    assert monitor.errors, "readout read with an RMW read outstanding passed"
+    monitor.reset()
+    monitor.write(0, unit, 8, 1)
+    monitor.read(1, unit, 8, 2)
+    assert monitor.errors, "readout read with a write response outstanding passed"
+    monitor.reset()
+    monitor.write(0, 0, 8, 1)
+    monitor.response(0, 0)
+    monitor.read(1, 0, 8, 2)
+    monitor.read(0, 0, 8, 3)
+    assert monitor.errors, "RMW read after a readout read passed"
+    monitor.reset()
+    monitor.write(0, 0, 8, 1)
+    monitor.response(0, 0)
+    monitor.read(1, 0, 8, 2)
+    monitor.write(0, 0, 8, 3)
+    monitor.response(0, 0)
+    monitor.read(0, 0, 8, 4)
+    assert not monitor.errors, monitor.errors
+
+    config = Config(interval=1, groups=1, enable=build.all_antennas)
+    model = IntegrationModel(build)
+    for t in range(2):
+        model.token(Token(t, 0, build.all_antennas, config, random_frame(rng, build), epoch=epochs(1)))
+    model.token(Token(0, 0, 0, config, None, stop=True))
+    owners = model.burst_owners((0, 1 << 24))
+    assert len(owners) == build.group_bytes(FULL) // unit
+    good = {address: list("WRWO") for address in owners}
+    errors, credited = credit_records(good, owners)
+    assert not errors and list(credited.values())[0][1] == model.record_traffic(model.closed[0])
+    for wrong in ("WROW", "WORW", "WRW", "WRWOW"):
+        history = dict(good)
+        history[next(iter(owners))] = list(wrong)
+        errors, _ = credit_records(history, owners)
+        assert errors, f"accesses {wrong} passed the per-record check"
+
+
 def run_all(seed=1):
     rng = np.random.default_rng(seed)
     check_payload(rng)
@@ -688,6 +736,7 @@ def run_all(seed=1):
         check_reopen_in_readout(rng, build)
         check_split_half(rng, build)
         check_eight_records(rng, build)
+        check_readout_monitor(rng, build)
     return True
 
 

@@ -171,9 +171,9 @@ async def new_env(dut, offset, memory_pause=0.1, sink_pause=0.1, reset=True, wat
 class Session:
     """One run of the block: stimulus with cycle stamps, then the model."""
 
-    def __init__(self, env, config, close_timeout=24_576, quorum=1, ahead_limit=4, first_region=0):
+    def __init__(self, env, config, close_timeout=24_576, quorum=1, ahead_limit=4, settled=False):
         self.env = env
-        self.first_region = first_region
+        self.settled = settled
         self.config = config
         self.close_timeout = close_timeout
         self.quorum = quorum
@@ -225,7 +225,7 @@ class Session:
     def model(self, dropped_keys=(), pokes=()):
         return run_model(self.env.build, self.packets, self.controls, self.close_timeout,
                          self.ahead_limit, self.quorum, dropped_keys, pokes, self.env.cycle,
-                         first_region=self.first_region, memory_errors=self.memory_errors())
+                         memory_errors=self.memory_errors(), settled=self.settled)
 
     async def finish(self, stop=True, limit=300_000):
         """Stop after the last packet and wait for the whole readout."""
@@ -244,7 +244,10 @@ async def check_all(session, dropped_keys=(), pokes=(), loose=("TOKEN_HELD",), a
     ingest, integration = session.model(dropped_keys, pokes)
     errors = env.check_outputs(integration, diagonal=diagonal)
     count_errors, seen = await env.check_counts(ingest, integration, loose, at_least)
-    errors += count_errors + env.check_port_rules()
+    record_errors, _ = env.check_records(integration)
+    if "INTEGRATION_SENT" not in loose and not (at_least and "INTEGRATION_SENT" in at_least):
+        record_errors += await env.check_sub_sent(integration)
+    errors += count_errors + record_errors + env.check_port_rules()
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
@@ -266,6 +269,11 @@ def check_traffic(env, integration, label):
         assert seen == (rmw, readout, written), (
             f"region {region}: (RMW reads, readout reads, writes) {seen}, expected {(rmw, readout, written)}")
         assert seen[0] + seen[1] == seen[2]
+    errors, table = env.check_records(integration)
+    for record, seen, want in table:
+        env.log.info(f"{label} ({build.name}) record {record.number} (subarray {record.sub}, half {record.half}, "
+                     f"index {record.index}): (RMW reads, readout reads, writes) {seen} bytes, expected {want}")
+    assert not errors, f"{len(errors)} records credited wrongly, first: {errors[0]}"
     assert sum(expected[0]) > 0, "no traffic expected, the test checks nothing"
     assert traffic.total("write", 1) == 0, "writes with ID 1"
     assert traffic.total("read", None, "outside") == 0 and traffic.total("write", None, "outside") == 0
@@ -330,6 +338,15 @@ async def test_random_initial_state(dut):
         seen = await regs.read(name)
         if seen != value:
             errors.append(f"{name} reads 0x{seen:x}, reset value 0x{value:x}")
+    for sub in range(DEFS["HX_NUM_SUB"]):
+        for name in ("SUB_CONFIG", "ACTIVE_SUB"):
+            seen = await regs.read(f"{name}[{sub}]")
+            if seen != (build.all_blocks if sub == 0 else 0):
+                errors.append(f"{name}[{sub}] reads 0x{seen:x} after reset")
+        if await regs.read(f"SUB_SENT[{sub}]"):
+            errors.append(f"SUB_SENT[{sub}] not zero after reset")
+    if await regs.read("RECORD_STATE"):
+        errors.append("RECORD_STATE not zero after reset")
     for index in range(DEFS["HX_NUM_EVENTS"]):
         if await regs.read(f"COUNT[{index}]"):
             errors.append(f"COUNT[{index}] not zero after reset")
@@ -383,8 +400,8 @@ async def random_data(dut, groups, interval, first_t, count_t, offset):
 
 @cocotb.test()
 async def test_random_g1_n0(dut):
-    """One group, interval 0, four integrations of random data."""
-    await random_data(dut, 1, 0, 5, 4, 10)
+    """One group, interval 0, three integrations of random data, so half 0 is used twice."""
+    await random_data(dut, 1, 0, 5, 3, 10)
 
 
 @cocotb.test()
@@ -455,8 +472,7 @@ async def test_missing_late_duplicate(dut):
     assert outcomes.count("LATE") == 2 and outcomes.count("DUPLICATE") == 3, outcomes
     assert seen["FRAME_TIMEOUT"] == 2 and seen["FRAME_INCOMPLETE"] == 2
     first = integration.integrations()[0]
-    pair = build.num_ant * missing - missing * (missing - 1) // 2
-    assert first.groups[0].weights[pair] != first.groups[1].weights[pair]
+    assert first.groups[0].weights[missing, missing] != first.groups[1].weights[missing, missing]
 
 
 @cocotb.test()
@@ -793,13 +809,14 @@ async def test_restart_earlier_t(dut):
     session = Session(env, env.full_config(groups=1, interval=0))
     await session.configure()
     begin = await session.start() + 200
-    await run_keys(session, frame_keys(1000, 2, 1), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(1000, 1, 1), begin, BACK_TO_BACK)
     await session.finish()
     begin = await session.start() + 200
-    await run_keys(session, frame_keys(10, 2, 1), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(10, 1, 1), begin, BACK_TO_BACK)
     await session.finish()
-    _, _, seen = await check_all(session)
-    assert seen["LATE"] == 0 and seen["FRAME_ACCEPTED"] == 4
+    _, integration, seen = await check_all(session)
+    assert seen["LATE"] == 0 and seen["FRAME_ACCEPTED"] == 2
+    assert [(i.index, i.half) for i in integration.integrations()] == [(1000, 0), (10, 0)]
 
 
 # ----------------------------------------------------------------------------
@@ -1002,11 +1019,17 @@ async def test_weight_macro_boundary(dut):
     _, integration, seen = await check_all(session)
 
     groups = integration.integrations()[0].groups
-    weights = {group: state.weights for group, state in enumerate(groups) if state.frames}
+    weights = {group: pair_list(state.weights) for group, state in enumerate(groups) if state.frames}
     assert sorted(weights) == list(BOUNDARY_KEYS), f"groups with frames {sorted(weights)}"
     patterns = {tuple(np.flatnonzero(w == 0)) for w in weights.values()}
     assert len(patterns) == len(BOUNDARY_KEYS), "two boundary groups share their weights"
     assert seen["INTEGRATION_SENT"] == 1 and len(env.sink.packets) == 2 * BOUNDARY_GROUPS
+
+
+def pair_list(matrix):
+    """Counts of the pairs i <= j in row-major order, the order of the release 1.0 weight rows."""
+    rows, cols = np.triu_indices(matrix.shape[0])
+    return matrix[rows, cols]
 
 
 def weight_rows(build):
@@ -1050,7 +1073,7 @@ def draw_missing(env, group, edge_rows, taken):
     for _ in range(WALK_DRAWS):
         missing = {int(a) for a in env.rng.choice(build.num_ant, WALK_MISSING, replace=False)}
         mask = build.all_antennas & ~sum(1 << a for a in missing)
-        weights = pair_weights(build, mask)
+        weights = pair_list(pair_weights(build, mask))
         pattern = tuple(np.flatnonzero(weights == 0))
         if pattern in taken:
             continue

@@ -15,7 +15,7 @@ for folder in ("model", "tb", "tests"):
     if str(DV / folder) not in sys.path:
         sys.path.insert(0, str(DV / folder))
 
-from hx_model import Build, Config, InPacket, frame_products, pair_weights  # noqa: E402
+from hx_model import Build, Config, InPacket, frame_products, pair_weights, square_weights  # noqa: E402
 from hx_packets import DEFS, KEEP_ALL, PAYLOAD_BEATS, input_packet, parse_input_header, unpack_payload  # noqa: E402
 from hx_ports import Input  # noqa: E402
 from hx_regs import CTRL_START, CTRL_STOP, RESP_OKAY, RUN_STOPPED  # noqa: E402
@@ -413,7 +413,8 @@ async def test_tpg_antenna_enable(dut):
     if seen["FRAME_INCOMPLETE"] != 3 or seen["FRAME_ACCEPTED"] != 3:
         errors.append(f"FRAME_INCOMPLETE {seen['FRAME_INCOMPLETE']}, FRAME_ACCEPTED {seen['FRAME_ACCEPTED']}, "
                       f"expected 3 and 3")
-    expected = pair_weights(build, senders)
+    matrix = pair_weights(build, senders)
+    expected = square_weights(build, matrix, build.all_blocks)
     for packet in env.sink.packets:
         if packet.is_data:
             continue
@@ -422,9 +423,9 @@ async def test_tpg_antenna_enable(dut):
         if not np.array_equal(weights, expected * frames):
             bad = np.flatnonzero(weights != expected * frames)
             errors.append(f"weights of integration {packet.header['index']} differ at {len(bad)} pairs")
-    rows, cols = np.triu_indices(build.num_ant)
+    rows, cols = np.indices(matrix.shape)
     silent_pairs = np.isin(rows, silent) | np.isin(cols, silent)
-    if not silent_pairs.any() or expected[silent_pairs].any():
+    if not silent_pairs.any() or matrix[silent_pairs].any():
         errors.append("weight expectation does not zero the silent antennas")
     report(env, errors)
 
