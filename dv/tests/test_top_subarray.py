@@ -1,0 +1,352 @@
+# ============================================================================
+# test_top_subarray.py : top-level subarray intervals, masks and refusals
+# ============================================================================
+"""Top-level tests of subarrays: intervals, masks, skips and commit refusals.
+
+Every test checks each output packet bit-exact against the subarray model of
+subarray_support, every event counter, SUB_SENT and the record states after
+the stop. Test plan (cycles are the planned simulated length on the large
+build, small build in parentheses):
+
+=================================  =============================================  ========  ================
+Test                               Checks                                         Finding   Cycles
+=================================  =============================================  ========  ================
+test_model_subarrays               Subarray model against direct sums and the     none      0
+                                   tile tables
+test_two_intervals                 n = 0 and n = 3 on two halves of the blocks,   19        40,000 (30,000)
+                                   records of one half read out while the other
+                                   accumulates
+test_four_intervals                Four subarrays at n = 0 to 3 (large)           19        35,000
+test_four_n0_full_rate             Four subarrays at n = 0, one group, full rate: 11.7      90,000
+                                   no token held, no frame dropped (large)
+test_parallel_hand_pairs           Parallel-hand subarrays of paired blocks, a    11.1      50,000 (50,000)
+                                   COMMIT with an unpaired block refused
+test_commit_refusals               Rules 1 to 6 (3 on the small build only), a    22        45,000 (45,000)
+                                   START refused on rule 1, a COMMIT naming only
+                                   an empty subarray (m = 0)
+test_skipped_tiles                 Block 0 alone, then the last block alone:      11.2      30,000 (25,000)
+                                   records close, engine busy of one tile, zero
+                                   operand toggles
+=================================  =============================================  ========  ================
+"""
+
+import sys
+import warnings
+from pathlib import Path
+
+import cocotb
+
+DV = Path(__file__).resolve().parents[1]
+for folder in ("model", "tb", "tests"):
+    if str(DV / folder) not in sys.path:
+        sys.path.insert(0, str(DV / folder))
+
+from hx_model import Build  # noqa: E402
+from subarray_support import (  # noqa: E402
+    COMMIT_REFUSED_EV, FULL, IRQ_COMMIT_DONE, IRQ_COMMIT_REFUSED, PARALLEL, STATUS_COMMIT_PENDING,
+    STATUS_COMMIT_REFUSED, ArraySession, active_subs, all_blocks, array_config, check_array, expect, mask_of,
+    num_blocks, read_count, record_states, selfcheck, sub_tiles,
+)
+from test_top import base_seed, build_name, new_env  # noqa: E402
+from top_flow_support import STAGES, differences, power_monitors, powered_env, snapshot  # noqa: E402
+
+LARGE_TESTS = [
+    "test_two_intervals", "test_four_intervals", "test_four_n0_full_rate", "test_parallel_hand_pairs",
+    "test_commit_refusals", "test_skipped_tiles",
+]
+SMALL_TESTS = [
+    "test_model_subarrays", "test_two_intervals", "test_parallel_hand_pairs", "test_commit_refusals",
+    "test_skipped_tiles",
+]
+TIMEOUT_S = 1800
+
+SUITES = [
+    {"name": f"subarray_large_{test[len('test_'):]}", "toplevel": "hx_xeng",
+     "filelists": ["rtl/hx_xeng_large.f"], "checkers": True, "timeout_s": TIMEOUT_S,
+     "units": ["hx_xeng"], "tests": [test]}
+    for test in LARGE_TESTS
+] + [
+    {"name": "subarray_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
+     "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"], "tests": SMALL_TESTS},
+]
+
+warnings.filterwarnings("ignore", category=DeprecationWarning)
+
+FRAME_PERIOD = 12_288
+BACK_TO_BACK = 0
+BURST_PERIOD = 4_096
+HALF_PERIOD = FRAME_PERIOD // 2
+LONG_TIMEOUT = 40_000
+SAMPLES = 256
+
+
+def current_build():
+    return Build(build_name())
+
+
+def lower_upper(build):
+    lower = mask_of(range(num_blocks(build) // 2))
+    return lower, all_blocks(build) & ~lower
+
+
+def keys_of(first_t, count_t, groups=1):
+    return [((first_t + i) & 0xFFFF_FFFF, g) for i in range(count_t) for g in range(groups)]
+
+
+async def array_session(dut, offset, masks, intervals, mode=FULL, groups=1, powered=False, **env_args):
+    maker = powered_env if powered else new_env
+    env = await maker(dut, offset, **env_args)
+    config = array_config(env.build, masks, intervals, mode=mode, groups=groups)
+    session = ArraySession(env, config, close_timeout=LONG_TIMEOUT)
+    await session.configure()
+    return env, session
+
+
+# ----------------------------------------------------------------------------
+# Model
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_model_subarrays(dut):
+    """Subarray model against direct complex sums and the tile tables of both builds."""
+    for name in ("small", "large"):
+        assert selfcheck(Build(name), base_seed())
+
+
+# ----------------------------------------------------------------------------
+# Intervals
+# ----------------------------------------------------------------------------
+async def watch_records(env, until, seen, poll=128):
+    """Record states sampled until a cycle; returns every distinct vector seen."""
+    while env.cycle < until:
+        seen.add(tuple(await record_states(env)))
+        await env.cycles(poll)
+
+
+@cocotb.test()
+async def test_two_intervals(dut):
+    """n = 0 and n = 3 on the two halves of the blocks, t = 6 to 9 back to back."""
+    env, session = await array_session(dut, 700, lower_upper(current_build()), [0, 3])
+    begin = await session.start_checked() + 200
+    session.frames_at(keys_of(6, 4), begin, BACK_TO_BACK)
+    seen = set()
+    await watch_records(env, begin + 4 * FRAME_PERIOD, seen)
+    await session.finish()
+    _, integration, _ = await check_array(session)
+
+    shapes = [(r.sub, r.index, r.half, r.groups[0].frames) for r in integration.readout_order()]
+    assert shapes == [(0, 6, 0, 1), (0, 7, 1, 1), (1, 0, 0, 2), (0, 8, 0, 1), (0, 9, 1, 1), (1, 1, 1, 2)], shapes
+
+    # Record 0 read out while record 2 (subarray 1, same half) accumulates
+    beside = [s for s in seen if s[0] in (2, 3) and s[2] == 1]
+    env.log.info(f"record state vectors seen: {sorted(seen)}")
+    assert beside, "no sample with subarray 0 closing or in readout beside subarray 1 accumulating in half 0"
+
+
+@cocotb.test()
+async def test_four_intervals(dut):
+    """Four subarrays of two blocks each at n = 0, 1, 2 and 3, t = 6 to 9 back to back."""
+    masks = [mask_of((2 * s, 2 * s + 1)) for s in range(4)]
+    env, session = await array_session(dut, 710, masks, [0, 1, 2, 3])
+    begin = await session.start_checked() + 200
+    session.frames_at(keys_of(6, 4), begin, BACK_TO_BACK)
+    await session.finish()
+    _, integration, _ = await check_array(session)
+    indices = sorted((r.sub, r.index, r.groups[0].frames) for r in integration.records)
+    assert indices == [(0, 6, 1), (0, 7, 1), (0, 8, 1), (0, 9, 1), (1, 3, 2), (1, 4, 2), (2, 1, 2), (2, 2, 2),
+                       (3, 0, 2), (3, 1, 2)], indices
+
+
+@cocotb.test()
+async def test_four_n0_full_rate(dut):
+    """Four subarrays at n = 0 with one group at full rate: no token held, no frame dropped."""
+    masks = [mask_of((2 * s, 2 * s + 1)) for s in range(4)]
+    env, session = await array_session(dut, 720, masks, [0, 0, 0, 0], memory_pause=0.05, sink_pause=0.05)
+    build = env.build
+    begin = await session.start_checked() + 200
+    count = 6
+    session.frames_at(keys_of(100, count), begin, FRAME_PERIOD, spacing=FRAME_PERIOD // build.num_ant)
+    await session.finish()
+    _, integration, seen = await check_array(session, exact={"TOKEN_HELD": 0, "FRAME_DROPPED": 0})
+    assert len(integration.records) == 4 * count
+    env.log.info(f"four subarrays at n = 0, full rate: TOKEN_HELD {seen['TOKEN_HELD']}, "
+                 f"FRAME_DROPPED {seen['FRAME_DROPPED']}, {len(env.sink.packets)} packets")
+
+
+# ----------------------------------------------------------------------------
+# Parallel hand
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_parallel_hand_pairs(dut):
+    """Parallel hand on paired blocks at n = 0 and 1; a COMMIT that splits a pair is refused."""
+    build = current_build()
+    lower, upper = lower_upper(build)
+    env, session = await array_session(dut, 730, [lower, upper], [0, 1], mode=PARALLEL)
+    regs = env.regs
+    await regs.write("IRQ_ENABLE", IRQ_COMMIT_REFUSED)
+    begin = await session.start_checked() + 200
+    session.frames_at(keys_of(2, 4), begin, FRAME_PERIOD)
+    for s, mask in enumerate((lower, upper)):
+        assert sub_tiles(build, PARALLEL, mask), f"subarray {s} holds no parallel-hand tile"
+
+    # The top block of subarray 0 leaves it, so its pair is split
+    unpaired = session.config.copy(masks=(lower & ~(1 << (num_blocks(build) // 2 - 1)), upper, 0, 0))
+    before = await active_subs(env)
+    cycle, status = await session.commit(unpaired, named=0b0001, at=begin + HALF_PERIOD)
+    errors = []
+    expect(errors, env, status & STATUS_COMMIT_REFUSED and not status & STATUS_COMMIT_PENDING,
+           f"unpaired COMMIT: STATUS 0x{status:x}, COMMIT_REFUSED expected without COMMIT_PENDING")
+    expect(errors, env, await read_count(env, COMMIT_REFUSED_EV) == 1, "event 26 not counted once")
+    expect(errors, env, await regs.read("IRQ_STATUS") & IRQ_COMMIT_REFUSED, "no COMMIT_REFUSED cause")
+    expect(errors, env, int(dut.irq.value) == 1, "irq low with COMMIT_REFUSED enabled and set")
+    expect(errors, env, await active_subs(env) == before, "a refused COMMIT changed ACTIVE_SUB")
+    await session.write_shadow(session.config)
+    await session.finish()
+    ingest, _, _ = await check_array(session)
+    assert [c.outcome for c in ingest.commits] == ["refused"] and ingest.commits[0].rules == [2], (
+        [(c.outcome, c.rules) for c in ingest.commits])
+    assert not errors, "; ".join(errors)
+
+
+# ----------------------------------------------------------------------------
+# Refusals
+# ----------------------------------------------------------------------------
+async def refused_check(env, session, label, before, errors, count):
+    regs = env.regs
+    status = await regs.read("STATUS")
+    expect(errors, env, status & STATUS_COMMIT_REFUSED, f"{label}: STATUS 0x{status:x} without COMMIT_REFUSED")
+    expect(errors, env, not status & STATUS_COMMIT_PENDING, f"{label}: COMMIT_PENDING set")
+    seen = await read_count(env, COMMIT_REFUSED_EV)
+    expect(errors, env, seen == count, f"{label}: event 26 reads {seen}, expected {count}")
+    irq = await regs.read("IRQ_STATUS")
+    expect(errors, env, irq & IRQ_COMMIT_REFUSED, f"{label}: IRQ_STATUS 0x{irq:x} without COMMIT_REFUSED")
+    expect(errors, env, not irq & IRQ_COMMIT_DONE, f"{label}: COMMIT_DONE set by a refused write")
+    expect(errors, env, int(env.dut.irq.value) == 1, f"{label}: irq low with the cause enabled")
+    now = await registers_in_force(env)
+    expect(errors, env, now == before, f"{label}: configuration in force changed from {before} to {now}")
+    await regs.write("IRQ_STATUS", IRQ_COMMIT_REFUSED)
+    await env.cycles(4)
+    expect(errors, env, int(env.dut.irq.value) == 0, f"{label}: irq high after the cause was cleared")
+
+
+async def registers_in_force(env):
+    regs = env.regs
+    values = [await regs.read("ACTIVE_CONFIG"), await regs.read("ACTIVE_ANT_LO"), await regs.read("ACTIVE_ANT_HI")]
+    return values + await active_subs(env)
+
+
+@cocotb.test()
+async def test_commit_refusals(dut):
+    """Rules 1 to 6 of the COMMIT, a START refused on rule 1, and a COMMIT naming only an empty subarray."""
+    build = current_build()
+    blocks = num_blocks(build)
+    lower, upper = lower_upper(build)
+
+    # Subarray 1 stops one block short, so the last block is in no subarray
+    spare = blocks - 1
+    sub1 = upper & ~(1 << spare)
+    env, session = await array_session(dut, 740, [lower, sub1], [0, 1])
+    regs = env.regs
+    await regs.write("IRQ_ENABLE", IRQ_COMMIT_REFUSED | IRQ_COMMIT_DONE)
+    good = session.config
+    errors = []
+    refused = 0
+
+    # START with overlapping shadow masks
+    overlap = good.copy(masks=(lower, sub1, 1, 0))
+    await session.start(overlap)
+    await env.cycles(20)
+    refused += 1
+    status = await regs.read("STATUS")
+    expect(errors, env, status & 0x3 == 0, f"START on overlapping masks left STATUS 0x{status:x}")
+    await refused_check(env, session, "START rule 1", await registers_in_force(env), errors, refused)
+    await session.start_checked(good)
+    expect(errors, env, not await regs.read("STATUS") & STATUS_COMMIT_REFUSED,
+           "accepted START did not clear COMMIT_REFUSED")
+
+    # One COMMIT per rule, before any frame opens
+    before = await registers_in_force(env)
+    other = 0xFF << (8 * spare)
+    cases = [
+        ("rule 1", good.copy(masks=(lower, sub1, 1, 0)), 0b0100, [1]),
+        ("rule 2", good.copy(mode=PARALLEL, masks=(lower, 1 << (blocks // 2), 0, 0)), 0b0011, [2]),
+        ("rule 4", good.copy(masks=(0, 0, 0, 0)), 0, [4]),
+        ("rule 5", good.copy(groups=2), 0b0001, [5]),
+        ("rule 6", good.copy(enable=good.enable & ~(1 << (8 * (blocks // 2)))), 0b0001, [6]),
+    ]
+    if blocks < 8:
+        cases.insert(2, ("rule 3", good.copy(masks=(lower, sub1, 1 << blocks, 0)), 0b0100, [3]))
+    for label, shadow, named, rules in cases:
+        await session.commit(shadow, named=named)
+        refused += 1
+        await refused_check(env, session, f"COMMIT {label}", before, errors, refused)
+
+    # A COMMIT naming only subarray 3 changes the enable of the spare block at once
+    await session.write_shadow(good)
+    begin = env.cycle + 200
+    session.frames_at(keys_of(2, 3), begin, FRAME_PERIOD)
+    empty_named = good.copy(enable=good.enable & ~other)
+    await session.commit(empty_named, named=0b1000, at=begin + HALF_PERIOD)
+    pending = await regs.read("STATUS") & STATUS_COMMIT_PENDING
+    expect(errors, env, pending, "COMMIT naming subarray 3 after a frame opened is not pending")
+    await env.until(begin + FRAME_PERIOD + HALF_PERIOD)
+    expect(errors, env, await regs.read("ACTIVE_ANT_HI" if build.num_ant > 32 else "ACTIVE_ANT_LO")
+           == ((empty_named.enable >> 32) if build.num_ant > 32 else empty_named.enable),
+           "ACTIVE_ANT does not show the enable of the spare block cleared after t = 3")
+    expect(errors, env, await regs.read("IRQ_STATUS") & IRQ_COMMIT_DONE, "no COMMIT_DONE after t = 3")
+    expect(errors, env, not await regs.read("STATUS") & STATUS_COMMIT_REFUSED,
+           "accepted COMMIT did not clear COMMIT_REFUSED")
+    await session.finish()
+    ingest, integration, seen = await check_array(session)
+
+    outcomes = [(c.outcome, c.rules) for c in ingest.commits]
+    planned = [("refused", rules) for _, _, _, rules in cases] + [("done", [])]
+    assert outcomes == planned, f"model resolved the commits as {outcomes}, the test planned {planned}"
+    assert ingest.commits[-1].t_c == 3, f"t_c {ingest.commits[-1].t_c}, m = 0 gives 3"
+    spare_packets = [p for p in session.packets if p.antenna // 8 == spare]
+    assert [p.outcome for p in spare_packets if p.t == 3] == ["BAD_ANTENNA"] * 8
+    frames = sorted((r.sub, r.index, r.groups[0].frames) for r in integration.records)
+    assert frames == [(0, 2, 1), (0, 3, 1), (0, 4, 1), (1, 1, 2), (1, 2, 1)], frames
+    assert seen["COMMIT_REFUSED"] == refused
+    assert not errors, "; ".join(errors)
+
+
+# ----------------------------------------------------------------------------
+# Skipped tiles
+# ----------------------------------------------------------------------------
+async def busy_counts(env):
+    return [await env.regs.read(f"ENGINE_BUSY[{k}]") for k in range(env.build.num_eng)]
+
+
+@cocotb.test()
+async def test_skipped_tiles(dut):
+    """Block 0 alone, then the last block alone: one tile per frame, skipped engines quiet."""
+    build = current_build()
+    last = num_blocks(build) - 1
+    env, session = await array_session(dut, 750, [1], [0], powered=True)
+    monitors = power_monitors(dut, build.num_eng)
+    errors = []
+    count = 3
+    for label, mask, first_t in (("block 0", 1, 10), ("last block", 1 << last, 20)):
+        config = session.config.copy(masks=(mask, 0, 0, 0))
+        tiles = sub_tiles(build, FULL, mask)
+        assert len(tiles) == 1 and (mask != 1 or tiles == [0]) and (mask == 1 or tiles == [build.tiles[FULL] - 1])
+        busy = await busy_counts(env)
+        before = snapshot(monitors)
+        begin = await session.start_checked(config) + 200
+        session.frames_at(keys_of(first_t, count), begin, BACK_TO_BACK)
+        await session.finish()
+        after = snapshot(monitors)
+        spent = [b - a for a, b in zip(busy, await busy_counts(env))]
+        deltas = differences(before, after)
+        units = count * 4 * SAMPLES
+        env.log.info(f"{label}: ENGINE_BUSY deltas {spent}, monitors {deltas}")
+        expect(errors, env, sum(spent) == units, f"{label}: engine busy {spent}, one tile per frame gives {units}")
+        expect(errors, env, sum(1 for s in spent if s) == 1, f"{label}: busy on engines {spent}, one tile expected")
+        for engine, delta in enumerate(deltas):
+            expect(errors, env, delta["quiet_toggles"] == 0,
+                   f"{label}: engine {engine} toggled its operands {delta['quiet_toggles']} times while idle")
+        for stage in STAGES:
+            on = sum(d[f"{stage}_on"] for d in deltas)
+            expect(errors, env, on == units, f"{label}: {stage} enables {on} cycles, one per sample gives {units}")
+    await check_array(session)
+    assert not errors, "; ".join(errors)
