@@ -38,15 +38,17 @@ Memory             ``dv/tb/hx_memory.py``         Read and write halves on ``m_a
                                                   type, cache, strobes and 4 KB boundaries.
                                                   Error rules return SLVERR or DECERR on
                                                   chosen write responses and read beats
-                                                  (section 5.1) and log those taken.
+                                                  (section 5.1) and log those taken. The
+                                                  readout monitor (section 3.3) watches
+                                                  every burst
 Register master    ``dv/tb/hx_regs.py``           AxiLiteMaster with helpers named after the
                                                   register map
 Output sink        ``dv/tb/hx_sink.py``           Stream sink with a random or held
                                                   ``m_axis_tready``, and the packet parser
 Environment        ``dv/tb/hx_env.py``            Clock, reset, cycle watchdog, port rules and
                                                   the comparison of packets and counters
-Model              ``dv/model/hx_model.py``       Ingest, integration, accumulation, readout
-                                                  and counters
+Model              ``dv/model/hx_model.py``       Ingest, commits, records, accumulation,
+                                                  readout and counters
 Packets            ``dv/model/hx_packets.py``     Input packet builder and output packet
                                                   parser, using the names of ``hx_defs.vh``
 =================  =============================  ==============================================
@@ -83,7 +85,7 @@ The model takes the packets as they were sent, with their cycle stamps, and the
 cycles at which START and STOP were written. Its ingest part applies the header
 checks, the frame window, the anchor and the close rules in the order of the
 specification and produces the frame tokens and the event counts. Its
-integration part applies the boundaries, the region alternation, first frames,
+integration part applies the boundaries, the records of every subarray, first frames,
 saturating accumulation per frame and the weights, and produces every output
 packet, header beat included.
 
@@ -96,15 +98,65 @@ table, the diagonal-tile symmetry, and hand-worked window and saturation cases.
 It runs as the first test of each suite and also as a plain script.
 
 The model also takes the error responses that the block accepted, each as its
-kind (write response, RMW read beat or readout read beat), region and ordinal.
-The ordinal counts the responses or beats of that kind in that region since
-reset. Because an integration's traffic in its region ends before the next
-integration there begins, the ordinal names the integration, and for readout
-beats the group. From these the model gives the counts of events 23 to 25, the
+kind (write response, RMW read beat or readout read beat), half and ordinal.
+The ordinal counts the responses or beats of that kind in that half since
+reset. While one subarray at a time has records in a half, a record's traffic
+in that half ends before the next record there begins, so the ordinal names
+the record, and for readout beats the group. With records of two subarrays
+in one half the ordinals interleave, and the model raises ``Undetermined``
+rather than place an error. From these the model gives the counts of events 23 to 25, the
 MEM_ERROR cause and the ERROR bit of every output packet. An error response
 that no expected traffic explains fails the test.
 
-2.1 Outcomes that depend on timing
+2.1 Subarrays
+-------------
+
+A configuration holds the global fields and the four block masks and
+intervals. The reset value gives subarray 0 every block of the build, so a
+test that never writes ``SUB_CONFIG`` runs the default configuration, and the
+testbench then leaves those registers alone. The model of a COMMIT takes the
+named set from ``CTRL.SUBARRAYS`` (0 names all four), checks the six rules of
+the commit table against the configuration last applied, and counts event 26
+for a refusal by a rule or while pending. An accepted COMMIT merges the shadow
+values of the named subarrays into the configuration in force, takes m as the
+largest interval of a named subarray's old and new configuration with blocks
+(0 when none has blocks) and toggles the epoch bits of the named subarrays
+only. A START is refused on rules 1 to 4 and on an illegal shadow, and is
+ignored while running.
+
+The integration part keeps the current record of every subarray and handles
+each token in the three steps of the specification. A token ends a record
+when the subarray has no blocks, its epoch or index differs, or its mask,
+interval, mode, width or group count differs. A subarray that had a record
+opens in the other half. Any other subarray opens in half 0 if it can open
+there when the token passes, otherwise in half 1. Records closed by the same
+token are still CLOSING then, and records that an opening of the same token
+must wait for are FREE by the time it passes, so those cases are decided.
+Whether a record closed by an earlier token is still read out depends on the
+readout speed. When the choice depends on such a record the model raises
+``Undetermined``, unless the test passes ``settled``, which states that every
+record closed by an earlier token is FREE when the next token arrives. After a
+stop every record is FREE, because the block stops only then.
+
+Closed records are kept in closing order, by subarray number within one
+token, which is the readout order. A record's data packet holds its member
+tiles in table order, and its weight packet the 8 by 8 squares of its block
+pairs, taken from a per-group antenna by antenna count matrix. Saturation
+and the SATURATION count use the member tiles only. The model also gives, per
+record, the bursts that its tiles take in its half for every group with
+frames, which the readout monitor and target 2 use.
+
+``dv/tests/test_model.py`` checks the membership of tiles and block pairs
+against the tile coordinates, every commit rule with a case that breaks it
+and one that keeps it, the refused START and COMMIT, a commit that names only
+subarray 1, a commit of an empty subarray with m = 0 (Design review, finding
+22), two subarrays at n = 0 and n = 3 sharing half 0 against plain complex
+arithmetic and a direct weight count (finding 19), a record that must wait for
+its own readout with and without a commit that moves it (finding 18), the half
+of a split subarray (finding 20), all eight records in use, and the readout
+monitor.
+
+2.2 Outcomes that depend on timing
 ----------------------------------
 
 The specification leaves some outcomes to the design's own pipeline. The tests
@@ -247,6 +299,17 @@ and over their groups with FRAMES above zero:
 Reads of both IDs together must equal the writes, and no burst may fall outside
 the regions.
 
+Target 2 is also credited per record, by half and by the record's tile
+addresses, because two subarrays can share a half. The accesses of every
+512-byte burst are split at its readout reads, and the n-th part belongs to
+the n-th record, in readout order, that takes that burst with frames in its
+group. Each part must be exactly a first-frame write, then one RMW read and
+one write per further frame, then one readout read. The bytes so credited to
+each record must equal its T_s x 4 x 256 x 8 bytes per group and frame in the
+same three terms. A record still open at the end of a test has no readout
+read yet. Every top-level test that calls ``check_all`` runs this check, and
+the target 2 tests also log the figures of every record.
+
 3.2 Deliberate test bugs
 ------------------------
 
@@ -300,6 +363,39 @@ hx_tsched takes the second slot of an         ``hx_compute_small::test_slot_reus
                                                                                                  in use. The suite as it stood before
                                                                                                  that pair passes all 13 tests
 ============================================  =================================================  ================================================
+
+3.3 Readout monitor
+-------------------
+
+The specification forbids a readout read of any word of a record in ACCUM or
+CLOSING. The record states are not visible at the ports, so the monitor in
+``dv/tb/hx_memory.py`` works from the traffic of each 512-byte burst, the unit
+of every RMW and readout burst. It stops the test in the cycle of the fault
+(``ReadoutFault``), as the watchdog does. Its rules are listed below.
+
+=====================================================  ==============================================
+Rule                                                   Fault caught
+=====================================================  ==============================================
+At a readout read (ID 1) of a burst, no RMW read of    Readout of a record whose last frames are
+it may lack its write and no RMW write of it may       still being accumulated or written
+lack its response
+After a readout read of a burst, the next ID 0         Readout of a record that still takes frames
+access to it must be a write (a first-frame write)     (ACCUM), or of a CLOSING record whose last
+                                                       frame has not reached that burst yet
+Every burst is one aligned 512-byte unit               Monitor bookkeeping
+At the end of a test, the per-record crediting of      A readout read before the record's last write
+section 3.1                                            of that burst, also at n = 0 where every write
+                                                       is a first-frame write
+=====================================================  ==============================================
+
+The monitor cannot see a readout read of a record in CLOSING or ACCUM whose
+burst has already taken every access of that record, because memory then
+holds the final value and no later access shows the order. It also cannot
+tell a readout read issued just after the last write response of a burst
+from one issued while the record was still CLOSING for other bursts. Both
+leave the data correct, which the packet comparison confirms. The end-of-test
+crediting needs the model's records and runs only in tests that call
+``check_all``, while the two cycle rules run in every top-level test.
 
 4 Cover Points
 ==============
