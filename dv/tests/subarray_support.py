@@ -746,8 +746,20 @@ class ArraySession:
             assert response == RESP_OKAY, f"write of SUB_CONFIG[{s}] answered {response}"
 
     async def configure(self):
+        """Static registers, then every shadow register, each read back."""
         env = self.env
-        await env.configure(self.config, self.close_timeout, self.ahead_limit, self.quorum)
+        env.ranges.clear()
+        env.ranges.update(env.region_ranges(self.config))
+        static = [("REGION0_BASE", env.bases[0]), ("REGION1_BASE", env.bases[1]),
+                  ("CLOSE_TIMEOUT", self.close_timeout), ("WINDOW", self.ahead_limit | (self.quorum << 8))]
+        for name, value in static:
+            response = await env.regs.write_resp(name, value)
+            assert response == RESP_OKAY, f"write of {name} answered {response}"
+            seen = await env.regs.read(name)
+            assert seen == value, f"{name} reads 0x{seen:x}, wrote 0x{value:x}"
+        env.close_timeout = self.close_timeout
+        env.ahead_limit = self.ahead_limit
+        env.quorum = self.quorum
         await self.write_shadow(self.config)
         for s in range(NUM_SUB):
             seen, _ = await read_register(env, SUB_CONFIG_BASE + 4 * s)
@@ -974,12 +986,17 @@ def reference_packets(session, dropped_keys=()):
     expected = []
     for record in reference.integrations():
         expected.extend(reference.packets(record))
-    return expected
+    return expected, reference
 
 
 def cross_check(session, integration, dropped_keys=()):
-    """The subarray model against the team's model, packet by packet."""
-    theirs = reference_packets(session, dropped_keys)
+    """The subarray model against the team's model packet by packet, then every burst per record.
+
+    The burst check is the testbench's readout monitor history credited to
+    the team model's records (a first-frame write, a read and a write per
+    further frame, one readout read).
+    """
+    theirs, reference = reference_packets(session, dropped_keys)
     ours = integration.expected_packets()
     errors = []
     if len(theirs) != len(ours):
@@ -992,7 +1009,8 @@ def cross_check(session, integration, dropped_keys=()):
             errors.append(f"model cross-check packet {number}: header fields (here, hx_model) {diff}")
         elif not np.array_equal(np.asarray(payload).reshape(-1), np.asarray(other_payload).reshape(-1)):
             errors.append(f"model cross-check packet {number} ({kind}): payloads differ")
-    return errors
+    burst_errors, _ = session.env.check_records(reference)
+    return errors + [f"record traffic: {text}" for text in burst_errors]
 
 
 async def check_array(session, dropped_keys=(), loose=("TOKEN_HELD",), exact=None, stopped=True):
