@@ -1034,7 +1034,7 @@ async def check_array(session, dropped_keys=(), loose=("TOKEN_HELD",), exact=Non
     for text in errors[:40]:
         env.log.error(text)
     assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
-    env.log.info(f"{len(integration.records)} records, {len(env.sink.packets)} packets exact: "
+    env.log.info(f"cycle {env.cycle}: {len(integration.records)} records, {len(env.sink.packets)} packets exact: "
                  + "; ".join(r.describe() for r in integration.readout_order()))
     return ingest, integration, seen
 

@@ -116,7 +116,7 @@ async def test_model_subarrays(dut):
 # Intervals
 # ----------------------------------------------------------------------------
 async def watch_records(env, until, seen, poll=128):
-    """Record states sampled until a cycle; returns every distinct vector seen."""
+    """Record states sampled until a cycle, each distinct vector added to seen."""
     while env.cycle < until:
         seen.add(tuple(await record_states(env)))
         await env.cycles(poll)
