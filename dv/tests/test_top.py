@@ -1100,7 +1100,8 @@ async def test_weight_boundary_walk(dut):
     # One frame per key and region, and a readout of every group in each region
     rounds = math.ceil(tiles / probe.num_eng)
     period = rounds * CHANNELS * DEFS["HX_TIMES_PER_FRAME"] + WALK_PERIOD_MARGIN
-    beats = probe.group_bytes(mode) // DEFS["HX_BEAT_BYTES"] + probe.pairs // DEFS["HX_WEIGHTS_PER_BEAT"] + 2
+    squares = len(probe.block_pairs(probe.all_blocks)) * DEFS["HX_SQUARE_BEATS"]
+    beats = probe.group_bytes(mode) // DEFS["HX_BEAT_BYTES"] + squares + 2
     limit = 3 * groups * beats
     region_bytes = -(-groups * probe.group_bytes(mode) // REGION_ALIGN) * REGION_ALIGN
     env = await new_env(dut, 160, sink_pause=0.0, memory_bytes=2 * region_bytes,
