@@ -72,6 +72,24 @@ def ctrl_commit(subarrays=0):
     return CTRL_COMMIT | (subarrays << CTRL_SUBARRAYS_LSB)
 
 
+def regmap_mismatches(events):
+    """Names whose address differs between this table and the register map, or that it lacks.
+
+    The map writes an array element as the name with its index appended, and
+    an event counter as COUNT_ with the event's name.
+    """
+    offsets = {}
+    for line in REGMAP.read_text().splitlines():
+        if line and not line.startswith("#"):
+            name, offset = line.split("\t")[:2]
+            offsets[name] = int(offset, 16)
+    wanted = dict(REGISTERS)
+    for array in ("SUB_CONFIG", "ACTIVE_SUB", "SUB_SENT", "ENGINE_BUSY"):
+        wanted.update({f"{array}{index}": address_of(f"{array}[{index}]") for index in range(4)})
+    wanted.update({f"COUNT_{name}": address_of(f"COUNT[{index}]") for index, name in enumerate(events)})
+    return sorted(name for name, address in wanted.items() if offsets.get(name) != address)
+
+
 def fields_of(register, value):
     """Field values of a register value, with the field names and places of the regmap."""
     for line in REGMAP.read_text().splitlines():

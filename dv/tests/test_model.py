@@ -708,8 +708,18 @@ def check_readout_monitor(rng, build):
         assert errors, f"accesses {wrong} passed the per-record check"
 
 
+def check_register_table():
+    """The testbench's register addresses against the register map."""
+    from hx_model import EVENTS
+    from hx_regs import regmap_mismatches
+
+    wrong = regmap_mismatches(EVENTS)
+    assert not wrong, f"register addresses that differ from the register map: {wrong}"
+
+
 def run_all(seed=1):
     rng = np.random.default_rng(seed)
+    check_register_table()
     check_payload(rng)
     check_payload8_order()
     check_commit_time()
