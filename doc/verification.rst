@@ -834,6 +834,27 @@ which 187 have no frames and are still sent in full (2,560 data beats each in
 parallel hand). The whole ``top_small`` suite with the walk took 281 s of
 wall-clock time (259 s CPU) and passed all 23 tests.
 
+8.3 Cycle cuts for output format version 2
+------------------------------------------
+
+The weight packet by block pair is 144 beats in the large build and 40 in
+the small build in place of 130 and 33, which adds 14 and 7 beats per group
+and integration to every readout of the default configuration. Against a data
+packet of 4,608 and 1,280 beats this is 0.3% and 0.5% of the readout. The
+two cuts in the following table take out whole frames where no check needs
+them. No test or check was dropped.
+
+===================================  ==========================  =============================================
+Test                                 Cut                         What the checks still see
+===================================  ==========================  =============================================
+``test_random_g1_n0``                4 integrations to 3         Half 0 used twice, every packet exact
+``test_restart_earlier_t``           2 frames per run to 1       A frame at t = 10 after a run at t = 1,000 is
+                                                                 not late, and the run after the START opens
+                                                                 in half 0
+===================================  ==========================  =============================================
+
+@@RUNTIME@@
+
 9 Formal Proofs
 ===============
 
