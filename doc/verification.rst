@@ -362,6 +362,12 @@ hx_tsched takes the second slot of an         ``hx_compute_small::test_slot_reus
                                                                                                  of 0 and 5, while slot 1 is still
                                                                                                  in use. The suite as it stood before
                                                                                                  that pair passes all 13 tests
+``HX_REGION_CLOSING`` of the include file     ``top_small::test_random_g2_n1`` and               With the bound checkers, ``a_readout_written``
+coded as READOUT (3), so a record is read     ``test_random_g3_n2``, first with the bound        of ``hx_dump_checker`` stops both tests at
+out as soon as it closes                      checkers and then on a copy of the testbench       3,700 cycles. Without them the readout monitor
+                                              that leaves them out                               fails both: an RMW read after a readout read
+                                                                                                 at edge 43,231 (g2_n1), and a readout read
+                                                                                                 with a write unanswered at edge 45,877 (g3_n2)
 ============================================  =================================================  ================================================
 
 3.3 Readout monitor
