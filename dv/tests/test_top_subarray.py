@@ -47,7 +47,7 @@ from subarray_support import (  # noqa: E402
     STATUS_COMMIT_REFUSED, ArraySession, active_subs, all_blocks, array_config, check_array, expect, mask_of,
     num_blocks, read_count, record_states, selfcheck, sub_tiles,
 )
-from test_top import base_seed, build_name, new_env  # noqa: E402
+from test_top import base_seed, build_name  # noqa: E402
 from top_flow_support import STAGES, differences, power_monitors, powered_env, snapshot  # noqa: E402
 
 LARGE_TESTS = [
@@ -93,9 +93,8 @@ def keys_of(first_t, count_t, groups=1):
     return [((first_t + i) & 0xFFFF_FFFF, g) for i in range(count_t) for g in range(groups)]
 
 
-async def array_session(dut, offset, masks, intervals, mode=FULL, groups=1, powered=False, **env_args):
-    maker = powered_env if powered else new_env
-    env = await maker(dut, offset, **env_args)
+async def array_session(dut, offset, masks, intervals, mode=FULL, groups=1, **env_args):
+    env = await powered_env(dut, offset, **env_args)
     config = array_config(env.build, masks, intervals, mode=mode, groups=groups)
     session = ArraySession(env, config, close_timeout=LONG_TIMEOUT)
     await session.configure()
@@ -322,7 +321,7 @@ async def test_skipped_tiles(dut):
     """Block 0 alone, then the last block alone: one tile per frame, skipped engines quiet."""
     build = current_build()
     last = num_blocks(build) - 1
-    env, session = await array_session(dut, 750, [1], [0], powered=True)
+    env, session = await array_session(dut, 750, [1], [0])
     monitors = power_monitors(dut, build.num_eng)
     errors = []
     count = 3
