@@ -5,26 +5,27 @@
 
 Every test checks each output packet bit-exact against the subarray model of
 subarray_support, every event counter, SUB_SENT and the record states after
-the stop. Test plan (cycles are the planned simulated length on the large
-build, small build in parentheses):
+the stop. Test plan (simulated cycles on the large build, small build in
+parentheses, as measured by ``dv/run_tests.py --suite 'subarray_*'``):
 
 =================================  =============================================  ========  ================
 Test                               Checks                                         Finding   Cycles
 =================================  =============================================  ========  ================
 test_model_subarrays               Subarray model against direct sums and the     none      0
                                    tile tables
-test_two_intervals                 n = 0 and n = 3 on two halves of the blocks,   19        40,000 (30,000)
+test_two_intervals                 n = 0 and n = 3 on two halves of the blocks,   19        53,334 (51,270)
                                    records of one half read out while the other
                                    accumulates
-test_four_intervals                Four subarrays at n = 0 to 3 (large)           19        35,000
-test_four_n0_full_rate             Four subarrays at n = 0, one group, full rate: 11.7      90,000
-                                   no token held, no frame dropped (large)
-test_parallel_hand_pairs           Parallel-hand subarrays of paired blocks, a    11.1      50,000 (50,000)
+test_four_intervals                Four subarrays at n = 0 to 3 (large)           19        38,401
+test_four_n0_full_rate             Four subarrays at n = 0 with one group at      none      84,949
+                                   full rate: no token held, no frame dropped
+                                   (large)
+test_parallel_hand_pairs           Parallel-hand subarrays of paired blocks, a    none      47,812 (44,141)
                                    COMMIT with an unpaired block refused
-test_commit_refusals               Rules 1 to 6 (3 on the small build only), a    22        45,000 (45,000)
+test_commit_refusals               Rules 1 to 6 (3 on the small build only), a    22        39,647 (32,476)
                                    START refused on rule 1, a COMMIT naming only
                                    an empty subarray (m = 0)
-test_skipped_tiles                 Block 0 alone, then the last block alone:      11.2      30,000 (25,000)
+test_skipped_tiles                 Block 0 alone, then the last block alone:      none      17,649 (11,201)
                                    records close, engine busy of one tile, zero
                                    operand toggles
 =================================  =============================================  ========  ================

@@ -5,33 +5,33 @@
 
 Every test checks each output packet bit-exact against the subarray model of
 subarray_support, every event counter, SUB_SENT and the record states after
-the stop. Test plan (cycles are the planned simulated length on the large
-build, small build in parentheses):
+the stop. Test plan (simulated cycles on the large build, small build in
+parentheses, as measured by ``dv/run_tests.py --suite 'subarray_*'``):
 
-===================================  ==========================================  ========  ================
+===================================  ==========================================  ========  =================
 Test                                 Checks                                      Finding   Cycles
-===================================  ==========================================  ========  ================
-test_readout_held_commit_move        Subarray 0 moved to the upper blocks while  18        60,000 (50,000)
+===================================  ==========================================  ========  =================
+test_readout_held_commit_move        Subarray 0 moved to the upper blocks while  18        56,586 (52,404)
                                      its record in half 1 is in readout with
                                      ID 1 read data held past the next boundary
-test_readout_held_no_commit          The same hold with one subarray and no      18        60,000 (50,000)
+test_readout_held_no_commit          The same hold with one subarray and no      18        64,814 (52,392)
                                      commit
-test_split_under_traffic             Subarray 0 split into two at full rate,     20        120,000 (130,000)
+test_split_under_traffic             Subarray 0 split into two at full rate,     20        102,568 (95,869)
                                      output held: no token held, no drop
-test_mode_change_opposite_halves     Mode change with the subarrays in opposite  11.3      150,000 (160,000)
+test_mode_change_opposite_halves     Mode change with the subarrays in opposite  none      148,842 (138,480)
                                      halves: token held until the readouts end,
                                      drops counted, every packet exact
-test_saturation_error_one_subarray   Saturation of one subarray and a write      7.3       70,000 (60,000)
+test_saturation_error_one_subarray   Saturation of one subarray and a write      none      51,073 (42,717)
                                      response error of the other mark only their
                                      own records
-test_target2_per_record              Target 2 credited per subarray and half,    21        45,000 (35,000)
+test_target2_per_record              Target 2 credited per subarray and half,    21        67,312 (59,525)
                                      no traffic to skipped tiles
-test_n0_latency256                   n = 0 at full rate, read latency 256, four  23        110,000 (110,000)
+test_n0_latency256                   n = 0 at full rate, read latency 256, four  23        121,370 (113,449)
                                      integrations: no token held, no drop
-test_stop_reset_mid_readout          STOP and reset in mid-readout of three      7.1       80,000 (70,000)
+test_stop_reset_mid_readout          STOP and reset in mid-readout of three      none      66,753 (40,362)
                                      subarrays, access in the first cycle after
                                      the reset, clean run after it
-===================================  ==========================================  ========  ================
+===================================  ==========================================  ========  =================
 """
 
 import sys
