@@ -3,15 +3,15 @@
 # ============================================================================
 """Top-level tests of subarrays: intervals, masks, skips and commit refusals.
 
-Every test checks each output packet bit-exact against the subarray model of
-subarray_support, every event counter, SUB_SENT and the record states after
-the stop. Test plan (simulated cycles on the large build, small build in
-parentheses, as measured by ``dv/run_tests.py --suite 'subarray_*'``):
+Every test checks each output packet bit-exact against the transaction model,
+every event counter, SUB_SENT, the bursts of every record and the record
+states after the stop. Test plan (simulated cycles on the large build, small
+build in parentheses, as measured by ``dv/run_tests.py --suite 'subarray_*'``):
 
 =================================  =============================================  ========  ================
 Test                               Checks                                         Finding   Cycles
 =================================  =============================================  ========  ================
-test_model_subarrays               Subarray model against direct sums and the     none      0
+test_model_subarrays               Model records against direct sums and the      none      0
                                    tile tables
 test_two_intervals                 n = 0 and n = 3 on two halves of the blocks,   19        53,334 (51,270)
                                    records of one half read out while the other
@@ -42,14 +42,17 @@ for folder in ("model", "tb", "tests"):
     if str(DV / folder) not in sys.path:
         sys.path.insert(0, str(DV / folder))
 
-from hx_model import Build  # noqa: E402
-from subarray_support import (  # noqa: E402
-    COMMIT_REFUSED_EV, FULL, IRQ_COMMIT_DONE, IRQ_COMMIT_REFUSED, PARALLEL, STATUS_COMMIT_PENDING,
-    STATUS_COMMIT_REFUSED, ArraySession, active_subs, all_blocks, array_config, check_array, expect, mask_of,
-    num_blocks, read_count, record_states, selfcheck, sub_tiles,
+import numpy as np  # noqa: E402
+from hx_model import CELLS, CHANNELS, POLS, TIMES, WEIGHT_PER_FRAME, Build, IntegrationModel, Token  # noqa: E402
+from hx_top_config import (  # noqa: E402
+    FULL, IRQ_COMMIT_DONE, IRQ_COMMIT_REFUSED, PARALLEL, STATUS_COMMIT_PENDING, STATUS_COMMIT_REFUSED,
 )
-from test_top import base_seed, build_name  # noqa: E402
-from top_flow_support import STAGES, differences, power_monitors, powered_env, snapshot  # noqa: E402
+from subarray_support import (  # noqa: E402
+    SUBARRAYS, active_subs, array_config, array_session, check_array, current_build, expect, lower_upper,
+    mask_of, record_states,
+)
+from test_top import base_seed, frame_keys, run_keys  # noqa: E402
+from top_flow_support import STAGES, differences, power_monitors, read_event, snapshot  # noqa: E402
 
 LARGE_TESTS = [
     "test_two_intervals", "test_four_intervals", "test_four_n0_full_rate", "test_parallel_hand_pairs",
@@ -75,41 +78,66 @@ warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 FRAME_PERIOD = 12_288
 BACK_TO_BACK = 0
-BURST_PERIOD = 4_096
 HALF_PERIOD = FRAME_PERIOD // 2
-LONG_TIMEOUT = 40_000
 SAMPLES = 256
-
-
-def current_build():
-    return Build(build_name())
-
-
-def lower_upper(build):
-    lower = mask_of(range(num_blocks(build) // 2))
-    return lower, all_blocks(build) & ~lower
-
-
-def keys_of(first_t, count_t, groups=1):
-    return [((first_t + i) & 0xFFFF_FFFF, g) for i in range(count_t) for g in range(groups)]
-
-
-async def array_session(dut, offset, masks, intervals, mode=FULL, groups=1, **env_args):
-    env = await powered_env(dut, offset, **env_args)
-    config = array_config(env.build, masks, intervals, mode=mode, groups=groups)
-    session = ArraySession(env, config, close_timeout=LONG_TIMEOUT)
-    await session.configure()
-    return env, session
 
 
 # ----------------------------------------------------------------------------
 # Model
 # ----------------------------------------------------------------------------
+def model_selfcheck(build, seed=1):
+    """Records of the model against direct sums and counts, member tiles against the tile tables."""
+    rng = np.random.default_rng(seed)
+    lower, upper = lower_upper(build)
+    config = array_config(build, [lower, upper], [0, 1], groups=1)
+    model = IntegrationModel(build)
+    frames = []
+    for t in (2, 3):
+        samples = rng.integers(-8, 8, size=(build.num_ant, CHANNELS, TIMES, POLS, 2))
+        mask = build.all_antennas & ~(1 << int(rng.integers(build.num_ant)))
+        frames.append((samples, mask))
+        model.token(Token(t, 0, mask, config, samples, epoch=(1,) * SUBARRAYS))
+    assert [(r.sub, r.index, r.half) for r in model.records] == [(0, 2, 0), (1, 1, 0), (0, 3, 1)]
+    upper_record = model.records[1]
+    (_, words, _), (_, weights, _) = model.packets(upper_record)
+
+    # Visibilities and counts summed directly
+    total = np.zeros((2 * build.num_ant, 2 * build.num_ant, CHANNELS))
+    count = np.zeros((build.num_ant, build.num_ant), dtype=np.int64)
+    for samples, mask in frames:
+        present = np.array([(mask >> a) & 1 for a in range(build.num_ant)])
+        z = (samples[..., 0] + 1j * samples[..., 1]) * present[:, None, None, None]
+        x = z.transpose(0, 3, 1, 2).reshape(2 * build.num_ant, CHANNELS, TIMES)
+        total = total + np.einsum("ict,jct->ijc", x, np.conj(x))
+        count += np.outer(present, present)
+    words = words.reshape(len(upper_record.tiles), CHANNELS, CELLS, 2)
+    for place, tile in enumerate(upper_record.tiles):
+        rows, cols = build.table(FULL)[tile]
+        block = total[np.ix_(rows, cols)].transpose(2, 0, 1).reshape(CHANNELS, CELLS)
+        assert np.array_equal(words[place, ..., 0], block.real) and np.array_equal(words[place, ..., 1], block.imag)
+    squares = weights.reshape(-1, 8, 8)
+    pairs = build.block_pairs(upper)
+    assert len(squares) == len(pairs)
+    for (bi, bj), square in zip(pairs, squares):
+        assert np.array_equal(square, WEIGHT_PER_FRAME * count[8 * bi:8 * bi + 8, 8 * bj:8 * bj + 8])
+
+    # Member tiles of every mask
+    for mode in (FULL, PARALLEL):
+        table = build.table(mode)
+        for mask in range(1, build.all_blocks + 1):
+            tiles = build.member_tiles(mode, mask)
+            antennas = {a for b in range(8) if (mask >> b) & 1 for a in range(8 * b, 8 * b + 8)}
+            for k, (rows, cols) in enumerate(table):
+                inside = {int(v) // POLS for v in rows} | {int(v) // POLS for v in cols}
+                assert (k in tiles) == inside.issubset(antennas), (mode, mask, k)
+    return True
+
+
 @cocotb.test()
 async def test_model_subarrays(dut):
-    """Subarray model against direct complex sums and the tile tables of both builds."""
+    """Subarray records of the model against direct complex sums and the tile tables of both builds."""
     for name in ("small", "large"):
-        assert selfcheck(Build(name), base_seed())
+        assert model_selfcheck(Build(name), base_seed())
 
 
 # ----------------------------------------------------------------------------
@@ -127,13 +155,13 @@ async def test_two_intervals(dut):
     """n = 0 and n = 3 on the two halves of the blocks, t = 6 to 9 back to back."""
     env, session = await array_session(dut, 700, lower_upper(current_build()), [0, 3])
     begin = await session.start_checked() + 200
-    session.frames_at(keys_of(6, 4), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(6, 4, 1), begin, BACK_TO_BACK)
     seen = set()
     await watch_records(env, begin + 4 * FRAME_PERIOD, seen)
     await session.finish()
     _, integration, _ = await check_array(session)
 
-    shapes = [(r.sub, r.index, r.half, r.groups[0].frames) for r in integration.readout_order()]
+    shapes = [(r.sub, r.index, r.half, r.groups[0].frames) for r in integration.integrations()]
     assert shapes == [(0, 6, 0, 1), (0, 7, 1, 1), (1, 0, 0, 2), (0, 8, 0, 1), (0, 9, 1, 1), (1, 1, 1, 2)], shapes
 
     # Record 0 read out while record 2 (subarray 1, same half) accumulates
@@ -148,7 +176,7 @@ async def test_four_intervals(dut):
     masks = [mask_of((2 * s, 2 * s + 1)) for s in range(4)]
     env, session = await array_session(dut, 710, masks, [0, 1, 2, 3])
     begin = await session.start_checked() + 200
-    session.frames_at(keys_of(6, 4), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(6, 4, 1), begin, BACK_TO_BACK)
     await session.finish()
     _, integration, _ = await check_array(session)
     indices = sorted((r.sub, r.index, r.groups[0].frames) for r in integration.records)
@@ -164,7 +192,7 @@ async def test_four_n0_full_rate(dut):
     build = env.build
     begin = await session.start_checked() + 200
     count = 6
-    session.frames_at(keys_of(100, count), begin, FRAME_PERIOD, spacing=FRAME_PERIOD // build.num_ant)
+    await run_keys(session, frame_keys(100, count, 1), begin, FRAME_PERIOD, spacing=FRAME_PERIOD // build.num_ant)
     await session.finish()
     _, integration, seen = await check_array(session, exact={"TOKEN_HELD": 0, "FRAME_DROPPED": 0})
     assert len(integration.records) == 4 * count
@@ -184,25 +212,25 @@ async def test_parallel_hand_pairs(dut):
     regs = env.regs
     await regs.write("IRQ_ENABLE", IRQ_COMMIT_REFUSED)
     begin = await session.start_checked() + 200
-    session.frames_at(keys_of(2, 4), begin, FRAME_PERIOD)
+    await run_keys(session, frame_keys(2, 4, 1), begin, FRAME_PERIOD)
     for s, mask in enumerate((lower, upper)):
-        assert sub_tiles(build, PARALLEL, mask), f"subarray {s} holds no parallel-hand tile"
+        assert build.member_tiles(PARALLEL, mask), f"subarray {s} holds no parallel-hand tile"
 
     # The top block of subarray 0 leaves it, so its pair is split
-    unpaired = session.config.copy(masks=(lower & ~(1 << (num_blocks(build) // 2 - 1)), upper, 0, 0))
+    unpaired = session.config.copy(blocks=(lower & ~(1 << (build.num_blocks // 2 - 1)), upper, 0, 0))
     before = await active_subs(env)
-    cycle, status = await session.commit(unpaired, named=0b0001, at=begin + HALF_PERIOD)
+    cycle, status = await session.commit(unpaired, at=begin + HALF_PERIOD, subarrays=0b0001)
     errors = []
     expect(errors, env, status & STATUS_COMMIT_REFUSED and not status & STATUS_COMMIT_PENDING,
            f"unpaired COMMIT: STATUS 0x{status:x}, COMMIT_REFUSED expected without COMMIT_PENDING")
-    expect(errors, env, await read_count(env, COMMIT_REFUSED_EV) == 1, "event 26 not counted once")
+    expect(errors, env, await read_event(env, "COMMIT_REFUSED") == 1, "event 26 not counted once")
     expect(errors, env, await regs.read("IRQ_STATUS") & IRQ_COMMIT_REFUSED, "no COMMIT_REFUSED cause")
     expect(errors, env, int(dut.irq.value) == 1, "irq low with COMMIT_REFUSED enabled and set")
     expect(errors, env, await active_subs(env) == before, "a refused COMMIT changed ACTIVE_SUB")
     await session.write_shadow(session.config)
     await session.finish()
     ingest, _, _ = await check_array(session)
-    assert [c.outcome for c in ingest.commits] == ["refused"] and ingest.commits[0].rules == [2], (
+    assert [c.outcome for c in ingest.commits] == ["refused"] and ingest.commits[0].rules == (2,), (
         [(c.outcome, c.rules) for c in ingest.commits])
     assert not errors, "; ".join(errors)
 
@@ -215,7 +243,7 @@ async def refused_check(env, session, label, before, errors, count):
     status = await regs.read("STATUS")
     expect(errors, env, status & STATUS_COMMIT_REFUSED, f"{label}: STATUS 0x{status:x} without COMMIT_REFUSED")
     expect(errors, env, not status & STATUS_COMMIT_PENDING, f"{label}: COMMIT_PENDING set")
-    seen = await read_count(env, COMMIT_REFUSED_EV)
+    seen = await read_event(env, "COMMIT_REFUSED")
     expect(errors, env, seen == count, f"{label}: event 26 reads {seen}, expected {count}")
     irq = await regs.read("IRQ_STATUS")
     expect(errors, env, irq & IRQ_COMMIT_REFUSED, f"{label}: IRQ_STATUS 0x{irq:x} without COMMIT_REFUSED")
@@ -238,7 +266,7 @@ async def registers_in_force(env):
 async def test_commit_refusals(dut):
     """Rules 1 to 6 of the COMMIT, a START refused on rule 1, and a COMMIT naming only an empty subarray."""
     build = current_build()
-    blocks = num_blocks(build)
+    blocks = build.num_blocks
     lower, upper = lower_upper(build)
 
     # Subarray 1 stops one block short, so the last block is in no subarray
@@ -252,7 +280,7 @@ async def test_commit_refusals(dut):
     refused = 0
 
     # START with overlapping shadow masks
-    overlap = good.copy(masks=(lower, sub1, 1, 0))
+    overlap = good.copy(blocks=(lower, sub1, 1, 0))
     await session.start(overlap)
     await env.cycles(20)
     refused += 1
@@ -267,25 +295,25 @@ async def test_commit_refusals(dut):
     before = await registers_in_force(env)
     other = 0xFF << (8 * spare)
     cases = [
-        ("rule 1", good.copy(masks=(lower, sub1, 1, 0)), 0b0100, [1]),
-        ("rule 2", good.copy(mode=PARALLEL, masks=(lower, 1 << (blocks // 2), 0, 0)), 0b0011, [2]),
-        ("rule 4", good.copy(masks=(0, 0, 0, 0)), 0, [4]),
+        ("rule 1", good.copy(blocks=(lower, sub1, 1, 0)), 0b0100, [1]),
+        ("rule 2", good.copy(mode=PARALLEL, blocks=(lower, 1 << (blocks // 2), 0, 0)), 0b0011, [2]),
+        ("rule 4", good.copy(blocks=(0, 0, 0, 0)), 0, [4]),
         ("rule 5", good.copy(groups=2), 0b0001, [5]),
         ("rule 6", good.copy(enable=good.enable & ~(1 << (8 * (blocks // 2)))), 0b0001, [6]),
     ]
     if blocks < 8:
-        cases.insert(2, ("rule 3", good.copy(masks=(lower, sub1, 1 << blocks, 0)), 0b0100, [3]))
+        cases.insert(2, ("rule 3", good.copy(blocks=(lower, sub1, 1 << blocks, 0)), 0b0100, [3]))
     for label, shadow, named, rules in cases:
-        await session.commit(shadow, named=named)
+        await session.commit(shadow, subarrays=named)
         refused += 1
         await refused_check(env, session, f"COMMIT {label}", before, errors, refused)
 
     # A COMMIT naming only subarray 3 changes the enable of the spare block at once
     await session.write_shadow(good)
     begin = env.cycle + 200
-    session.frames_at(keys_of(2, 3), begin, FRAME_PERIOD)
+    await run_keys(session, frame_keys(2, 3, 1), begin, FRAME_PERIOD)
     empty_named = good.copy(enable=good.enable & ~other)
-    await session.commit(empty_named, named=0b1000, at=begin + HALF_PERIOD)
+    await session.commit(empty_named, at=begin + HALF_PERIOD, subarrays=0b1000)
     pending = await regs.read("STATUS") & STATUS_COMMIT_PENDING
     expect(errors, env, pending, "COMMIT naming subarray 3 after a frame opened is not pending")
     await env.until(begin + FRAME_PERIOD + HALF_PERIOD)
@@ -298,7 +326,7 @@ async def test_commit_refusals(dut):
     await session.finish()
     ingest, integration, seen = await check_array(session)
 
-    outcomes = [(c.outcome, c.rules) for c in ingest.commits]
+    outcomes = [(c.outcome, list(c.rules)) for c in ingest.commits]
     planned = [("refused", rules) for _, _, _, rules in cases] + [("done", [])]
     assert outcomes == planned, f"model resolved the commits as {outcomes}, the test planned {planned}"
     assert ingest.commits[-1].t_c == 3, f"t_c {ingest.commits[-1].t_c}, m = 0 gives 3"
@@ -321,19 +349,19 @@ async def busy_counts(env):
 async def test_skipped_tiles(dut):
     """Block 0 alone, then the last block alone: one tile per frame, skipped engines quiet."""
     build = current_build()
-    last = num_blocks(build) - 1
+    last = build.num_blocks - 1
     env, session = await array_session(dut, 750, [1], [0])
     monitors = power_monitors(dut, build.num_eng)
     errors = []
     count = 3
     for label, mask, first_t in (("block 0", 1, 10), ("last block", 1 << last, 20)):
-        config = session.config.copy(masks=(mask, 0, 0, 0))
-        tiles = sub_tiles(build, FULL, mask)
+        config = session.config.copy(blocks=(mask, 0, 0, 0))
+        tiles = build.member_tiles(FULL, mask)
         assert len(tiles) == 1 and (mask != 1 or tiles == [0]) and (mask == 1 or tiles == [build.tiles[FULL] - 1])
         busy = await busy_counts(env)
         before = snapshot(monitors)
         begin = await session.start_checked(config) + 200
-        session.frames_at(keys_of(first_t, count), begin, BACK_TO_BACK)
+        await run_keys(session, frame_keys(first_t, count, 1), begin, BACK_TO_BACK)
         await session.finish()
         after = snapshot(monitors)
         spent = [b - a for a, b in zip(busy, await busy_counts(env))]

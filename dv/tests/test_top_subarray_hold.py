@@ -3,10 +3,11 @@
 # ============================================================================
 """Top-level subarray tests of record handover under held readout and traffic.
 
-Every test checks each output packet bit-exact against the subarray model of
-subarray_support, every event counter, SUB_SENT and the record states after
-the stop. Test plan (simulated cycles on the large build, small build in
-parentheses, as measured by ``dv/run_tests.py --suite 'subarray_*'``):
+Each test compares every output packet, header beat included, with the
+transaction model, and checks the event counters, SUB_SENT, the bursts of
+every record and, after the stop, the record states. The cycles are those
+simulated on the large build (small build in parentheses), as measured by
+``dv/run_tests.py --suite 'subarray_*'``:
 
 ===================================  ==========================================  ========  =================
 Test                                 Checks                                      Finding   Cycles
@@ -45,15 +46,15 @@ for folder in ("model", "tb", "tests"):
     if str(DV / folder) not in sys.path:
         sys.path.insert(0, str(DV / folder))
 
-from hx_model import CELLS, CHANNELS, LTA_MAX, LTA_MIN, Build, frame_products  # noqa: E402
+from hx_model import CELLS, CHANNELS, LTA_MAX, LTA_MIN, WORD_BYTES, frame_products  # noqa: E402
+from hx_regs import IRQ_BITS  # noqa: E402
+from hx_top_config import FULL, PARALLEL  # noqa: E402
 from subarray_support import (  # noqa: E402
-    FULL, IRQ_MEM_ERROR, IRQ_SATURATION, IRQ_STOPPED, NUM_SUB, PARALLEL, READOUT, SUB_CONFIG_BASE,
-    SUB_SENT_BASE, ArraySession, HeldReads, OnceError, active_subs, all_blocks, array_config, check_array,
-    credit_traffic, dropped_from_headers, expect, mask_of, num_blocks, read_header, read_register,
-    record_states, sub_tiles, tile_span,
+    LONG_TIMEOUT, READOUT, SUBARRAYS, ArraySession, HeldReads, OnceError, active_subs, array_config,
+    array_session, check_array, credit_traffic, current_build, dropped_from_headers, expect, lower_upper,
+    mask_of, record_states, tile_span, traffic_by_half,
 )
-from test_top import build_name, first_cycle_access, wait_for  # noqa: E402
-from top_flow_support import powered_env  # noqa: E402
+from test_top import first_cycle_access, frame_keys, run_keys, wait_for  # noqa: E402
 
 LARGE_TESTS = [
     "test_readout_held_commit_move", "test_readout_held_no_commit", "test_split_under_traffic",
@@ -85,31 +86,11 @@ FRAME_PERIOD = 12_288
 HALF_PERIOD = FRAME_PERIOD // 2
 BURST_PERIOD = 4_096
 BACK_TO_BACK = 0
-LONG_TIMEOUT = 40_000
 FIXED_LATENCY = (256, 256)
+IRQ_SATURATION = 1 << IRQ_BITS["SATURATION"]
+IRQ_STOPPED = 1 << IRQ_BITS["STOPPED"]
+IRQ_MEM_ERROR = 1 << IRQ_BITS["MEM_ERROR"]
 TARGET2_PERIOD = 8_192
-WORD_BYTES = 8
-
-
-def current_build():
-    return Build(build_name())
-
-
-def lower_upper(build):
-    lower = mask_of(range(num_blocks(build) // 2))
-    return lower, all_blocks(build) & ~lower
-
-
-def keys_of(first_t, count_t, groups=1):
-    return [((first_t + i) & 0xFFFF_FFFF, g) for i in range(count_t) for g in range(groups)]
-
-
-async def array_session(dut, offset, masks, intervals, mode=FULL, groups=1, **env_args):
-    env = await powered_env(dut, offset, **env_args)
-    config = array_config(env.build, masks, intervals, mode=mode, groups=groups)
-    session = ArraySession(env, config, close_timeout=LONG_TIMEOUT)
-    await session.configure()
-    return env, session
 
 
 # ----------------------------------------------------------------------------
@@ -128,16 +109,16 @@ async def readout_held(dut, offset, move):
     env, session = await array_session(dut, offset, [lower], [0], groups=2)
     held = HeldReads(env)
     begin = await session.start_checked() + 200
-    keys = keys_of(0, 5, 2)
-    session.frames_at(keys, begin, BURST_PERIOD)
+    keys = frame_keys(0, 5, 2)
+    await run_keys(session, keys, begin, BURST_PERIOD)
     errors = []
 
     await wait_for(env, lambda: len(env.sink.packets) >= 4, 6 * BURST_PERIOD, "packets of t = 0")
     held.held = True
     held_at = env.cycle
     if move:
-        moved = session.config.copy(masks=(upper, 0, 0, 0))
-        await session.commit(moved, named=0b0001, at=begin + 5 * BURST_PERIOD + BURST_PERIOD // 2)
+        moved = session.config.copy(blocks=(upper, 0, 0, 0))
+        await session.commit(moved, at=begin + 5 * BURST_PERIOD + BURST_PERIOD // 2, subarrays=0b0001)
 
     # Hold until two bursts after the token of t = 3 could have left
     release = begin + 9 * BURST_PERIOD
@@ -146,7 +127,7 @@ async def readout_held(dut, offset, move):
     waiting = await env.read_counts()
     expect(errors, env, states[1] == READOUT, f"record 1 (subarray 0, half 1) not in READOUT under the hold: {states}")
     expect(errors, env, waiting["TOKEN_HELD"] >= 1, "token of t = 3 not held while record 1 is read out")
-    sent = [read_header(p.header_value) for p in env.sink.packets]
+    sent = [p.header for p in env.sink.packets]
     expect(errors, env, not any(h["index"] == 1 and h["group"] == 1 for h in sent),
            "group 1 of t = 1 sent while its reads were held")
     await env.until(release)
@@ -160,7 +141,7 @@ async def readout_held(dut, offset, move):
         expect(errors, env, [c.outcome for c in ingest.commits] == ["done"] and ingest.commits[0].t_c == 3,
                f"commit resolved as {[(c.outcome, c.t_c) for c in ingest.commits]}, planned done at t_c = 3")
         after = [r for r in integration.records if r.index >= 3]
-        expect(errors, env, all(r.mask == upper for r in after), "records from t = 3 do not hold the upper blocks")
+        expect(errors, env, all(r.blocks == upper for r in after), "records from t = 3 do not hold the upper blocks")
         expect(errors, env, (await active_subs(env))[0] == upper, "ACTIVE_SUB[0] does not show the moved mask")
     expect(errors, env, seen["TOKEN_HELD"] >= 1, f"TOKEN_HELD {seen['TOKEN_HELD']}")
     env.log.info(f"dropped keys {sorted(dropped)}, TOKEN_HELD {seen['TOKEN_HELD']}")
@@ -187,13 +168,13 @@ async def test_split_under_traffic(dut):
     """Every block at n = 1 split into lower and upper at n = 3 at full rate, output held throughout."""
     build = current_build()
     lower, upper = lower_upper(build)
-    env, session = await array_session(dut, 820, [all_blocks(build)], [1], sink_pause=0.0)
+    env, session = await array_session(dut, 820, [build.all_blocks], [1], sink_pause=0.0)
     env.sink.hold(True)
     begin = await session.start_checked() + 200
-    keys = keys_of(6, 8)
-    session.frames_at(keys, begin, FRAME_PERIOD)
-    split = session.config.copy(masks=(lower, upper, 0, 0), intervals=(3, 3, 0, 0))
-    await session.commit(split, named=0b0011, at=begin + HALF_PERIOD)
+    keys = frame_keys(6, 8, 1)
+    await run_keys(session, keys, begin, FRAME_PERIOD)
+    split = session.config.copy(blocks=(lower, upper, 0, 0), interval=3, intervals=(3, 0, 0))
+    await session.commit(split, at=begin + HALF_PERIOD, subarrays=0b0011)
 
     # The old record of t = 6 and 7 stays in READOUT on the held port
     await env.until(begin + 7 * FRAME_PERIOD + HALF_PERIOD)
@@ -204,7 +185,7 @@ async def test_split_under_traffic(dut):
     await session.finish()
     ingest, integration, _ = await check_array(session, exact={"TOKEN_HELD": 0, "FRAME_DROPPED": 0})
     assert [(c.outcome, c.t_c) for c in ingest.commits] == [("done", 8)], [(c.outcome, c.t_c) for c in ingest.commits]
-    shapes = [(r.sub, r.index, r.half, r.groups[0].frames) for r in integration.readout_order()]
+    shapes = [(r.sub, r.index, r.half, r.groups[0].frames) for r in integration.integrations()]
     assert shapes == [(0, 3, 0, 2), (0, 1, 1, 6), (1, 1, 1, 6)], shapes
     assert states[0] == READOUT, f"record 0 not in READOUT while the output was held: {states}"
 
@@ -217,10 +198,10 @@ async def test_mode_change_opposite_halves(dut):
     env, session = await array_session(dut, 830, [lower, upper], [0, 1], sink_pause=0.0)
     env.sink.hold(True)
     begin = await session.start_checked() + 200
-    keys = keys_of(0, 10)
-    session.frames_at(keys, begin, FRAME_PERIOD)
+    keys = frame_keys(0, 10, 1)
+    await run_keys(session, keys, begin, FRAME_PERIOD)
     parallel = session.config.copy(mode=PARALLEL)
-    await session.commit(parallel, named=0, at=begin + FRAME_PERIOD + HALF_PERIOD)
+    await session.commit(parallel, at=begin + FRAME_PERIOD + HALF_PERIOD, subarrays=0)
 
     await env.until(begin + 3 * FRAME_PERIOD)
     states = await record_states(env)
@@ -246,7 +227,7 @@ async def test_mode_change_opposite_halves(dut):
 # ----------------------------------------------------------------------------
 def cross_tile(build, mask):
     table = build.table(FULL)
-    for tile in sub_tiles(build, FULL, mask):
+    for tile in build.member_tiles(FULL, mask):
         rows, cols = table[tile]
         if rows[0] != cols[0]:
             return tile
@@ -262,16 +243,15 @@ async def test_saturation_error_one_subarray(dut):
     regs = env.regs
     await regs.write("IRQ_ENABLE", IRQ_SATURATION | IRQ_MEM_ERROR)
     mode = FULL
-    groups = session.config.groups
 
     # The first write response of lower's first tile in half 0 errors
-    first_lower = sub_tiles(build, mode, lower)[0]
-    rule = OnceError("write", 0, tile_span(build, env.bases[0], mode, groups, 0, first_lower))
+    first_lower = build.member_tiles(mode, lower)[0]
+    rule = OnceError("write", 0, tile_span(build, env.bases[0], mode, 0, first_lower))
     env.memory.add_error(rule)
 
     begin = await session.start_checked() + 200
     session.frame(0, 0, begin)
-    size = sum(len(sub_tiles(build, mode, m)) for m in (lower, upper)) * CHANNELS * CELLS * WORD_BYTES
+    size = sum(len(build.member_tiles(mode, m)) for m in (lower, upper)) * CHANNELS * CELLS * WORD_BYTES
     await wait_for(env, lambda: env.memory.traffic.total("write", name=0) >= size
                    and env.memory.responses_sent >= size // 512, 4 * FRAME_PERIOD, "first frame written")
     await env.cycles(500)
@@ -288,23 +268,23 @@ async def test_saturation_error_one_subarray(dut):
         channel, cell = divmod(word, CELLS)
         value = int(contribution[tile, channel, cell, component])
         poke = (LTA_MAX - value + int(over)) if value > 0 else (LTA_MIN - value - int(over))
-        start = tile_span(build, env.bases[0], mode, groups, 0, tile)[0]
+        start = tile_span(build, env.bases[0], mode, 0, tile)[0]
         address = start + (channel * CELLS + cell) * WORD_BYTES + 4 * component
         env.memory.write(address, (poke & 0xFFFF_FFFF).to_bytes(4, "little"))
-        session.pokes.append(((0, 0), 1, tile, channel, cell, poke if component == 0 else None,
+        session.pokes.append(((0, 0), tile, channel, cell, poke if component == 0 else None,
                               poke if component == 1 else None))
 
     at = env.cycle + 200
     session.frame(1, 0, at, data=second)
-    session.frames_at(keys_of(2, 2), at + FRAME_PERIOD, FRAME_PERIOD)
+    await run_keys(session, frame_keys(2, 2, 1), at + FRAME_PERIOD, FRAME_PERIOD)
     await session.finish()
     assert rule.used, "no write response reached the error span"
     session.record_errors.append((0, 0, 0))
     _, integration, seen = await check_array(session)
 
-    marks = {(r.sub, r.index): (read_header(p.header_value)["saturated"], read_header(p.header_value)["error"])
+    marks = {(r.sub, r.index): (p.header["saturated"], p.header["error"])
              for r in integration.records for p in env.sink.packets
-             if read_header(p.header_value)["subarray"] == r.sub and read_header(p.header_value)["index"] == r.index}
+             if p.header["subarray"] == r.sub and p.header["index"] == r.index}
     env.log.info(f"(saturated, error) per record: {marks}")
     assert marks == {(0, 0): (0, 1), (1, 0): (1, 0), (0, 1): (0, 0), (1, 1): (0, 0)}, marks
     assert seen["MEM_WRITE_ERROR"] == 1 and seen["SATURATION"] >= 1
@@ -325,13 +305,13 @@ async def test_target2_per_record(dut):
     begin = await session.start_checked() + 200
 
     # Seven keys back to back would outrun the six slots, so they are paced
-    keys = [k for k in keys_of(1, 4, 2) if k != (2, 1)]
-    session.frames_at(keys, begin, TARGET2_PERIOD)
+    keys = [k for k in frame_keys(1, 4, 2) if k != (2, 1)]
+    await run_keys(session, keys, begin, TARGET2_PERIOD)
     await session.finish()
     _, integration, _ = await check_array(session)
 
     credit, stray = credit_traffic(held.log, build, env.bases, session.config)
-    expected = integration.record_traffic()
+    expected = traffic_by_half(integration)
     for (sub, half), values in sorted(expected.items()):
         env.log.info(f"target 2 ({build.name}) subarray {sub} half {half}: (RMW reads, readout reads, writes) "
                      f"{tuple(credit.get((sub, half), [0, 0, 0]))} bytes, model {tuple(values)}")
@@ -349,12 +329,12 @@ async def test_target2_per_record(dut):
 async def test_n0_latency256(dut):
     """Every block at n = 0, two groups at full rate, read latency 256: no token held, no drop."""
     build = current_build()
-    env, session = await array_session(dut, 860, [all_blocks(build)], [0], groups=2,
+    env, session = await array_session(dut, 860, [build.all_blocks], [0], groups=2,
                                        memory_pause=0.05, sink_pause=0.05)
     env.memory.latency_range = FIXED_LATENCY
     begin = await session.start_checked() + 200
-    keys = keys_of(40, 4, 2)
-    session.frames_at(keys, begin, FRAME_PERIOD, spacing=FRAME_PERIOD // build.num_ant)
+    keys = frame_keys(40, 4, 2)
+    await run_keys(session, keys, begin, FRAME_PERIOD, spacing=FRAME_PERIOD // build.num_ant)
     await session.finish()
     _, integration, seen = await check_array(session, exact={"TOKEN_HELD": 0, "FRAME_DROPPED": 0})
     assert len(integration.records) == 4
@@ -366,7 +346,7 @@ async def test_n0_latency256(dut):
 # Stop and reset in mid-readout
 # ----------------------------------------------------------------------------
 def three_masks(build):
-    blocks = num_blocks(build)
+    blocks = build.num_blocks
     quarter = blocks // 4
     return [mask_of(range(quarter)), mask_of(range(quarter, 2 * quarter)), mask_of(range(2 * quarter, blocks))]
 
@@ -380,7 +360,7 @@ async def test_stop_reset_mid_readout(dut):
     regs = env.regs
     await regs.write("IRQ_ENABLE", IRQ_STOPPED)
     begin = await session.start_checked() + 200
-    session.frames_at(keys_of(0, 3), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(0, 3, 1), begin, BACK_TO_BACK)
     await env.wait_source()
     await wait_for(env, lambda: len(env.sink.packets) >= 1, 4 * FRAME_PERIOD, "first packet")
     stopped_at = await session.stop()
@@ -394,7 +374,7 @@ async def test_stop_reset_mid_readout(dut):
 
     # Second run, reset while its records are read out
     begin = await session.start_checked() + 200
-    session.frames_at(keys_of(20, 3), begin, BACK_TO_BACK)
+    await run_keys(session, frame_keys(20, 3, 1), begin, BACK_TO_BACK)
     await env.wait_source()
     await session.stop()
     sent_before = len(env.sink.packets)
@@ -405,12 +385,12 @@ async def test_stop_reset_mid_readout(dut):
     await env.cycles(3)
     await first_cycle_access(env)
     errors = []
-    expect(errors, env, await record_states(env) == [0] * 8, "records not FREE after reset")
-    defaults = [all_blocks(build)] + [0] * (NUM_SUB - 1)
-    for s in range(NUM_SUB):
-        value, _ = await read_register(env, SUB_CONFIG_BASE + 4 * s)
+    expect(errors, env, await record_states(env) == (0,) * 8, "records not FREE after reset")
+    defaults = [build.all_blocks] + [0] * (SUBARRAYS - 1)
+    for s in range(SUBARRAYS):
+        value = await env.regs.read(f"SUB_CONFIG[{s}]")
         expect(errors, env, value == defaults[s], f"SUB_CONFIG[{s}] 0x{value:x} after reset, 0x{defaults[s]:x}")
-        sent, _ = await read_register(env, SUB_SENT_BASE + 4 * s)
+        sent = await env.regs.read(f"SUB_SENT[{s}]")
         expect(errors, env, sent == 0, f"SUB_SENT[{s}] {sent} after reset")
     expect(errors, env, await active_subs(env) == defaults, "ACTIVE_SUB not at reset values")
 
@@ -419,7 +399,7 @@ async def test_stop_reset_mid_readout(dut):
     clean = ArraySession(env, array_config(build, masks, [0, 1, 0]), close_timeout=LONG_TIMEOUT)
     await clean.configure()
     begin = await clean.start_checked() + 200
-    clean.frames_at(keys_of(20, 2), begin, BACK_TO_BACK)
+    await run_keys(clean, frame_keys(20, 2, 1), begin, BACK_TO_BACK)
     await clean.finish()
     await check_array(clean, loose=("TOKEN_HELD", "STOPPED_PKT"))
     assert not errors, "; ".join(errors)
