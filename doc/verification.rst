@@ -646,6 +646,14 @@ The items below are not covered by these tests.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.
+* ``test_weight_macro_boundary`` and ``test_weight_boundary_walk`` still
+  place their frames around the macro boundaries of the release 1.0 weight
+  rows (48 counts per row). The weight storage by block pair has one macro
+  per block pair, addressed by the group, so those boundaries no longer
+  exist. Both tests still check every weight exactly, but no top-level test
+  aims at the bank splits of the new rows.
+* Memory errors are placed by ordinal only while one subarray at a time has
+  records in a half (section 2).
 * A memory error and a W1C of ``IRQ_STATUS`` bit 7 in one cycle, and reset
   falling in the cycle in which an error response is taken, are not driven.
   ``irq`` is checked four cycles after each change of the cause or enable,
@@ -859,7 +867,41 @@ Test                                 Cut                         What the checks
                                                                  in half 0
 ===================================  ==========================  =============================================
 
-@@RUNTIME@@
+The top-level suites of release 1.0 were run after the subarray RTL reached the
+main branch, with ``dv/run_tests.py`` (the runner of ``make test``), the
+``--suite`` patterns ``top_*``, ``commit_*``, ``memerr_*`` and ``width_*`` and
+``-j 2 --make-jobs 2``, on the shared machine at a load average of 5 to 21 on 8
+cores. Of the 48 suites, 47 finished with 123 tests passed and 2 failed, the
+one failure on each build being listed in ``dv/known_failures.txt``.
+``width_large_b`` was still running when these figures were taken. The ten
+longest suites by wall-clock time are given in the following table, with the
+simulated cycles of the longest test of each.
+
+==================================  ========  =======  =========  ==============================
+Suite                               Wall (s)  CPU (s)  Cycles     Longest test
+==================================  ========  =======  =========  ==============================
+``top_large_weight_boundary_walk``       868      796  1,304,326  ``test_weight_boundary_walk``
+``top_small``                            439      432    293,776  ``test_output_held_frames``
+``width_large_c``                        360      332    486,112  ``test_width8_target1``
+``width_small``                          258      235    485,328  ``test_width8_target1``
+``top_large_output_held_frames``         218      205    282,511  ``test_output_held_frames``
+``top_flow_small``                       217      166    235,911  ``test_memory_backpressure``
+``commit_large_c``                       192      187    141,380  ``test_commit_width_4_to_8``
+``commit_large_b``                       190      184    102,888  ``test_commit_groups``
+``top_flow_large_b``                     189      187    127,586  ``test_target1_latency256_n0``
+``commit_large_e``                       186      186    227,378  ``test_output_held_slots``
+==================================  ========  =======  =========  ==============================
+
+Against the figures of sections 8.1 and 8.2 the suites took 1.6 to 2 times the
+CPU time (``commit_large_c`` 187 s against 111 s,
+``top_large_target1_throughput`` 99 s against 55 s), while the simulated cycles
+stayed within 1% (the walk 1,304,326 cycles against 1,309,269). The readout
+monitor adds a few dictionary updates per burst and one pass over the records'
+bursts per test, which is small against the per-cycle work of the port models,
+but the share of the larger RTL and of the machine's load was not separated,
+and the release 1.0 RTL was not run under the same load. The two-core figure of
+89.3 minutes for ``.ci/run`` can therefore not be carried over, and ``.ci/run``
+was not run for this release.
 
 9 Formal Proofs
 ===============
