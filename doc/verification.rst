@@ -871,11 +871,10 @@ The top-level suites of release 1.0 were run after the subarray RTL reached the
 main branch, with ``dv/run_tests.py`` (the runner of ``make test``), the
 ``--suite`` patterns ``top_*``, ``commit_*``, ``memerr_*`` and ``width_*`` and
 ``-j 2 --make-jobs 2``, on the shared machine at a load average of 5 to 21 on 8
-cores. Of the 48 suites, 47 finished with 123 tests passed and 2 failed, the
-one failure on each build being listed in ``dv/known_failures.txt``.
-``width_large_b`` was still running when these figures were taken. The ten
-longest suites by wall-clock time are given in the following table, with the
-simulated cycles of the longest test of each.
+cores. All 48 suites finished in 3,822 s with 125 tests passed and 2 failed,
+the same test on each build, which is listed in ``dv/known_failures.txt``. The
+ten longest suites by wall-clock time are given in the following table, with
+the simulated cycles of the longest test of each.
 
 ==================================  ========  =======  =========  ==============================
 Suite                               Wall (s)  CPU (s)  Cycles     Longest test
