@@ -38,15 +38,17 @@ Memory             ``dv/tb/hx_memory.py``         Read and write halves on ``m_a
                                                   type, cache, strobes and 4 KB boundaries.
                                                   Error rules return SLVERR or DECERR on
                                                   chosen write responses and read beats
-                                                  (section 5.1) and log those taken.
+                                                  (section 5.1) and log those taken. The
+                                                  readout monitor (section 3.3) watches
+                                                  every burst
 Register master    ``dv/tb/hx_regs.py``           AxiLiteMaster with helpers named after the
                                                   register map
 Output sink        ``dv/tb/hx_sink.py``           Stream sink with a random or held
                                                   ``m_axis_tready``, and the packet parser
 Environment        ``dv/tb/hx_env.py``            Clock, reset, cycle watchdog, port rules and
                                                   the comparison of packets and counters
-Model              ``dv/model/hx_model.py``       Ingest, integration, accumulation, readout
-                                                  and counters
+Model              ``dv/model/hx_model.py``       Ingest, commits, records, accumulation,
+                                                  readout and counters
 Packets            ``dv/model/hx_packets.py``     Input packet builder and output packet
                                                   parser, using the names of ``hx_defs.vh``
 =================  =============================  ==============================================
@@ -83,7 +85,7 @@ The model takes the packets as they were sent, with their cycle stamps, and the
 cycles at which START and STOP were written. Its ingest part applies the header
 checks, the frame window, the anchor and the close rules in the order of the
 specification and produces the frame tokens and the event counts. Its
-integration part applies the boundaries, the region alternation, first frames,
+integration part applies the boundaries, the records of every subarray, first frames,
 saturating accumulation per frame and the weights, and produces every output
 packet, header beat included.
 
@@ -96,15 +98,65 @@ table, the diagonal-tile symmetry, and hand-worked window and saturation cases.
 It runs as the first test of each suite and also as a plain script.
 
 The model also takes the error responses that the block accepted, each as its
-kind (write response, RMW read beat or readout read beat), region and ordinal.
-The ordinal counts the responses or beats of that kind in that region since
-reset. Because an integration's traffic in its region ends before the next
-integration there begins, the ordinal names the integration, and for readout
-beats the group. From these the model gives the counts of events 23 to 25, the
+kind (write response, RMW read beat or readout read beat), half and ordinal.
+The ordinal counts the responses or beats of that kind in that half since
+reset. While one subarray at a time has records in a half, a record's traffic
+in that half ends before the next record there begins, so the ordinal names
+the record, and for readout beats the group. With records of two subarrays
+in one half the ordinals interleave, and the model raises ``Undetermined``
+rather than place an error. From these the model gives the counts of events 23 to 25, the
 MEM_ERROR cause and the ERROR bit of every output packet. An error response
 that no expected traffic explains fails the test.
 
-2.1 Outcomes that depend on timing
+2.1 Subarrays
+-------------
+
+A configuration holds the global fields and the four block masks and
+intervals. The reset value gives subarray 0 every block of the build, so a
+test that never writes ``SUB_CONFIG`` runs the default configuration, and the
+testbench then leaves those registers alone. The model of a COMMIT takes the
+named set from ``CTRL.SUBARRAYS`` (0 names all four), checks the six rules of
+the commit table against the configuration last applied, and counts event 26
+for a refusal by a rule or while pending. An accepted COMMIT merges the shadow
+values of the named subarrays into the configuration in force, takes m as the
+largest interval of a named subarray's old and new configuration with blocks
+(0 when none has blocks) and toggles the epoch bits of the named subarrays
+only. A START is refused on rules 1 to 4 and on an illegal shadow, and is
+ignored while running.
+
+The integration part keeps the current record of every subarray and handles
+each token in the three steps of the specification. A token ends a record
+when the subarray has no blocks, its epoch or index differs, or its mask,
+interval, mode, width or group count differs. A subarray that had a record
+opens in the other half. Any other subarray opens in half 0 if it can open
+there when the token passes, otherwise in half 1. Records closed by the same
+token are still CLOSING then, and records that an opening of the same token
+must wait for are FREE by the time it passes, so those cases are decided.
+Whether a record closed by an earlier token is still read out depends on the
+readout speed. When the choice depends on such a record the model raises
+``Undetermined``, unless the test passes ``settled``, which states that every
+record closed by an earlier token is FREE when the next token arrives. After a
+stop every record is FREE, because the block stops only then.
+
+Closed records are kept in closing order, by subarray number within one
+token, which is the readout order. A record's data packet holds its member
+tiles in table order, and its weight packet the 8 by 8 squares of its block
+pairs, taken from a per-group antenna by antenna count matrix. Saturation
+and the SATURATION count use the member tiles only. The model also gives, per
+record, the bursts that its tiles take in its half for every group with
+frames, which the readout monitor and target 2 use.
+
+``dv/tests/test_model.py`` checks the membership of tiles and block pairs
+against the tile coordinates, every commit rule with a case that breaks it
+and one that keeps it, the refused START and COMMIT, a commit that names only
+subarray 1, a commit of an empty subarray with m = 0 (Design review, finding
+22), two subarrays at n = 0 and n = 3 sharing half 0 against plain complex
+arithmetic and a direct weight count (finding 19), a record that must wait for
+its own readout with and without a commit that moves it (finding 18), the half
+of a split subarray (finding 20), all eight records in use, and the readout
+monitor.
+
+2.2 Outcomes that depend on timing
 ----------------------------------
 
 The specification leaves some outcomes to the design's own pipeline. The tests
@@ -247,6 +299,17 @@ and over their groups with FRAMES above zero:
 Reads of both IDs together must equal the writes, and no burst may fall outside
 the regions.
 
+Target 2 is also credited per record, by half and by the record's tile
+addresses, because two subarrays can share a half. The accesses of every
+512-byte burst are split at its readout reads, and the n-th part belongs to
+the n-th record, in readout order, that takes that burst with frames in its
+group. Each part must be exactly a first-frame write, then one RMW read and
+one write per further frame, then one readout read. The bytes so credited to
+each record must equal its T_s x 4 x 256 x 8 bytes per group and frame in the
+same three terms. A record still open at the end of a test has no readout
+read yet. Every top-level test that calls ``check_all`` runs this check, and
+the target 2 tests also log the figures of every record.
+
 3.2 Deliberate test bugs
 ------------------------
 
@@ -299,7 +362,46 @@ hx_tsched takes the second slot of an         ``hx_compute_small::test_slot_reus
                                                                                                  of 0 and 5, while slot 1 is still
                                                                                                  in use. The suite as it stood before
                                                                                                  that pair passes all 13 tests
+``HX_REGION_CLOSING`` of the include file     ``top_small::test_random_g2_n1`` and               With the bound checkers, ``a_readout_written``
+coded as READOUT (3), so a record is read     ``test_random_g3_n2``, first with the bound        of ``hx_dump_checker`` stops both tests at
+out as soon as it closes                      checkers and then on a copy of the testbench       3,700 cycles. Without them the readout monitor
+                                              that leaves them out                               fails both: an RMW read after a readout read
+                                                                                                 at edge 43,231 (g2_n1), and a readout read
+                                                                                                 with a write unanswered at edge 45,877 (g3_n2)
 ============================================  =================================================  ================================================
+
+3.3 Readout monitor
+-------------------
+
+The specification forbids a readout read of any word of a record in ACCUM or
+CLOSING. The record states are not visible at the ports, so the monitor in
+``dv/tb/hx_memory.py`` works from the traffic of each 512-byte burst, the unit
+of every RMW and readout burst. It stops the test in the cycle of the fault
+(``ReadoutFault``), as the watchdog does. Its rules are listed below.
+
+=====================================================  ==============================================
+Rule                                                   Fault caught
+=====================================================  ==============================================
+At a readout read (ID 1) of a burst, no RMW read of    Readout of a record whose last frames are
+it may lack its write and no RMW write of it may       still being accumulated or written
+lack its response
+After a readout read of a burst, the next ID 0         Readout of a record that still takes frames
+access to it must be a write (a first-frame write)     (ACCUM), or of a CLOSING record whose last
+                                                       frame has not reached that burst yet
+Every burst is one aligned 512-byte unit               Monitor bookkeeping
+At the end of a test, the per-record crediting of      A readout read before the record's last write
+section 3.1                                            of that burst, also at n = 0 where every write
+                                                       is a first-frame write
+=====================================================  ==============================================
+
+The monitor cannot see a readout read of a record in CLOSING or ACCUM whose
+burst has already taken every access of that record, because memory then
+holds the final value and no later access shows the order. It also cannot
+tell a readout read issued just after the last write response of a burst
+from one issued while the record was still CLOSING for other bursts. Both
+leave the data correct, which the packet comparison confirms. The end-of-test
+crediting needs the model's records and runs only in tests that call
+``check_all``, while the two cycle rules run in every top-level test.
 
 4 Cover Points
 ==============
@@ -544,6 +646,14 @@ The items below are not covered by these tests.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.
+* ``test_weight_macro_boundary`` and ``test_weight_boundary_walk`` still
+  place their frames around the macro boundaries of the release 1.0 weight
+  rows (48 counts per row). The weight storage by block pair has one macro
+  per block pair, addressed by the group, so those boundaries no longer
+  exist. Both tests still check every weight exactly, but no top-level test
+  aims at the bank splits of the new rows.
+* Memory errors are placed by ordinal only while one subarray at a time has
+  records in a half (section 2).
 * A memory error and a W1C of ``IRQ_STATUS`` bit 7 in one cycle, and reset
   falling in the cycle in which an error response is taken, are not driven.
   ``irq`` is checked four cycles after each change of the cause or enable,
@@ -737,6 +847,60 @@ The walk is by far the longest large-build top-level suite, at 37% of its
 which 187 have no frames and are still sent in full (2,560 data beats each in
 parallel hand). The whole ``top_small`` suite with the walk took 281 s of
 wall-clock time (259 s CPU) and passed all 23 tests.
+
+8.3 Cycle cuts for output format version 2
+------------------------------------------
+
+The weight packet by block pair is 144 beats in the large build and 40 in
+the small build in place of 130 and 33, which adds 14 and 7 beats per group
+and integration to every readout of the default configuration. Against a data
+packet of 4,608 and 1,280 beats this is 0.3% and 0.5% of the readout. The
+two cuts in the following table take out whole frames where no check needs
+them. No test or check was dropped.
+
+===================================  ==========================  =============================================
+Test                                 Cut                         What the checks still see
+===================================  ==========================  =============================================
+``test_random_g1_n0``                4 integrations to 3         Half 0 used twice, every packet exact
+``test_restart_earlier_t``           2 frames per run to 1       A frame at t = 10 after a run at t = 1,000 is
+                                                                 not late, and the run after the START opens
+                                                                 in half 0
+===================================  ==========================  =============================================
+
+The top-level suites of release 1.0 were run after the subarray RTL reached the
+main branch, with ``dv/run_tests.py`` (the runner of ``make test``), the
+``--suite`` patterns ``top_*``, ``commit_*``, ``memerr_*`` and ``width_*`` and
+``-j 2 --make-jobs 2``, on the shared machine at a load average of 5 to 21 on 8
+cores. All 48 suites finished in 3,822 s with 125 tests passed and 2 failed,
+the same test on each build, which is listed in ``dv/known_failures.txt``. The
+ten longest suites by wall-clock time are given in the following table, with
+the simulated cycles of the longest test of each.
+
+==================================  ========  =======  =========  ==============================
+Suite                               Wall (s)  CPU (s)  Cycles     Longest test
+==================================  ========  =======  =========  ==============================
+``top_large_weight_boundary_walk``       868      796  1,304,326  ``test_weight_boundary_walk``
+``top_small``                            439      432    293,776  ``test_output_held_frames``
+``width_large_c``                        360      332    486,112  ``test_width8_target1``
+``width_small``                          258      235    485,328  ``test_width8_target1``
+``top_large_output_held_frames``         218      205    282,511  ``test_output_held_frames``
+``top_flow_small``                       217      166    235,911  ``test_memory_backpressure``
+``commit_large_c``                       192      187    141,380  ``test_commit_width_4_to_8``
+``commit_large_b``                       190      184    102,888  ``test_commit_groups``
+``top_flow_large_b``                     189      187    127,586  ``test_target1_latency256_n0``
+``commit_large_e``                       186      186    227,378  ``test_output_held_slots``
+==================================  ========  =======  =========  ==============================
+
+Against the figures of sections 8.1 and 8.2 the suites took 1.6 to 2 times the
+CPU time (``commit_large_c`` 187 s against 111 s,
+``top_large_target1_throughput`` 99 s against 55 s), while the simulated cycles
+stayed within 1% (the walk 1,304,326 cycles against 1,309,269). The readout
+monitor adds a few dictionary updates per burst and one pass over the records'
+bursts per test, which is small against the per-cycle work of the port models,
+but the share of the larger RTL and of the machine's load was not separated,
+and the release 1.0 RTL was not run under the same load. The two-core figure of
+89.3 minutes for ``.ci/run`` can therefore not be carried over, and ``.ci/run``
+was not run for this release.
 
 9 Formal Proofs
 ===============
