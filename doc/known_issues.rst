@@ -7,8 +7,9 @@ Known Issues
 ============
 
 This list holds every failing test, every missed or unmeasured target and
-every feature of the requirements that release 1.0 does not have. None of
-the entries is a data corruption or a hang. Each line
+every feature of the requirements that the block does not have, for release
+1.0 with the subarrays added. None of the entries is a data corruption or a
+hang. Each line
 gives the reason. A test listed here that fails is also listed in
 ``dv/known_failures.txt`` so that it does not fail CI.
 
@@ -16,8 +17,50 @@ gives the reason. A test listed here that fails is also listed in
 ====================
 
 Every feature of the requirements is in release 1.0 and is tested at the top
-level of both builds. The tile is laid out only at ``DIM`` = 4, and hx_lta
+level of both builds. Of the requirements' later work, the independent
+subarrays are built and tested at the top level of both builds. Spectral
+kurtosis flagging, Walsh demodulation, the beamformer tap and the 2x16-bit
+output are not built. The tile is laid out only at ``DIM`` = 4, and hx_lta
 has no layout at the large build's size.
+
+The subarray release is not closed. The items below are open, and the ``ID``
+register therefore still reads release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Layout
+     - hx_lta changed (frame skips, subarray tags) and was not laid out again
+       on the subarray RTL. hx_tile did not change (Build and Test, section
+       8.6 holds its release figures).
+   * - Synthesis
+     - ``make synth BUILDS=small`` on the subarray RTL of commit f82493f:
+       WC setup +630.8 ps, BC +1,033.8 ps, 803,537 cells, 147 macros, every
+       port with both delays. The hx_readout change after it (one AND in the
+       ERROR bit) was not synthesized. The large build was not finished in
+       this state.
+   * - Gate-level checks
+     - ``make gate-test`` and ``make gate-reset`` were not run on a netlist
+       of the subarray RTL, and the gate test has no two-subarray case yet.
+   * - Mutants
+     - No rows were drawn on the changed and new lines of hx_dump, hx_wgt,
+       hx_readout, hx_tsched and hx_csr. Rows m19, m20, m23 and m24 left the
+       table with their removed lines, so it holds 29 rows.
+   * - Cover points
+     - No cover points were added for record transitions, refusal rules,
+       skip cases, the half chosen by a new subarray or a held token. The
+       release 1.0 points are kept and read records in place of regions.
+   * - Record rules proof
+     - A SymbiYosys proof of the record rules of hx_dump was written and did
+       not close: at the shipped size (hx_dump has no reduced size) the
+       k-induction at depth 4 stayed undecided past 240 s with Bitwuzla and
+       past 580 s with Yices, and ``abc pdr`` proved 37 of 163 assertions in
+       400 s. It is not in ``make formal``. The rules are concurrent
+       assertions of ``hx_dump_checker`` in every test (a record opens only
+       when FREE, and no two records of a half that are not FREE meet).
 
 2 Failing Tests
 ===============
@@ -203,6 +246,74 @@ reasoning, and have no failing test.
        assignments without ``?:`` and the terms of a condition are not
        measured (no expression or toggle coverage), so full line and branch
        coverage does not show that every term of a condition was exercised.
+   * - Commit rules in one cycle
+     - hx_csr checks the six refusal rules in the cycle of the COMMIT write,
+       without a pipeline stage. The small build's synthesis meets 480 MHz
+       with it (the worst register path of hx_csr has +734.7 ps at WC), and
+       hx_csr has no bound checker of its own.
+   * - Held token evaluation
+     - hx_dump evaluates a held token again every third cycle, or after an
+       information request. No test frees two records within a few cycles of
+       a held token's decision, so the half chosen in that case is not
+       tested.
+   * - CLOSING waits for weight updates
+     - A record passes from CLOSING to READOUT only when no weight update is
+       pending or running for any record, so its handover can wait a few
+       hundred cycles behind another subarray's update.
+   * - Weight port round
+     - hx_wgt shares each half's banks between the update and the
+       read-and-clear on a fixed four-cycle round, which gives the weight
+       packet exactly one beat per cycle with no margin.
+   * - Weight sweep power
+     - The sweep after reset writes every weight macro of both halves (216
+       large, 60 small) in each of its 256 cycles.
+   * - Read-ahead margin
+     - ``hx_output_*::test_read_ahead_rate`` measures 0.419 (large) and 0.409
+       (small) readout beats per cycle against 0.40. A copy without read-ahead
+       across records measured 0.391, so the test separates the two by a small
+       margin.
+   * - Skip hold on the large build
+     - A deliberate test bug that removes the skip hold of hx_lta is caught
+       only on the small build. On the large build the frame barrier holds the
+       later unit.
+   * - Models and proofs of skips
+     - The Murphi models of hx_lta and the hazard proof do not cover frame
+       skips; the hazard harness ties the skip inputs low. ``frame_skip_units``
+       is always 0 modulo 4 at a skip, because every computed tile gives four
+       units.
+   * - Operand toggles of skipped engines
+     - The zero-toggle count of ``subarray_*::test_skipped_tiles`` covers
+       engines that are idle for the whole test. Operands held in a skipped
+       round between computed rounds rest on the lane-hold assertion.
+   * - Records model scope
+     - The records model (hx_lta datasheet, section 10) keeps block 0 out of
+       subarray 1, follows every stop at once by a start, lands a frame's
+       writes together and leaves out parallel-hand pairing, to fit five
+       minutes.
+   * - Half chosen by readout timing
+     - When a new subarray can open in neither half at once, its half depends
+       on which readout ends first. The transaction model raises
+       ``Undetermined`` there unless a test marks the case settled, so the
+       subarray tests keep to cases where the half follows from the
+       specification.
+   * - Memory errors with two subarrays in a half
+     - The model places ID 0 memory errors by their order within a half, which
+       is undetermined when two subarrays have records in one half.
+       ``subarray_*::test_saturation_error_one_subarray`` therefore names the
+       errored record from where it plants the error.
+   * - Subarray tests without planted RTL bugs
+     - No deliberate RTL bug was applied to show that the subarray top-level
+       tests catch the faults of findings 18 to 23. The unit benches of hx_dump,
+       hx_csr, hx_ingest, hx_tsched, hx_lta, hx_wgt and hx_readout each caught
+       their own planted bugs (their datasheets list them).
+   * - Refusals while pending
+     - The refusal rules are tested at the top level before any frame opens,
+       not while a commit is pending, and rule 3 only on the small build,
+       because the large build has every block.
+   * - Readout monitor
+     - The readout monitor (Verification) cannot see a readout read of a
+       burst that has already taken every access of its record, because such
+       a read returns the final value.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.
