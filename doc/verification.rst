@@ -255,28 +255,34 @@ Test                             Stimulus and checks                            
 ``test_write_responses_held``    Responses of the first frame's last 16 bursts held for      RMW order
                                  more than one frame period, one group, n = 2, two frames
                                  one period apart; writes unanswered at the next RMW read
-``test_weight_macro_boundary``   71 groups in parallel hand at n = 0, frames with three       Weight storage
-                                 antennas missing in groups 68, 69 and 70, whose weight
-                                 rows lie on both sides of the boundary at row 3,072
-                                 between two 2048x39 macros of the large build, and the
-                                 weights of every group exact
-``test_weight_boundary_walk``    Parallel hand at n = 0, one integration in each region,     Weight storage
-                                 with the fewest groups that reach the last boundary (211
-                                 large, 71 small). One frame in each of the three groups
-                                 around every macro boundary of the weight storage, at
-                                 rows 256, 512, 768, 1,024, 3,072, 5,120, 7,168 and 9,216
-                                 (large) and 256, 512 and 768 (small). Three antennas are
-                                 missing in each frame, drawn so that the rows on both
-                                 sides of a boundary hold counted and missing pairs and no
-                                 two frames share a pattern. The weights of every group of
-                                 both regions are exact
+``test_weight_macro_boundary``   Parallel hand at n = 0 with 3 groups, one frame in every     Weight storage
+                                 group of both halves. Every block of a frame takes its own
+                                 presence pattern, with antenna 6 missing and antennas 2, 5
+                                 and 7 present, so that in every block-pair square entries
+                                 22 and 23 differ, entries 45 and 46 differ and each bank
+                                 holds counted and missing entries. No two frames share a
+                                 pattern, and the weights of every group are exact
+``test_weight_boundary_walk``    Parallel hand at n = 0 with 129 groups, one frame in        Weight storage
+                                 groups 0, 1, 2, 4, ..., 128 of both halves, so every bit
+                                 of the macro word address is set in some read. Three
+                                 eighths of the antennas are missing in each frame, drawn
+                                 so that each bank slice of every square holds counted and
+                                 missing entries and differs from that slice in every other
+                                 frame. Every two block pairs differ in every bank in some
+                                 frame. The weights of every group of both halves are exact
 ``test_cover_points``            Every cover point of section 4 was hit                       Section 4
 ===============================  ==========================================================  ==========================
 
-The output sink of ``test_weight_boundary_walk`` never pauses. Its cycle
-watchdog is twice the planned length of the run (about 4.0 million cycles on
-the large build and 600,000 on the small one), because every group of both
-regions is read out and most of them are sent as zeros.
+The two weight tests aim at the storage by block pair of the hx_output
+datasheet, section 3.1. A row taken from the wrong bank edge, macro, group
+word or half then differs from the model. In ``test_weight_macro_boundary``
+the third bank of a square depends only on its column block, because the
+edge rule fixes antennas 5 to 7 of every block, so the macro selects of that
+bank are told apart by the walk alone. The output sink of
+``test_weight_boundary_walk`` never pauses. Its cycle watchdog is twice the
+planned length of the run (about 2.3 million cycles on the large build and
+885,000 on the small one), because every group of both halves is read out
+and most of them are sent as zeros.
 
 3.1 Target measurements
 -----------------------
@@ -369,6 +375,11 @@ out as soon as it closes                      checkers and then on a copy of the
                                                                                                  at edge 43,231 (g2_n1), and a readout read
                                                                                                  with a write unanswered at edge 45,877 (g3_n2)
 ============================================  =================================================  ================================================
+
+The three hx_wgt bugs of the table were applied to the release 1.0 weight
+storage of 2048x39 and 256x34 macros and run against the earlier forms of
+``test_weight_macro_boundary`` and ``test_weight_boundary_walk``. They have
+not been repeated on the storage by block pair.
 
 3.3 Readout monitor
 -------------------
@@ -646,12 +657,6 @@ The items below are not covered by these tests.
 * A completion and a third frame meeting in one cycle are not driven, because
   the outcome of section 7.2 needs the two in the same cycle, which the single
   input stream cannot produce at the top level.
-* ``test_weight_macro_boundary`` and ``test_weight_boundary_walk`` still
-  place their frames around the macro boundaries of the release 1.0 weight
-  rows (48 counts per row). The weight storage by block pair has one macro
-  per block pair, addressed by the group, so those boundaries no longer
-  exist. Both tests still check every weight exactly, but no top-level test
-  aims at the bank splits of the new rows.
 * Memory errors are placed by ordinal only while one subarray at a time has
   records in a half (section 2).
 * A memory error and a W1C of ``IRQ_STATUS`` bit 7 in one cycle, and reset
@@ -827,26 +832,36 @@ do not depend on the load, were not recorded for the run before the cuts.
 8.2 Weight boundary walk
 ------------------------
 
-``test_weight_boundary_walk`` was measured with ``dv/run_tests.py --suite
-NAME -j 2 --make-jobs 2``, the runner of ``make test``, on the shared machine
-at a load average of 9 to 16 on 8 cores, alone in its suite (``--test`` on
-the small build). ``test_weight_macro_boundary`` was run in the same way for
-comparison. Cycles are the simulated time over the 2 ns clock period. The
-results are given in the following table.
+The weight tests were first written for the release 1.0 storage, whose rows
+of 48 counts crossed macros at fixed rows. To reach the last of those
+boundaries the walk read out 211 groups in each half of the large build and
+71 of the small build. The storage by block pair (hx_output datasheet,
+section 3.1) has its boundaries at the bank edges inside every square, between
+the macros of the block pairs, in the bits of the group word and between the
+halves, so both tests were derived again from it. The walk now reads out 129
+groups on both builds, which shortens it on the large build and lengthens it
+on the small one.
 
-=============================================  ==============  ==============  =======
-Suite and test                                 Cycles          Wall-clock (s)  CPU (s)
-=============================================  ==============  ==============  =======
-``top_large_weight_boundary_walk``             1,309,269       674             635
-``top_small::test_weight_boundary_walk``       201,659         34              33
-``top_large_weight_macro_boundary``            223,577         121             116
-=============================================  ==============  ==============  =======
+Both forms were run with ``dv/run_tests.py`` (the runner of ``make test``),
+with ``--test`` on the small build, on the shared machine at a load average
+of 2 to 33 on 8 cores. Cycles are the simulated time over the 2 ns clock
+period, and the times are those of the test alone. The results are given in
+the following table. Every run passed.
 
-The walk is by far the longest large-build top-level suite, at 37% of its
-1,800 s limit. Most of its cycles are the readout of 211 groups in each region, of
-which 187 have no frames and are still sent in full (2,560 data beats each in
-parallel hand). The whole ``top_small`` suite with the walk took 281 s of
-wall-clock time (259 s CPU) and passed all 23 tests.
+==========================================  =============  ============  ===============  ==============
+Suite and test                              Cycles before  Cycles after  Wall before (s)  Wall after (s)
+==========================================  =============  ============  ===============  ==============
+``top_large_weight_boundary_walk``              1,304,326       767,557              858             437
+``top_large_weight_macro_boundary``               213,485        45,430              147              39
+``top_small::test_weight_boundary_walk``          199,599       293,524               47              86
+``top_small::test_weight_macro_boundary``          80,047        43,592               14              13
+==========================================  =============  ============  ===============  ==============
+
+Most of the walk's cycles are the readout of every group of both halves, of
+which all but nine per half have no frames and are still sent in full (2,560
+data beats each in parallel hand on the large build, 768 on the small one).
+The suite ``top_large_weight_boundary_walk`` took 441 s of its 1,800 s limit
+(439 s CPU), against 864 s (758 s CPU) before.
 
 8.3 Cycle cuts for output format version 2
 ------------------------------------------
@@ -891,8 +906,9 @@ Suite                               Wall (s)  CPU (s)  Cycles     Longest test
 ``commit_large_e``                       186      186    227,378  ``test_output_held_slots``
 ==================================  ========  =======  =========  ==============================
 
-Against the figures of sections 8.1 and 8.2 the suites took 1.6 to 2 times the
-CPU time (``commit_large_c`` 187 s against 111 s,
+The walk in this table is its release 1.0 form (section 8.2). Against the
+figures of section 8.1 and an earlier run of that walk the suites took 1.6 to
+2 times the CPU time (``commit_large_c`` 187 s against 111 s,
 ``top_large_target1_throughput`` 99 s against 55 s), while the simulated cycles
 stayed within 1% (the walk 1,304,326 cycles against 1,309,269). The readout
 monitor adds a few dictionary updates per burst and one pass over the records'

@@ -2,6 +2,7 @@
 # test_top.py : top-level tests of hx_xeng
 # ============================================================================
 
+import itertools
 import json
 import math
 import os
@@ -22,7 +23,7 @@ import test_model  # noqa: E402
 from hx_env import MEMORY_BYTES, HxEnv  # noqa: E402
 from hx_model import (  # noqa: E402
     CELLS, CHANNELS, LTA_MAX, LTA_MIN, Build, InPacket, error_kind, frame_products, is_memory_error,
-    later, pair_weights, run_model,
+    later, pair_weights, run_model, square_weights,
 )
 from hx_packets import DEFS, KEEP_ALL  # noqa: E402
 from hx_regs import (  # noqa: E402
@@ -69,20 +70,17 @@ BACK_TO_BACK = 0
 SHORT_TIMEOUT = 6_000
 WATCHDOG = 600_000
 HELD_TAIL_BURSTS = 16
-
-# The weight rows of group 69 cross a macro boundary in both builds, between
-# two 2048x39 macros in the large build, and those of group 70 lie above it
-BOUNDARY_GROUPS = 71
-BOUNDARY_KEYS = (68, 69, 70)
-BOUNDARY_MISSING = 3
-BOUNDARY_MEMORY_BYTES = 1 << 25
 BURST_BYTES = DEFS["HX_RMW_BURST_BEATS"] * DEFS["HX_BEAT_BYTES"]
 
-# Weight storage of one region
-SMALL_MACRO_WORDS = 256
-LARGE_MACRO_WORDS = 2048
-COUNTS_PER_ROW = 48
-WALK_MISSING = 3
+# Weight storage
+BANK_FIRST = (0, 23, 46)
+SQUARE_COUNTS = DEFS["HX_SQUARE_COUNTS"]
+ANT_PER_BLOCK = DEFS["HX_ANT_PER_BLOCK"]
+BOUNDARY_GROUPS = 3
+BOUNDARY_TIMES = (9, 10)
+BOUNDARY_DRAWS = 100
+WALK_TIMES = (40, 41)
+WALK_MISSING_SHARE = 3 / 8
 WALK_DRAWS = 1000
 WALK_PERIOD_MARGIN = 1024
 REGION_ALIGN = 4096
@@ -994,110 +992,118 @@ async def test_write_responses_held(dut):
     cover("write responses held")
 
 
+def group_squares(build, weights):
+    """Squares of every block pair of one group, one row each in tile order."""
+    return square_weights(build, weights, build.all_blocks).reshape(-1, SQUARE_COUNTS)
+
+
+def bank_slices(squares):
+    return np.split(squares, BANK_FIRST[1:], axis=1)
+
+
+def mixed(counts):
+    """Per row: some entries counted and some missing."""
+    return counts.any(axis=1) & ~counts.all(axis=1)
+
+
+def edges_mixed(squares):
+    """Every square differs across both bank edges and holds counted and missing entries in each bank."""
+    across = all((squares[:, edge - 1] != squares[:, edge]).all() for edge in BANK_FIRST[1:])
+    return across and all(mixed(part).all() for part in bank_slices(squares))
+
+
+def edge_patterns():
+    """Presence patterns of one block that keep every square mixed at the bank edges."""
+    bits = np.array([[(u >> i) & 1 for i in range(ANT_PER_BLOCK)] for u in range(1 << ANT_PER_BLOCK)])
+
+    def fits(u, v):
+        return edges_mixed(np.outer(bits[u], bits[v]).reshape(1, SQUARE_COUNTS))
+
+    chosen = [u for u in range(len(bits)) if fits(u, u)]
+    assert chosen and all(fits(u, v) for u in chosen for v in chosen), "no block pattern fits both bank edges"
+    return chosen
+
+
 @cocotb.test()
 async def test_weight_macro_boundary(dut):
-    """71 groups at n = 0, frames with missing antennas in the groups around weight row 3,072."""
-    env = await new_env(dut, 150, sink_pause=0.0, memory_bytes=BOUNDARY_MEMORY_BYTES)
+    """Groups 0 to 2 of both halves, every square mixed on both sides of each bank edge."""
+    env = await new_env(dut, 150, sink_pause=0.0)
     build = env.build
     config = env.full_config(groups=BOUNDARY_GROUPS, interval=0)
     config.mode = DEFS["HX_MODE_PARALLEL"]
-
-    # Region 0 alone spans more than the default memory
-    env.bases = (0, BOUNDARY_MEMORY_BYTES // 2)
-    assert BOUNDARY_GROUPS * build.group_bytes(config.mode) <= env.bases[1]
     session = Session(env, config)
     await session.configure()
     begin = await session.start() + 200
 
-    # Each group misses its own antennas, so every group has its own weights
+    # A diagonal square is mixed at entries 22|23 and 45|46 only with antenna
+    # 6 of its block missing and 2, 5 and 7 present, so every block of every
+    # frame takes one of those patterns, each block its own.
+    patterns = edge_patterns()
     frame_cycles = build.num_ant * (DEFS["HX_PAYLOAD4_BEATS"] + 1)
-    everyone = list(range(build.num_ant))
-    for index, group in enumerate(BOUNDARY_KEYS):
-        missing = {int(a) for a in env.rng.choice(build.num_ant, BOUNDARY_MISSING, replace=False)}
-        session.frame(9, group, begin + index * (frame_cycles + 100), [a for a in everyone if a not in missing])
+    taken = set()
+    keys = [(t, group) for t in BOUNDARY_TIMES for group in range(BOUNDARY_GROUPS)]
+    for index, (t, group) in enumerate(keys):
+        for _ in range(BOUNDARY_DRAWS):
+            chosen = env.rng.choice(patterns, build.num_blocks, replace=False)
+            mask = sum(int(u) << (ANT_PER_BLOCK * block) for block, u in enumerate(chosen))
+            if mask not in taken:
+                break
+        assert mask not in taken, f"no new antenna set for group {group} at t = {t}"
+        taken.add(mask)
+        present = [a for a in range(build.num_ant) if (mask >> a) & 1]
+        session.frame(t, group, begin + index * (frame_cycles + 100), present)
     await session.finish(limit=500_000)
     _, integration, seen = await check_all(session)
 
-    groups = integration.integrations()[0].groups
-    weights = {group: pair_list(state.weights) for group, state in enumerate(groups) if state.frames}
-    assert sorted(weights) == list(BOUNDARY_KEYS), f"groups with frames {sorted(weights)}"
-    patterns = {tuple(np.flatnonzero(w == 0)) for w in weights.values()}
-    assert len(patterns) == len(BOUNDARY_KEYS), "two boundary groups share their weights"
-    assert seen["INTEGRATION_SENT"] == 1 and len(env.sink.packets) == 2 * BOUNDARY_GROUPS
+    # Both halves, every group mixed at the edges with its own pattern
+    done = integration.integrations()
+    assert [item.region for item in done] == [0, 1], f"halves {[item.region for item in done]}"
+    zeros = set()
+    for item in done:
+        assert [state.frames for state in item.groups] == [1] * BOUNDARY_GROUPS, (
+            f"half {item.region}: frames per group {[state.frames for state in item.groups]}")
+        for group, state in enumerate(item.groups):
+            squares = group_squares(build, state.weights)
+            assert edges_mixed(squares), f"half {item.region} group {group}: a square is not mixed at a bank edge"
+            zeros.add(tuple(np.flatnonzero(squares == 0)))
+    assert len(zeros) == len(keys), "two frames share their weights"
+    assert seen["INTEGRATION_SENT"] == 2 and seen["FRAME_DROPPED"] == 0
+    assert len(env.sink.packets) == 2 * 2 * BOUNDARY_GROUPS
 
 
-def pair_list(matrix):
-    """Counts of the pairs i <= j in row-major order, the order of the release 1.0 weight rows."""
-    rows, cols = np.triu_indices(matrix.shape[0])
-    return matrix[rows, cols]
+def draw_missing(env, taken):
+    """Antennas to leave out of one walk frame.
 
-
-def weight_rows(build):
-    return -(-build.pairs // COUNTS_PER_ROW)
-
-
-def weight_boundaries(build):
-    """Bank words at which one weight macro ends and the next begins."""
-    words = weight_rows(build) * DEFS["HX_MAX_GROUPS"]
-    small = -(-(words % LARGE_MACRO_WORDS) // SMALL_MACRO_WORDS)
-    large = (words - small * SMALL_MACRO_WORDS) // LARGE_MACRO_WORDS
-    edges = [SMALL_MACRO_WORDS * k for k in range(1, small + 1)]
-    edges += [small * SMALL_MACRO_WORDS + LARGE_MACRO_WORDS * k for k in range(1, large)]
-    return edges
-
-
-def boundary_groups(build):
-    """Per boundary, the groups of its two rows and one more on either side."""
-    rows = weight_rows(build)
-    around = {}
-    for edge in weight_boundaries(build):
-        below, above = (edge - 1) // rows, edge // rows
-        around[edge] = list(range(max(below - 1, 0), min(above + 1, DEFS["HX_MAX_GROUPS"] - 1) + 1))
-    return around
-
-
-def row_mixed(weights, row):
-    counts = weights[row * COUNTS_PER_ROW:(row + 1) * COUNTS_PER_ROW]
-    return bool(counts.any()) and not bool(counts.all())
-
-
-def draw_missing(env, group, edge_rows, taken):
-    """Antennas to leave out of one frame.
-
-    The rows on both sides of a boundary must each hold counted and missing
-    pairs, and no two frames may share a pattern, so a row read from the
-    wrong macro, group or region differs from the model.
+    Each bank slice of every square must hold counted and missing entries and
+    differ from that slice in every frame drawn before, so a row read from the
+    wrong group word or half differs from the model.
     """
     build = env.build
-    rows = weight_rows(build)
+    count = round(build.num_ant * WALK_MISSING_SHARE)
     for _ in range(WALK_DRAWS):
-        missing = {int(a) for a in env.rng.choice(build.num_ant, WALK_MISSING, replace=False)}
+        missing = {int(a) for a in env.rng.choice(build.num_ant, count, replace=False)}
         mask = build.all_antennas & ~sum(1 << a for a in missing)
-        weights = pair_list(pair_weights(build, mask))
-        pattern = tuple(np.flatnonzero(weights == 0))
-        if pattern in taken:
+        slices = bank_slices(group_squares(build, pair_weights(build, mask)))
+        if not all(mixed(part).all() for part in slices):
             continue
-        if all(row_mixed(weights, row - group * rows) for row in edge_rows):
-            taken.add(pattern)
-            return missing
-    raise AssertionError(f"no antenna set of {WALK_MISSING} fits the boundary rows of group {group}")
+        if any((part == other).all(axis=1).any() for frame in taken for part, other in zip(slices, frame)):
+            continue
+        taken.append(slices)
+        return missing
+    raise AssertionError(f"no set of {count} antennas fits the walk after {len(taken)} frames")
 
 
 @cocotb.test()
 async def test_weight_boundary_walk(dut):
-    """Every weight macro boundary of both regions: frames in the groups around each, n = 0."""
+    """Group 0 and every power of two in both halves, so each bit of the weight word address is read."""
     probe = Build(build_name())
     mode = DEFS["HX_MODE_PARALLEL"]
     tiles = probe.tiles[mode]
-    around = boundary_groups(probe)
-    keys = sorted({g for groups in around.values() for g in groups})
+    address_bits = (DEFS["HX_MAX_GROUPS"] - 1).bit_length()
+    keys = [0] + [1 << bit for bit in range(address_bits)]
     groups = keys[-1] + 1
-    edge_rows = {}
-    for edge in around:
-        for row in (edge - 1, edge):
-            edge_rows.setdefault(row // weight_rows(probe), []).append(row)
 
-    # One frame per key and region, and a readout of every group in each region
+    # One frame per key and half, and a readout of every group of each half
     rounds = math.ceil(tiles / probe.num_eng)
     period = rounds * CHANNELS * DEFS["HX_TIMES_PER_FRAME"] + WALK_PERIOD_MARGIN
     squares = len(probe.block_pairs(probe.all_blocks)) * DEFS["HX_SQUARE_BEATS"]
@@ -1110,29 +1116,39 @@ async def test_weight_boundary_walk(dut):
     env.bases = (0, region_bytes)
     config = env.full_config(groups=groups, interval=0)
     config.mode = mode
-    env.log.info(f"weight boundaries ({build.name}): rows "
-                 + ", ".join(f"{edge} (groups {g[0]} to {g[-1]})" for edge, g in around.items())
-                 + f", {groups} groups, {len(keys)} frames per region")
+    env.log.info(f"weight walk ({build.name}): groups {keys} of {groups} in both halves")
 
     session = Session(env, config)
     await session.configure()
     begin = await session.start() + 200
     everyone = range(build.num_ant)
-    taken = set()
-    for region, t in enumerate((40, 41)):
+    taken = []
+    for region, t in enumerate(WALK_TIMES):
         for index, group in enumerate(keys):
-            missing = draw_missing(env, group, edge_rows.get(group, []), taken)
+            missing = draw_missing(env, taken)
             at = begin + (region * len(keys) + index) * period
             session.frame(t, group, at, [a for a in everyone if a not in missing])
     await session.finish(limit=limit)
     _, integration, seen = await check_all(session)
 
-    # Both regions, each with frames in exactly the keys
+    # Both halves, each with frames in exactly the keys
     done = integration.integrations()
-    assert [item.region for item in done] == [0, 1], f"regions {[item.region for item in done]}"
+    assert [item.region for item in done] == [0, 1], f"halves {[item.region for item in done]}"
+    frames = []
     for item in done:
         with_frames = [g for g, state in enumerate(item.groups) if state.frames]
-        assert with_frames == keys, f"region {item.region}: groups with frames {with_frames}"
+        assert with_frames == keys, f"half {item.region}: groups with frames {with_frames}"
+        frames += [bank_slices(group_squares(build, item.groups[g].weights)) for g in keys]
+
+    # Every bank slice apart from every other frame's, and every two block
+    # pairs told apart in every bank by some frame
+    for first, second in itertools.combinations(frames, 2):
+        assert not any((a == b).all(axis=1).any() for a, b in zip(first, second)), "two frames share a bank slice"
+    pairs = len(build.block_pairs(build.all_blocks))
+    for bank in range(len(BANK_FIRST)):
+        for p, q in itertools.combinations(range(pairs), 2):
+            assert any((frame[bank][p] != frame[bank][q]).any() for frame in frames), (
+                f"block pairs {p} and {q} are alike in bank {bank} in every frame")
     assert seen["INTEGRATION_SENT"] == 2 and seen["FRAME_DROPPED"] == 0
     assert len(env.sink.packets) == 2 * 2 * groups
 
