@@ -360,6 +360,7 @@ module hx_dump #(
   reg [RECORD_W-1:0] close_slot[0:SUBS-1];
   reg [QUEUE_W-1:0] close_count;
   integer position;
+  integer entry;
 
   always @(*) begin
     close_count = {QUEUE_W{1'b0}};
@@ -372,9 +373,9 @@ module hx_dump #(
   end
 
   always @(posedge clk) begin
-    for (position = 0; position < SUBS; position = position + 1) begin
-      if (closing[position]) begin
-        queue_reg[close_slot[position]] <= {position[`HX_SUB_W-1:0], current_half_reg[position]};
+    for (entry = 0; entry < SUBS; entry = entry + 1) begin
+      if (closing[entry]) begin
+        queue_reg[close_slot[entry]] <= {entry[`HX_SUB_W-1:0], current_half_reg[entry]};
       end
     end
   end
