@@ -676,6 +676,26 @@ netlist of the release RTL and on both builds' netlists of earlier RTL,
 reported nothing, so the gated stage clocks of the tiles are timed and every
 endpoint is constrained.
 
+Both builds were synthesized again on the subarray RTL of commit f82493f,
+with the same flow settings and constraints. The later RTL changes (one term of
+the ERROR bit of hx_readout and a loop variable of hx_dump) were not
+synthesized. The results are given below, with the worst setup path group of
+each build.
+
+==============================  =========  ============  ========  ========  ========================================================
+Target                          Cells      Area (um²)    WC setup  BC setup  Worst path group at WC
+==============================  =========  ============  ========  ========  ========================================================
+``make synth BUILDS=small``     803,537    426,734.0     630.8     1,033.8   ``m_axi_arready`` to ``readout.burst_addr_reg``
+``make synth BUILDS=large``     2,499,800  1,217,292.8   497.7     1,040.1   ``wgt`` bank ``we_reg`` to ``read_select_reg`` (72 paths)
+==============================  =========  ============  ========  ========  ========================================================
+
+Every port had both delays, and hold before clock tree synthesis was -8.1 ps
+at WC and -46.2 ps at BC in both builds (not judged). The weight storage now
+takes one ``fakeram7_256x256`` per block pair and bank of each half (60 small,
+216 large) in place of the ``fakeram7_2048x39`` and ``fakeram7_256x34`` banks
+of the table above, and the hx_dump counts take three ``fakeram7_256x32``, so
+the small build holds 147 macros and the large build 375.
+
 8.6 Timing Fixes and Findings
 -----------------------------
 

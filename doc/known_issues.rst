@@ -37,11 +37,10 @@ register therefore still reads release 1.0.
        on the subarray RTL. hx_tile did not change (Build and Test, section
        8.6 holds its release figures).
    * - Synthesis
-     - ``make synth BUILDS=small`` on the subarray RTL of commit f82493f:
-       WC setup +630.8 ps, BC +1,033.8 ps, 803,537 cells, 147 macros, every
-       port with both delays. The hx_readout change after it (one AND in the
-       ERROR bit) was not synthesized. The large build was not finished in
-       this state.
+     - Both builds meet 480 MHz on the subarray RTL of commit f82493f
+       (Build and Test, section 8.5). The two RTL changes after it (one term
+       of hx_readout's ERROR bit and a loop variable of hx_dump) were not
+       synthesized, so synthesis is not yet at the head.
    * - Gate-level checks
      - ``make gate-test`` and ``make gate-reset`` were not run on a netlist
        of the subarray RTL, and the gate test has no two-subarray case yet.
