@@ -34,8 +34,9 @@ register therefore still reads release 1.0.
      - State
    * - Layout
      - hx_lta changed (frame skips, subarray tags) and was not laid out again
-       on the subarray RTL. hx_tile did not change (Build and Test, section
-       8.6 holds its release figures).
+       on the subarray RTL. The files of hx_tile did not change, but its unit
+       tag is two bits wider through the include file, and it was not laid out
+       again either (Build and Test, section 8.5 holds the release figures).
    * - Synthesis
      - Both builds meet 480 MHz on the subarray RTL of commit f82493f
        (Build and Test, section 8.5). The two RTL changes after it (one term

@@ -104,7 +104,7 @@ Every figure below names the make target and the test that measured it.
 | Protocol models of hx_lta and of the drain reservation | no error | no error (394, 643,288 and 1,658,924 states) | `make model` |
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +630.8 ps, 803,537 cells, 147 macros (subarray RTL of f82493f) | `make synth BUILDS=small` |
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,499,800 cells, 375 macros (subarray RTL of f82493f) | `make synth BUILDS=large` |
-| hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +797.7 ps (WC), worst hold +19.0 ps (BC), 37,061 cells; hx_tile has not changed since, so it was not laid out again | `make pnr DESIGN=hx_tile` |
+| hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +797.7 ps (WC), worst hold +19.0 ps (BC), 37,061 cells, on the release 1.0 RTL; hx_tile's own files have not changed since, but its unit tag is two bits wider (include file), and it was not laid out again | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +132.2 ps (WC), worst hold +19.9 ps (BC), 62,400 cells, at the third attempt (the first two stopped in clock tree synthesis at the flow's hold-buffer limit), on the release 1.0 RTL; not laid out again since the subarray changes of hx_lta | `make pnr DESIGN=hx_lta` |
 | Top-level test on the small build's netlist | bit-exact | `test_random_g1_n0` passed on the release 1.0 netlist (four integrations, eight packets exact); not run on a subarray netlist | `make gate-test` |
 | Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset, on the release 1.0 netlist; not run on a subarray netlist | `make gate-reset` |
