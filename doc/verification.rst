@@ -647,6 +647,58 @@ Suite                  Tests  Wall-clock (s)  CPU (s)
 ``memerr_large_b``     3      85              84
 =====================  =====  ==============  ========
 
+5.2 Subarrays
+-------------
+
+The subarray tests are in ``dv/tests/test_top_subarray.py`` and
+``test_top_subarray_hold.py``, with their session, memory hooks and checks in
+``subarray_support.py``. Each large-build test is a suite of its own,
+``subarray_large_<test>``, on the shared large model, and the small build runs
+them in ``subarray_small`` and ``subarray_small_hold_a`` to ``_c``. Every test
+starts from random flops with a falling ``rst_n``, takes every expected packet
+and counter from the transaction model and NumPy, checks every burst against
+the model's records with the readout monitor, and compares all 27 event
+counters, ``SUB_SENT`` and ``RECORD_STATE`` after the stop. The tests are
+listed below with the design review finding that each covers and their
+simulated cycles, measured with ``dv/run_tests.py --suite 'subarray_*' -j 3``
+on a shared machine.
+
+=======================================  =======  ==========  ==========  ===================================================
+Test                                     Finding  Large       Small       Checks
+=======================================  =======  ==========  ==========  ===================================================
+``test_model_subarrays``                 none     none        0           Model against direct sums and the tile tables
+``test_two_intervals``                   19       53,334      51,270      n = 0 and n = 3, records of one half read out while
+                                                                          the other subarray accumulates there
+``test_four_intervals``                  19       38,401      none        Four subarrays at n = 0 to 3
+``test_four_n0_full_rate``               none     84,949      none        Four subarrays at n = 0, one group, full rate, no
+                                                                          token held and no frame dropped (the worst
+                                                                          case of Architecture, section 11.7)
+``test_parallel_hand_pairs``             none     47,812      44,141      Subarrays of paired blocks, and a commit that splits
+                                                                          a pair is refused
+``test_commit_refusals``                 22       39,647      32,476      Rules 1 to 6, a START refused on a mask rule, and a
+                                                                          commit naming only an empty subarray
+``test_skipped_tiles``                   none     17,649      11,201      Block 0 alone, then the last block alone: frame
+                                                                          completion, readout, zero operand toggles and no
+                                                                          busy cycles on skipped engines
+``test_readout_held_commit_move``        18       56,586      52,404      Readout reads held past the next boundary while a
+                                                                          commit moves the subarray
+``test_readout_held_no_commit``          18       64,814      52,392      The same hold with one subarray and no commit
+``test_split_under_traffic``             20       102,568     95,869      The default subarray split in two, no token held and
+                                                                          no frame dropped
+``test_mode_change_opposite_halves``     none     148,842     138,480     Token held until the readouts end, drops counted,
+                                                                          every packet exact
+``test_saturation_error_one_subarray``   none     51,073      42,717      Saturation in one subarray and a write response
+                                                                          error in the other mark only their own headers
+``test_target2_per_record``              21       67,312      59,525      Target 2 per record with n = 0 and n = 1, no traffic
+                                                                          to skipped tiles
+``test_n0_latency256``                   23       121,370     113,449     n = 0, two groups, four integrations at a fixed
+                                                                          256-cycle read latency, no token held or frame
+                                                                          dropped
+``test_stop_reset_mid_readout``          none     66,753      40,362      Stop and reset in mid-readout with several
+                                                                          subarrays, and an access in the first cycle after
+                                                                          the reset
+=======================================  =======  ==========  ==========  ===================================================
+
 6 Not Tested
 ============
 
