@@ -83,10 +83,11 @@ No test in ``dv/known_failures.txt`` fails at present.
        400,000-cycle packet limit with the fault in place, and no faster
        test of hx_dump that fails with it is known.
    * - Mutant table size
-     - The table holds 33 rows, 17 of them on control lines, where the
-       requirements give 30 with half on control lines, because the share of
-       hx_tpg was drawn when it joined and rows leave only when their line is
-       gone or they do not build.
+     - The table holds 29 rows, where the requirements give 30 with half on
+       control lines. The share of hx_tpg was drawn when it joined, and rows
+       m19, m20, m23 and m24 left the table when the subarray rewrites of
+       hx_wgt and hx_dump removed their lines. No rows have been drawn on the
+       new lines yet (section 1).
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
@@ -127,7 +128,12 @@ reasoning, and have no failing test.
        6.3).
    * - Pipeline model run time
      - ``hx_lta_pipe`` took 193 s and 233 s on 2 threads, against the
-       300 s limit of ``make model``, so a more loaded machine can stop it.
+       300 s limit of ``make model``, and on the machine loaded by the
+       subarray work it passed 300 s and stopped ``make model`` before the
+       records model ran. The records model ``hx_subarray`` passed on its own
+       (1,303,649 states in 124 s, ``protocol-models`` target of
+       ``dv/protocol/model.mk``). ``make model`` was not run again on an idle
+       machine.
    * - Pipeline model and readout ring
      - The pipeline model has no readout ring and no shared RDB read port
        (hx_lta datasheet, 6.5).
@@ -157,17 +163,15 @@ reasoning, and have no failing test.
        the machine's 24 GB, so a machine with less memory may not route it.
        hx_lta at the large build's size was not laid out.
    * - Two-core CI time
-     - ``.ci/run`` took 89.3 minutes under ``taskset -c 0,1`` on commit
-       f151675, within the 90-minute limit by 0.7 minutes, with a six-thread
-       layout on the machine's other cores (README, CI time). Its suites
-       ran about 1.6 times slower than in the measurements of Verification,
-       section 8.1 (``top_large_saturation`` 34 s against 21 s,
-       ``top_large_random_g1_n0`` 37 s against 23 s). The test stage
-       is bound by CPU, and its largest suite, the large build's weight
-       boundary walk (775 s), cannot be shortened without leaving out the
-       highest boundary, because the readout of every active group below it
-       is most of its cycles. A slower two-core machine can take more than
-       90 minutes (the hard limit of CI is 120).
+     - ``.ci/run`` was not measured under ``taskset -c 0,1`` on the subarray
+       RTL. Release 1.0 took 89.3 minutes there (README, CI time), with 159
+       minutes of CPU time in model builds and suites. The eight-core
+       ``make test`` of commit 075962f, on a machine that was also running
+       synthesis and other builds, took 199 minutes of CPU time (140 in
+       suites, 59 in builds), before the weight boundary walk was cut from
+       1.3 million to 0.77 million cycles. The subarray suites add about 27
+       tests, so the two-core run is likely to exceed 90 minutes until more
+       simulated cycles are cut (the hard limit of CI is 120).
    * - Commit time of older frames
      - hx_ingest keeps only the newest commit time. A packet older than the
        commit before it is checked against the wrong configuration. Such a
@@ -178,13 +182,14 @@ reasoning, and have no failing test.
        leaving sets ``ACTIVE_CONFIG`` to their configuration. The commit
        countdown is immune to them.
    * - Weight storage boundaries
-     - ``test_weight_boundary_walk`` reads out, in both regions and on both
-       builds, the groups around every macro boundary of the weight storage
-       (groups 5, 11, 17, 23, 69, 116, 162 and 209 large, 23, 46 and 69
-       small) after one frame each. A group therefore holds counts of 0 and
-       1 only, and a count bit above bit 0 that sticks at zero in a boundary
-       macro is not seen at the top level. Groups above 210 (large) and 70
-       (small) hold no boundary and are not given frames by the walk.
+     - ``test_weight_macro_boundary`` and ``test_weight_boundary_walk`` give
+       every group one frame at n = 0, so every count is 0 or 1,024 and a
+       count bit above bit 0 that sticks at zero is not seen at the top level.
+       The pattern rule of ``test_weight_macro_boundary`` fixes antennas 5 to
+       7 of every block, so a wrong macro select in the third bank between
+       block pairs of one column block is caught only by the walk. The
+       planted hx_wgt bugs of Verification, section 3.2 were run on the
+       release 1.0 storage and not again.
    * - Pattern source start after a packet in progress
      - ``top_tpg_small::test_tpg_restart_in_packet`` drives the START at one
        place only, well inside the 8-bit packet that the STOP left in
@@ -236,7 +241,10 @@ reasoning, and have no failing test.
        hand (``dv/mutants/eqy/prove.py``) after an RTL edit near their lines.
        On the RTL of commit ff37888 the proofs of m15 and m18 passed in both
        builds and took 39.5 and 16.7 minutes on two cores of the shared
-       machine (Build and Test, section 6.2). The proof of m07 was not rerun.
+       machine (Build and Test, section 6.2). hx_tsched and hx_lta_pack have
+       changed since, and neither proof was rerun on the subarray RTL, where
+       ``make mutants`` still finds m15 and m18 surviving. The proof of m07
+       was not rerun.
        It has never finished, because hx_opnet splits into 20,592
        partitions in the small build and 44,255 in the large build, so m07
        stays waived.
