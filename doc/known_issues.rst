@@ -166,11 +166,11 @@ reasoning, and have no failing test.
      - ``.ci/run`` was not measured under ``taskset -c 0,1`` on the subarray
        RTL. Release 1.0 took 89.3 minutes there (README, CI time), with 159
        minutes of CPU time in model builds and suites. The eight-core
-       ``make test`` of commit 075962f, on a machine that was also running
-       synthesis and other builds, took 199 minutes of CPU time (140 in
-       suites, 59 in builds), before the weight boundary walk was cut from
-       1.3 million to 0.77 million cycles. The subarray suites add about 27
-       tests, so the two-core run is likely to exceed 90 minutes until more
+       ``.ci/run`` of commit ef1a774 on an otherwise idle machine passed in
+       26.5 minutes, with 161.2 minutes of CPU time in builds and suites
+       (README, CI time), after the weight boundary walk was cut from 1.3
+       million to 0.77 million cycles. At the release 1.0 ratio that puts the
+       two-core run close to its 90-minute limit, with no margin, until more
        simulated cycles are cut (the hard limit of CI is 120).
    * - Commit time of older frames
      - hx_ingest keeps only the newest commit time. A packet older than the

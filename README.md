@@ -97,9 +97,9 @@ Every figure below names the make target and the test that measured it.
 | Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`) |
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
-| Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 100.0% (2,239), branches 100.0% (1,029), after 15 exclusions | `make coverage` |
-| Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 100.0% (2,238), branches 100.0% (1,027), after 15 exclusions | `make coverage` |
-| Cover points of the test plan | every one hit | every one hit on both builds (64 points) | `make coverage` |
+| Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.0% (2,544 of 2,569), branches 99.1% (1,143 of 1,153), after 14 exclusions; the holes are in hx_readout (91.7% and 93.4%) | `make coverage` |
+| Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 98.9% (2,538 of 2,567), branches 98.8% (1,137 of 1,151), after 14 exclusions; the holes are in hx_readout (90.4% and 90.8%) | `make coverage` |
+| Cover points of the test plan | every one hit | every one hit on both builds (65 points, none yet for the subarray cases) | `make coverage` |
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high) | proved | proved (k-induction, depth 4) | `make formal` |
 | Protocol models of hx_lta and of the drain reservation | no error | no error (394, 643,288 and 1,658,924 states) | `make model` |
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +630.8 ps, 803,537 cells, 147 macros (subarray RTL of f82493f) | `make synth BUILDS=small` |
@@ -161,7 +161,11 @@ and Test, section 4.2.
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
-24 GB machine. The two-core run is of commit f151675, restricted with
+24 GB machine. The subarray column is of commit ef1a774, the first with the
+subarrays, on an otherwise idle machine. Its builds and suites took 161.2
+minutes of CPU time (115.2 in 492 tests, 46.0 in model builds), against 159
+in the release 1.0 two-core run, and its two-core time was not measured
+(Known Issues). The other columns are of release 1.0. The two-core run is of commit f151675, restricted with
 `taskset -c 0,1`, while a layout of the OpenROAD flow (six threads) and its
 clock tree probes ran on cores 2 to 7 for the whole run. Its install step
 took 13 s and installed cocotb, cocotbext-axi, NumPy and ccache, which that
@@ -172,16 +176,16 @@ f151675 only in documents and in the `hx_lta` layout settings of
 is user plus system time of the whole run, and was not recorded for the
 two-core run.
 
-| Stage | 2 cores (`taskset -c 0,1`) | 6 cores (`taskset -c 2-7`) | 8 cores |
-|---|---|---|---|
-| `make lint` | 24 s, passed | 23 s, passed | 24 s, passed |
-| `make test` | 79.7 min, 397 passed, 0 failed | 21.2 min, 381 passed, 0 failed | 25.0 min, 397 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 3,419 s, passed | passed | 1,093 s, passed |
-| `make formal` (beside the tests, nice 19) | 1,483 s, passed | 102 s, passed | 169 s, passed |
-| `make coverage` | 5 s, passed | 2 s, passed | 4 s, passed |
-| `make mutants` | 6.9 min, 29 killed, 2 equivalent, 2 waived | 2.5 min, same rows | 3.0 min, same rows |
-| `.ci/run` in all | **89.3 min**, passed | **24.2 min**, passed | **28.7 min**, passed |
-| CPU time | not recorded | 121.2 min | 175.8 min |
+| Stage | 2 cores (`taskset -c 0,1`) | 6 cores (`taskset -c 2-7`) | 8 cores | Subarrays, 8 cores |
+|---|---|---|---|---|
+| `make lint` | 24 s, passed | 23 s, passed | 24 s, passed | 27 s, passed |
+| `make test` | 79.7 min, 397 passed, 0 failed | 21.2 min, 381 passed, 0 failed | 25.0 min, 397 passed, 0 failed | 23.3 min, 492 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 3,419 s, passed | passed | 1,093 s, passed | 612 s, passed |
+| `make formal` (beside the tests, nice 19) | 1,483 s, passed | 102 s, passed | 169 s, passed | 259 s, passed |
+| `make coverage` | 5 s, passed | 2 s, passed | 4 s, passed | 5 s, passed |
+| `make mutants` | 6.9 min, 29 killed, 2 equivalent, 2 waived | 2.5 min, same rows | 3.0 min, same rows | 2.7 min, 26 killed, 2 equivalent, 1 waived (29 rows) |
+| `.ci/run` in all | **89.3 min**, passed | **24.2 min**, passed | **28.7 min**, passed | **26.5 min** (`make ci`), passed |
+| CPU time | not recorded | 121.2 min | 175.8 min | 161.2 min in builds and suites |
 
 In the two-core run the suites took 7,217 s and the model builds 2,345 s
 of wall-clock time, one core each, so the test stage was bound by CPU
