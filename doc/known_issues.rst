@@ -127,13 +127,11 @@ reasoning, and have no failing test.
        the first of these it took more than five minutes (hx_lta datasheet,
        6.3).
    * - Pipeline model run time
-     - ``hx_lta_pipe`` took 193 s and 233 s on 2 threads, against the
-       300 s limit of ``make model``, and on the machine loaded by the
-       subarray work it passed 300 s and stopped ``make model`` before the
-       records model ran. The records model ``hx_subarray`` passed on its own
-       (1,303,649 states in 124 s, ``protocol-models`` target of
-       ``dv/protocol/model.mk``). ``make model`` was not run again on an idle
-       machine.
+     - ``hx_lta_pipe`` took 193 s, 233 s and, in the last ``make model`` on
+       an idle machine, 261 s on 2 threads, against the 300 s limit. On a
+       loaded machine it passed 300 s once and stopped ``make model`` before
+       the records model ran. In that last run every model passed, the
+       records model ``hx_subarray`` with 1,303,649 states in 92 s.
    * - Pipeline model and readout ring
      - The pipeline model has no readout ring and no shared RDB read port
        (hx_lta datasheet, 6.5).

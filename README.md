@@ -101,7 +101,7 @@ Every figure below names the make target and the test that measured it.
 | Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 98.9% (2,538 of 2,567), branches 98.8% (1,137 of 1,151), after 14 exclusions; the holes are in hx_readout (90.4% and 90.8%) | `make coverage` |
 | Cover points of the test plan | every one hit | every one hit on both builds (65 points, none yet for the subarray cases) | `make coverage` |
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high) | proved | proved (k-induction, depth 4) | `make formal` |
-| Protocol models of hx_lta and of the drain reservation | no error | no error (394, 643,288 and 1,658,924 states) | `make model` |
+| Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +630.8 ps, 803,537 cells, 147 macros (subarray RTL of f82493f) | `make synth BUILDS=small` |
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,499,800 cells, 375 macros (subarray RTL of f82493f) | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +797.7 ps (WC), worst hold +19.0 ps (BC), 37,061 cells, on the release 1.0 RTL; hx_tile's own files have not changed since, but its unit tag is two bits wider (include file), and it was not laid out again | `make pnr DESIGN=hx_tile` |
