@@ -1365,17 +1365,19 @@ choice open:
 10.4 Results
 ------------
 
-The run below was measured by ``make -f dv/protocol/model.mk protocol-models
-MODEL_NAMES=hx_subarray`` with 2 threads on a machine shared with other jobs.
-A ``make model`` run on the same machine stopped before this model, because
-hx_lta_pipe passed its 300 s limit (section 6.4 notes its small margin), so
-``make model`` has no figure for this model yet.
+The runs below used 2 threads. The first was ``make -f dv/protocol/model.mk
+protocol-models MODEL_NAMES=hx_subarray`` on a machine shared with other
+jobs, where an earlier ``make model`` had stopped before this model because
+hx_lta_pipe passed its 300 s limit (section 6.4 notes its small margin). The
+second was ``make model`` on an idle machine, in which every model passed
+(hx_lta_pipe in 261 s).
 
-==================  ==========  ==========  ========
-Model               States      Time        Result
-==================  ==========  ==========  ========
-hx_subarray         1,303,649   124 s       No error
-==================  ==========  ==========  ========
+===========================  ==========  ==========  ========
+Run                          States      Time        Result
+===========================  ==========  ==========  ========
+``protocol-models``, shared  1,303,649   124 s       No error
+``make model``, idle         1,303,649   92 s        No error
+===========================  ==========  ==========  ========
 
 The model found no error in the rules of Architecture, section 11.3. The
 results of ``model-bugs`` for this model are listed below. These are
