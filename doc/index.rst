@@ -14,9 +14,9 @@ integration with per-baseline, per-group weights. The array can be split
 into up to four subarrays of 8-antenna blocks, each with its own interval and
 dump boundaries. It is written in Verilog-2005 for ASAP7 at one 480 MHz
 clock, in a large build (64 antennas, four tile engines) and a small build
-(32 antennas, one engine). This datasheet describes release 1.0 with the
-subarrays added (output format version 2). The ``ID`` register still gives
-0x4858_0100, because the subarray release is not yet closed (Known Issues).
+(32 antennas, one engine). This datasheet describes release 1.1, which adds
+the subarrays to release 1.0 and writes output format version 2. The ``ID``
+register gives 0x4858_0101.
 
 The datasheet is made of the files below. The interface specification is
 normative for everything seen at the ports and registers. The unit sections

@@ -94,7 +94,7 @@ module hx_csr #(
   localparam [1:0] RUN_RUNNING = 2'd1;
   localparam [1:0] RUN_STOPPING = 2'd2;
 
-  localparam [DATA_W-1:0] ID_VALUE = 32'h4858_0100;
+  localparam [DATA_W-1:0] ID_VALUE = `HX_ID_RESET;
   localparam [DATA_W-1:0] CONFIG_RESET = 32'h0001_0000;
   localparam [DATA_W-1:0] REGION1_RESET = 32'h0800_0000;
   localparam [DATA_W-1:0] TIMEOUT_RESET = 32'd24576;

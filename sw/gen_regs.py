@@ -84,6 +84,8 @@ def verilog_header(rows):
            ""]
     for r in rows:
         out.append(f"`define HX_REG_{r['name']:<26} 12'h{r['offset']:03X}")
+        if r["reset"] != "build":
+            out.append(f"`define HX_{r['name'] + '_RESET':<32} 32'h{int(r['reset'], 16):08X}")
         for fname, lsb, width in r["fields"]:
             base = f"HX_{r['name']}_{fname}"
             out.append(f"`define {base + '_LSB':<33} {lsb}")

@@ -56,8 +56,8 @@ IRQ_BITS = {"INTEGRATION_SENT": 0, "FRAME_DROPPED": 1, "BAD_PACKET": 2, "SATURAT
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
-# ID of release 1.0, IDENT "HX"
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 0}
+# ID of release 1.1, IDENT "HX"
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 1}
 
 
 def address_of(name):
