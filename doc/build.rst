@@ -825,9 +825,8 @@ simulator is missing. The macros are simulated by the project's models in
 ==================  ===============================================  =========
 Target              Check                                            Simulator
 ==================  ===============================================  =========
-``gate-test``       ``test_top.test_random_g1_n0`` on the netlist:   Verilator
-                    one group, n = 0, four frames and their
-                    readout, bit-exact against the model
+``gate-test``       two top-level tests on the netlist (9.1), every  Verilator
+                    output packet bit-exact against the model
 ``gate-reset``      reset from X, every control output known         Icarus
 ==================  ===============================================  =========
 
@@ -835,15 +834,47 @@ Target              Check                                            Simulator
 ------------------
 
 ``dv/gate/run_gate.py`` builds the netlist with the PDK models of the
-combinational cells and runs the test with the cocotb top-level testbench
-and the seed of the ``top_small`` suite, so the RTL and the netlist see the
-same stimulus. Verilator turns the UDP tables of the PDK flop and clock gate
+combinational cells into one Verilator model and runs the two tests in the
+following table on it, one after the other. Each run uses the cocotb
+top-level testbench and the seed of the RTL suite named in the table, so the
+RTL and the netlist see the same stimulus. The target fails unless both
+tests pass.
+
+==========================================  ==================  ===========================================
+Test                                        Seed of suite       Stimulus
+==========================================  ==================  ===========================================
+``test_top.test_random_g1_n0``              ``top_small``       one group at n = 0, four frames and their
+                                                                readout
+``test_top_subarray.test_commit_refusals``  ``subarray_small``  two subarrays at n = 0 (blocks 0 and 1)
+                                                                and n = 1 (block 2), a refused START, one
+                                                                refused COMMIT for each of rules 1 to 6,
+                                                                then three frames and an accepted COMMIT
+                                                                that names only the empty subarray 3
+==========================================  ==================  ===========================================
+
+The subarray test was chosen because it is the shortest of the small
+build's subarray tests that carries traffic in two subarrays at different
+intervals. It closes five records (three of subarray 0 and two of subarray
+1), and every output packet, event counter, ``SUB_SENT`` and the burst
+traffic of every record are checked against the model, as in the RTL suite.
+
+Verilator turns the UDP tables of the PDK flop and clock gate
 models into several kilobytes of C++ per instance, so the sequential cells
 are simulated by the behavioral models in ``dv/gate/asap7_seq_models.v``.
 The script stops when the netlist holds a sequential cell that has no model
 there. Verilator also writes the code of a module once per instance, so
 every netlist module used four times or more (the tile cell) is built as a
 hierarchical block.
+
+The same tests run on the RTL when the script is given the small build's
+file list in place of the netlist
+(``python3 dv/gate/run_gate.py --rtl rtl/hx_xeng_small.f``). The file list is
+read as ``dv/run_tests.py`` reads it, no checker is bound, and only the
+ports of ``hx_xeng`` are public, as on the netlist, so a test that reads an
+internal signal fails on the RTL before it reaches a netlist. The memories
+are the behavioral models of the RTL wrappers, as in the test suites, and
+not the macro models. The model and the runs are placed in
+``build/gate/rtl``, and those of the netlist in ``build/gate/netlist``.
 
 9.2 Reset from X
 ----------------
@@ -891,3 +922,38 @@ Target              Result
                     minute and ran it in under two, with about 2.9 GB
                     resident.
 ==================  ========================================================
+
+At that time ``gate-test`` ran ``test_top.test_random_g1_n0`` alone. Neither
+target has run on a netlist of the subarray RTL, because the small build's
+netlist of the present RTL has not been written, so the subarray test has not
+run on any netlist and the two-subarray gate check counts as not passed.
+
+The two tests were run on the RTL of commit c948c8f with
+``run_gate.py --rtl rtl/hx_xeng_small.f`` (2 compile jobs, at ``nice -n 10``
+beside other work). The model took about 2 minutes to build and peaked at
+about 330 MB. The results are given in the following table.
+
+==========================================  ==============================================  ==========  ========
+Test                                        Result                                          Cycles      Run time
+==========================================  ==============================================  ==========  ========
+``test_top.test_random_g1_n0``              pass, three integrations and six packets        35,113      5 s
+                                            exact
+``test_top_subarray.test_commit_refusals``  pass, five records (three of subarray 0, two    32,476      4 s
+                                            of subarray 1) and ten packets exact
+==========================================  ==============================================  ==========  ========
+
+The subarray test took exactly as many cycles as the small-build figure in
+the test plan of ``dv/tests/test_top_subarray.py``, whose suite seed it
+takes. The two tests together take 67,589 cycles. The release gate test ran
+about 48,000 cycles in 35 s, and at that rate the two tests are expected to
+take about 50 s on the netlist. This is an estimate and has not been
+measured.
+
+The failure paths of the script were exercised as follows. A copy of the
+RTL with a deliberate test bug (START takes n = 0 for subarray 1) was run in
+the same way, and ``test_commit_refusals`` failed with 12 output packets
+where the model gave 10. A hand-written stand-in netlist with no logic and
+one parameterized module used four times went through the netlist path,
+which renamed that module, built it as a hierarchical block and reported
+both tests failed. A stand-in that holds a scan flop (``SDFHx1``) stopped the
+script before the build, because that cell has no behavioral model.
