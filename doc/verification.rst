@@ -1040,7 +1040,9 @@ the annotated sources (``verilator_coverage --annotate``) into
 kept in ``build/coverage/report.txt``. Only the points of ``rtl/*.v`` count
 toward the line and branch figures. The checkers, harnesses and macro models
 carry no line points, because ``dv/coverage.vlt`` turns line coverage off for
-them.
+them. Verilator gives the points of a function in an included file under the
+include's name, so the tile order functions of ``rtl/hx_tile_order.vh`` and
+the macro choice of ``rtl/hx_ram_tiling.vh`` do not count either.
 
 11.1 Builds
 -----------
@@ -1118,10 +1120,8 @@ Exclusion                    Build   Reason
 ``macro_width`` of                   ``hx_ram_sp`` and ``hx_ram_1r1w``, called only in
 both RAM wrappers                    localparams. Verilator evaluates them while it
                                      elaborates, so their points never count.
-Seven tile-table functions   both    Same reason, for ``triangle_row``,
-of ``hx_tsched_tiles``               ``triangle_col``, ``full_row``, ``full_col``,
-                                     ``parallel_row``, ``parallel_col`` and
-                                     ``final_round_of``
+Four tile-table functions    both    Same reason, for ``full_row``, ``full_col``,
+of ``hx_tsched_tiles``               ``parallel_row`` and ``parallel_col``
 ``hx_lta``, slowest-engine   small   The loop starts at engine 1 and the small build
 loop body (2 lines)                  has one engine
 ``hx_lta_issue``, ``else``   small   With one engine the next candidate always wraps

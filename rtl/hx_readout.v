@@ -93,46 +93,8 @@ module hx_readout #(
   localparam INFO_DEPTH = 4;
   localparam INFO_W = `HX_FRAME_COUNT_W + 2;
 
-  // Row and column block of tile k of a table over a half matrix of n blocks
-  function integer table_row;
-    input integer blocks;
-    input integer position;
-    integer row_block;
-    integer column_block;
-    integer index;
-    begin
-      table_row = 0;
-      index     = 0;
-      for (row_block = 0; row_block < blocks; row_block = row_block + 1) begin
-        for (column_block = row_block; column_block < blocks; column_block = column_block + 1) begin
-          if (index == position) begin
-            table_row = row_block;
-          end
-          index = index + 1;
-        end
-      end
-    end
-  endfunction
-
-  function integer table_column;
-    input integer blocks;
-    input integer position;
-    integer row_block;
-    integer column_block;
-    integer index;
-    begin
-      table_column = 0;
-      index        = 0;
-      for (row_block = 0; row_block < blocks; row_block = row_block + 1) begin
-        for (column_block = row_block; column_block < blocks; column_block = column_block + 1) begin
-          if (index == position) begin
-            table_column = column_block;
-          end
-          index = index + 1;
-        end
-      end
-    end
-  endfunction
+  // Row and column block of a table entry
+  `include "hx_tile_order.vh"
 
   // --------------------------------------------------------------------------
   // Record slots
@@ -175,15 +137,15 @@ module hx_readout #(
   genvar tile;
   generate
     for (tile = 0; tile < TILES_FULL; tile = tile + 1) begin : g_member_full
-      localparam integer ROW = table_row(BLOCKS, tile);
-      localparam integer COLUMN = table_column(BLOCKS, tile);
+      localparam integer ROW = triangle_row(BLOCKS, tile);
+      localparam integer COLUMN = triangle_column(BLOCKS, tile);
       assign member_full[tile] = setup_blocks[ROW] && setup_blocks[COLUMN];
     end
 
     for (tile = 0; tile < TILES_FULL; tile = tile + 1) begin : g_member_par
       if (tile < TILES_PAR) begin : g_used
-        localparam integer ROW = table_row(PAR_BLOCKS, tile % TILES_HALF);
-        localparam integer COLUMN = table_column(PAR_BLOCKS, tile % TILES_HALF);
+        localparam integer ROW = triangle_row(PAR_BLOCKS, tile % TILES_HALF);
+        localparam integer COLUMN = triangle_column(PAR_BLOCKS, tile % TILES_HALF);
         assign member_par[tile] = setup_blocks[2*ROW] && setup_blocks[2*ROW+1] &&
             setup_blocks[2*COLUMN] && setup_blocks[2*COLUMN+1];
       end else begin : g_unused

@@ -42,40 +42,7 @@ module hx_tsched_tiles #(
   // --------------------------------------------------------------------------
   // Triangle walk
   // --------------------------------------------------------------------------
-  // Tile k of a triangle of side n, rows rb <= cb in row-major order
-  function integer triangle_row;
-    input integer side;
-    input integer index;
-    integer rb;
-    integer rest;
-    begin
-      triangle_row = 0;
-      rest = index;
-      for (rb = 0; rb < side; rb = rb + 1) begin
-        if (rest >= 0 && rest < side - rb) begin
-          triangle_row = rb;
-        end
-        rest = rest - (side - rb);
-      end
-    end
-  endfunction
-
-  function integer triangle_col;
-    input integer side;
-    input integer index;
-    integer rb;
-    integer rest;
-    begin
-      triangle_col = 0;
-      rest = index;
-      for (rb = 0; rb < side; rb = rb + 1) begin
-        if (rest >= 0 && rest < side - rb) begin
-          triangle_col = rb + rest;
-        end
-        rest = rest - (side - rb);
-      end
-    end
-  endfunction
+  `include "hx_tile_order.vh"
 
   // Row and column selects of tile k in each mode. A parallel-hand select
   // names the half (polarization) in its top bit and the antenna block below.
@@ -86,7 +53,7 @@ module hx_tsched_tiles #(
 
   function integer full_col;
     input integer index;
-    full_col = triangle_col(NUM_BLOCKS, index);
+    full_col = triangle_column(NUM_BLOCKS, index);
   endfunction
 
   function integer parallel_row;
@@ -98,7 +65,7 @@ module hx_tsched_tiles #(
 
   function integer parallel_col;
     input integer index;
-    parallel_col = (index / HALF_TILES) * HALF_BLOCKS + triangle_col(
+    parallel_col = (index / HALF_TILES) * HALF_BLOCKS + triangle_column(
         HALF_BLOCKS, index % HALF_TILES
     );
   endfunction

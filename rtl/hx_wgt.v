@@ -65,44 +65,8 @@ module hx_wgt #(
   localparam [1:0] PHASE_READ = 2'd0;
   localparam [1:0] PHASE_FETCH = 2'd2;
 
-  // Row and column block of a pair, full-polarization tile order
-  function integer pair_row;
-    input integer position;
-    integer row_block;
-    integer column_block;
-    integer index;
-    begin
-      pair_row = 0;
-      index    = 0;
-      for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin
-        for (column_block = row_block; column_block < BLOCKS; column_block = column_block + 1) begin
-          if (index == position) begin
-            pair_row = row_block;
-          end
-          index = index + 1;
-        end
-      end
-    end
-  endfunction
-
-  function integer pair_column;
-    input integer position;
-    integer row_block;
-    integer column_block;
-    integer index;
-    begin
-      pair_column = 0;
-      index       = 0;
-      for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin
-        for (column_block = row_block; column_block < BLOCKS; column_block = column_block + 1) begin
-          if (index == position) begin
-            pair_column = column_block;
-          end
-          index = index + 1;
-        end
-      end
-    end
-  endfunction
+  // Pairs in full-polarization tile order
+  `include "hx_tile_order.vh"
 
   // --------------------------------------------------------------------------
   // Round phase and sweep
@@ -143,8 +107,8 @@ module hx_wgt #(
   genvar sub;
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_member
-      localparam integer ROW = pair_row(pair);
-      localparam integer COLUMN = pair_column(pair);
+      localparam integer ROW = triangle_row(BLOCKS, pair);
+      localparam integer COLUMN = triangle_column(BLOCKS, pair);
       wire [`HX_NUM_SUB-1:0] hit;
 
       for (sub = 0; sub < `HX_NUM_SUB; sub = sub + 1) begin : g_sub
@@ -196,10 +160,10 @@ module hx_wgt #(
     fetch_rows    = {SIDE{1'b0}};
     fetch_columns = {SIDE{1'b0}};
     for (select_pair = 0; select_pair < PAIRS; select_pair = select_pair + 1) begin
-      fetch_rows = fetch_rows |
-          (update_mask_reg[pair_row(select_pair)*SIDE+:SIDE] & {SIDE{fetch_select[select_pair]}});
-      fetch_columns = fetch_columns | (update_mask_reg[pair_column(select_pair)*SIDE+:SIDE] &
-                                       {SIDE{fetch_select[select_pair]}});
+      fetch_rows = fetch_rows | ({SIDE{fetch_select[select_pair]}} &
+                                 update_mask_reg[triangle_row(BLOCKS, select_pair)*SIDE+:SIDE]);
+      fetch_columns = fetch_columns | ({SIDE{fetch_select[select_pair]}} &
+          update_mask_reg[triangle_column(BLOCKS, select_pair)*SIDE+:SIDE]);
     end
   end
 
