@@ -423,6 +423,20 @@ class MemoryConfig:
             setattr(self, key, value)
 
 
+def unpaused_memory(read_latency, write_latency):
+    """Memory that never pauses a channel and serves the oldest ready read first."""
+    return MemoryConfig(
+        read_latency=read_latency,
+        write_latency=write_latency,
+        ar_pause=(0.0, 1),
+        aw_pause=(0.0, 1),
+        w_pause=(0.0, 1),
+        r_pause=(0.0, 1),
+        b_pause=(0.0, 1),
+        interleave=False,
+    )
+
+
 class LtaMemory:
     """AXI4 responder on the cocotbext-axi channel models.
 
@@ -1559,16 +1573,7 @@ async def test_hazard_one_group(dut):
 @cocotb.test()
 async def test_sustained_throughput(dut):
     """Half a beat per cycle each way plus readout at a quarter beat, read latency 256."""
-    config = MemoryConfig(
-        read_latency=(256, 256),
-        write_latency=(8, 32),
-        ar_pause=(0.0, 1),
-        aw_pause=(0.0, 1),
-        w_pause=(0.0, 1),
-        r_pause=(0.0, 1),
-        b_pause=(0.0, 1),
-        interleave=False,
-    )
+    config = unpaused_memory(read_latency=(256, 256), write_latency=(8, 32))
     bench = LtaBench(dut, seed_of("sustained_throughput"), memory_config=config, gap_probability=0.0, readout_gap=0.0, max_cycles=60000)
     await bench.start()
     rng = bench.np_rng
@@ -1824,16 +1829,7 @@ async def test_dt5_read_buffer_full(dut):
 @cocotb.test()
 async def test_reads_in_flight(dut):
     """At least 144 RMW read beats in flight at read latency 400 with no backpressure."""
-    config = MemoryConfig(
-        read_latency=(400, 400),
-        write_latency=(2, 20),
-        ar_pause=(0.0, 1),
-        aw_pause=(0.0, 1),
-        w_pause=(0.0, 1),
-        r_pause=(0.0, 1),
-        b_pause=(0.0, 1),
-        interleave=False,
-    )
+    config = unpaused_memory(read_latency=(400, 400), write_latency=(2, 20))
     bench = LtaBench(dut, seed_of("reads_in_flight"), memory_config=config, gap_probability=0.0, max_cycles=60000)
     await bench.start()
     rng = bench.np_rng
@@ -2294,16 +2290,7 @@ async def test_saturation_subarrays(dut):
 @cocotb.test()
 async def test_readout_share_rate(dut):
     """Readout reads alone, then under full RMW traffic, read latency fixed at 256: at least 0.40 beats per cycle."""
-    config = MemoryConfig(
-        read_latency=(256, 256),
-        write_latency=(8, 32),
-        ar_pause=(0.0, 1),
-        aw_pause=(0.0, 1),
-        w_pause=(0.0, 1),
-        r_pause=(0.0, 1),
-        b_pause=(0.0, 1),
-        interleave=False,
-    )
+    config = unpaused_memory(read_latency=(256, 256), write_latency=(8, 32))
     bench = LtaBench(dut, seed_of("readout_share_rate"), memory_config=config, gap_probability=0.0,
                      readout_gap=0.0, max_cycles=40000)
     await bench.start()
