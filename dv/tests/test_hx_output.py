@@ -184,20 +184,6 @@ def memory_bytes(addr, length):
     return memory_words(addr, length // 8).astype("<u8").tobytes()
 
 
-def memory_words(addr, count):
-    """Contents of the memory model: a fixed hash of the word address."""
-    index = (np.arange(count, dtype=np.uint64) + np.uint64(addr // 8))
-    value = index * np.uint64(0x9E3779B97F4A7C15)
-    value ^= value >> np.uint64(29)
-    value *= np.uint64(0xBF58476D1CE4E5B9)
-    value ^= value >> np.uint64(32)
-    return value
-
-
-def memory_bytes(addr, length):
-    return memory_words(addr, length // 8).astype("<u8").tobytes()
-
-
 # ----------------------------------------------------------------------------
 # Reference model of the weight counts and the packets
 # ----------------------------------------------------------------------------
