@@ -715,6 +715,14 @@ elaboration after 20 minutes. The pairs now come from nested row and column
 generate loops with a closed-form index, and ``hx_wgt`` alone elaborates in
 5 s where it took over five minutes.
 
+The row and column of a tile table entry come from one pair of functions in
+``rtl/hx_tile_order.vh``, included by ``hx_tsched_tiles``, ``hx_wgt`` and
+``hx_readout``. Their loop runs once over the rows, not over every entry, and
+they are called once per table entry or block pair, not per antenna pair.
+Read with ``read_verilog`` and ``hierarchy -top hx_wgt`` on the large
+build's ``hx_wgt`` file set, the unit elaborates in 3.4 to 4.3 s, against
+11.9 to 14.3 s with the earlier per-module copies.
+
 Note that Yosys merges flops with the same inputs (``opt_merge``), so copies
 of a register written in the RTL to split a fanout are merged back into one
 flop. A copy survives only inside a module kept with ``keep_hierarchy``, as
