@@ -1,5 +1,5 @@
 // ============================================================================
-// hx_tile_order.vh : row_block and column of an upper-triangle table entry
+// hx_tile_order.vh : row and column of an upper-triangle table entry
 // ============================================================================
 // Included inside a module body. It carries no include guard, because a guard
 // would hide the functions from every module after the first one read.
