@@ -113,6 +113,8 @@ Key             Meaning
 ``build_args``  extra Verilator arguments
 ``plusargs``    extra simulation plusargs
 ``opt``         per-cycle C++ flag (default from section 4.2)
+``cost_s``      measured CPU seconds of the suite, which order the
+                work (section 4.2, default 5% of ``timeout_s``)
 ==============  =====================================================
 
 The parameters and defines of the running suite are passed to the tests in
@@ -181,9 +183,22 @@ Builds and runs share one pool of workers, one per core as long as 1.5 GB of
 memory is available per worker. The cores are those the process may run on
 (``sched_getaffinity``, and the cgroup CPU quota where one is set), so a run
 under ``taskset`` or in a small container sizes itself. A suite's run starts
-as soon as its model is built, and the ready task with the longest limit
-goes first. The C++ compilers of all builds take their jobs from one make
-jobserver, so that all builds together run about one compiler per core.
+as soon as its model is built. The C++ compilers of all builds take their
+jobs from one make jobserver, so that all builds together run about one
+compiler per core.
+
+The work is ordered longest first, so that on two cores no long suite is
+left to run alone at the end. Every ready build goes before every ready
+suite, and the builds go in order of the summed cost of the suites that
+wait for them, so the large ``hx_xeng`` model is built first. Ready suites
+then go in order of their own cost. The cost of a suite is its ``cost_s``
+key, the CPU seconds that ``make test`` measured for it, and 5% of its
+limit when the key is missing, which is about the share that the suites
+without a measured cost take. The keys are kept in the test modules and
+change nothing but the order. They hold the CPU times of the eight-core
+``.ci/run`` of the subarray RTL (commit ef1a774), taken before the cycle cuts
+of Verification, section 8.4, so the suites cut there rank a little early.
+The limits still decide the per-cycle C++ flag and the time-out alone.
 
 4.3 Results
 -----------

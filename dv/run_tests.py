@@ -46,9 +46,12 @@ COVERAGE_RUNTIME_OBJECTS = ("verilated_cov", "verilated_covergroup")
 SUITE_KEYS = {
     "name", "toplevel", "sources", "filelists", "includes", "defines",
     "parameters", "checkers", "timeout_s", "units", "tests", "seed",
-    "build_args", "plusargs", "opt",
+    "build_args", "plusargs", "opt", "cost_s",
 }
 DEFAULT_TIMEOUT_S = 600
+# Order of the work only: a suite without a measured cost_s counts as this
+# share of its limit
+DEFAULT_COST_SHARE = 0.05
 BUILD_TIMEOUT_S = 2400
 SLOW_PATH_OPT = "-O0"
 RUNTIME_OPT = "-O2"
@@ -291,6 +294,13 @@ def model_opt(suites, build_root, rtl_root):
     return chosen
 
 
+def suite_cost(suite):
+    """CPU seconds used to order the work: the measured cost_s, else a share of the limit."""
+    if "cost_s" in suite:
+        return float(suite["cost_s"])
+    return DEFAULT_COST_SHARE * int(suite.get("timeout_s", DEFAULT_TIMEOUT_S))
+
+
 def run_spec(suite, tests, model, build_root, coverage=None):
     return {
         "name": suite["name"],
@@ -304,6 +314,7 @@ def run_spec(suite, tests, model, build_root, coverage=None):
         "model_dir": model["build_dir"],
         "run_dir": str(Path(build_root) / suite["name"]),
         "timeout_s": int(suite.get("timeout_s", DEFAULT_TIMEOUT_S)),
+        "cost_s": suite_cost(suite),
         "coverage": coverage,
     }
 
@@ -678,8 +689,11 @@ def default_jobs(cores):
 class Scheduler:
     """Builds and suite runs on a fixed number of workers, longest first.
 
-    A suite becomes ready when its model is built. The ready task with the
-    longest limit goes first, so the long top-level suites start early.
+    A suite becomes ready when its model is built. Every ready build goes
+    before every ready suite, builds in order of the summed cost of the suites
+    that wait for them, and suites in order of their own cost (suite_cost).
+    The large top-level model and the longest suites then start first, and
+    the short suites fill the cores at the end.
     """
 
     def __init__(self, workers, models, runs, jobserver, on_result):
@@ -695,13 +709,14 @@ class Scheduler:
             self.waiting.setdefault(spec["model_dir"], []).append(spec)
         for model in models:
             suites = self.waiting.get(model["build_dir"], [])
-            priority = max((spec["timeout_s"] for spec in suites), default=0) + BUILD_TIMEOUT_S
-            self._push(priority, ("build", model))
+            self._push((1, sum(spec["cost_s"] for spec in suites)), ("build", model))
         self.pending = len(models) + len(runs)
 
     def _push(self, priority, task):
+        """Queue a task; priority is (class, cost), and the larger goes first."""
         self.count += 1
-        heapq.heappush(self.ready, (-priority, self.count, task))
+        kind, cost = priority
+        heapq.heappush(self.ready, (-kind, -cost, self.count, task))
 
     def run(self):
         threads = [threading.Thread(target=self._work, daemon=True) for _ in range(self.workers)]
@@ -718,7 +733,7 @@ class Scheduler:
                 if not self.pending:
                     self.condition.notify_all()
                     return
-                _, _, (kind, item) = heapq.heappop(self.ready)
+                _, _, _, (kind, item) = heapq.heappop(self.ready)
             if kind == "build":
                 problem, elapsed, cpu = build_model(item, self.jobserver)
                 suites = self.waiting.get(item["build_dir"], [])
@@ -731,7 +746,7 @@ class Scheduler:
                             self.on_result("run", spec, (report, 0.0, 0.0, "build"))
                             self.pending -= 1
                         else:
-                            self._push(spec["timeout_s"], ("run", spec))
+                            self._push((0, spec["cost_s"]), ("run", spec))
                     self.condition.notify_all()
             else:
                 self.on_result("run", item, run_suite(item))
