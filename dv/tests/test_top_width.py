@@ -32,7 +32,7 @@ LARGE_SHARES = [
     ["test_width8_target1"],
 ]
 
-# Target 1 alone runs about 500,000 cycles
+# Target 1 alone runs about 290,000 cycles
 LARGE_TIMEOUTS_S = (1500, 1500, 2400)
 
 SUITES = [
@@ -44,6 +44,17 @@ SUITES = [
      "checkers": True, "timeout_s": 2400, "units": ["hx_xeng"]},
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "width_large_a": 141,
+    "width_large_b": 158,
+    "width_large_c": 286,
+    "width_small":   192,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 WATCHDOG8 = 800_000
@@ -51,6 +62,10 @@ WATCHDOG8 = 800_000
 # A frame spread over its 49,152-cycle period must not time out while it arrives
 CLOSE_TIMEOUT8 = 60_000
 TARGET1_WATCHDOG = 900_000
+
+# Four 8-bit periods are 196,608 cycles, twice the window of the 4-bit
+# target 1 tests
+TARGET1_PERIODS8 = 4
 
 
 def config8(env, groups=1, interval=0, mode=None):
@@ -120,7 +135,7 @@ async def test_width8_worst_case(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_width8_target1(dut):
-    """Target 1 at 8 bits: one frame per 49,152 cycles, busy within 3 points of the load."""
+    """Target 1 at 8 bits: one frame per 49,152 cycles, busy within 3 points of the load over 4 periods."""
     env, session, begin = await width_session(dut, 210, dict(groups=1, interval=2),
                                               watchdog=TARGET1_WATCHDOG, memory_pause=0.05,
                                               sink_pause=0.05)
@@ -128,13 +143,13 @@ async def test_width8_target1(dut):
     regs = env.regs
     env.memory.latency_range = (32, 256)
     spacing = full_rate_spacing(build, 8)
-    session.frames_at_rate(frame_keys(400, 9, 1), begin)
+    session.frames_at_rate(frame_keys(400, TARGET1_PERIODS8 + 1, 1), begin)
 
     first_close = begin + FRAME_PERIOD8 - spacing + DEFS["HX_PAYLOAD8_BEATS"] + 64
     await env.until(first_close)
     cycles0 = await regs.read("CYCLES")
     busy0 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
-    await env.until(first_close + 8 * FRAME_PERIOD8)
+    await env.until(first_close + TARGET1_PERIODS8 * FRAME_PERIOD8)
     cycles1 = await regs.read("CYCLES")
     busy1 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
     await session.finish()
