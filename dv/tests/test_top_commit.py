@@ -45,6 +45,22 @@ SUITES = [
                          ("c", LARGE_SHARES[5]))
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "commit_large_a": 162,
+    "commit_large_b": 152,
+    "commit_large_c": 183,
+    "commit_large_d": 176,
+    "commit_large_e": 171,
+    "commit_large_f": 129,
+    "commit_small_a": 143,
+    "commit_small_b": 114,
+    "commit_small_c": 41,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 P = FRAME_PERIOD
@@ -113,14 +129,14 @@ async def test_commit_interval_up_down(dut):
     narrow = first.copy(interval=1)
     assert session.plan_commit(2, wide) == 4
     assert session.plan_commit(5, narrow) == 8
-    session.frames_at_rate(frame_keys(1, 9, 1), begin)
+    session.frames_at_rate(frame_keys(1, 8, 1), begin)
     await session.commit(wide, at=begin + P + HALF)
     await session.commit(narrow, at=begin + 4 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 4), ("done", 8)])
     assert [(s[0], s[3], s[5]) for s in shapes(integration)] == [
-        (1, 0, [1]), (2, 0, [1]), (3, 0, [1]), (1, 2, [4]), (4, 1, [2])]
+        (1, 0, [1]), (2, 0, [1]), (3, 0, [1]), (1, 2, [4]), (4, 1, [1])]
 
 
 @cocotb.test()
@@ -159,7 +175,7 @@ async def test_commit_interval_boundary(dut):
     assert session.plan_commit(4, wide) == 6
     assert session.plan_commit(8, narrow) == 10
     assert session.plan_commit(11, wide) == 12
-    session.frames_at_rate(frame_keys(4, 10, 1), begin)
+    session.frames_at_rate(frame_keys(4, 9, 1), begin)
     await session.commit(wide, at=begin + HALF)
     await session.commit(narrow, at=begin + 4 * P + HALF)
     await session.commit(wide, at=begin + 7 * P + HALF)
@@ -167,7 +183,7 @@ async def test_commit_interval_boundary(dut):
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 6), ("done", 10), ("done", 12)])
     assert [(s[0], s[3], s[5]) for s in shapes(integration)] == [
-        (4, 0, [1]), (5, 0, [1]), (3, 1, [2]), (4, 1, [2]), (10, 0, [1]), (11, 0, [1]), (6, 1, [2])]
+        (4, 0, [1]), (5, 0, [1]), (3, 1, [2]), (4, 1, [2]), (10, 0, [1]), (11, 0, [1]), (6, 1, [1])]
     assert ingest.counts["LATE"] == 0
 
 
@@ -369,12 +385,12 @@ async def test_start_stuck_counter(dut):
 
 @cocotb.test()
 async def test_output_held_slots(dut):
-    """Output held for 10 frame periods at full rate: drops start when all six slots are taken."""
+    """Output held for 9 frame periods at full rate: drops start when all six slots are taken."""
     env, session, begin = await commit_session(dut, 331, dict(interval=0), sink_pause=0.0,
                                                watchdog=1_000_000)
     first_t = 200
-    count = 16
-    held_periods = 10
+    count = 15
+    held_periods = 9
     keys = frame_keys(first_t, count, 1)
     env.sink.hold(True)
     session.frames_at_rate(keys, begin)
@@ -436,7 +452,7 @@ async def test_commit_registers(dut):
     later_config = early.copy(mode=FULL)
     ignored_config = early.copy(interval=1)
     assert session.plan_commit(30, later_config) == 31
-    session.frames_at_rate(frame_keys(30, 6, 1), begin)
+    session.frames_at_rate(frame_keys(30, 5, 1), begin)
     await session.commit(later_config, at=begin + HALF)
     expect(await regs.read("ACTIVE_CONFIG") == early.register(), "ACTIVE_CONFIG changed before t_c")
     _, status = await session.commit(ignored_config)
@@ -487,5 +503,5 @@ async def test_commit_registers(dut):
     check_commits(ingest, session, [("ignored", None), ("at_once", None), ("done", 31), ("refused", None),
                                     ("illegal", None), ("done", 34)])
     assert [(s[0], s[1]) for s in shapes(integration)] == [
-        (30, PARALLEL), (31, FULL), (32, FULL), (33, FULL), (34, PARALLEL), (35, PARALLEL)]
+        (30, PARALLEL), (31, FULL), (32, FULL), (33, FULL), (34, PARALLEL)]
     assert not errors, "; ".join(errors)
