@@ -77,6 +77,15 @@ SUITES = [
     for build in ("LARGE", "SMALL")
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "hx_compute_large": 437,
+    "hx_compute_small": 141,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 
 # ----------------------------------------------------------------------------
 # Specification constants

@@ -35,6 +35,16 @@ SUITES = [
     for share, tests in zip("ab", LARGE_SHARES)
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "memerr_large_a": 131,
+    "memerr_large_b": 150,
+    "memerr_small":   67,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 MEM_ERROR = 1 << IRQ_BITS["MEM_ERROR"]

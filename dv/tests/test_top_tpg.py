@@ -42,6 +42,16 @@ SUITES = [
      "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"]},
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "top_tpg_large_a": 103,
+    "top_tpg_large_b": 157,
+    "top_tpg_small":   78,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 # The START write takes effect a cycle or two before its response returns,
