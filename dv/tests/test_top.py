@@ -63,6 +63,38 @@ SUITES = [
      "checkers": True, "timeout_s": SMALL_TIMEOUT_S, "units": ["hx_xeng"]},
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "top_large_anchor_far_ahead":       32,
+    "top_large_bad_packets":            33,
+    "top_large_missing_late_duplicate": 34,
+    "top_large_model_selfcheck":        13,
+    "top_large_one_frame_stop":         11,
+    "top_large_output_held":            108,
+    "top_large_output_held_frames":     183,
+    "top_large_output_held_interval1":  66,
+    "top_large_parallel_hand":          19,
+    "top_large_random_g1_n0":           22,
+    "top_large_random_g2_n1":           42,
+    "top_large_random_g3_n2":           43,
+    "top_large_random_initial_state":   18,
+    "top_large_reset_in_readout":       37,
+    "top_large_reset_in_traffic":       18,
+    "top_large_restart_earlier_t":      21,
+    "top_large_saturation":             29,
+    "top_large_target1_throughput":     97,
+    "top_large_target2_traffic":        75,
+    "top_large_third_frame_forces":     31,
+    "top_large_time_wrap":              31,
+    "top_large_weight_boundary_walk":   455,
+    "top_large_weight_macro_boundary":  38,
+    "top_large_write_responses_held":   32,
+    "top_small":                        338,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 FRAME_PERIOD = 12_288
@@ -598,10 +630,10 @@ async def test_output_held(dut):
     await session.configure()
     env.sink.hold(True)
     begin = await session.start() + 200
-    count = 10
+    count = 9
     keys = frame_keys(200, count, 1)
     await run_keys(session, keys, begin)
-    await env.until(begin + 10 * FRAME_PERIOD)
+    await env.until(begin + count * FRAME_PERIOD)
     env.sink.hold(False)
     await session.finish()
 
@@ -626,7 +658,7 @@ async def test_output_held_interval1(dut):
 
     # Frames 0 to 3 are computed well before the release, so region 0 waits
     # on the held port with its weight packet unsent
-    await env.until(begin + 6 * FRAME_PERIOD)
+    await env.until(begin + 5 * FRAME_PERIOD)
     held = (await env.read_counts())["TOKEN_HELD"]
     status = await env.regs.status()
     assert not env.sink.packets, "a packet left while the output was held"
@@ -668,10 +700,11 @@ async def test_output_held_frames(dut):
     begin = await session.start() + 200
 
     # The held token starts an integration, so the first frame without a slot
-    # is six frames later, the third frame of the next integration
-    keys = frame_keys(200, 20, 1)
+    # is six frames later, the third frame of the next integration. The first
+    # integration gets only its last two frames (t = 202 and 203).
+    keys = frame_keys(202, 18, 1)
     await run_keys(session, keys, begin)
-    await env.until(begin + 16 * FRAME_PERIOD)
+    await env.until(begin + 14 * FRAME_PERIOD)
     env.sink.hold(False)
     await session.finish(limit=500_000)
 

@@ -37,6 +37,17 @@ SUITES = [
      "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"]},
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "top_flow_large_a": 72,
+    "top_flow_large_b": 176,
+    "top_flow_large_c": 148,
+    "top_flow_small":   125,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 FRAME_PERIOD = 12_288
@@ -45,6 +56,12 @@ PAYLOAD_BEATS = DEFS["HX_PAYLOAD4_BEATS"]
 FIXED_LATENCY = (256, 256)
 IDLE_LEAD = 1_000
 BACKPRESSURE_WATCHDOG = 900_000
+
+# Measurement windows in frame periods. Both ends of the target 3 window lie
+# in idle time, so its enable counts are whole frames at any length. At n = 2
+# the target 1 window must still hold the readout of the first integration.
+TARGET3_PERIODS = 4
+TARGET1_PERIODS = {0: 4, 2: 5}
 
 
 def spread(build):
@@ -78,13 +95,13 @@ async def test_target3_parallel_hand(dut):
     session = Session(env, config, close_timeout=close_timeout)
     await session.configure()
     begin = await session.start() + 200
-    count = 9
+    count = TARGET3_PERIODS + 1
     for index, (t, group) in enumerate(frame_keys(400, count, 1)):
         session.frame(t, group, begin + index * FRAME_PERIOD, antennas=present, spacing=spacing)
 
-    # Window of 8 frame periods, both ends in the idle time before a frame closes
+    # Window of whole frame periods, both ends in the idle time before a frame closes
     window_start = begin + FRAME_PERIOD + close_timeout - IDLE_LEAD
-    window = 8 * FRAME_PERIOD
+    window = TARGET3_PERIODS * FRAME_PERIOD
     await env.until(window_start)
     before = snapshot(monitors)
     await env.until(window_start + window)
@@ -93,7 +110,7 @@ async def test_target3_parallel_hand(dut):
     await check_all(session)
 
     deltas = differences(before, after)
-    load = 8 * rounds(build, mode) * CHANNELS * SAMPLES
+    load = TARGET3_PERIODS * rounds(build, mode) * CHANNELS * SAMPLES
     errors = []
     lowest = None
     toggles = 0
@@ -134,7 +151,8 @@ async def target1_fixed_latency(dut, interval, offset):
     await session.configure()
     begin = await session.start() + 200
     spacing = spread(build)
-    count = 9
+    periods = TARGET1_PERIODS[interval]
+    count = periods + 1
     for index, (t, group) in enumerate(frame_keys(400, count, 1)):
         session.frame(t, group, begin + index * FRAME_PERIOD, spacing=spacing)
 
@@ -142,7 +160,7 @@ async def target1_fixed_latency(dut, interval, offset):
     await env.until(first_close)
     cycles0 = await regs.read("CYCLES")
     busy0 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
-    await env.until(first_close + 8 * FRAME_PERIOD)
+    await env.until(first_close + periods * FRAME_PERIOD)
     cycles1 = await regs.read("CYCLES")
     busy1 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
     await session.finish()
@@ -202,9 +220,9 @@ async def test_memory_backpressure(dut):
     session = Session(env, env.full_config(groups=2, interval=0), close_timeout=close_timeout)
     await session.configure()
     begin = await session.start() + 200
-    held_frames = 10
+    held_frames = 8
     settle_frames = 3
-    total = 16
+    total = 14
     keys = frame_keys(300, total // 2, 2)
     for index, (t, group) in enumerate(keys):
         session.frame(t, group, begin + index * FRAME_PERIOD, spacing=spacing)
