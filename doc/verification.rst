@@ -223,16 +223,16 @@ Test                             Stimulus and checks                            
 ``test_one_frame_stop``          One frame then STOP: full readout, STOPPED and               Review 1, section 5.2
                                  INTEGRATION_SENT causes, ``irq`` level and W1C; then
                                  START with STOP while stopped, and CLEAR_COUNTERS
-``test_output_held``             ``m_axis_tready`` held for 10 frame periods at n = 0:         Corner case 4, review 7
+``test_output_held``             ``m_axis_tready`` held for 9 frame periods at n = 0:          Corner case 4, review 7
                                  drops counted, accepted frames exact, input never stalled
 ``test_output_held_interval1``   ``m_axis_tready`` held over six frames, one group,          Review 4
                                  n = 1: before the release no packet has left, region 0
                                  is not FREE and the token of t = 4 was held; then every
                                  packet exact and no frame dropped
-``test_output_held_frames``      ``m_axis_tready`` held for 16 frame periods at n = 2,       Review 7
-                                 20 frames: the first frame without a slot is the third
-                                 of an integration, which is sent with FRAMES 2; drops
-                                 counted, accepted frames exact
+``test_output_held_frames``      ``m_axis_tready`` held for 14 frame periods at n = 2,       Review 7
+                                 18 frames from t = 202: the first frame without a slot
+                                 is the third of an integration, which is sent with
+                                 FRAMES 2; drops counted, accepted frames exact
 ``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat and a    Reset under traffic
                                  register read address taken at the 4th edge after
                                  ``rst_n`` rises, a fresh memory model; then a clean
@@ -496,9 +496,10 @@ Module                  Suites                                 Checks
 ======================  =====================================  ==================================================
 ``test_top_width.py``   ``width_small``, ``width_large_a``     8-bit samples in both modes with -128 in both
                         to ``_c``                              components, the accumulator worst case, target 1
-                                                               at 49,152 cycles per frame, target 2, and 8-bit
-                                                               saturation at interval 10, with words that end
-                                                               the integration exactly on 2^31 - 1 and one past it
+                                                               at 49,152 cycles per frame over 4 frame periods,
+                                                               target 2, and 8-bit saturation at interval 10,
+                                                               with words that end the integration exactly on
+                                                               2^31 - 1 and one past it
 ``test_top_commit.py``  ``commit_small_a`` to ``_c``,          Mode, interval, group count, enable and width
                         ``commit_large_a`` to ``_f``           commits under traffic, interval commits with t_new
                                                                on and just before a boundary, target 2 across a
@@ -518,8 +519,9 @@ Module                  Suites                                 Checks
                                                                being sent, and a header in the cycle of a STOP
 ``test_top_flow.py``    ``top_flow_small``,                    Target 3 in parallel hand with two antennas
                         ``top_flow_large_a`` to ``_c``         missing, target 1 at a fixed 256-cycle read
-                                                               latency at n = 0 and n = 2, and memory
-                                                               backpressure with frames dropped and recovery
+                                                               latency at n = 0 and n = 2 (over 4 and 5
+                                                               frame periods), and memory backpressure with
+                                                               frames dropped and recovery
 ``test_top_memerr.py``  ``memerr_small``, ``memerr_large_a``   SLVERR and DECERR on RMW read beats, write
                         and ``_b``                             responses and readout read beats, and a reset
                                                                with error responses outstanding (5.1)
@@ -575,7 +577,9 @@ Target 3 reads the counters of ``hx_tile_power_monitor``, which is bound into
 every engine and counts, per stage, the cycles with the stage clock enable
 high, and the bit changes at the multiplier operand inputs of every cell in
 cycles where that cell's product is not taken. The test takes their
-differences over the 8 frame periods after the first frame closes.
+differences over the 4 frame periods after the first frame closes. Both ends
+of the window lie in idle time, so the enable counts hold whole frames and
+give the same fraction as a longer window.
 
 5.1 Memory error responses
 --------------------------
@@ -969,6 +973,114 @@ but the share of the larger RTL and of the machine's load was not separated,
 and the release 1.0 RTL was not run under the same load. The two-core figure of
 89.3 minutes for ``.ci/run`` can therefore not be carried over, and ``.ci/run``
 was not run for this release.
+
+8.4 Cycle cuts for the two-core CI time
+---------------------------------------
+
+In the eight-core ``.ci/run`` of commit ef1a774 the suites took 115.2 minutes
+of CPU time and the model builds 46.0 (README, CI time), against 159 minutes
+in all for the release 1.0 run that took 89.3 minutes on two cores. The tests
+in the following table were therefore cut again in simulated cycles. No test
+or check was removed, and each test still reaches the case that section 3 or 5
+gives it. The cuts end the output hold tests sooner after their first dropped
+frame, take the last frame out of three commit tests, where it only repeated
+the configuration that the frame before it already showed, and shorten the
+windows of the target tests that do not measure the 8-frame run of target 1
+(``test_target1_throughput`` keeps its 8 frame periods on both builds). Cycles
+are the simulated time over the 2 ns clock, read from each suite's
+``results.xml``, before (the ef1a774 run) and after.
+
+=================================  ==========================================  ===================  ===================
+Test                               Cut                                         Large cycles         Small cycles
+=================================  ==========================================  ===================  ===================
+``test_width8_target1``            9 frames to 5, window of 8 periods to 4     486,112 to 289,504   485,328 to 288,720
+``test_target3_parallel_hand``     9 frames to 5, window of 8 periods to 4     125,728 to 76,576    123,372 to 74,220
+``test_target1_latency256_n0``     9 frames to 5, window of 8 periods to 4     127,586 to 78,434    123,774 to 75,136
+``test_target1_latency256_n2``     9 frames to 6, window of 8 periods to 5     127,586 to 91,238    123,774 to 87,424
+``test_memory_backpressure``       16 frames to 14, write channels held for    238,686 to 215,140   235,912 to 212,880
+                                   8 periods in place of 10
+``test_output_held_frames``        20 frames from t = 200 to 18 from t = 202,  282,512 to 257,936   293,776 to 269,200
+                                   held 14 periods in place of 16
+``test_output_held``               10 frames to 9, held 9 periods              189,832 to 178,058   189,310 to 177,022
+``test_output_held_interval1``     released after 5 periods in place of 6      104,196 to 91,392    98,524 to 86,236
+``test_output_held_slots``         16 frames to 15, held 9 periods             227,379 to 215,091   240,570 to 228,282
+``test_commit_interval_up_down``   9 frames to 8                               126,434 to 114,146   123,660 to 111,372
+``test_commit_interval_boundary``  10 frames to 9                              138,722 to 126,434   135,948 to 123,660
+``test_commit_registers``          6 frames to 5                               84,028 to 71,740     82,788 to 70,500
+Total                                                                          2,258,801 to         2,256,736 to
+                                                                               1,805,689            1,804,652
+=================================  ==========================================  ===================  ===================
+
+The window of ``test_width8_target1`` is now 196,608 cycles, twice that of
+the 4-bit target 1 tests. At n = 2 the fixed-latency window of 5 periods
+still holds the readout of the first integration beside the accumulation of
+the next. The figures over the shorter windows are 74.99% on each engine of
+the large build at 8 bits (75.00% over 8 periods), so the window edges move
+the figure by 0.01 points. Every other figure is unchanged: 83.33% at 8 bits
+on the small build, 75.00% and 83.33% at the fixed latency at n = 0 and n = 2,
+and for target 3 a lowest enable-low fraction of 58.33% (large) and 50.00%
+(small) with no operand toggle. The output hold tests dropped the frames
+given in the following table, and each still drops the frame named in its
+description first.
+
+=================================  =============================  ============================
+Test                               Large build                    Small build
+=================================  =============================  ============================
+``test_output_held``               208 (208 and 209 before)       208 (208 and 209 before)
+``test_output_held_frames``        214 to 217 (unchanged)         214 to 216 (unchanged)
+``test_output_held_slots``         208 to 210 (208 to 211)        208 and 209 (208 to 210)
+``test_memory_backpressure``       3 frames (5 before)            3 frames (5 before)
+=================================  =============================  ============================
+
+Every changed suite was run with ``dv/run_tests.py --coverage`` (the runner of
+``make test``) and ``-j 1`` per build, on the shared machine at a load average
+of 13 to 16 on 8 cores, and every test passed. The CPU times of that run
+are given in the following table beside those of the ef1a774 run, which had an
+otherwise idle machine. The unchanged suite ``top_large_target1_throughput``
+took 110 s against 97 s, and some suites took more CPU time for fewer cycles
+(``commit_large_e`` 213 s against 171 s), so the CPU figures of the two runs
+differ by the load as much as by the cuts. The memerr, top_tpg and hx_compute suites
+only gained their ``cost_s`` key and were not run again.
+
+====================================  ==========  =========
+Suite                                 Before (s)  After (s)
+====================================  ==========  =========
+``width_large_c``                            286        161
+``width_small``                              192        147
+``top_flow_large_a``                          72         58
+``top_flow_large_b``                         176        108
+``top_flow_large_c``                         148        156
+``top_flow_small``                           125         87
+``top_large_output_held``                    108        135
+``top_large_output_held_frames``             183        164
+``top_large_output_held_interval1``           66         82
+``top_small``                                338        400
+``commit_large_a``                           162        130
+``commit_large_b``                           152        156
+``commit_large_e``                           171        213
+``commit_large_f``                           129        147
+``commit_small_a``                           143        148
+``commit_small_b``                           114        133
+``commit_small_c``                            41         45
+Total                                      2,606      2,470
+====================================  ==========  =========
+
+Taken as each changed test's CPU time in the ef1a774 run times its share of
+cycles removed, the cuts save about 366 s (6.1 minutes) of suite CPU time, of
+which 153 s are in ``test_width8_target1`` and 116 s in the target tests of
+``test_top_flow.py``. To stay within the 90-minute limit with room for this
+release's new mutant rows, cover points and proof, the suites were to lose
+about 25 minutes against the ef1a774 run, so this is well short. Most of the
+remaining time is in cycles that the tests' purposes need: about 698,000 of
+the 767,557 cycles of ``test_weight_boundary_walk`` on the large build are the
+readout of the 129 groups of both halves (2,704 beats each), the target 1
+tests of the requirement keep their 8 frames, and every output hold test must
+let six held slots drain after its release. The coverage data of every changed
+suite was compared with that of the ef1a774 run. Four points that
+``top_large_output_held`` hit before are no longer hit by it, and other
+large-build suites of that run hit all four, so no line, branch or cover point
+lost its only hit. The cover points of section 4 were hit in ``top_small``
+(``test_cover_points`` passed). The two-core ``.ci/run`` was not run.
 
 9 Formal Proofs
 ===============
