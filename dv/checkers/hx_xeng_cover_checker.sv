@@ -7,67 +7,87 @@
 `include "hx_defs.vh"
 
 module hx_xeng_cover_checker #(
+    parameter NUM_ANT  = 64,
     parameter NUM_ENG  = 4,
     parameter SELECT_W = 3
 ) (
-    input logic                              clk,
-    input logic                              rst,
-    input logic [        `HX_NUM_EVENTS-1:0] events,
-    input logic                              s_axis_tvalid,
-    input logic                              s_axis_tready,
-    input logic                              s_axis_tlast,
-    input logic                              m_axi_awvalid,
-    input logic                              m_axi_awready,
-    input logic                              m_axi_wvalid,
-    input logic                              m_axi_wready,
-    input logic                              m_axi_bvalid,
-    input logic [                       1:0] m_axi_bresp,
-    input logic                              m_axi_bready,
-    input logic                              m_axi_arvalid,
-    input logic                              m_axi_arready,
-    input logic [          `HX_AXI_ID_W-1:0] m_axi_arid,
-    input logic [          `HX_AXI_ID_W-1:0] m_axi_rid,
-    input logic [                       1:0] m_axi_rresp,
-    input logic                              m_axi_rvalid,
-    input logic                              m_axi_rready,
-    input logic                              lta_idle,
-    input logic [                       1:0] close_complete,
-    input logic [                       1:0] close_timeout,
-    input logic [                       1:0] close_stop,
-    input logic                              close_forced,
-    input logic                              commit_done,
-    input logic                              commit_refused,
-    input logic                              acquire,
-    input logic                              acquire_pair,
-    input logic                              frm_valid,
-    input logic                              frm_ready,
-    input logic [           `HX_NUM_SUB-1:0] frm_halves,
-    input logic [             `HX_CFG_W-1:0] frm_cfg,
-    input logic                              sat_event,
-    input logic                              sat_region,
-    input logic [             `HX_SUB_W-1:0] sat_sub,
-    input logic [     2*`HX_NUM_RECORDS-1:0] record_state,
-    input logic                              record_valid,
-    input logic                              record_ready,
-    input logic                              record_region,
-    input logic [               `HX_T_W-1:0] record_index,
-    input logic [             `HX_CFG_W-1:0] record_cfg,
-    input logic                              info_valid,
-    input logic                              info_ready,
-    input logic [     `HX_FRAME_COUNT_W-1:0] info_frames,
-    input logic                              info_saturated,
-    input logic                              chunk_valid,
-    input logic                              chunk_ready,
-    input logic [               NUM_ENG-1:0] chunk_active,
-    input logic [      NUM_ENG*SELECT_W-1:0] chunk_row_select,
-    input logic [      NUM_ENG*SELECT_W-1:0] chunk_col_select,
-    input logic [    NUM_ENG*`HX_UTAG_W-1:0] chunk_tag,
-    input logic [               NUM_ENG-1:0] drain_valid,
-    input logic [               NUM_ENG-1:0] drain_ready,
-    input logic [     NUM_ENG*`HX_LTA_W-1:0] drain_re,
-    input logic [     NUM_ENG*`HX_LTA_W-1:0] drain_im,
-    input logic [NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
-    input logic [    NUM_ENG*`HX_UTAG_W-1:0] drain_tag
+    input logic                                      clk,
+    input logic                                      rst,
+    input logic [                `HX_NUM_EVENTS-1:0] events,
+    input logic                                      s_axis_tvalid,
+    input logic                                      s_axis_tready,
+    input logic                                      s_axis_tlast,
+    input logic                                      m_axi_awvalid,
+    input logic                                      m_axi_awready,
+    input logic                                      m_axi_wvalid,
+    input logic                                      m_axi_wready,
+    input logic                                      m_axi_bvalid,
+    input logic [                               1:0] m_axi_bresp,
+    input logic                                      m_axi_bready,
+    input logic                                      m_axi_arvalid,
+    input logic                                      m_axi_arready,
+    input logic [                  `HX_AXI_ID_W-1:0] m_axi_arid,
+    input logic [                  `HX_AXI_ID_W-1:0] m_axi_rid,
+    input logic [                               1:0] m_axi_rresp,
+    input logic                                      m_axi_rvalid,
+    input logic                                      m_axi_rready,
+    input logic                                      lta_idle,
+    input logic [                               1:0] close_complete,
+    input logic [                               1:0] close_timeout,
+    input logic [                               1:0] close_stop,
+    input logic                                      close_forced,
+    input logic                                      commit_done,
+    input logic                                      commit_refused,
+    input logic                                      counted_commit_refused,
+    input logic                                      commit_pending,
+    input logic                                      start_refused,
+    input logic [                               5:0] rules_broken,
+    input logic                                      acquire,
+    input logic                                      acquire_pair,
+    input logic                                      frm_valid,
+    input logic                                      frm_ready,
+    input logic [                   `HX_NUM_SUB-1:0] frm_halves,
+    input logic [               `HX_SUB_MASKS_W-1:0] frm_blocks,
+    input logic [                     `HX_CFG_W-1:0] frm_cfg,
+    input logic                                      sat_event,
+    input logic                                      sat_region,
+    input logic [                     `HX_SUB_W-1:0] sat_sub,
+    input logic [             2*`HX_NUM_RECORDS-1:0] record_state,
+    input logic [               `HX_NUM_RECORDS-1:0] record_opens,
+    input logic [`HX_NUM_RECORDS*`HX_MAX_BLOCKS-1:0] record_blocks,
+    input logic [               `HX_NUM_RECORDS-1:0] record_modes,
+    input logic [                   `HX_NUM_SUB-1:0] dump_opening,
+    input logic [                   `HX_NUM_SUB-1:0] dump_had,
+    input logic [                   `HX_NUM_SUB-1:0] dump_had_half,
+    input logic                                      dump_deciding,
+    input logic                                      dump_go,
+    input logic [               `HX_SUB_MASKS_W-1:0] token_blocks,
+    input logic                                      token_mode,
+    input logic                                      record_valid,
+    input logic                                      record_ready,
+    input logic                                      record_region,
+    input logic [                       `HX_T_W-1:0] record_index,
+    input logic [                     `HX_CFG_W-1:0] record_cfg,
+    input logic                                      info_valid,
+    input logic                                      info_ready,
+    input logic [             `HX_FRAME_COUNT_W-1:0] info_frames,
+    input logic                                      info_saturated,
+    input logic                                      chunk_valid,
+    input logic                                      chunk_ready,
+    input logic                                      chunk_first,
+    input logic                                      chunk_mode,
+    input logic                                      round_skip,
+    input logic [                       NUM_ENG-1:0] frame_skip,
+    input logic [                       NUM_ENG-1:0] chunk_active,
+    input logic [              NUM_ENG*SELECT_W-1:0] chunk_row_select,
+    input logic [              NUM_ENG*SELECT_W-1:0] chunk_col_select,
+    input logic [            NUM_ENG*`HX_UTAG_W-1:0] chunk_tag,
+    input logic [                       NUM_ENG-1:0] drain_valid,
+    input logic [                       NUM_ENG-1:0] drain_ready,
+    input logic [             NUM_ENG*`HX_LTA_W-1:0] drain_re,
+    input logic [             NUM_ENG*`HX_LTA_W-1:0] drain_im,
+    input logic [        NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
+    input logic [            NUM_ENG*`HX_UTAG_W-1:0] drain_tag
 );
 
   localparam TILE_W = 6;
@@ -274,7 +294,7 @@ module hx_xeng_cover_checker #(
       previous_cfg
   ));
   c_commit_refused_while_pending :
-  cover property (@(posedge clk) disable iff (inactive) commit_refused);
+  cover property (@(posedge clk) disable iff (inactive) commit_refused && commit_pending);
 
   wire info_take = info_valid && info_ready;
   wire [`HX_FRAME_COUNT_W-1:0] full_frames = `HX_FRAME_COUNT_W'(1) << cfg_interval(record_cfg);
@@ -417,6 +437,213 @@ module hx_xeng_cover_checker #(
   cover property (@(posedge clk) disable iff (inactive) chunk_valid && chunk_ready && |chunk_diagonal);
   c_real_autocorrelation :
   cover property (@(posedge clk) disable iff (inactive) |drain_real_auto);
+
+  // ==========================================================================
+  // Event 26 and refusals by rule
+  // ==========================================================================
+  // hx_csr adds its own refusals to event 26 after the event inputs
+  c_event_commit_refused :
+  cover property (@(posedge clk) disable iff (inactive) counted_commit_refused);
+
+  // Each rule point wants that rule alone, with no commit pending
+  c_commit_refused_rule_1 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_pending && rules_broken == 6'b000001);
+  c_commit_refused_rule_2 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_pending && rules_broken == 6'b000010);
+  c_commit_refused_rule_3 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_pending && rules_broken == 6'b000100);
+  c_commit_refused_rule_4 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_pending && rules_broken == 6'b001000);
+  c_commit_refused_rule_5 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_pending && rules_broken == 6'b010000);
+  c_commit_refused_rule_6 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_pending && rules_broken == 6'b100000);
+  c_start_refused_masks :
+  cover property (@(posedge clk) disable iff (inactive) start_refused && |rules_broken[3:0]);
+
+  // ==========================================================================
+  // Record state changes
+  // ==========================================================================
+  // Counted over all eight records. A cycle in or just after reset is left
+  // out, so that the return to FREE at a reset is not taken for a readout.
+  logic [2*`HX_NUM_RECORDS-1:0] state_last;
+  logic                         state_last_valid;
+  logic [                  3:0] steps;
+
+  always @(posedge clk) begin
+    state_last       <= record_state;
+    state_last_valid <= !inactive;
+  end
+
+  always_comb begin
+    steps = 4'b0000;
+    for (int r = 0; r < `HX_NUM_RECORDS; r++) begin
+      logic [1:0] state_from;
+      logic [1:0] state_to;
+      state_from = state_last[2*r+:2];
+      state_to   = record_state[2*r+:2];
+      if (state_from == `HX_REGION_FREE && state_to == `HX_REGION_ACCUM) steps[0] = 1'b1;
+      if (state_from == `HX_REGION_ACCUM && state_to == `HX_REGION_CLOSING) steps[1] = 1'b1;
+      if (state_from == `HX_REGION_CLOSING && state_to == `HX_REGION_READOUT) steps[2] = 1'b1;
+      if (state_from == `HX_REGION_READOUT && state_to == `HX_REGION_FREE) steps[3] = 1'b1;
+    end
+  end
+
+  c_record_free_to_accum :
+  cover property (@(posedge clk) disable iff (inactive) state_last_valid && steps[0]);
+  c_record_accum_to_closing :
+  cover property (@(posedge clk) disable iff (inactive) state_last_valid && steps[1]);
+  c_record_closing_to_readout :
+  cover property (@(posedge clk) disable iff (inactive) state_last_valid && steps[2]);
+  c_record_readout_to_free :
+  cover property (@(posedge clk) disable iff (inactive) state_last_valid && steps[3]);
+
+  // ==========================================================================
+  // Halves of new records and held tokens
+  // ==========================================================================
+  logic [1:0] new_half;
+
+  always_comb begin
+    new_half = 2'b00;
+    for (int s = 0; s < `HX_NUM_SUB; s++) begin
+      if (!dump_had[s] && record_opens[2*s]) new_half[0] = 1'b1;
+      if (!dump_had[s] && record_opens[2*s+1]) new_half[1] = 1'b1;
+    end
+  end
+
+  c_new_subarray_half_0 :
+  cover property (@(posedge clk) disable iff (inactive) new_half[0]);
+  c_new_subarray_half_1 :
+  cover property (@(posedge clk) disable iff (inactive) new_half[1]);
+
+  // Why each opening waits, from the open rule of a record, worked out in
+  // the evaluate cycle and looked at in the decide cycle that follows it
+  localparam BLOCKS = `HX_MAX_BLOCKS;
+
+  logic [2:0] wait_reason;
+  logic       wait_new;
+  logic [2:0] wait_reason_last;
+  logic       wait_new_last;
+
+  always_comb begin
+    wait_reason = 3'b000;
+    wait_new    = 1'b0;
+    for (int s = 0; s < `HX_NUM_SUB; s++) begin
+      logic [1:0] busy;
+      logic [1:0] meet;
+      logic [1:0] other_mode;
+      logic [1:0] blocked;
+      logic [1:0] target;
+      logic       waits;
+      for (int h = 0; h < 2; h++) begin
+        busy[h] = record_state[2*(2*s+h)+:2] != `HX_REGION_FREE;
+        meet[h] = 1'b0;
+        other_mode[h] = 1'b0;
+        for (int u = 0; u < `HX_NUM_SUB; u++) begin
+          if (u != s && record_state[2*(2*u+h)+:2] != `HX_REGION_FREE) begin
+            if ((record_blocks[(2*u+h)*BLOCKS+:BLOCKS] & token_blocks[s*BLOCKS+:BLOCKS]) != 0)
+              meet[h] = 1'b1;
+            if (record_modes[2*u+h] != token_mode) other_mode[h] = 1'b1;
+          end
+        end
+        blocked[h] = busy[h] || meet[h] || other_mode[h];
+      end
+      target = dump_had[s] ? (dump_had_half[s] ? 2'b01 : 2'b10) : 2'b11;
+      waits  = dump_opening[s] && ((blocked & target) == target);
+      if (waits) begin
+        if (|(busy & target)) wait_reason[0] = 1'b1;
+        if (|(meet & target)) wait_reason[1] = 1'b1;
+        if (|(other_mode & target)) wait_reason[2] = 1'b1;
+        if (!dump_had[s]) wait_new = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    wait_reason_last <= wait_reason;
+    wait_new_last    <= wait_new;
+  end
+
+  wire token_holds = dump_deciding && !dump_go;
+
+  c_token_held_record_not_free :
+  cover property (@(posedge clk) disable iff (inactive) token_holds && wait_reason_last[0]);
+  c_token_held_blocks_meet :
+  cover property (@(posedge clk) disable iff (inactive) token_holds && wait_reason_last[1]);
+  c_token_held_other_mode :
+  cover property (@(posedge clk) disable iff (inactive) token_holds && wait_reason_last[2]);
+  c_token_held_new_subarray :
+  cover property (@(posedge clk) disable iff (inactive) token_holds && wait_new_last);
+
+  // ==========================================================================
+  // Skipped tiles
+  // ==========================================================================
+  localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
+  localparam HALF_BLOCKS = NUM_BLOCKS / 2;
+  localparam TILES_FULL = NUM_BLOCKS * (NUM_BLOCKS + 1) / 2;
+  localparam TILES_PARALLEL = HALF_BLOCKS * (HALF_BLOCKS + 1);
+  localparam [BLOCKS-1:0] BUILD_BLOCKS = (1 << NUM_BLOCKS) - 1;
+
+  // Table entry k = round * NUM_ENG + engine, and tiles of the table only
+  logic [NUM_ENG-1:0] idle_on_tile;
+  logic [NUM_ENG-1:0] last_before_skip;
+
+  always_comb begin
+    int   tiles;
+    int   round;
+    logic found;
+    tiles = (chunk_mode == `HX_MODE_PARALLEL) ? TILES_PARALLEL : TILES_FULL;
+    round = 0;
+    found = 1'b0;
+    for (int e = 0; e < NUM_ENG; e++) begin
+      if (chunk_active[e] && !found) begin
+        round = int'(chunk_tag[e*`HX_UTAG_W+`HX_UTAG_TILE_LSB+:TILE_W]) / NUM_ENG;
+        found = 1'b1;
+      end
+    end
+    for (int e = 0; e < NUM_ENG; e++) begin
+      idle_on_tile[e] = found && !chunk_active[e] && (round * NUM_ENG + e < tiles);
+      last_before_skip[e] = chunk_active[e] && chunk_tag[e*`HX_UTAG_W+`HX_UTAG_FRAME_LAST_LSB] &&
+          (int'(chunk_tag[e*`HX_UTAG_W+`HX_UTAG_TILE_LSB+:TILE_W]) + NUM_ENG < tiles);
+    end
+  end
+
+  wire unit_issue = chunk_valid && chunk_ready && chunk_first;
+
+  c_skip_engine_idle_in_round :
+  cover property (@(posedge clk) disable iff (inactive) unit_issue && |idle_on_tile);
+  c_skip_round_left_out :
+  cover property (@(posedge clk) disable iff (inactive) round_skip);
+  c_skip_last_units_of_frame :
+  cover property (@(posedge clk) disable iff (inactive) unit_issue && |last_before_skip);
+  c_skip_engine_whole_frame :
+  cover property (@(posedge clk) disable iff (inactive) |frame_skip);
+
+  // Tiles of two subarrays and tiles with a block of no subarray, per frame
+  logic [2:0] masks_filled;
+  logic [BLOCKS-1:0] owned;
+
+  always_comb begin
+    masks_filled = 3'd0;
+    owned = '0;
+    for (int s = 0; s < `HX_NUM_SUB; s++) begin
+      if (|frm_blocks[s*BLOCKS+:BLOCKS]) masks_filled = masks_filled + 3'd1;
+      owned = owned | frm_blocks[s*BLOCKS+:BLOCKS];
+    end
+  end
+
+  wire frame_issue = frm_valid && frm_ready;
+
+  c_skip_tiles_between_subarrays :
+  cover property (@(posedge clk) disable iff (inactive) frame_issue && masks_filled >= 2);
+  c_skip_tiles_of_no_subarray :
+  cover property (@(posedge clk) disable iff (inactive) frame_issue && owned != BUILD_BLOCKS);
 
 endmodule
 
