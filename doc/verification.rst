@@ -420,10 +420,10 @@ crediting needs the model's records and runs only in tests that call
 Every cover point of the test plan is a named SVA ``cover property``. The
 top-level points are in ``hx_xeng_cover_checker``
 (``dv/checkers/hx_xeng_cover_checker.sv``), which is bound into ``hx_xeng``
-and reads its nets and a few nets of ``hx_ingest`` and ``hx_csr``, so they
-are hit only by the top-level suites. The hazard point is in
-``hx_lta_issue_checker`` and is hit by the ``hx_lta`` unit suites. The
-models of ``make test`` are built with ``--coverage-user``, and
+and reads its nets and a few nets of ``hx_ingest``, ``hx_csr``, ``hx_dump``
+and ``hx_tsched``, so they are hit only by the top-level suites. The hazard
+point is in ``hx_lta_issue_checker`` and is hit by the ``hx_lta`` unit
+suites. The models of ``make test`` are built with ``--coverage-user``, and
 ``make coverage`` lists every cover property of ``dv/checkers`` with its
 hits in each build and fails if one was never hit (section 11). The points
 are given in the following table.
@@ -431,7 +431,7 @@ are given in the following table.
 =====================================  ============================================================
 Cover property                         Hit when
 =====================================  ============================================================
-``c_event_<name>`` (26 points)         Event ``<name>`` is counted, for each of events 0 to 25.
+``c_event_<name>`` (27 points)         Event ``<name>`` is counted, for each of events 0 to 26.
                                        Events 0 to 14 are the packet outcomes of section 3.3 of the
                                        Interface Specification. Events 23 to 25 count only after an
                                        error response of their kind (write response, RMW read on ID
@@ -448,7 +448,10 @@ Cover property                         Hit when
                                        wrap)
 ``c_mode_change_at_boundary``          Two integrations in a row differ in mode, after a commit
 ``c_interval_change_at_boundary``      Two integrations in a row differ in interval, after a commit
-``c_commit_refused_while_pending``     A commit is refused because one is pending
+``c_commit_refused_while_pending``     A commit is refused while one is pending
+``c_commit_refused_rule_1`` to ``_6``  A commit is refused by that rule of the commit table alone,
+                                       with no commit pending
+``c_start_refused_masks``              A START is refused on rules 1 to 4
 ``c_integration_full``                 A group is read out with 2^n frames
 ``c_integration_partial``              A group is read out with between 1 and 2^n - 1 frames
 ``c_group_without_frames``             A group is read out with no frame
@@ -467,6 +470,28 @@ Cover property                         Hit when
                                        imaginary and a non-zero real part
 ``c_hazard_hold``                      An hx_lta candidate burst is held by a tracker match for two
                                        cycles
+``c_record_free_to_accum``             A record passes from FREE to ACCUM
+``c_record_accum_to_closing``          A record passes from ACCUM to CLOSING
+``c_record_closing_to_readout``        A record passes from CLOSING to READOUT
+``c_record_readout_to_free``           A record passes from READOUT to FREE
+``c_new_subarray_half_0``, ``_1``      A subarray without a current record opens a record in half 0
+                                       or 1
+``c_token_held_record_not_free``       hx_dump holds a token because a record it opens is not FREE
+``c_token_held_blocks_meet``           hx_dump holds a token because a record of another subarray,
+                                       not FREE, in the half of an opening shares a block with it
+``c_token_held_other_mode``            hx_dump holds a token because a record of another subarray,
+                                       not FREE, in the half of an opening has the other mode
+``c_token_held_new_subarray``          hx_dump holds a token because a subarray without a current
+                                       record can open in neither half
+``c_skip_engine_idle_in_round``        A unit is issued while an engine whose tile of that round is
+                                       skipped stays idle
+``c_skip_round_left_out``              A round whose tiles are all skipped is passed over
+``c_skip_last_units_of_frame``         A unit marked frame_last is issued on an engine whose later
+                                       tiles in the table are skipped
+``c_skip_engine_whole_frame``          An engine has no unit in a frame (``frame_skip``)
+``c_skip_tiles_between_subarrays``     A frame command has blocks in two or more subarrays, so the
+                                       tiles between them are skipped
+``c_skip_tiles_of_no_subarray``        A frame command leaves a block of the build in no subarray
 =====================================  ============================================================
 
 Every point of ``hx_xeng_cover_checker`` waits for the first reset, because
@@ -474,6 +499,52 @@ the state before it is random. Events 23 to 25 are the memory error counters
 (MEM_WRITE_ERROR, MEM_RMW_ERROR and MEM_READ_ERROR), hit by the ``memerr_*``
 suites, and each counts only after an error response of its kind at the
 memory port.
+
+Event 26 (COMMIT_REFUSED) is read at the counter input of ``hx_csr``,
+because ``hx_csr`` adds its own refusals there and its bit of the ``events``
+bus of ``hx_xeng`` stays low. ``c_commit_refused_while_pending`` reads the
+refusal of ``hx_csr`` together with ``commit_pending``. Before the subarray
+points were added it read the refusal alone, so a refusal by a rule also hit
+it.
+
+The subarray points read ``hx_dump``, ``hx_tsched`` and ``hx_csr`` through
+the bind, as the other points do. A cover property counts cycles, so a cycle
+in which two records take the same step, or two subarrays open, counts once.
+The record steps are counted over all eight records together and leave out
+the first cycle after a reset, so that the return to FREE in reset is not
+counted as a readout. A token held for several cycles is counted in every
+cycle in which ``hx_dump`` decides again to hold it, with the cause taken
+from the cycle before the decision. The checker works out the open rule of
+a record (Interface Specification, section 6.1) and the skipped tiles of a
+frame (section 8.2) itself, from the record states, masks and modes, and
+takes from ``hx_dump`` only which subarrays open and which had a current
+record. For a subarray without a current record both halves are examined,
+and every cause found in either counts.
+
+Three points cannot be hit in one of the builds. Rule 3 applies to the small
+build only, because the large build has all eight blocks, so
+``c_commit_refused_rule_3`` is hit only there. The small build has one
+engine, so a round is either issued or passed over and an engine never waits
+for a whole frame, and ``c_skip_engine_idle_in_round`` and
+``c_skip_engine_whole_frame`` are hit only in the large build. A frame whose
+tiles are all skipped cannot reach ``hx_tsched`` in either build: every block
+of a mask has its diagonal tile, rule 2 keeps parallel-hand pairs whole, and
+rule 4 refuses a configuration without blocks. It has no point.
+
+No subarray or commit suite held a token for a block that meets the opening,
+or for a new subarray, and the other top-level suites run one subarray,
+which can meet no other. ``test_split_held_both_halves`` of
+``dv/tests/test_top_subarray_cover.py`` was therefore added. Its suites are
+``subarray_large_split_held_both_halves`` and ``subarray_small_cover``. It
+starts subarray 0 on every block at n = 0, holds the output port, sends
+frames t = 2 to 4 6,144 cycles apart, and commits a split into the lower and
+upper blocks between the first packets of t = 3 and t = 4, so t_c = 4. The
+token of t = 4 then waits: subarray 0 for its own record of t = 2, and the
+new subarray 1 for the records of t = 2 and t = 3, which hold every block in
+both halves. The test checks that record 0 is in READOUT and record 1 is not
+FREE with TOKEN_HELD at 1, releases the port, and compares every packet,
+counter and burst with the transaction model. The model opens subarray 1 in
+half 0, the half that frees first.
 
 ``test_cover_points`` of ``top_small`` still checks the model's view of the
 same tests: every packet outcome, every close, intervals 0 to 2, 1 to 3
@@ -1251,6 +1322,60 @@ frames the packets and the RMW traffic never overlapped, so the reset always
 met an idle hx_lta. The test now sends its frames back to back and asserts
 reset in a cycle in which a packet is arriving and RMW traffic waits at the
 memory port, and hits the point once in each build.
+
+The points of the subarray closure, and ``c_commit_refused_while_pending``
+with its new condition, were measured on commit fe4ddc3, before they entered
+a full ``make test``. The run was ``python3 dv/run_tests.py --coverage
+--suite 'subarray_*' --suite 'commit_*' -j 2`` (29 suites, 57 tests, all
+passed, 1,784 s on the shared machine), and ``dv/coverage.py`` merged its
+data into 21 files of the large build and 8 of the small build. That report
+failed, as it must for part of the suites, on the 65 suites without data and
+on points that only other suites hit. The hits are given in the following
+table, and the figures of a full ``make test`` will replace them.
+
+==================================  =======  =======
+Cover property                      Large    Small
+==================================  =======  =======
+``c_commit_refused_rule_1``         1        1
+``c_commit_refused_rule_2``         2        2
+``c_commit_refused_rule_3``         0        1
+``c_commit_refused_rule_4``         1        1
+``c_commit_refused_rule_5``         1        1
+``c_commit_refused_rule_6``         1        1
+``c_commit_refused_while_pending``  1        1
+``c_event_commit_refused``          8        9
+``c_new_subarray_half_0``           35       33
+``c_new_subarray_half_1``           1        1
+``c_record_accum_to_closing``       130      121
+``c_record_closing_to_readout``     129      120
+``c_record_free_to_accum``          130      121
+``c_record_readout_to_free``        178      145
+``c_skip_engine_idle_in_round``     1,489    0
+``c_skip_engine_whole_frame``       6        0
+``c_skip_last_units_of_frame``      90       22
+``c_skip_round_left_out``           108      245
+``c_skip_tiles_between_subarrays``  54       44
+``c_skip_tiles_of_no_subarray``     29       29
+``c_start_refused_masks``           1        1
+``c_token_held_blocks_meet``        7,050    6,255
+``c_token_held_new_subarray``       7,050    6,255
+``c_token_held_other_mode``         29,282   28,710
+``c_token_held_record_not_free``    136,721  120,019
+==================================  =======  =======
+
+A record step counts cycles, not records. Records closed by one token are
+often handed over in one cycle but are freed one at a time, so
+``c_record_readout_to_free`` exceeds ``c_record_closing_to_readout``. The three zeros are the cases that the
+build cannot reach (section 4). ``c_token_held_blocks_meet`` and
+``c_token_held_new_subarray`` are hit only by ``test_split_held_both_halves``
+(``subarray_large_split_held_both_halves`` and ``subarray_small_cover``),
+which simulates 48,338 cycles in the large build and 40,609 in the small
+build. Their counts are equal because that test meets the blocks only
+through the new subarray. No test holds a token because a block moved
+between two running subarrays meets a record of the other subarray in the
+target half, so that case of ``c_token_held_blocks_meet`` is not yet hit. A
+held token counts once per decision, so the hold points count thousands of
+cycles for a few held tokens.
 
 11.6 Cost of the Instrumentation
 --------------------------------
