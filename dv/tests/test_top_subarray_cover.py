@@ -1,13 +1,15 @@
 # ============================================================================
-# test_top_subarray_cover.py : subarray split held on both halves
+# test_top_subarray_cover.py : subarray holds that no other test reaches
 # ============================================================================
-"""Top-level subarray case that no other test reaches.
+"""Top-level subarray holds that no other test reaches.
 
-A split gives the upper blocks to an empty subarray while the records of
-both halves are still in READOUT behind a held output port. The new
-subarray then meets a record in each half, so its token waits, and it must
-take half 0, the half that frees first. Every packet is compared with the
-transaction model.
+In the first test a split gives the upper blocks to an empty subarray while
+the records of both halves are still in READOUT behind a held output port.
+The new subarray meets a record in each half, so its token waits, and it
+must take half 0, the half that frees first. In the second a commit moves a
+block between two running subarrays, and the subarray that gains it waits
+for the record of the other that still holds it. Every packet is compared
+with the transaction model.
 """
 
 import sys
@@ -31,7 +33,7 @@ TIMEOUT_S = 1200
 FREE = DEFS["HX_REGION_FREE"]
 
 SUITES = [
-    {"name": "subarray_large_split_held_both_halves", "toplevel": "hx_xeng",
+    {"name": "subarray_large_cover", "toplevel": "hx_xeng",
      "filelists": ["rtl/hx_xeng_large.f"], "checkers": True, "timeout_s": TIMEOUT_S,
      "units": ["hx_xeng"]},
     {"name": "subarray_small_cover", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
@@ -80,3 +82,27 @@ async def test_split_held_both_halves(dut):
     assert shapes == planned, f"model records {shapes}, planned {planned}"
     expect(errors, env, seen["TOKEN_HELD"] == 1, f"TOKEN_HELD {seen['TOKEN_HELD']}, 1 expected")
     assert not errors, "; ".join(errors)
+
+
+@cocotb.test()
+async def test_block_moved_held(dut):
+    """A block moved from subarray 1 at n = 1 to subarray 0 at n = 0 waits for the record it leaves."""
+    build = current_build()
+    lower, upper = lower_upper(build)
+    moved = upper & -upper
+    env, session = await array_session(dut, 910, [lower, upper], [0, 1], sink_pause=0.0)
+    begin = await session.start_checked() + 200
+    await run_keys(session, frame_keys(2, 3, 1), begin, FRAME_SPACING)
+
+    # Subarray 0 opens in half 0 at t_c = 4, where subarray 1's record of t = 2
+    # and 3, closed by the same token, still holds the moved block
+    shifted = session.config.copy(blocks=(lower | moved, upper & ~moved, 0, 0))
+    await session.commit(shifted, at=begin + COMMIT_AT, subarrays=0b0011)
+    await session.finish()
+    ingest, integration, seen = await check_array(session, exact={"FRAME_DROPPED": 0})
+    assert [(c.outcome, c.t_c) for c in ingest.commits] == [("done", 4)], [(c.outcome, c.t_c) for c in ingest.commits]
+    shapes = [(r.sub, r.index, r.half, r.blocks) for r in integration.integrations()]
+    planned = [(0, 2, 0, lower), (1, 1, 0, upper), (0, 3, 1, lower), (0, 4, 0, lower | moved),
+               (1, 2, 1, upper & ~moved)]
+    assert shapes == planned, f"model records {shapes}, planned {planned}"
+    assert seen["TOKEN_HELD"] == 1, f"TOKEN_HELD {seen['TOKEN_HELD']}, the token of t = 4 must wait once"
