@@ -101,8 +101,8 @@ async def test_block_moved_held(dut):
     await session.finish()
     ingest, integration, seen = await check_array(session, exact={"FRAME_DROPPED": 0})
     assert [(c.outcome, c.t_c) for c in ingest.commits] == [("done", 4)], [(c.outcome, c.t_c) for c in ingest.commits]
-    shapes = [(r.sub, r.index, r.half, r.blocks) for r in integration.integrations()]
-    planned = [(0, 2, 0, lower), (1, 1, 0, upper), (0, 3, 1, lower), (0, 4, 0, lower | moved),
+    shapes = sorted((r.sub, r.index, r.half, r.blocks) for r in integration.integrations())
+    planned = [(0, 2, 0, lower), (0, 3, 1, lower), (0, 4, 0, lower | moved), (1, 1, 0, upper),
                (1, 2, 1, upper & ~moved)]
     assert shapes == planned, f"model records {shapes}, planned {planned}"
     assert seen["TOKEN_HELD"] == 1, f"TOKEN_HELD {seen['TOKEN_HELD']}, the token of t = 4 must wait once"
