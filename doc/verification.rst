@@ -532,19 +532,25 @@ of a mask has its diagonal tile, rule 2 keeps parallel-hand pairs whole, and
 rule 4 refuses a configuration without blocks. It has no point.
 
 No subarray or commit suite held a token for a block that meets the opening,
-or for a new subarray, and the other top-level suites run one subarray,
-which can meet no other. ``test_split_held_both_halves`` of
-``dv/tests/test_top_subarray_cover.py`` was therefore added. Its suites are
-``subarray_large_split_held_both_halves`` and ``subarray_small_cover``. It
-starts subarray 0 on every block at n = 0, holds the output port, sends
-frames t = 2 to 4 6,144 cycles apart, and commits a split into the lower and
-upper blocks between the first packets of t = 3 and t = 4, so t_c = 4. The
-token of t = 4 then waits: subarray 0 for its own record of t = 2, and the
-new subarray 1 for the records of t = 2 and t = 3, which hold every block in
-both halves. The test checks that record 0 is in READOUT and record 1 is not
-FREE with TOKEN_HELD at 1, releases the port, and compares every packet,
-counter and burst with the transaction model. The model opens subarray 1 in
-half 0, the half that frees first.
+and the other top-level suites run one subarray, which can meet no other.
+The two tests of ``dv/tests/test_top_subarray_cover.py`` were therefore
+added, in the suites ``subarray_large_cover`` and ``subarray_small_cover``.
+Each compares every packet, counter and burst with the transaction model.
+
+* ``test_split_held_both_halves`` starts subarray 0 on every block at n = 0,
+  holds the output port, sends frames t = 2 to 4 6,144 cycles apart, and
+  commits a split into the lower and upper blocks between the first packets
+  of t = 3 and t = 4, so t_c = 4. The token of t = 4 then waits, subarray 0
+  for its own record of t = 2 and the new subarray 1 for the records of
+  t = 2 and 3, which hold every block in both halves. The test checks that
+  record 0 is in READOUT and record 1 is not FREE, with TOKEN_HELD at 1,
+  before it releases the port. The model opens subarray 1 in half 0, the
+  half that frees first.
+* ``test_block_moved_held`` runs the lower blocks at n = 0 and the upper
+  blocks at n = 1, sends t = 2 to 4 at the same spacing, and moves the lowest
+  upper block to subarray 0 with t_c = 4. Subarray 0 must open in half 0,
+  where the record of subarray 1 for t = 2 and 3, closed by the same token,
+  still holds the moved block, so the token waits once.
 
 ``test_cover_points`` of ``top_small`` still checks the model's view of the
 same tests: every packet outcome, every close, intervals 0 to 2, 1 to 3
@@ -1324,14 +1330,17 @@ reset in a cycle in which a packet is arriving and RMW traffic waits at the
 memory port, and hits the point once in each build.
 
 The points of the subarray closure, and ``c_commit_refused_while_pending``
-with its new condition, were measured on commit fe4ddc3, before they entered
-a full ``make test``. The run was ``python3 dv/run_tests.py --coverage
---suite 'subarray_*' --suite 'commit_*' -j 2`` (29 suites, 57 tests, all
-passed, 1,784 s on the shared machine), and ``dv/coverage.py`` merged its
-data into 21 files of the large build and 8 of the small build. That report
-failed, as it must for part of the suites, on the 65 suites without data and
-on points that only other suites hit. The hits are given in the following
-table, and the figures of a full ``make test`` will replace them.
+with its new condition, were measured before they entered a full
+``make test``. The subarray and commit suites ran with ``python3
+dv/run_tests.py --coverage --suite 'subarray_*' --suite 'commit_*' -j 2`` on
+commit fe4ddc3 (57 tests, all passed, 1,784 s on the shared machine), and
+``subarray_large_cover`` and ``subarray_small_cover`` ran again with both
+their tests on commit 695c361 (4 tests, all passed). ``dv/coverage.py``
+merged the 21 data files of the large build and the 8 of the small build,
+every one stamped with the sources of the worktree. That report failed, as it
+must for part of the suites, on the 65 suites without data and on points
+that only other suites hit. The hits are given in the following table, and
+the figures of a full ``make test`` will replace them.
 
 ==================================  =======  =======
 Cover property                      Large    Small
@@ -1344,38 +1353,36 @@ Cover property                      Large    Small
 ``c_commit_refused_rule_6``         1        1
 ``c_commit_refused_while_pending``  1        1
 ``c_event_commit_refused``          8        9
-``c_new_subarray_half_0``           35       33
+``c_new_subarray_half_0``           36       34
 ``c_new_subarray_half_1``           1        1
-``c_record_accum_to_closing``       130      121
-``c_record_closing_to_readout``     129      120
-``c_record_free_to_accum``          130      121
-``c_record_readout_to_free``        178      145
-``c_skip_engine_idle_in_round``     1,489    0
+``c_record_accum_to_closing``       133      124
+``c_record_closing_to_readout``     132      123
+``c_record_free_to_accum``          133      124
+``c_record_readout_to_free``        183      150
+``c_skip_engine_idle_in_round``     1,553    0
 ``c_skip_engine_whole_frame``       6        0
 ``c_skip_last_units_of_frame``      90       22
-``c_skip_round_left_out``           108      245
-``c_skip_tiles_between_subarrays``  54       44
+``c_skip_round_left_out``           110      256
+``c_skip_tiles_between_subarrays``  57       47
 ``c_skip_tiles_of_no_subarray``     29       29
 ``c_start_refused_masks``           1        1
-``c_token_held_blocks_meet``        7,050    6,255
-``c_token_held_new_subarray``       7,050    6,255
+``c_token_held_blocks_meet``        9,583    6,709
+``c_token_held_new_subarray``       7,047    6,255
 ``c_token_held_other_mode``         29,282   28,710
-``c_token_held_record_not_free``    136,721  120,019
+``c_token_held_record_not_free``    136,718  120,019
 ==================================  =======  =======
 
 A record step counts cycles, not records. Records closed by one token are
 often handed over in one cycle but are freed one at a time, so
-``c_record_readout_to_free`` exceeds ``c_record_closing_to_readout``. The three zeros are the cases that the
-build cannot reach (section 4). ``c_token_held_blocks_meet`` and
-``c_token_held_new_subarray`` are hit only by ``test_split_held_both_halves``
-(``subarray_large_split_held_both_halves`` and ``subarray_small_cover``),
+``c_record_readout_to_free`` exceeds ``c_record_closing_to_readout``. The
+three zeros are the cases that the build cannot reach (section 4).
+``c_token_held_new_subarray`` is hit only by ``test_split_held_both_halves``,
 which simulates 48,338 cycles in the large build and 40,609 in the small
-build. Their counts are equal because that test meets the blocks only
-through the new subarray. No test holds a token because a block moved
-between two running subarrays meets a record of the other subarray in the
-target half, so that case of ``c_token_held_blocks_meet`` is not yet hit. A
-held token counts once per decision, so the hold points count thousands of
-cycles for a few held tokens.
+build. ``c_token_held_blocks_meet`` is hit by that test and by
+``test_block_moved_held`` alone, which simulates 36,061 and 24,733 cycles and
+hit the point 2,536 and 454 times in a run of that test by itself. A held
+token counts once per decision, so the hold points count thousands of cycles
+for a few held tokens.
 
 11.6 Cost of the Instrumentation
 --------------------------------
