@@ -1034,7 +1034,12 @@ table are taken from ``frm_cfg`` of each frame, and each tile's subarray from
 ``frm_blocks``: full-polarization tile (rb, cb) belongs to s when blocks rb and
 cb are in M_s, and parallel-hand tile (RB, CB) of either half when blocks 2RB,
 2RB+1, 2CB and 2CB+1 are. A tile of no subarray is skipped: no engine computes
-it, and a round whose engines are all skipped may be left out.
+it, and a round whose engines are all skipped may be left out. A frame in
+which every tile is skipped cannot come from hx_dump, because every block
+of a subarray has its diagonal tile, pairs stay whole in parallel hand and
+a commit that leaves every mask empty is refused (rules 2 and 4 of 5.3).
+hx_tsched and hx_lta still complete such a frame through ``frame_skip``
+(section 8.6).
 
 8.3 Frame buffer ownership and fill port (hx_ingest to hx_ftbuf)
 ----------------------------------------------------------------
