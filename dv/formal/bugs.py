@@ -23,6 +23,23 @@ def read_rows():
     return rows
 
 
+# Every task of the job's [tasks] section, default or not
+def job_tasks(job):
+    tasks = []
+    section = None
+    for line in job.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+            continue
+        if section != "[tasks]" or not line or line.startswith("#"):
+            continue
+        for name in line.split(":")[0].split():
+            if name not in tasks:
+                tasks.append(name)
+    return tasks
+
+
 def run_row(name, proof, path, expected, script):
     copy = WORK / name
     shutil.rmtree(copy, ignore_errors=True)
@@ -34,16 +51,20 @@ def run_row(name, proof, path, expected, script):
     if target.read_text() == before:
         return "UNEXPECTED", "sed script changed nothing"
 
-    # Every task must end in PASS for the proof to pass
+    # Every task must end in PASS for the proof to pass. Tasks that make
+    # formal leaves out, such as bounded runs that give a trace from reset,
+    # are run here too.
+    job = f"dv/formal/{proof}.sby"
+    tasks = job_tasks(copy / job)
     try:
-        subprocess.run(["sby", "-f", "-j", "1", "--prefix", "run", f"dv/formal/{proof}.sby"],
+        subprocess.run(["sby", "-f", "-j", "1", "--prefix", "run", job] + tasks,
                        cwd=copy, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
                        timeout=TIME_LIMIT, check=False)
     except subprocess.TimeoutExpired:
         return "UNEXPECTED", f"no result within {TIME_LIMIT} s"
     statuses = sorted(copy.glob("run*/status"))
-    if not statuses:
-        return "UNEXPECTED", "no task status"
+    if not statuses or len(statuses) < len(tasks):
+        return "UNEXPECTED", "missing task status"
     results = [status.read_text().split()[0] for status in statuses]
     failed = [line for status in statuses for line in (status.parent / "logfile.txt").read_text().splitlines()
               if "failed assertion" in line]
@@ -64,7 +85,10 @@ def run_row(name, proof, path, expected, script):
 
 def main():
     status = 0
+    names = sys.argv[1:]
     for row in read_rows():
+        if names and row[0] not in names:
+            continue
         tag, what = run_row(*row)
         print(f"{tag} {row[0]}: {what}", flush=True)
         if tag != "OK":
