@@ -977,25 +977,31 @@ was not run for this release.
 Each proof reads the RTL with ``read_slang`` and the same bound checker that
 the simulations use, whose ``FORMAL`` branch holds the properties as
 immediate assertions. Every property of a proof is also a concurrent
-assertion that runs in Verilator in the unit tests. The proofs are listed
-below.
+assertion that runs in Verilator in the unit tests. The record rules proof of
+hx_dump is the exception, because its harness holds the properties itself
+(section 9.1). The proofs are listed below.
 
-==================  ===================  ======================  ================================  =========
-Job                 Unit                 Method                  Properties                        Time
-==================  ===================  ======================  ================================  =========
-``hx_ftbuf_own``    hx_ftbuf, one-bit    k-induction, depth 3    Slot and pair ownership           11 s
-                    words                                        (hx_ingest datasheet)
-``hx_lta_pack``     hx_lta_pack, large   k-induction, depth 4    Covered cells and open bursts     below 1 s
-                    build sizes                                  find ready high (hx_lta
-                                                                 datasheet, 9.4)
-``hx_lta_hazard``   hx_lta_issue,        Bounded, depth 17 and   Hazard order, write order, frame  116 s
-                    reduced sizes        18                      completion (hx_lta datasheet,
-                                                                 9.4)
-==================  ===================  ======================  ================================  =========
+====================  ===================  ======================  ================================  =========
+Job                   Unit                 Method                  Properties                        Time
+====================  ===================  ======================  ================================  =========
+``hx_ftbuf_own``      hx_ftbuf, one-bit    k-induction, depth 3    Slot and pair ownership           10 s
+                      words                                        (hx_ingest datasheet)
+``hx_lta_pack``       hx_lta_pack, large   k-induction, depth 4    Covered cells and open bursts     below 1 s
+                      build sizes                                  find ready high (hx_lta
+                                                                   datasheet, 9.4)
+``hx_lta_hazard``     hx_lta_issue,        Bounded, depth 17 and   Hazard order, write order, frame  149 s
+                      reduced sizes        18                      completion (hx_lta datasheet,
+                                                                   9.4)
+``hx_dump_records``   hx_dump, large       k-induction, depth 3,   Record rules (Interface           16 s,
+                      build sizes, covers  covers to step 41       Specification, 6.1)               covers
+                      at a reduced size                                                              63 s
+====================  ===================  ======================  ================================  =========
 
 The times are wall-clock times of one ``make formal`` run of this revision on
-a machine shared with simulations, 130 s in all (2 cores are enough, because
-only the two tasks of the hazard proof run at once, in 72 s and 116 s). The
+a machine shared with simulations (load average about 12 on 8 cores), 227 s
+in all. Two cores are enough, because at most two tasks run at once. These
+are the two tasks of the hazard proof (72 s and 149 s) and the proof and cover
+tasks of the record rules (16 s and 63 s, or 17 s and 75 s of CPU time). The
 hazard proof of ``hx_lta_issue`` is the only bounded one. Two unbounded attempts on it did not
 close (hx_lta datasheet, 9.4).
 
@@ -1004,6 +1010,158 @@ test bugs of ``dv/formal/formal_bugs.tsv`` to copies of the RTL under
 ``build/formal-bugs`` and runs the proof on each copy. It is not part of CI.
 The bugs of the hx_ftbuf and hazard proofs were run by hand and are listed in
 the hx_ingest and hx_lta datasheets.
+
+9.1 Record Rules of hx_dump
+---------------------------
+
+``hx_dump_records`` proves the record rules of Interface Specification
+section 6.1 on hx_dump alone. The harness ``dv/formal/hx_dump_formal.sv``
+instantiates hx_dump with every input free except for the three assumptions
+below, and reads its registers by hierarchical reference. The properties are
+listed below.
+
+==========================  ===================================================
+Property                    Statement
+==========================  ===================================================
+Open only when FREE         A record whose open strobe (``record_opens``) is
+                            high is FREE. A record that leaves FREE enters
+                            ACCUM, and only in the cycle after its open strobe.
+Opened with the token       In the cycle after its open, a record holds the
+                            block mask of its subarray and the mode of the last
+                            token taken at the port.
+Records apart               Two records of one half that are not FREE share no
+                            block and have the same mode.
+==========================  ===================================================
+
+The first and the third property are also concurrent assertions of
+``hx_dump_checker`` (``a_open_free``, ``a_open_step``, ``a_apart``,
+``a_one_mode``), which is bound to hx_dump in every simulation.
+
+The proof is k-induction at depth 3 with Bitwuzla, on the large build's
+sizes, with ``hx_defs.vh`` read unchanged and ``NUM_ANT`` at 64. The job runs
+``memory_map`` after ``prep``, so that the record, queue and index arrays of
+hx_dump become flops. Left as SMT arrays, the induction step was still open
+after 5 minutes at the reduced size. The count RAM and the saturation flags
+drive only outputs that the properties do not read, so Yosys removes them.
+
+The induction needs the invariants below. Each is an assertion of the harness
+and is proved with the rules.
+
+=================  ============================================================
+Group              Invariant
+=================  ============================================================
+Control            The control state code is at most 13 (``FSM_INFO_WRITE``).
+                   Outside IDLE and the four information states the token
+                   register is full, and from EVALUATE to SEND it holds no
+                   stop marker.
+Token              A full token register holds the block masks and mode of the
+                   last token taken at the port, and they are disjoint unless
+                   it holds a stop marker.
+Held token         While a token is held, the token register is full and holds
+                   no stop marker, and the control is in IDLE, EVALUATE,
+                   DECIDE or an information state.
+Current records    A record is ACCUM exactly when it is its subarray's current
+                   record (``current_reg``, ``current_half_reg``). In EVALUATE
+                   and DECIDE, and while a token is held, no subarray that is
+                   to open has a current record.
+Decision           In DECIDE with ``go_reg`` set, every record that is to open
+                   is FREE, and every other record of its half that is not
+                   FREE has the token's mode and shares no block with the
+                   token's mask of that subarray.
+Close-order queue  The queue holds at most 8 entries, which are exactly the
+                   CLOSING and READOUT records, each once. Its tail is its head
+                   plus its count. Its taken count equals the number of
+                   records that the readout has taken and not yet done, and
+                   the taken entries are READOUT. An offered record is the
+                   entry after the taken ones and is READOUT.
+=================  ============================================================
+
+The count RAM sweep needs no invariant, because it only keeps the control in
+IDLE while it runs.
+
+The assumptions are listed below with their reasons. Every other input is
+free, including ``frame_done``, the error and saturation inputs, the frame and
+update handshakes, ``wgt_update_busy``, ``wgt_sweep_busy``, information
+requests and every token field. A valid and its payload are not held stable
+either, so the proof does not rest on the handshake rule of section 2.
+
+=====================================  ========================================
+Assumption                             Reason
+=====================================  ========================================
+The first cycle is a reset cycle.      Every run starts from reset. Reset may
+                                       come again at any later cycle.
+The block masks of a valid token that  The masks of the four subarrays are
+is not a stop marker share no block.   disjoint (Interface Specification,
+                                       section 1). hx_csr refuses a START or
+                                       COMMIT that breaks rule 1 of section
+                                       5.3, and each token carries the masks
+                                       of its frame's configuration (6.1).
+                                       ``hx_ingest_checker`` asserts this in
+                                       simulation (``a_masks_disjoint``).
+``record_done`` is high only while     ``record_done`` frees the oldest taken
+the readout holds a taken record that  record not yet freed (section 8.7).
+is not yet done. The harness counts    ``hx_dump_checker`` asserts this in
+these records from ``record_valid``,   simulation.
+``record_ready`` and ``record_done``.
+=====================================  ========================================
+
+The covers run at a reduced size, because at the shipped size the count RAM
+sweep alone takes 256 cycles after reset. The job file redefines, for these
+tasks only, 8 groups (a sweep of 8 cycles), 4-bit block masks (the small
+build's four blocks), 8-bit frame times and 32 antennas. hx_dump is not
+changed. These tasks use Yices, which found the covers faster than Bitwuzla,
+while Yices left the induction at the shipped size open after 10 minutes. The
+covers are listed below with the step of the shortest trace, from one run that
+checked every step. In ``make formal`` the cover task checks only from step 41
+on, to depth 45, because every cover can also be reached later. Checked from
+step 38 on, the task took 107 s of CPU time against 71 s from step 41 on.
+
+======================  =======================================================  ====
+Cover                   State reached                                            Step
+======================  =======================================================  ====
+``c_half0_busy``        Two records of half 0 are not FREE                       15
+``c_all_current``       All four subarrays have a current record                 15
+``c_open_beside_busy``  A record opens while another record of its half is not   26
+                        FREE
+``c_half1_busy``        Two records of half 1 are not FREE                       27
+``c_two_taken``         The readout holds two taken records                      30
+``c_reopen``            A record that has been CLOSING opens again               31
+``c_held``              ``token_held`` pulses                                    39
+``c_held_opens``        A held token opens its records                           41
+======================  =======================================================  ====
+
+Two further tasks are not run by ``make formal``. ``reduced`` is the same
+proof at the reduced size, which passed in 14 s. ``bounded`` checks the rules
+alone, without the invariants, from reset to depth 35 at the reduced size, so
+that a deliberate bug shows as a broken rule with a trace. On the unchanged
+hx_dump it passed in 91 s. ``bugs.py`` runs every task of the job, for every
+row of the table or for the rows named on its command line. Its two rows for
+hx_dump are listed below. They are deliberate test bugs, applied to a copy of
+``rtl/hx_dump.v``.
+
+==========================  ==============================  ==========================================
+Bug                         Change                          Result
+==========================  ==============================  ==========================================
+``dump_open_without_free``  A record can open without       Caught. ``bounded`` fails at step 31 on
+                            being FREE                      ``a_open_free`` of record 6, and the
+                                                            induction of ``shipped`` and ``reduced``
+                                                            fails (UNKNOWN)
+``dump_mode_not_compared``  The mode of the other records   Caught. ``bounded`` fails at step 27 on
+                            of the half is not compared     the mode check of two records of one
+                                                            half, and the induction of ``shipped``
+                                                            and ``reduced`` fails (UNKNOWN)
+==========================  ==============================  ==========================================
+
+The cover task passes with either bug. The table shows one run of
+``bugs.py dump_open_without_free dump_mode_not_compared``, which took 4.4
+minutes.
+
+The proof does not cover the order of the readout, the conditions from
+CLOSING to READOUT, frame counts and first marks, saturation and error flags,
+stop completion, or whether every held token is released in the end. The
+assumptions are checked in simulation only, and the covers only at the reduced
+size. A rename of one of the hx_dump registers that the harness reads stops
+the job at elaboration, which fails ``make formal``.
 
 10 Protocol Models
 ==================
