@@ -9,6 +9,11 @@ a stream derived from a fixed seed file, so the same inputs always give the
 same draw. Half of the rows are control lines. The fault of a line is the
 first operator of operators.txt that matches it. Rows already in the table
 are kept, and a draw only adds rows for units below their share.
+
+A draw with --changed-since takes only the lines that are changed or new
+since the given commit. Its rows are listed in draws.txt under that commit,
+and its share of a unit counts only those rows, so that it adds to the rows
+of the plain draw and a second run adds nothing.
 """
 
 import argparse
@@ -53,6 +58,13 @@ CONTROL_NAME = re.compile(
     r"bypass|take|advance|fire|turn|handover|wr_|rd_|_ok\b)", re.IGNORECASE)
 NONBLOCKING_LHS = re.compile(r"^\s*[A-Za-z_][\w\.]*(\s*\[[^\]]*\])*\s*<=")
 ASSIGN_LHS = re.compile(r"^\s*(assign\s+)?([A-Za-z_]\w*)")
+HUNK = re.compile(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@")
+DRAWS_HEADER = [
+    "# " + "=" * 76,
+    "# draws.txt : rows added by draws on changed lines",
+    "# " + "=" * 76,
+    "# base commit, unit and the ids of the rows drawn, separated by tabs",
+]
 
 
 # ----------------------------------------------------------------------------
@@ -153,13 +165,34 @@ def reset_lines(lines):
     return skipped
 
 
-def candidates(unit, rtl_root, operators):
+def changed_lines(path, base):
+    """Numbers of the lines of a file that are changed or new since base,
+    taken from git diff against the working tree."""
+    result = subprocess.run(
+        ["git", "diff", "-U0", "--no-color", "--no-ext-diff", base, "--", path.name],
+        cwd=path.parent, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"git diff {base} -- {path.name} failed: {result.stderr.strip()}")
+    numbers = set()
+    for line in result.stdout.splitlines():
+        match = HUNK.match(line)
+        if match:
+            start = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(unit, rtl_root, operators, base=None):
     found = {"control": [], "data": []}
     for path in unit_files(unit, rtl_root):
         lines = path.read_text().splitlines()
         in_reset = reset_lines(lines)
+        changed = changed_lines(path, base) if base else None
         for number, text in enumerate(lines, 1):
             if number in in_reset:
+                continue
+            if changed is not None and number not in changed:
                 continue
             if not code_part(text).strip() or SKIP_LINE.match(text) or DECLARATION.match(text):
                 continue
@@ -229,6 +262,28 @@ def write_table(path, rows, notes=()):
     path.write_text("\n".join(lines) + "\n")
 
 
+def read_draws(path):
+    """{(base, unit): [row ids]} of the draws on changed lines."""
+    draws = {}
+    if not path.exists():
+        return draws
+    for line in path.read_text().splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3:
+            raise SystemExit(f"{path.name}: expected base, unit and rows: {line!r}")
+        draws[(fields[0], fields[1])] = fields[2].split()
+    return draws
+
+
+def write_draws(path, draws):
+    lines = list(DRAWS_HEADER)
+    for (base, unit), ids in draws.items():
+        lines.append(f"{base}\t{unit}\t{' '.join(ids)}")
+    path.write_text("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw mutant rows.")
     parser.add_argument("--units", nargs="+", default=DEFAULT_UNITS)
@@ -238,6 +293,9 @@ def main():
     parser.add_argument("--operators", default=str(HERE / "operators.txt"))
     parser.add_argument("--rtl-root", default=str(ROOT / "rtl"))
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only on lines changed or new since this commit")
+    parser.add_argument("--draws", default=str(HERE / "draws.txt"))
     args = parser.parse_args()
 
     rtl_root = Path(args.rtl_root).resolve()
@@ -248,6 +306,9 @@ def main():
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
     seed_file = Path(args.seed_file)
+    base = args.changed_since
+    draws_file = Path(args.draws)
+    draws = read_draws(draws_file)
 
     # A row whose line has moved still holds its text, so both are taken
     taken = {(row["file"], row["line"]) for row in rows}
@@ -257,6 +318,9 @@ def main():
     missing = []
     for index, unit in enumerate(args.units):
         have = [row for row in rows if row["unit"] == unit]
+        if base:
+            listed = draws.setdefault((base, unit), [])
+            have = [row for row in have if row["id"] in listed]
         if len(have) >= args.per_unit:
             continue
         if not unit_files(unit, rtl_root):
@@ -269,9 +333,10 @@ def main():
             "control": control_share - sum(row["kind"] == "control" for row in have),
             "data": args.per_unit - control_share - sum(row["kind"] == "data" for row in have),
         }
-        found = candidates(unit, rtl_root, operators)
+        found = candidates(unit, rtl_root, operators, base)
         for kind in ("control", "data"):
-            order = shuffled(found[kind], seed_file, f"{unit}:{kind}", work)
+            salt = f"{unit}:{kind}:{base}" if base else f"{unit}:{kind}"
+            order = shuffled(found[kind], seed_file, salt, work)
             for place in order:
                 if need[kind] <= 0:
                     break
@@ -288,6 +353,8 @@ def main():
                     "test": "-", "status": "active",
                 })
                 print(f"m{next_id:02d}  {unit:12} {kind:7} {file}:{line}  ({name})")
+                if base:
+                    draws[(base, unit)].append(f"m{next_id:02d}")
                 taken.add((file, line))
                 taken_text.add((file, text.strip()))
                 next_id += 1
@@ -297,6 +364,8 @@ def main():
                 print(f"{unit}: only {len(found[kind])} {kind} lines, {need[kind]} rows short")
 
     write_table(table, rows, notes)
+    if base:
+        write_draws(draws_file, {key: ids for key, ids in draws.items() if ids})
     print(f"{added} rows added, {len(rows)} in {table}")
     if missing:
         print(f"units without RTL, not drawn: {' '.join(missing)}")

@@ -145,6 +145,8 @@ def main():
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--enabled", default=str(HERE / "enabled.txt"))
     parser.add_argument("--units", nargs="+", help="units to run instead of enabled.txt")
+    parser.add_argument("--rows", nargs="+", metavar="ID",
+                        help="run only these rows of the selected units")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=0)
     args = parser.parse_args()
@@ -163,6 +165,11 @@ def main():
     for unit in units:
         if not any(row["unit"] == unit for row in rows):
             problems.append(f"{unit} is enabled but has no row")
+    if args.rows:
+        unknown = sorted(set(args.rows) - {row["id"] for row in rows})
+        if unknown:
+            problems.append(f"rows not in the selected units: {' '.join(unknown)}")
+        rows = [row for row in rows if row["id"] in args.rows]
     for row in rows:
         if "::" not in row["test"]:
             problems.append(f"{row['id']} names no suite::test")
