@@ -319,6 +319,22 @@ and only adds rows for units below their share. A line is taken when a row
 names it or holds its old text, so a row whose line has moved is not drawn
 twice.
 
+A draw with ``--changed-since <commit>`` takes only the lines that ``git
+diff`` against that commit shows as changed or new, and the shuffle of each
+unit and kind is salted with the commit as well. Its rows are listed by
+commit and unit in ``dv/mutants/draws.txt``, and only those rows count
+towards its share of a unit, so it adds to the rows of the plain draw and a
+second run with the same arguments adds nothing. The rows of the subarray
+RTL were drawn with the following command, four per unit, of which two are
+on control lines.
+
+.. code-block:: sh
+
+   python3 dv/mutants/draw.py --changed-since cca93b7 --per-unit 4 \
+       --units hx_dump hx_wgt hx_readout hx_tsched hx_csr
+
+Commit cca93b7 is the last one before the subarray work.
+
 After an RTL edit a row follows its line, and its line number is brought up
 to date in the same change. Where the statement survives with new text, the
 row's old and new text are rewritten so that the same operator is applied at
