@@ -350,7 +350,10 @@ built with ``--opt=-O0``, because each runs one short test, and assertions
 stay on. The compiles go through ``ccache`` where it is installed, so a
 mutant copy recompiles only the files that its changed line alters. Rows
 run as many at a time as the cores and memory allow (as in ``make test``),
-and the rows whose suites took longest in the baseline start first. The fault
+and the rows whose suites took longest in the baseline start first. On a
+shared machine ``-j`` and ``--make-jobs`` set the number of rows at once and
+the compile jobs of each, and ``--rows`` runs chosen rows only, with the
+baseline of their own tests. The fault
 replaces the line that the row names, and that line must hold the row's old
 text. Every row is checked before the baseline, and the run fails without
 building anything when a row's line does not hold its old text. The result

@@ -149,6 +149,8 @@ def main():
                         help="run only these rows of the selected units")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=0)
+    parser.add_argument("--make-jobs", type=int, default=0,
+                        help="compile jobs per build (default: cores over jobs)")
     args = parser.parse_args()
 
     units = args.units or read_enabled(Path(args.enabled))
@@ -192,7 +194,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     cores = available_cores()
     jobs = args.jobs or default_jobs(cores)
-    make_jobs = max(1, cores // jobs)
+    make_jobs = args.make_jobs or max(1, cores // jobs)
 
     # Baseline: every named test must pass on the unchanged RTL
     suites = {}

@@ -63,6 +63,8 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to prove (default: every row proved by eqy)")
     parser.add_argument("--table", default=str(HERE.parent / "mutants.tsv"))
     parser.add_argument("-j", "--jobs", type=int, default=2, help="eqy jobs per proof")
+    parser.add_argument("--build", choices=("small", "large"),
+                        help="prove only the files of this build")
     args = parser.parse_args()
 
     rows = read_table(Path(args.table))
@@ -76,7 +78,7 @@ def main():
 
     failed = 0
     for row in rows:
-        configs = sorted(HERE.glob(f"{row['id']}_*.eqy"))
+        configs = sorted(HERE.glob(f"{row['id']}_{args.build or '*'}.eqy"))
         if not configs:
             print(f"{row['id']}: no .eqy file")
             failed += 1
