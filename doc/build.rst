@@ -378,60 +378,88 @@ file ends in ``PASS``.
 6.1 Results
 -----------
 
-The table holds 33 rows over eleven units (hx_ingest, hx_ftbuf, hx_opnet,
+The table holds 49 rows over eleven units (hx_ingest, hx_ftbuf, hx_opnet,
 hx_tile, hx_tsched, hx_lta, hx_wgt, hx_dump, hx_readout, hx_csr and
-hx_tpg), of which 17 are on control lines. Every unit is enabled. The
-outcome of ``dv/mutants/run.py`` over the units of ``enabled.txt``, which
-is what ``make mutants`` runs, is given in the following table.
+hx_tpg), of which 25 are on control lines. Rows m01 to m34 come from the
+plain draw, of which m10, m19, m20, m23 and m24 left with their lines. Rows
+m35 to m54 come from the draw on the lines changed since cca93b7. Every unit
+is enabled. The outcome of ``dv/mutants/run.py`` on the RTL of commit
+694cd83 is given in the following table.
 
 =========================  =====  ==========================================
 Outcome                    Rows   Rows by id
 =========================  =====  ==========================================
-killed                     29     every row not listed below
-survived, equivalent       2      m15, m18
-survived, waived           2      m07, m26
+killed                     45     every row not listed below
+survived, equivalent       3      m15, m18, m46
+survived, waived           1      m07
 =========================  =====  ==========================================
 
-In a two-core ``.ci/run`` of an earlier commit ``make mutants`` took 7.0
-minutes of wall time (6.9 minutes in that of the README, CI time); its 41 builds (8 baselines, 33 rows) took 483 s of CPU
-time and their tests 248 s, and ccache served 398 of the 844 compiles of
-the whole run (test and mutant builds together). In the eight-core ``.ci/run`` it took 3.7 minutes. The earlier run with
-``-O1`` builds and no ccache took 38.5 minutes of CPU time for the rows
-alone. A row of the ``hx_compute_harness`` build costs 16 to 23 s of CPU
-time to build in place of about 170 s. Row m24 has the costliest test (75 s
-of CPU time at ``-O0``), because with
-its fault no output packet leaves the block and every ``hx_output_small``
-test waits out its packet limit of 400,000 cycles (``test_weights_per_group``
-and ``test_stop`` were run with the fault and failed that way), so its test
-was not changed.
+The table was run in two parts, each with ``dv/mutants/run.py --rows ... -j 2
+--make-jobs 1`` at nice 10 on two cores of a machine shared with other
+builds, and neither part left a row unaccepted. Their times were measured
+with ``/usr/bin/time`` and are given in the following table. The baselines
+of ``hx_compute_small``, ``hx_csr_small``, ``hx_dump_small`` and
+``hx_output_small`` ran in both parts, so a single run of the whole table
+would take somewhat less.
 
-On the RTL of commit ff37888, ``dv/mutants/run.py`` (all enabled units, two
-cores of a machine shared with other builds) gave the outcome in the table
-above in 13.0 minutes, and it found every row on its stated line.
+==============  ================================  =========  =========
+Rows            Baseline suites                   Wall time  CPU time
+==============  ================================  =========  =========
+m01 to m34      9 suites, 14 tests                7.0 min    810 s
+m35 to m54      4 suites, 11 tests                6.4 min    666 s
+whole table                                       13.4 min   1,476 s
+==============  ================================  =========  =========
+
+Rows m35 to m54 were committed with their tests before any of them was run.
+Nineteen were killed at their first run, and m46 survived. Its line is the
+reduction of the unused FIFO outputs of hx_readout into ``unused_queue``,
+which nothing reads, and it was proved equivalent (section 6.2). Three kills stop the simulation in a bound checker (m38 in
+``a_frame_record`` of ``hx_dump_checker``, m48 in
+``assert_read_owned_slot`` of ``hx_compute_checker``, m50 in
+``assert_transfer_into_free_shadow`` of ``hx_tile_checker``). Rows m42 and
+m44 are killed by the cycle watchdog of the ``hx_output_small`` bench at
+200,000 cycles, and their rows took 92 s and 54 s of wall time, the most of
+the draw. Note that m47 (hx_tsched with a frame that has no member tile)
+can only be reached at unit level, because the commit rules refuse a
+configuration with every mask empty.
+
+In a two-core ``.ci/run`` of an earlier commit, with the 33 rows of that
+time, ``make mutants`` took 7.0 minutes of wall time. Its 41 builds took
+483 s of CPU time and their tests 248 s, and ccache served 398 of the 844
+compiles of the whole run. In the eight-core ``.ci/run`` it took 3.7
+minutes. The 49-row table has not been timed in ``.ci/run``.
 
 6.2 Equivalence Proofs
 ----------------------
 
-The proofs of m15 and m18 were rerun with ``dv/mutants/eqy/prove.py -j 2``
-on the RTL of commit ff37888, one proof at a time on the shared machine.
-Their results and the partition counts of m07 are given in the following
-table.
+The proofs were run with ``dv/mutants/eqy/prove.py -j 2`` at nice 10, one
+proof at a time on the shared machine. Their results and the partition
+counts of m07 are given in the following table.
 
-=====  =======  ==========  ======================  =========
-Row    Build    Partitions  Result                  Wall time
-=====  =======  ==========  ======================  =========
-m15    large    2,341       PASS                    34.2 min
-m15    small    634         PASS                    5.3 min
-m18    large    689         PASS                    9.2 min
-m18    small    689         PASS                    7.6 min
-m07    small    20,592      not rerun               none
-m07    large    44,255      not rerun               none
-=====  =======  ==========  ======================  =========
+=====  =======  ==========  ======================  =========  =============
+Row    Build    Partitions  Result                  Wall time  RTL
+=====  =======  ==========  ======================  =========  =============
+m15    large    5,192       not finished            none       694cd83
+m15    small    1,427       PASS                    10.8 min   694cd83
+m18    large    708         PASS                    15.6 min   c948c8f
+m18    small    708         PASS                    12.0 min   c948c8f
+m46    large    2,019       PASS                    25.0 min   694cd83
+m46    small    1,977       PASS                    21.6 min   694cd83
+m07    small    20,592      not rerun               none       ff37888
+m07    large    44,255      not rerun               none       ff37888
+=====  =======  ==========  ======================  =========  =============
+
+hx_lta_pack, hx_ram_1r1w and their include files are the same at c948c8f
+and 694cd83, so the m18 proofs hold for 694cd83. The m46 files run
+``proc -norom`` before ``prep``, because smtbmc cannot take the ROM that
+``proc`` otherwise makes of the ``pairs_of`` case table. The m15 proof of the large build
+was started on 694cd83 and had not finished when this table was written.
+On the RTL of ff37888 both m15 proofs passed (2,341 and 634 partitions).
 
 The proof of m07 was not rerun, because at the rate of the m15 proof its
 small build alone would take about five hours. Its partition counts were
-taken on the same RTL with ``eqy -m``, which partitions the design and stops.
-The eqy runs of m07 have never finished, so the row stays waived.
+taken on the RTL of ff37888 with ``eqy -m``, which partitions the design and
+stops. The eqy runs of m07 have never finished, so the row stays waived.
 
 7 Protocol Models and Formal
 ============================
