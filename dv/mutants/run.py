@@ -145,8 +145,12 @@ def main():
     parser.add_argument("--table", default=str(HERE / "mutants.tsv"))
     parser.add_argument("--enabled", default=str(HERE / "enabled.txt"))
     parser.add_argument("--units", nargs="+", help="units to run instead of enabled.txt")
+    parser.add_argument("--rows", nargs="+", metavar="ID",
+                        help="run only these rows of the selected units")
     parser.add_argument("--work", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("-j", "--jobs", type=int, default=0)
+    parser.add_argument("--make-jobs", type=int, default=0,
+                        help="compile jobs per build (default: cores over jobs)")
     args = parser.parse_args()
 
     units = args.units or read_enabled(Path(args.enabled))
@@ -163,6 +167,11 @@ def main():
     for unit in units:
         if not any(row["unit"] == unit for row in rows):
             problems.append(f"{unit} is enabled but has no row")
+    if args.rows:
+        unknown = sorted(set(args.rows) - {row["id"] for row in rows})
+        if unknown:
+            problems.append(f"rows not in the selected units: {' '.join(unknown)}")
+        rows = [row for row in rows if row["id"] in args.rows]
     for row in rows:
         if "::" not in row["test"]:
             problems.append(f"{row['id']} names no suite::test")
@@ -185,7 +194,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     cores = available_cores()
     jobs = args.jobs or default_jobs(cores)
-    make_jobs = max(1, cores // jobs)
+    make_jobs = args.make_jobs or max(1, cores // jobs)
 
     # Baseline: every named test must pass on the unchanged RTL
     suites = {}
