@@ -8,10 +8,10 @@ Known Issues
 
 This list holds every failing test, every missed or unmeasured target and
 every feature of the requirements that the block does not have, for release
-1.0 with the subarrays added. None of the entries is a data corruption or a
-hang. Each line
-gives the reason. A test listed here that fails is also listed in
-``dv/known_failures.txt`` so that it does not fail CI.
+1.1 (release 1.0 with the subarrays). None of the entries is a data
+corruption or a hang. Each line gives the reason. A test listed here that
+fails is also listed in ``dv/known_failures.txt`` so that it does not fail
+CI.
 
 1 Features Not Built
 ====================
@@ -23,8 +23,7 @@ kurtosis flagging, Walsh demodulation, the beamformer tap and the 2x16-bit
 output are not built. The tile is laid out only at ``DIM`` = 4, and hx_lta
 has no layout at the large build's size.
 
-The subarray release is not closed. The items below are open, and the ``ID``
-register therefore still reads release 1.0.
+The closure of release 1.1 is not complete. The items below are open.
 
 .. list-table::
    :header-rows: 1
@@ -32,35 +31,13 @@ register therefore still reads release 1.0.
 
    * - Item
      - State
-   * - Layout
-     - hx_lta changed (frame skips, subarray tags) and was not laid out again
-       on the subarray RTL. The files of hx_tile did not change, but its unit
-       tag is two bits wider through the include file, and it was not laid out
-       again either (Build and Test, section 8.5 holds the release figures).
-   * - Synthesis
-     - Both builds meet 480 MHz on the subarray RTL of commit f82493f
-       (Build and Test, section 8.5). The two RTL changes after it (one term
-       of hx_readout's ERROR bit and a loop variable of hx_dump) were not
-       synthesized, so synthesis is not yet at the head.
-   * - Gate-level checks
-     - ``make gate-test`` and ``make gate-reset`` were not run on a netlist
-       of the subarray RTL, and the gate test has no two-subarray case yet.
-   * - Mutants
-     - No rows were drawn on the changed and new lines of hx_dump, hx_wgt,
-       hx_readout, hx_tsched and hx_csr. Rows m19, m20, m23 and m24 left the
-       table with their removed lines, so it holds 29 rows.
-   * - Cover points
-     - No cover points were added for record transitions, refusal rules,
-       skip cases, the half chosen by a new subarray or a held token. The
-       release 1.0 points are kept and read records in place of regions.
-   * - Record rules proof
-     - A SymbiYosys proof of the record rules of hx_dump was written and did
-       not close: at the shipped size (hx_dump has no reduced size) the
-       k-induction at depth 4 stayed undecided past 240 s with Bitwuzla and
-       past 580 s with Yices, and ``abc pdr`` proved 37 of 163 assertions in
-       400 s. It is not in ``make formal``. The rules are concurrent
-       assertions of ``hx_dump_checker`` in every test (a record opens only
-       when FREE, and no two records of a half that are not FREE meet).
+   * - Layout of hx_lta
+     - hx_lta changed for the subarrays (frame skips, subarray tags) and has
+       not been laid out on the release 1.1 RTL. Its release 1.0 layout took
+       2 hours 17 minutes and 21.8 GB, and did not fit beside the layout of
+       hx_tile and the synthesis of both builds in one round on the shared
+       machine. The hx_tile layout of the release 1.1 RTL passed (Build and
+       Test, section 8.5).
 
 2 Failing Tests
 ===============
@@ -77,17 +54,11 @@ No test in ``dv/known_failures.txt`` fails at present.
    * - Figure
      - State
    * - Mutant run time
-     - ``make mutants`` took 6.9 minutes in the two-core ``.ci/run`` and
-       2.5 minutes on six cores (README, CI time), the largest stage after
-       the tests. Row m24 has the costliest test, because it runs to the
-       400,000-cycle packet limit with the fault in place, and no faster
-       test of hx_dump that fails with it is known.
-   * - Mutant table size
-     - The table holds 29 rows, where the requirements give 30 with half on
-       control lines. The share of hx_tpg was drawn when it joined, and rows
-       m19, m20, m23 and m24 left the table when the subarray rewrites of
-       hx_wgt and hx_dump removed their lines. No rows have been drawn on the
-       new lines yet (section 1).
+     - The 49 rows of the mutant table took 1,476 s of CPU time (13.4 minutes
+       of wall time on two shared cores, in two parts) outside ``.ci/run``
+       (Build and Test, section 6.1), about twice the 33-row table of
+       release 1.0. Rows m42 and m44 are killed only by the 200,000-cycle
+       watchdog of the ``hx_output_small`` bench.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
@@ -237,13 +208,11 @@ reasoning, and have no failing test.
    * - Mutant proofs
      - The eqy proofs are not part of ``make mutants`` and must be rerun by
        hand (``dv/mutants/eqy/prove.py``) after an RTL edit near their lines.
-       On the RTL of commit ff37888 the proofs of m15 and m18 passed in both
-       builds and took 39.5 and 16.7 minutes on two cores of the shared
-       machine (Build and Test, section 6.2). hx_tsched and hx_lta_pack have
-       changed since, and neither proof was rerun on the subarray RTL, where
-       ``make mutants`` still finds m15 and m18 surviving. The proof of m07
-       was not rerun.
-       It has never finished, because hx_opnet splits into 20,592
+       On the release 1.1 RTL the proofs of m18 and m46 passed in both builds
+       and that of m15 in the small build. The large build's proof of m15
+       (5,192 partitions) had not finished when this list was written, and
+       it passed on the release 1.0 RTL (Build and Test, section 6.2). The
+       proof of m07 has never finished, because hx_opnet splits into 20,592
        partitions in the small build and 44,255 in the large build, so m07
        stays waived.
    * - Coverage measure
@@ -258,10 +227,12 @@ reasoning, and have no failing test.
        with it (the worst register path of hx_csr has +734.7 ps at WC), and
        hx_csr has no bound checker of its own.
    * - Held token evaluation
-     - hx_dump evaluates a held token again every third cycle, or after an
-       information request. No test frees two records within a few cycles of
-       a held token's decision, so the half chosen in that case is not
-       tested.
+     - hx_dump evaluates a held token again every third cycle or later,
+       after any information request, where Interface 6.1 says the choice is
+       made again each cycle. When both halves become free within that
+       window, a new subarray takes half 0, not the half that freed first.
+       No test frees two records within a few cycles of a held token's
+       decision, so the half chosen in that case is not tested.
    * - CLOSING waits for weight updates
      - A record passes from CLOSING to READOUT only when no weight update is
        pending or running for any record, so its handover can wait a few
@@ -323,3 +294,30 @@ reasoning, and have no failing test.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
        names by the draw script.
+   * - Subarray cover points
+     - The held-token points count every cycle in which hx_dump decides again
+       to hold a token, and take the cause from the cycle before the
+       decision, which holds for the present evaluation order only. The two
+       per-frame skip points are conditions on the frame's masks, not
+       observations of a skipped tile, and the idle-engine point finds the
+       round from the tile of the lowest active engine (Verification,
+       section 4).
+   * - Frames with every tile skipped
+     - Such a frame cannot come from hx_dump (Interface 8.2), so the handling
+       in hx_tsched and hx_lta is exercised only by the unit benches
+       (``hx_compute_*::test_engine_without_unit``,
+       ``hx_lta_*::test_skip_frames``) and by mutant m47.
+   * - Record rules proof scope
+     - The k-induction proof of ``make formal`` covers hx_dump alone. Its
+       two input assumptions (disjoint masks in a token, ``record_done`` only
+       while a record is taken) are checked in simulation by
+       ``hx_ingest_checker`` and ``hx_dump_checker``, not proved. Its covers
+       run only at the reduced size. The readout order, the conditions of
+       CLOSING to READOUT, the counts and flags, stop completion and the
+       release of every held token are not proved (Verification, section 9).
+   * - Testbench share of CI time
+     - A profile of two top-level tests put the Verilator model at about 70%
+       (large build) and 55% (small build) of the CPU time, and the cocotb
+       testbench at about 23% and 37%. Trimming the per-cycle Python work
+       saved no measurable time, and the remaining simulated cycles are
+       mostly those the tests' purposes need (Verification, section 8.4).

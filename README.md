@@ -31,8 +31,7 @@ for ASAP7 at one 480 MHz clock. The datasheet is in `doc/`, starting with
 
 ## Features
 
-Working on both builds (the `ID` register reads 0x4858_0100, release 1.0,
-until the subarray release is closed):
+Working on both builds (the `ID` register reads 0x4858_0101, release 1.1):
 
 - Input packets of 4-bit and 8-bit samples with header, length and `tkeep`
   checks against the configuration of each packet's own frame, a two-frame
@@ -89,8 +88,8 @@ Every figure below names the make target and the test that measured it.
 |---|---|---|---|
 | Engine busy at full rate, large build | 75.0% within 3 points | 75.00% on each engine; also 75.00% at a fixed 256-cycle read latency at n = 0 and n = 2 | `make test` (`top_large_target1_throughput`, `top_flow_large_b`) |
 | Engine busy at full rate, small build | 83.3% within 3 points | 83.33%; also 83.33% at a 256-cycle read latency at n = 0 and n = 2 | `make test` (`top_small::test_target1_throughput`, `top_flow_small`) |
-| Engine busy at the 8-bit full rate | 75.0% / 83.3% within 3 points | 75.00% on each engine (large), 83.33% (small) | `make test` (`width_*::test_width8_target1`) |
-| Input backpressure, dropped or late frames over 8 frames | none | none, at 4 and 8 bits | `make test` (target 1 tests above) |
+| Engine busy at the 8-bit full rate | 75.0% / 83.3% within 3 points | 74.99% on each engine (large), 83.33% (small), over 4 frame periods | `make test` (`width_*::test_width8_target1`) |
+| Input backpressure, dropped or late frames over 8 frames | none | none over 8 frames at 4 bits, and none over the 5 frames of the 8-bit test | `make test` (target 1 tests above) |
 | Memory traffic per cell, channel and frame | 8 bytes read, 8 written | exact at 4 and 8 bits, and across a mode commit | `make test` (`top_*::test_target2_traffic`, `width_*::test_width8_target2`, `commit_*::test_commit_target2_mode`) |
 | Clock enables low in parallel hand at full rate | at least 50% of cycles | lowest stage 50.00% (small), 58.33% (large) | `make test` (`top_flow_*::test_target3_parallel_hand`) |
 | Operand toggles in idle or flagged cycles | zero | 0 on both builds | `make test` (`top_flow_*::test_target3_parallel_hand`) |
@@ -100,7 +99,8 @@ Every figure below names the make target and the test that measured it.
 | Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.0% (2,544 of 2,569), branches 99.1% (1,143 of 1,153), after 14 exclusions; the holes are in hx_readout (91.7% and 93.4%) | `make coverage` |
 | Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 98.9% (2,538 of 2,567), branches 98.8% (1,137 of 1,151), after 14 exclusions; the holes are in hx_readout (90.4% and 90.8%) | `make coverage` |
 | Cover points of the test plan | every one hit | every one hit on both builds (65 points, none yet for the subarray cases) | `make coverage` |
-| Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high) | proved | proved (k-induction, depth 4) | `make formal` |
+| Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
+| Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +630.8 ps, 803,537 cells, 147 macros (subarray RTL of f82493f) | `make synth BUILDS=small` |
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,499,800 cells, 375 macros (subarray RTL of f82493f) | `make synth BUILDS=large` |
@@ -135,7 +135,7 @@ small-build netlist (Build and Test, section 9).
 | `make model` | The Murphi protocol models in `dv/protocol` (outside CI) |
 | `make formal` | The SymbiYosys proofs in `dv/formal` |
 | `make synth`, `make pnr` | Synthesis and layout with the OpenROAD flow (outside CI) |
-| `make gate-test`, `make gate-reset` | One top-level test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
+| `make gate-test`, `make gate-reset` | A release test and a two-subarray test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
 
 The test command, which `.ci/run` calls after installing its tools, is:
 
