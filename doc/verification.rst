@@ -731,8 +731,10 @@ Suite                  Tests  Wall-clock (s)  CPU (s)
 5.2 Subarrays
 -------------
 
-The subarray tests are in ``dv/tests/test_top_subarray.py`` and
-``test_top_subarray_hold.py``, with their session, memory hooks and checks in
+The subarray tests are in ``dv/tests/test_top_subarray.py``,
+``test_top_subarray_hold.py`` and ``test_top_subarray_cover.py`` (the last
+two tests of the table, in suites ``subarray_large_cover`` and
+``subarray_small_cover``, written to reach two cover points), with their session, memory hooks and checks in
 ``subarray_support.py``. Each large-build test is a suite of its own,
 ``subarray_large_<test>``, on the shared large model, and the small build runs
 them in ``subarray_small`` and ``subarray_small_hold_a`` to ``_c``. Every test
@@ -778,6 +780,11 @@ Test                                     Finding  Large       Small       Checks
 ``test_stop_reset_mid_readout``          none     66,753      40,362      Stop and reset in mid-readout with several
                                                                           subarrays, and an access in the first cycle after
                                                                           the reset
+``test_split_held_both_halves``          none     48,338      40,609      The array split while both halves are held in
+                                                                          READOUT, so the new subarray can open in neither
+                                                                          half at once
+``test_block_moved_held``                none     36,061      24,733      One block moved between two running subarrays, so
+                                                                          the token waits for the other subarray's record
 =======================================  =======  ==========  ==========  ===================================================
 
 6 Not Tested
