@@ -439,7 +439,7 @@ counts of m07 are given in the following table.
 =====  =======  ==========  ======================  =========  =============
 Row    Build    Partitions  Result                  Wall time  RTL
 =====  =======  ==========  ======================  =========  =============
-m15    large    5,192       not finished            none       694cd83
+m15    large    5,192       PASS                    39.8 min   694cd83
 m15    small    1,427       PASS                    10.8 min   694cd83
 m18    large    708         PASS                    15.6 min   c948c8f
 m18    small    708         PASS                    12.0 min   c948c8f
@@ -452,9 +452,8 @@ m07    large    44,255      not rerun               none       ff37888
 hx_lta_pack, hx_ram_1r1w and their include files are the same at c948c8f
 and 694cd83, so the m18 proofs hold for 694cd83. The m46 files run
 ``proc -norom`` before ``prep``, because smtbmc cannot take the ROM that
-``proc`` otherwise makes of the ``pairs_of`` case table. The m15 proof of the large build
-was started on 694cd83 and had not finished when this table was written.
-On the RTL of ff37888 both m15 proofs passed (2,341 and 634 partitions).
+``proc`` otherwise makes of the ``pairs_of`` case table. The subarray RTL more than doubles
+the partitions of m15, which were 2,341 (large) and 634 (small) at ff37888.
 
 The proof of m07 was not rerun, because at the rate of the m15 proof its
 small build alone would take about five hours. Its partition counts were
