@@ -291,7 +291,10 @@ reasoning, and have no failing test.
        a read returns the final value.
    * - Mutant classification
      - The control or data class of a drawn line is decided from signal
-       names by the draw script.
+       names by the draw script. The script does not skip the reductions
+       that only silence lint on unused bits, so m46 fell on one and is
+       equivalent by construction, and hx_wgt holds another candidate of
+       that kind.
    * - Subarray cover points
      - The held-token points count every cycle in which hx_dump decides again
        to hold a token, and take the cause from the cycle before the
