@@ -639,38 +639,47 @@ not judged.
 8.5 Results
 -----------
 
-The figures measured in this release are given in the following table.
-Slack is the worst at the corner, in picoseconds, and each row names the
-target that produced it. No array was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
+The figures measured on the release 1.1 RTL are given in the following
+table. Slack is the worst at the corner, in picoseconds, and each row names
+the target that produced it. No array was cut with
+``SYNTH_MOCK_LARGE_MEMORIES``.
 
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
-``make pnr DESIGN=hx_tile``                37,061     4,700.9       797.7     81.2      1,121.2   19.0      0      pass
-``make synth BUILDS=small``                762,686    398,264.5     626.6     n/j       1,034.4   n/j       n/a    pass
-``make synth BUILDS=large``                2,438,102  1,198,078.1   560.6     n/j       1,001.7   n/j       n/a    pass
-``make pnr DESIGN=hx_lta``                 62,400     7,693.8       132.2     79.9      488.8     19.9      0      pass
+``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
+``make synth BUILDS=small``                803,792    426,759.0     613.8     n/j       1,026.0   n/j       n/a    pass
+``make synth BUILDS=large``                2,496,376  1,217,056.3   497.7     n/j       1,038.6   n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged (the worst is -7.9 ps in the small build and -8.1 ps in the
-large build at WC, and -46.2 ps at BC in both).
-Every row is of the release RTL and of the constraints of section 8.2, with
-the port delays referred to a register clock pin. The ``hx_tile`` layout is
-at ``DIM`` = 4, with the per-row reset copies of ``hx_reset_copy``. It
-routed every net with no DRC violation and checked 119 data inputs and 91
-outputs for both port delays, and the whole run took about one hour with 6
-threads. The small build's synthesis took 17 minutes with 8 threads and the
-large build's 33 minutes with 6. The ``hx_lta`` layout is of the small
-build's unit (one engine), at 44.3% utilization. It passed at the third
-attempt, with the clock tree and cell settings of section 8.3, after two
-attempts had stopped in clock tree synthesis (section 8.6). It routed every
-net with no DRC violation and checked 725 data inputs and 1,225 outputs for
-both port delays. The run took 2 hours 17 minutes with 6 threads, 1 hour
-17 minutes of it in detailed routing, whose memory peaked at 21.8 GB. The
+judged (the worst is -7.5 ps in the small build and -8.1 ps in the
+large build at WC, and -46.2 ps at BC in both). Every row is of the
+constraints of section 8.2, with the port delays referred to a register
+clock pin, and every port had both delays (1,175 data inputs and 1,311
+outputs in each build).
+
+The ``hx_tile`` layout is at ``DIM`` = 4, with the per-row reset copies of
+``hx_reset_copy``, and its unit tag is 22 bits wide. It routed every net
+with no DRC violation, at 49.2% utilization, and checked 121 data inputs and
+93 outputs for both port delays. The run took 1 hour 52 minutes with 6
+threads on a machine shared with other builds, of which detailed routing
+took 63 minutes and peaked at 10.9 GB. The small build's synthesis took
+about 21 minutes and the large build's about 50 minutes, both with 6
+threads on the shared machine. Every ``hx_xeng`` build holds its tiles at
+``DIM`` = 16.
+
+``hx_lta`` has not been laid out on the release 1.1 RTL (Known Issues). Its
+layout of the release 1.0 RTL (``make pnr DESIGN=hx_lta``, small build, one
+engine) had 62,400 cells and 7,693.8 um² at 44.3% utilization, WC setup
++132.2 ps, WC hold +79.9 ps, BC setup +488.8 ps, BC hold +19.9 ps and no
+DRC violation. It passed at the third attempt, with the clock tree and cell
+settings of section 8.3, after two attempts had stopped in clock tree
+synthesis (section 8.6). It checked 725 data inputs and 1,225 outputs for
+both port delays. The run took 2 hours 17 minutes with 6 threads, 1 hour 17
+minutes of it in detailed routing, whose memory peaked at 21.8 GB. The
 layout area is standard-cell area, and the synthesis area includes the
 macros.
-Every ``hx_xeng`` build holds its tiles at ``DIM`` = 16.
 
 The macros of each build are given in the following table.
 
@@ -679,12 +688,11 @@ Macro                   Small  Large  Unit
 ======================  =====  =====  ===========================================
 ``fakeram7_256x256``    48     96     ``hx_ftbuf`` slots
 ``fakeram7_256x256``    4      4      ``hx_readout`` data buffer
-``fakeram7_2048x39``    32     160    ``hx_wgt`` banks, deep part
-``fakeram7_256x34``     96     128    ``hx_wgt`` banks, shallow part
-``fakeram7_256x32``     2      2      ``hx_dump`` counts
+``fakeram7_256x256``    60     216    ``hx_wgt``, one per block pair, bank and half
+``fakeram7_256x32``     3      3      ``hx_dump`` counts
 ``fakeregfile_128x64``  24     24     ``hx_lta`` read data buffer
 ``fakeregfile_64x64``   8      32     ``hx_lta`` contribution buffers
-Total                   214    446
+Total                   147    375  
 ======================  =====  =====  ===========================================
 
 The ten worst setup path groups of each build at WC are given in the two
@@ -696,66 +704,44 @@ comes first.
 =====  ==================================  ====================================  ==========  =====
 Rank   Start                               End                                   Slack (ps)  Paths
 =====  ==================================  ====================================  ==========  =====
-1      ``m_axi_arready``                   ``readout.burst_addr_reg``            626.6       23
-2      ``lta.u_datapath.l1_valid_reg``     ``lta.u_datapath.u_rdb`` macros       681.3       192
-3      ``s_axil_araddr``                   ``csr.rdata_reg``                     798.4       32
-4      ``tpg.wait_reg``                    ``tpg.group_reg``                     814.6       9
-5      ``tpg.wait_reg``                    ``tpg.t_reg``                         832.3       32
-6      ``lta.u_datapath.                   ``lta.u_datapath.u_wfifo``            847.7       896
-       l1_contribution_reg``               ``mem_reg``
-7      ``lta.u_datapath.l1_old_reg``       ``lta.u_datapath.u_wfifo``            862.2       1,152
-                                           ``mem_reg``
-8      ``lta.u_datapath.                   ``lta.u_datapath.u_rdb`` macros       866.6       96
-       readout_write_ptr_reg``
-9      ``tpg.wait_reg``                    ``tpg.lanes_reg``                     895.4       512
-10     ``tpg.wait_reg``                    ``tpg.out_data_reg``                  903.5       512
+1      ``m_axi_arready``                   ``readout.burst_addr_reg``            613.8       23
+2      ``lta.u_datapath.l1_valid_reg``     ``lta.u_datapath.u_rdb`` macros       704.7       192
+3      ``s_axil_araddr``                   ``csr.rdata_reg``                     758.4       32
+4      ``tpg.wait_reg``                    ``tpg.t_reg``                         773.9       32
+5      ``tpg.wait_reg``                    ``tpg.lanes_reg``                     803.0       512
+6      ``tpg.wait_reg``                    ``tpg.out_header_reg``                806.3       1
+7      ``tpg.wait_reg``                    ``tpg.out_data_reg``                  823.7       512
+8      ``tpg.wait_reg``                    ``tpg.frame_active_reg``              836.3       1
+9      ``ingest.beat_ant_reg``             ``ingest.u_token_queue`` flops        837.1       1,392
+10     ``tpg.wait_reg``                    ``tpg.group_reg``                     837.8       9
 =====  ==================================  ====================================  ==========  =====
 
-In the large build the weight banks enter the list. Ranks 3 to 6 are the
-registered address and write enable of each ``hx_wgt`` bank into its deep
-(2048x39) and shallow (256x34) macros.
+In the large build the weight banks lead the list. Rank 1 is the registered write enable of each hx_wgt bank into its read select register, and ranks 4 to 8 are the read-and-clear counter of hx_wgt into the registered port controls of each half.
 
 =====  ==================================  ====================================  ==========  =====
 Rank   Start                               End                                   Slack (ps)  Paths
 =====  ==================================  ====================================  ==========  =====
-1      ``m_axi_arready``                   ``readout.burst_addr_reg``            560.6       23
-2      ``lta.u_datapath.                   ``lta.u_datapath.u_rdb`` macros       707.0       168
-       readout_filled_reg``
-3      ``wgt`` bank ``addr_reg``           ``wgt`` bank deep macros              716.9       1,760
-4      ``wgt`` bank ``we_reg``             ``wgt`` bank deep macros              716.9       160
-5      ``wgt`` bank ``addr_reg``           ``wgt`` bank shallow macros           716.9       1,024
-6      ``wgt`` bank ``we_reg``             ``wgt`` bank shallow macros           716.9       128
-7      ``tpg.wait_reg``                    ``tpg.group_reg``                     781.6       9
-8      ``tpg.wait_reg``                    ``tpg.lanes_reg``                     786.4       512
-9      ``tpg.wait_reg``                    ``tpg.out_data_reg``                  788.7       512
-10     ``tpg.wait_reg``                    ``tpg.turn_reg``                      790.7       2
+1      ``wgt`` bank ``we_reg``             ``wgt`` bank ``read_select_reg``      497.7       72
+2      ``m_axi_arready``                   ``readout.burst_addr_reg``            635.5       23
+3      ``lta.u_datapath.l1_valid_reg``     ``lta.u_datapath.u_rdb`` macros       678.9       184
+4      ``wgt.read_remaining_reg``          ``wgt`` half ``we_reg``               710.7       2
+5      ``wgt.read_remaining_reg``          ``wgt`` half ``select_reg``           711.8       72
+6      ``wgt.read_remaining_reg``          ``wgt`` half ``addr_reg``             714.8       16
+7      ``wgt.read_remaining_reg``          ``wgt`` half ``sum_reg``              728.4       2
+8      ``wgt.read_remaining_reg``          ``wgt.read_remaining_reg``            733.0       36
+9      ``wgt.read_remaining_reg``          ``wgt.clear_select_reg``              744.9       36
+10     ``s_axil_araddr``                   ``csr.rdata_reg``                     760.6       32
 =====  ==================================  ====================================  ==========  =====
 
 OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
 -multiple_clock -loops -generated_clocks``, run by hand on the small build's
-netlist of the release RTL and on both builds' netlists of earlier RTL,
+netlist of the release 1.0 RTL and on both builds' netlists of earlier RTL,
 reported nothing, so the gated stage clocks of the tiles are timed and every
-endpoint is constrained.
+endpoint is constrained. It was not run on the release 1.1 netlists.
 
-Both builds were synthesized again on the subarray RTL of commit f82493f,
-with the same flow settings and constraints. The later RTL changes (one term of
-the ERROR bit of hx_readout and a loop variable of hx_dump) were not
-synthesized. The results are given below, with the worst setup path group of
-each build.
-
-==============================  =========  ============  ========  ========  ========================================================
-Target                          Cells      Area (um²)    WC setup  BC setup  Worst path group at WC
-==============================  =========  ============  ========  ========  ========================================================
-``make synth BUILDS=small``     803,537    426,734.0     630.8     1,033.8   ``m_axi_arready`` to ``readout.burst_addr_reg``
-``make synth BUILDS=large``     2,499,800  1,217,292.8   497.7     1,040.1   ``wgt`` bank ``we_reg`` to ``read_select_reg`` (72 paths)
-==============================  =========  ============  ========  ========  ========================================================
-
-Every port had both delays, and hold before clock tree synthesis was -8.1 ps
-at WC and -46.2 ps at BC in both builds (not judged). The weight storage now
-takes one ``fakeram7_256x256`` per block pair and bank of each half (60 small,
-216 large) in place of the ``fakeram7_2048x39`` and ``fakeram7_256x34`` banks
-of the table above, and the hx_dump counts take three ``fakeram7_256x32``, so
-the small build holds 147 macros and the large build 375.
+The release 1.0 RTL gave WC setup slacks of +626.6 ps (small, 762,686 cells)
+and +560.6 ps (large, 2,438,102 cells), and its hx_tile layout +797.7 ps
+with 37,061 cells.
 
 8.6 Timing Fixes and Findings
 -----------------------------
@@ -971,33 +957,33 @@ Outputs                                     Rule
 9.3 Results
 -----------
 
-The results on the small build's netlist of the release RTL (762,686
-cells, 214 macros) are given in the following table.
+The results on the small build's netlist of the release 1.1 RTL (803,792
+cells, 147 macros, from ``make synth BUILDS=small``) are given in the
+following table.
 
 ==================  ========================================================
 Target              Result
 ==================  ========================================================
-``gate-test``       pass. Four integrations and their eight output packets
-                    (data and weights) matched the model bit for bit over
-                    about 48,000 cycles (96,093 ns), which took 35 s. Build
-                    and run took about 30 minutes, with a layout running
-                    beside them. An earlier build of the same kind took
-                    22 minutes with 2 compile jobs, of which Verilator took
-                    14 minutes and 5.1 GB for the top level.
+``gate-test``       pass. ``test_top.test_random_g1_n0`` (three
+                    integrations, six packets exact, 35,113 cycles) ran in
+                    59 s, and ``test_top_subarray.test_commit_refusals``
+                    (two subarrays at n = 0 and n = 1, five records and ten
+                    packets exact, the refused START and COMMIT, 32,476
+                    cycles) in 33 s. The model took 41 minutes to build
+                    with 2 compile jobs, beside the large build's synthesis
+                    and a two-core CI run.
 ``gate-reset``      pass. Every valid and ready was 0 from the first
                     sample in reset, ``irq`` was 0 from the first sample,
                     and all 13 outputs stayed known for the 256 cycles
-                    after release. Icarus compiled the netlist in about one
-                    minute and ran it in under two, with about 2.9 GB
-                    resident.
+                    after release. Icarus compiled the netlist in about two
+                    minutes and ran it in about two.
 ==================  ========================================================
 
-At that time ``gate-test`` ran ``test_top.test_random_g1_n0`` alone. Neither
-target has run on a netlist of the subarray RTL, because the small build's
-netlist of the present RTL has not been written, so the subarray test has not
-run on any netlist and the two-subarray gate check counts as not passed.
+On the release 1.0 netlist (762,686 cells) ``gate-test`` ran
+``test_top.test_random_g1_n0`` alone, with four integrations in about
+48,000 cycles and 35 s, and ``gate-reset`` passed in the same way.
 
-The two tests were run on the RTL of commit c948c8f with
+Before the netlist existed, the two tests were run on the RTL of commit c948c8f with
 ``run_gate.py --rtl rtl/hx_xeng_small.f`` (2 compile jobs, at ``nice -n 10``
 beside other work). The model took about 2 minutes to build and peaked at
 about 330 MB. The results are given in the following table.
@@ -1013,10 +999,9 @@ Test                                        Result                              
 
 The subarray test took exactly as many cycles as the small-build figure in
 the test plan of ``dv/tests/test_top_subarray.py``, whose suite seed it
-takes. The two tests together take 67,589 cycles. The release gate test ran
-about 48,000 cycles in 35 s, and at that rate the two tests are expected to
-take about 50 s on the netlist. This is an estimate and has not been
-measured.
+takes, and the netlist runs took the same cycle counts. The netlist ran
+8 to 12 times slower than the RTL here, so most of a test's run time on the
+RTL is in the testbench.
 
 The failure paths of the script were exercised as follows. A copy of the
 RTL with a deliberate test bug (START takes n = 0 for subarray 1) was run in
