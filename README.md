@@ -102,15 +102,16 @@ Every figure below names the make target and the test that measured it.
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
-| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +630.8 ps, 803,537 cells, 147 macros (subarray RTL of f82493f) | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,499,800 cells, 375 macros (subarray RTL of f82493f) | `make synth BUILDS=large` |
-| hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +797.7 ps (WC), worst hold +19.0 ps (BC), 37,061 cells, on the release 1.0 RTL; hx_tile's own files have not changed since, but its unit tag is two bits wider (include file), and it was not laid out again | `make pnr DESIGN=hx_tile` |
-| hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +132.2 ps (WC), worst hold +19.9 ps (BC), 62,400 cells, at the third attempt (the first two stopped in clock tree synthesis at the flow's hold-buffer limit), on the release 1.0 RTL; not laid out again since the subarray changes of hx_lta | `make pnr DESIGN=hx_lta` |
-| Top-level test on the small build's netlist | bit-exact | `test_random_g1_n0` passed on the release 1.0 netlist (four integrations, eight packets exact); not run on a subarray netlist | `make gate-test` |
-| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset, on the release 1.0 netlist; not run on a subarray netlist | `make gate-reset` |
+| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +613.8 ps, 803,792 cells, 147 macros | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,496,376 cells, 375 macros | `make synth BUILDS=large` |
+| hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
+| hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not laid out on the release 1.1 RTL (Known Issues); the release 1.0 RTL routed with 0 DRC, worst setup +132.2 ps (WC), worst hold +19.9 ps (BC), 62,400 cells, at the third attempt | `make pnr DESIGN=hx_lta` |
+| Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets) and the two-subarray `test_commit_refusals` (ten packets) passed | `make gate-test` |
+| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
-The layout and the gate-level checks run outside CI. `hx_tile` is laid out
-at a reduced size (`DIM` = 4, 37,061 cells after layout), because each tile
+The layout and the gate-level checks run outside CI, and every figure of
+the table is of the release 1.1 RTL except the hx_lta layout. `hx_tile` is
+laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
 cell maps to 1,873 cells and `DIM` = 8 is already 128,597 cells. `hx_lta` is
 laid out whole at the small build's size (one engine, 44,845 cells after
 synthesis, a little above the 40,000-cell guide, because it has no reduced
