@@ -96,9 +96,9 @@ Every figure below names the make target and the test that measured it.
 | Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`) |
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
-| Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.0% (2,544 of 2,569), branches 99.1% (1,143 of 1,153), after 14 exclusions; the holes are in hx_readout (91.7% and 93.4%) | `make coverage` |
-| Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 98.9% (2,538 of 2,567), branches 98.8% (1,137 of 1,151), after 14 exclusions; the holes are in hx_readout (90.4% and 90.8%) | `make coverage` |
-| Cover points of the test plan | every one hit | every one hit on both builds (65 points, none yet for the subarray cases) | `make coverage` |
+| Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.96% (2,520 of 2,521), branches 99.5% (1,139 of 1,145), after 12 exclusions; the holes are in hx_readout (99.6% and 95.9%) | `make coverage` |
+| Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 99.8% (2,514 of 2,519), branches 99.1% (1,133 of 1,143), after 12 exclusions; the holes are in hx_readout (98.2% and 93.2%) | `make coverage` |
+| Cover points of the test plan | every one hit | every one of 89 hit, 86 of them on both builds; rule 3 applies only to the small build, and the two idle-engine points need the large build's four engines | `make coverage` |
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
@@ -157,47 +157,30 @@ on 2 cores. With coverage, `.ci/run` aims at 30 minutes on 8 cores.
 which runs lint, then the tests with `make elab` and `make formal` beside
 them at nice 19, then `make coverage`, and the mutants last. Every stage
 prints its result and wall-clock time, and `make ci` fails at the end when
-any stage failed. The build options and the ccache use are given in Build
-and Test, section 4.2.
+any stage failed. The runner builds the models first and then runs the
+suites, each in order of measured cost (Build and Test, section 4.2).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
-24 GB machine. The subarray column is of commit ef1a774, the first with the
-subarrays, on an otherwise idle machine. Its builds and suites took 161.2
-minutes of CPU time (115.2 in 492 tests, 46.0 in model builds), against 159
-in the release 1.0 two-core run, and its two-core time was not measured
-(Known Issues). The other columns are of release 1.0. The two-core run is of commit f151675, restricted with
-`taskset -c 0,1`, while a layout of the OpenROAD flow (six threads) and its
-clock tree probes ran on cores 2 to 7 for the whole run. Its install step
-took 13 s and installed cocotb, cocotbext-axi, NumPy and ccache, which that
-machine lacked. The eight-core run is of commit 6fd7484, which differs from
-f151675 only in documents and in the `hx_lta` layout settings of
-`syn/config.mk`, and had the machine to itself. The six-core run
-(`taskset -c 2-7`) is of the earlier commit c19af13 with 381 tests. CPU time
-is user plus system time of the whole run, and was not recorded for the
-two-core run.
+24 GB machine. The release 1.1 run is of commit 69e3899, whose tests,
+RTL and scripts are those of the release, restricted with `taskset -c 0,1`.
+The synthesis of both builds, the gate-level model build and, in its last
+35 minutes, the hx_lta layout ran on cores 2 to 7 beside it. It passed but
+took 100.8 minutes, above the 90-minute limit (Known Issues). Its suites took
+7,232 s and its 28 model builds 2,812 s of CPU time, against 6,911 s and
+2,760 s in the eight-core run of ef1a774, although the cycle cuts took out
+about 366 s. The eight-core subarray run is of
+commit ef1a774 on an otherwise idle machine, before the cycle cuts of
+Verification, section 8.4. The release 1.0 runs are of commit f151675
+(2 cores, with a layout on cores 2 to 7) and 6fd7484 (8 cores, idle).
 
-| Stage | 2 cores (`taskset -c 0,1`) | 6 cores (`taskset -c 2-7`) | 8 cores | Subarrays, 8 cores |
+| Stage | Release 1.1, 2 cores | Subarrays (ef1a774), 8 cores | Release 1.0, 2 cores | Release 1.0, 8 cores |
 |---|---|---|---|---|
-| `make lint` | 24 s, passed | 23 s, passed | 24 s, passed | 27 s, passed |
-| `make test` | 79.7 min, 397 passed, 0 failed | 21.2 min, 381 passed, 0 failed | 25.0 min, 397 passed, 0 failed | 23.3 min, 492 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 3,419 s, passed | passed | 1,093 s, passed | 612 s, passed |
-| `make formal` (beside the tests, nice 19) | 1,483 s, passed | 102 s, passed | 169 s, passed | 259 s, passed |
-| `make coverage` | 5 s, passed | 2 s, passed | 4 s, passed | 5 s, passed |
-| `make mutants` | 6.9 min, 29 killed, 2 equivalent, 2 waived | 2.5 min, same rows | 3.0 min, same rows | 2.7 min, 26 killed, 2 equivalent, 1 waived (29 rows) |
-| `.ci/run` in all | **89.3 min**, passed | **24.2 min**, passed | **28.7 min**, passed | **26.5 min** (`make ci`), passed |
-| CPU time | not recorded | 121.2 min | 175.8 min | 161.2 min in builds and suites |
+| `make lint` | 34 s, passed | 27 s, passed | 24 s, passed | 24 s, passed |
+| `make test` | 85.3 min, 496 passed, 0 failed | 23.3 min, 492 passed, 0 failed | 79.7 min, 397 passed, 0 failed | 25.0 min, 397 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 4,816 s, passed | 612 s, passed | 3,419 s, passed | 1,093 s, passed |
+| `make formal` (beside the tests, nice 19) | 497 s, passed | 259 s, passed | 1,483 s, passed | 169 s, passed |
+| `make coverage` | 7 s, passed | 5 s, passed | 5 s, passed | 4 s, passed |
+| `make mutants` | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 2.7 min, 26 killed, 2 equivalent, 1 waived (29 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived | 3.0 min, same rows |
+| `.ci/run` in all | **100.8 min**, passed, limit missed | **26.5 min** (`make ci`), passed | **89.3 min**, passed | **28.7 min**, passed |
 
-In the two-core run the suites took 7,217 s and the model builds 2,345 s
-of wall-clock time, one core each, so the test stage was bound by CPU
-throughout. The largest suite is the large build's walk over every weight
-macro boundary in both regions (775 s, 1.26 million cycles), whose cost is
-the readout of the 211 groups that the highest boundary needs in each
-region. The two-core run is within its 90-minute limit by 0.7 minutes, so
-no simulated cycles were cut for it beyond the frame cuts of Verification,
-section 8.1, and the small margin is listed in the known issues. On eight
-cores the walk was the last suite to finish. The large build's model was
-ready after 513 s, the walk started about 220 s later and ran 766 s, so the
-test stage took 25.0 minutes against 13.8 minutes for the 381 tests of
-a80f2c7. Starting the walk first among the large-build suites would save
-those 220 s, which the runner does not do.
