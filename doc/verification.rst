@@ -1488,33 +1488,36 @@ missing engine (``?:``               register
 11.5 Results
 ------------
 
-The figures below are those of ``make coverage`` in the six-core
-``.ci/run`` of commit c19af13 (README, CI time), from the data of its
-``make test`` (381 tests). The line and branch figures of each unit and of
+The figures below are those of ``make coverage`` in the two-core
+``.ci/run`` of commit 69e3899 (README, CI time), from the data of its
+``make test`` (496 tests). The line and branch figures of each unit and of
 the whole block are given in the following table, after the exclusions of
 section 11.4.
 
 ==============  =======================  =======================  =======================  =======================
 Unit            Lines, large             Branches, large          Lines, small             Branches, small
 ==============  =======================  =======================  =======================  =======================
-``hx_csr``      178 of 178 (100.0%)      104 of 104 (100.0%)      178 of 178 (100.0%)      105 of 105 (100.0%)
-``hx_dump``     190 of 190 (100.0%)      103 of 103 (100.0%)      190 of 190 (100.0%)      103 of 103 (100.0%)
+``hx_csr``      224 of 224 (100.0%)      126 of 126 (100.0%)      224 of 224 (100.0%)      127 of 127 (100.0%)
+``hx_dump``     261 of 261 (100.0%)      133 of 133 (100.0%)      261 of 261 (100.0%)      133 of 133 (100.0%)
 ``hx_ftbuf``    70 of 70 (100.0%)        26 of 26 (100.0%)        70 of 70 (100.0%)        26 of 26 (100.0%)
-``hx_ingest``   332 of 332 (100.0%)      150 of 150 (100.0%)      332 of 332 (100.0%)      150 of 150 (100.0%)
-``hx_lta``      415 of 415 (100.0%)      188 of 188 (100.0%)      413 of 413 (100.0%)      185 of 185 (100.0%)
+``hx_ingest``   362 of 362 (100.0%)      161 of 161 (100.0%)      362 of 362 (100.0%)      161 of 161 (100.0%)
+``hx_lta``      449 of 449 (100.0%)      200 of 200 (100.0%)      447 of 447 (100.0%)      197 of 197 (100.0%)
 ``hx_opnet``    174 of 174 (100.0%)      57 of 57 (100.0%)        174 of 174 (100.0%)      57 of 57 (100.0%)
-``hx_readout``  207 of 207 (100.0%)      116 of 116 (100.0%)      207 of 207 (100.0%)      116 of 116 (100.0%)
+``hx_readout``  276 of 277 (99.6%)       142 of 148 (95.9%)       272 of 277 (98.2%)       138 of 148 (93.2%)
 ``hx_tile``     142 of 142 (100.0%)      42 of 42 (100.0%)        142 of 142 (100.0%)      42 of 42 (100.0%)
 ``hx_tpg``      118 of 118 (100.0%)      63 of 63 (100.0%)        118 of 118 (100.0%)      63 of 63 (100.0%)
-``hx_tsched``   112 of 112 (100.0%)      48 of 48 (100.0%)        112 of 112 (100.0%)      48 of 48 (100.0%)
-``hx_wgt``      146 of 146 (100.0%)      58 of 58 (100.0%)        147 of 147 (100.0%)      58 of 58 (100.0%)
+``hx_tsched``   158 of 158 (100.0%)      64 of 64 (100.0%)        158 of 158 (100.0%)      64 of 64 (100.0%)
+``hx_wgt``      131 of 131 (100.0%)      51 of 51 (100.0%)        131 of 131 (100.0%)      51 of 51 (100.0%)
 Common cells    155 of 155 (100.0%)      74 of 74 (100.0%)        155 of 155 (100.0%)      74 of 74 (100.0%)
-Whole block     2,239 of 2,239 (100.0%)  1,029 of 1,029 (100.0%)  2,238 of 2,238 (100.0%)  1,027 of 1,027 (100.0%)
+Whole block     2,520 of 2,521 (99.96%)  1,139 of 1,145 (99.5%)   2,514 of 2,519 (99.8%)   1,133 of 1,143 (99.1%)
 ==============  =======================  =======================  =======================  =======================
 
 ``hx_xeng.v`` holds only instances and continuous assignments, so it has no
-points. Before the exclusions and the new test, the first run left holes on
-65 lines of the large build and 67 of the small build. Each was either
+points. The holes left are in hx_readout, on 1 line and 6 branch arms of
+the large build and 5 lines and 10 arms of the small build, and are listed
+in ``build/coverage/<build>_holes.txt`` by ``make coverage``. In release
+1.0, before the exclusions and a new test, the first run left holes on 65
+lines of the large build and 67 of the small build. Each was either
 excluded (section 11.4) or reached by a new test. The one reachable hole was
 the countdown of ``hx_ingest_config`` (the ``ahead_reg`` decrement of
 ``rtl/hx_ingest_config.v``), which needs the first token after a commit to
@@ -1533,69 +1536,94 @@ the random state before it.
 ===================================  =========================  =======  =======
 Cover property                       Checker                    Large    Small
 ===================================  =========================  =======  =======
-``c_acquire``                        ``hx_ftbuf_checker``       919      900
-``c_acquire_pair``                   ``hx_ftbuf_checker``       373      368
+``c_acquire``                        ``hx_ftbuf_checker``       1,073    1,046
+``c_acquire_pair``                   ``hx_ftbuf_checker``       371      366
 ``c_refused``                        ``hx_ftbuf_checker``       3,050    3,081
-``c_release``                        ``hx_ftbuf_checker``       884      891
-``c_release_pair``                   ``hx_ftbuf_checker``       372      367
-``c_epoch_change``                   ``hx_ingest_checker``      27       27
-``c_window_full``                    ``hx_ingest_checker``      273,802  224,325
+``c_release``                        ``hx_ftbuf_checker``       1,037    1,036
+``c_release_pair``                   ``hx_ftbuf_checker``       370      365
+``c_epoch_change``                   ``hx_ingest_checker``      40       40
+``c_partial_epoch_change``           ``hx_ingest_checker``      8        8
+``c_window_full``                    ``hx_ingest_checker``      381,857  331,929
 ``c_hazard_hold``                    ``hx_lta_issue_checker``   23,863   26,241
-``c_close_complete``                 ``hx_xeng_cover_checker``  245      246
-``c_close_forced_by_third_frame``    ``hx_xeng_cover_checker``  12       11
-``c_close_stop``                     ``hx_xeng_cover_checker``  8        8
-``c_close_timeout_missing_antenna``  ``hx_xeng_cover_checker``  12       12
+``c_close_complete``                 ``hx_xeng_cover_checker``  359      351
+``c_close_forced_by_third_frame``    ``hx_xeng_cover_checker``  32       30
+``c_close_stop``                     ``hx_xeng_cover_checker``  9        10
+``c_close_timeout_missing_antenna``  ``hx_xeng_cover_checker``  8        8
+``c_commit_refused_rule_1``          ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_2``          ``hx_xeng_cover_checker``  2        2
+``c_commit_refused_rule_3``          ``hx_xeng_cover_checker``  0        1
+``c_commit_refused_rule_4``          ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_5``          ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_6``          ``hx_xeng_cover_checker``  1        1
 ``c_commit_refused_while_pending``   ``hx_xeng_cover_checker``  1        1
-``c_diagonal_tile``                  ``hx_xeng_cover_checker``  126,349  74,898
-``c_event_bad_antenna``              ``hx_xeng_cover_checker``  9        9
+``c_diagonal_tile``                  ``hx_xeng_cover_checker``  171,862  100,730
+``c_event_bad_antenna``              ``hx_xeng_cover_checker``  25       25
 ``c_event_bad_group``                ``hx_xeng_cover_checker``  231      119
 ``c_event_bad_keep``                 ``hx_xeng_cover_checker``  5        5
 ``c_event_bad_length``               ``hx_xeng_cover_checker``  4        4
 ``c_event_bad_magic``                ``hx_xeng_cover_checker``  4        4
 ``c_event_bad_version``              ``hx_xeng_cover_checker``  4        4
-``c_event_bad_width``                ``hx_xeng_cover_checker``  4        4
-``c_event_dropped_pkt``              ``hx_xeng_cover_checker``  704      320
+``c_event_bad_width``                ``hx_xeng_cover_checker``  4        13
+``c_event_commit_refused``           ``hx_xeng_cover_checker``  8        9
+``c_event_dropped_pkt``              ``hx_xeng_cover_checker``  832      352
 ``c_event_duplicate``                ``hx_xeng_cover_checker``  3        3
 ``c_event_ext_discarded``            ``hx_xeng_cover_checker``  6        6
-``c_event_frame_accepted``           ``hx_xeng_cover_checker``  269      270
-``c_event_frame_dropped``            ``hx_xeng_cover_checker``  11       10
-``c_event_frame_incomplete``         ``hx_xeng_cover_checker``  24       24
-``c_event_frame_timeout``            ``hx_xeng_cover_checker``  12       12
-``c_event_integration_sent``         ``hx_xeng_cover_checker``  155      156
-``c_event_late``                     ``hx_xeng_cover_checker``  6        6
+``c_event_frame_accepted``           ``hx_xeng_cover_checker``  399      392
+``c_event_frame_dropped``            ``hx_xeng_cover_checker``  13       11
+``c_event_frame_incomplete``         ``hx_xeng_cover_checker``  40       41
+``c_event_frame_timeout``            ``hx_xeng_cover_checker``  8        8
+``c_event_integration_sent``         ``hx_xeng_cover_checker``  285      253
+``c_event_late``                     ``hx_xeng_cover_checker``  4        4
 ``c_event_mem_read_error``           ``hx_xeng_cover_checker``  3        3
-``c_event_mem_rmw_error``            ``hx_xeng_cover_checker``  10       10
-``c_event_mem_write_error``          ``hx_xeng_cover_checker``  578      162
+``c_event_mem_rmw_error``            ``hx_xeng_cover_checker``  16       10
+``c_event_mem_write_error``          ``hx_xeng_cover_checker``  579      163
 ``c_event_overlong``                 ``hx_xeng_cover_checker``  1        1
-``c_event_pkt_accepted``             ``hx_xeng_cover_checker``  17,024   8,528
-``c_event_saturation``               ``hx_xeng_cover_checker``  6        6
-``c_event_stopped_pkt``              ``hx_xeng_cover_checker``  4        4
-``c_event_token_held``               ``hx_xeng_cover_checker``  31       29
+``c_event_pkt_accepted``             ``hx_xeng_cover_checker``  24,834   12,143
+``c_event_saturation``               ``hx_xeng_cover_checker``  7        7
+``c_event_stopped_pkt``              ``hx_xeng_cover_checker``  7        10
+``c_event_token_held``               ``hx_xeng_cover_checker``  50       48
 ``c_event_truncated``                ``hx_xeng_cover_checker``  6        6
 ``c_event_unanchored``               ``hx_xeng_cover_checker``  4        4
-``c_frame_in_two_slots``             ``hx_xeng_cover_checker``  25       25
-``c_group_saturated``                ``hx_xeng_cover_checker``  2        2
-``c_group_without_frames``           ``hx_xeng_cover_checker``  71       71
-``c_groups_1``                       ``hx_xeng_cover_checker``  123      124
-``c_groups_2``                       ``hx_xeng_cover_checker``  30       30
-``c_groups_3``                       ``hx_xeng_cover_checker``  2        2
-``c_index_wrap``                     ``hx_xeng_cover_checker``  5        5
-``c_integration_full``               ``hx_xeng_cover_checker``  151      152
-``c_integration_partial``            ``hx_xeng_cover_checker``  38       38
-``c_interval_0``                     ``hx_xeng_cover_checker``  83       84
-``c_interval_1``                     ``hx_xeng_cover_checker``  51       51
-``c_interval_2``                     ``hx_xeng_cover_checker``  21       21
-``c_interval_change_at_boundary``    ``hx_xeng_cover_checker``  6        6
+``c_frame_in_two_slots``             ``hx_xeng_cover_checker``  21       21
+``c_group_saturated``                ``hx_xeng_cover_checker``  6        6
+``c_group_without_frames``           ``hx_xeng_cover_checker``  488      488
+``c_groups_1``                       ``hx_xeng_cover_checker``  230      198
+``c_groups_2``                       ``hx_xeng_cover_checker``  51       51
+``c_groups_3``                       ``hx_xeng_cover_checker``  4        4
+``c_index_wrap``                     ``hx_xeng_cover_checker``  32       26
+``c_integration_full``               ``hx_xeng_cover_checker``  339      402
+``c_integration_partial``            ``hx_xeng_cover_checker``  294      123
+``c_interval_0``                     ``hx_xeng_cover_checker``  172      146
+``c_interval_1``                     ``hx_xeng_cover_checker``  83       81
+``c_interval_2``                     ``hx_xeng_cover_checker``  25       23
+``c_interval_change_at_boundary``    ``hx_xeng_cover_checker``  23       23
 ``c_late_after_timeout``             ``hx_xeng_cover_checker``  2        2
-``c_memory_held_frame_dropped``      ``hx_xeng_cover_checker``  5        5
-``c_memory_held_frames_arrive``      ``hx_xeng_cover_checker``  6        6
-``c_mode_change_at_boundary``        ``hx_xeng_cover_checker``  8        8
-``c_real_autocorrelation``           ``hx_xeng_cover_checker``  113,855  67,353
-``c_region_0``                       ``hx_xeng_cover_checker``  95       96
-``c_region_1``                       ``hx_xeng_cover_checker``  61       61
+``c_memory_held_frame_dropped``      ``hx_xeng_cover_checker``  3        3
+``c_memory_held_frames_arrive``      ``hx_xeng_cover_checker``  8        14
+``c_mode_change_at_boundary``        ``hx_xeng_cover_checker``  10       10
+``c_new_subarray_half_0``            ``hx_xeng_cover_checker``  94       93
+``c_new_subarray_half_1``            ``hx_xeng_cover_checker``  1        1
+``c_real_autocorrelation``           ``hx_xeng_cover_checker``  159,828  92,006
+``c_record_accum_to_closing``        ``hx_xeng_cover_checker``  236      228
+``c_record_closing_to_readout``      ``hx_xeng_cover_checker``  235      227
+``c_record_free_to_accum``           ``hx_xeng_cover_checker``  239      231
+``c_record_readout_to_free``         ``hx_xeng_cover_checker``  285      253
+``c_region_0``                       ``hx_xeng_cover_checker``  174      159
+``c_region_1``                       ``hx_xeng_cover_checker``  113      96
 ``c_reset_in_packet``                ``hx_xeng_cover_checker``  1        1
-``c_reset_in_readout``               ``hx_xeng_cover_checker``  1        1
+``c_reset_in_readout``               ``hx_xeng_cover_checker``  2        2
 ``c_saturation_8bit_long``           ``hx_xeng_cover_checker``  3        3
+``c_skip_engine_idle_in_round``      ``hx_xeng_cover_checker``  1,553    0
+``c_skip_engine_whole_frame``        ``hx_xeng_cover_checker``  6        0
+``c_skip_last_units_of_frame``       ``hx_xeng_cover_checker``  90       22
+``c_skip_round_left_out``            ``hx_xeng_cover_checker``  110      256
+``c_skip_tiles_between_subarrays``   ``hx_xeng_cover_checker``  57       47
+``c_skip_tiles_of_no_subarray``      ``hx_xeng_cover_checker``  29       29
+``c_start_refused_masks``            ``hx_xeng_cover_checker``  1        1
+``c_token_held_blocks_meet``         ``hx_xeng_cover_checker``  9,583    6,709
+``c_token_held_new_subarray``        ``hx_xeng_cover_checker``  7,047    6,255
+``c_token_held_other_mode``          ``hx_xeng_cover_checker``  29,282   28,710
+``c_token_held_record_not_free``     ``hx_xeng_cover_checker``  258,200  220,900
 ``c_write_responses_held``           ``hx_xeng_cover_checker``  15       15
 ===================================  =========================  =======  =======
 
