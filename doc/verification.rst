@@ -1634,58 +1634,15 @@ met an idle hx_lta. The test now sends its frames back to back and asserts
 reset in a cycle in which a packet is arriving and RMW traffic waits at the
 memory port, and hits the point once in each build.
 
-The points of the subarray closure, and ``c_commit_refused_while_pending``
-with its new condition, were measured before they entered a full
-``make test``. The subarray and commit suites ran with ``python3
-dv/run_tests.py --coverage --suite 'subarray_*' --suite 'commit_*' -j 2`` on
-commit fe4ddc3 (57 tests, all passed, 1,784 s on the shared machine), and
-``subarray_large_cover`` and ``subarray_small_cover`` ran again with both
-their tests on commit 695c361 (4 tests, all passed). ``dv/coverage.py``
-merged the 21 data files of the large build and the 8 of the small build,
-every one stamped with the sources of the worktree. That report failed, as it
-must for part of the suites, on the 65 suites without data and on points
-that only other suites hit. The hits are given in the following table, and
-the figures of a full ``make test`` will replace them.
-
-==================================  =======  =======
-Cover property                      Large    Small
-==================================  =======  =======
-``c_commit_refused_rule_1``         1        1
-``c_commit_refused_rule_2``         2        2
-``c_commit_refused_rule_3``         0        1
-``c_commit_refused_rule_4``         1        1
-``c_commit_refused_rule_5``         1        1
-``c_commit_refused_rule_6``         1        1
-``c_commit_refused_while_pending``  1        1
-``c_event_commit_refused``          8        9
-``c_new_subarray_half_0``           36       34
-``c_new_subarray_half_1``           1        1
-``c_record_accum_to_closing``       133      124
-``c_record_closing_to_readout``     132      123
-``c_record_free_to_accum``          133      124
-``c_record_readout_to_free``        183      150
-``c_skip_engine_idle_in_round``     1,553    0
-``c_skip_engine_whole_frame``       6        0
-``c_skip_last_units_of_frame``      90       22
-``c_skip_round_left_out``           110      256
-``c_skip_tiles_between_subarrays``  57       47
-``c_skip_tiles_of_no_subarray``     29       29
-``c_start_refused_masks``           1        1
-``c_token_held_blocks_meet``        9,583    6,709
-``c_token_held_new_subarray``       7,047    6,255
-``c_token_held_other_mode``         29,282   28,710
-``c_token_held_record_not_free``    136,718  120,019
-==================================  =======  =======
-
 A record step counts cycles, not records. Records closed by one token are
 often handed over in one cycle but are freed one at a time, so
 ``c_record_readout_to_free`` exceeds ``c_record_closing_to_readout``. The
 three zeros are the cases that the build cannot reach (section 4).
-``c_token_held_new_subarray`` is hit only by ``test_split_held_both_halves``,
-which simulates 48,338 cycles in the large build and 40,609 in the small
-build. ``c_token_held_blocks_meet`` is hit by that test and by
-``test_block_moved_held`` alone, which simulates 36,061 and 24,733 cycles and
-hit the point 2,536 and 454 times in a run of that test by itself. A held
+Before the full run, the subarray and commit suites were run alone with
+coverage, and there ``c_token_held_new_subarray`` was hit only by
+``test_split_held_both_halves`` and ``c_token_held_blocks_meet`` by that
+test and by ``test_block_moved_held`` (2,536 and 454 hits in a run of the
+latter by itself). A held
 token counts once per decision, so the hold points count thousands of cycles
 for a few held tokens.
 
