@@ -59,6 +59,17 @@ No test in ``dv/known_failures.txt`` fails at present.
        (Build and Test, section 6.1), about twice the 33-row table of
        release 1.0. Rows m42 and m44 are killed only by the 200,000-cycle
        watchdog of the ``hx_output_small`` bench.
+   * - Two-core CI time
+     - ``.ci/run`` under ``taskset -c 0,1`` took 100.8 minutes on commit
+       69e3899 and passed, against the 90-minute limit (README, CI time).
+       This is the first measurement on the release 1.1 RTL. The tests took
+       85.3 minutes (7,232 s of CPU time in suites and 2,812 s in model
+       builds) and the mutants 11.4, against 6.9 for the 33-row table of
+       release 1.0. The synthesis of both builds, the gate-level model build
+       and the hx_lta layout ran on the other six cores during the run. The
+       cycle cuts of Verification, section 8.4 took out about 6 minutes of
+       CPU time, which the 20 new mutant rows, two cover tests and the
+       record rules proof more than used up.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
@@ -131,16 +142,6 @@ reasoning, and have no failing test.
        WC +132.2 ps. Detailed routing took 1 hour 17 minutes and 21.8 GB of
        the machine's 24 GB, so a machine with less memory may not route it.
        hx_lta at the large build's size was not laid out.
-   * - Two-core CI time
-     - ``.ci/run`` was not measured under ``taskset -c 0,1`` on the subarray
-       RTL. Release 1.0 took 89.3 minutes there (README, CI time), with 159
-       minutes of CPU time in model builds and suites. The eight-core
-       ``.ci/run`` of commit ef1a774 on an otherwise idle machine passed in
-       26.5 minutes, with 161.2 minutes of CPU time in builds and suites
-       (README, CI time), after the weight boundary walk was cut from 1.3
-       million to 0.77 million cycles. At the release 1.0 ratio that puts the
-       two-core run close to its 90-minute limit, with no margin, until more
-       simulated cycles are cut (the hard limit of CI is 120).
    * - Commit time of older frames
      - hx_ingest keeps only the newest commit time. A packet older than the
        commit before it is checked against the wrong configuration. Such a
