@@ -18,7 +18,9 @@ can be split into up to four subarrays, each with its own integration interval
 and boundaries, and each subarray alternates between two regions of its own,
 one in each half of the memory area. Finished integrations leave on a 512-bit
 AXI4-Stream port as data packets followed by weight packets. Software controls
-the block through an AXI4-Lite slave.
+the block through an AXI4-Lite slave. Ingest judges every packet by the
+spectral kurtosis of its channels, and an antenna whose packet fails is left
+out of that frame as an absent antenna is.
 
 The whole block runs on one clock (``clk``, 480 MHz) with one reset
 (``rst_n``). This document gives everything that is visible at the ports and
@@ -276,7 +278,8 @@ Outcome                   Condition
 ``TRUNCATED``             ``tlast`` before the expected last payload beat
 ``OVERLONG``              No ``tlast`` on the expected last payload beat; the beats up to and
                           including the next ``tlast`` are discarded
-``PKT_ACCEPTED``          None of the above: the antenna's bit is set in its frame
+``PKT_ACCEPTED``          None of the above: the antenna's bit is set in its frame's arrival
+                          bitmap (3.4), and the packet is judged by spectral kurtosis (3.7)
 ========================  ====================================================================
 
 The first nine outcomes are decided from the header beat. A packet rejected at
@@ -295,8 +298,8 @@ remaining beats are not written.
 ----------------
 
 The ingest unit holds at most two frames whose token has not yet left (the
-*window*). Each window entry is open or closed-waiting and holds a bitmap of
-the antennas whose packets were accepted. A packet passes the frame checks as
+*window*). Each window entry is open or closed-waiting and holds the arrival
+bitmap of the antennas whose packets were accepted. A packet passes the frame checks as
 follows, in this order.
 
 1. If the high-water mark is valid and the key is not later than it, the packet
@@ -321,8 +324,9 @@ emits its token as soon as no older entry is in the window, so tokens leave in
 key order. A closed-waiting entry keeps its bitmap and accepts no packet. When a
 token leaves (or a dropped entry closes in its turn), the high-water mark
 becomes that frame's key. ``FRAME_ACCEPTED`` is counted for every token, and
-``FRAME_INCOMPLETE`` for every token whose bitmap differs from the enabled
-antennas.
+``FRAME_INCOMPLETE`` for every token whose arrival bitmap differs from the
+enabled antennas. Every rule of this section uses the arrival bitmap, and the
+token carries the valid bitmap of 3.7 as its antenna mask.
 
 A frame opened by a packet whose payload later fails still exists, and can
 close with an empty bitmap. Its token is sent, and every product of that frame
@@ -362,6 +366,68 @@ Six slots, rather than four, let four 4-bit frames wait behind an 8-bit frame
 in compute, which is what a switch from 8-bit to 4-bit samples at full rate
 needs in the small build (one 8-bit frame computes for 40,960 cycles while new
 frames arrive every 12,288).
+
+3.7 Spectral-kurtosis flagging
+------------------------------
+
+Every accepted packet is judged by the spectral kurtosis of its channels, and
+an antenna whose packet fails is left out of that frame's products and weights
+as an absent antenna is. For channel c of the packet (0 to 3 within the group)
+and polarization p, the 256 samples x of that channel and polarization give
+the power P = re(x)^2 + im(x)^2 of each sample and the sums S1 (of P) and S2
+(of P^2). The pair (c, p) passes when S1 is not zero and
+
+``L * S1^2 <= 2^20 * S2 <= U * S1^2``
+
+in exact unsigned integer arithmetic, where L and U are the LOWER and UPPER
+thresholds in force for the packet (below), taken as integers. Read as unsigned
+Q4.12 values they bound K = 256 * S2 / S1^2, which is near 2 for complex
+Gaussian noise and exactly 1 for a tone of constant power. A pair with S1 = 0
+fails. The packet passes when all eight of its pairs pass. The widths that the
+comparison needs are given below. The -8 and -128 sample values count as any
+other value.
+
+=====  ============  ============  ============  ==================================
+Width  P             S1            S2            Largest product
+=====  ============  ============  ============  ==================================
+4-bit  at most 2^7   at most 2^15  at most 2^22  U * S1^2 < 2^46
+8-bit  at most 2^15  at most 2^23  at most 2^38  U * S1^2 < 2^62, 2^20 * S2 <= 2^58
+=====  ============  ============  ============  ==================================
+
+A packet is judged with the SK enable and thresholds of the subarray whose
+block mask holds its antenna's block (antenna a is in block a / 8), in the
+configuration of the packet's own frame (5.3), which is the configuration that
+its header checks use. A packet passes without being judged when its antenna's
+block is in no subarray's mask, or when that subarray's SK enable is clear.
+Every SK enable is clear after reset, so every packet passes.
+
+Each frame has two bitmaps. The arrival bitmap is the bitmap of 3.4: an
+accepted packet sets its antenna's bit at its last beat, and the completion,
+``DUPLICATE``, ``LATE``, close and ``FRAME_INCOMPLETE`` rules use it alone.
+The valid bitmap is empty when the frame opens, and the verdict of each
+accepted packet sets its antenna's bit there when it passes. The token carries
+the valid bitmap as its antenna mask (8.1). A packet that fails has still
+arrived, so it can complete its frame, its frame's token is not counted as
+``FRAME_INCOMPLETE`` on its account, and a second packet from its antenna for
+that frame is ``DUPLICATE``. Only an accepted packet has a verdict. A packet
+with any other outcome of 3.3, including one that is ``LATE`` because its
+frame closed while its payload arrived, changes neither bitmap.
+
+The verdict is written into the valid bitmap exactly ``HX_SK_LATENCY`` (24)
+clock edges after the edge that sets the packet's arrival bit. A packet has at
+least 33 beats, so at most one verdict is pending at any time. The window
+never waits for a verdict. A frame that closes leaves the window as in 3.4,
+and the verdict is applied to its frame by frame buffer slot, wherever the
+frame is then (open, closed-waiting or in the token queue). A token is not
+passed to hx_dump while the verdict of its frame is pending, which delays it
+by at most the verdict latency. This holds for every close (complete, third
+frame, timeout and stop).
+
+A packet that fails counts ``SK_FLAGGED`` (event 27, 5.4), in addition to the
+``PKT_ACCEPTED`` of its last beat, sets its antenna's bit in ``SK_STATUS``
+(5.1) and sets the interrupt cause ``SK_FLAGGED`` (5.5), each when its verdict
+is written. A reset discards a pending verdict with the rest of the
+state of ingest.
 
 4 Memory and Output Formats
 ===========================
@@ -469,49 +535,57 @@ ignored and answered SLVERR unless the block is stopped). Shadow registers are
 RW and take effect through a start or a commit (5.3). Addresses not listed read
 zero and answer SLVERR. Writes to RO registers are ignored and answered OKAY.
 
-==========  ==================  ======  ==================  ===============================================
-Address     Name                Access  Reset               Fields
-==========  ==================  ======  ==================  ===============================================
-0x000       ``ID``              RO      0x4858_0101         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
-0x004       ``BUILD``           RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
-                                                            23:16 tiles full, 31:24 tiles parallel
-0x008       ``CTRL``            WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
-                                                            7:4 SUBARRAYS (named by a COMMIT, 5.3)
-0x00C       ``STATUS``          RO      0                   1:0 run state (0 stopped, 1 running,
-                                                            2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
-                                                            5:4 record 0 state, 7:6 record 1 state,
-                                                            8 CONFIG_ERROR, 9 COMMIT_REFUSED
-0x010       ``CONFIG``          RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
-0x014       ``ANT_ENABLE_LO``   RW      all ones            Enables of antennas 31:0
-0x018       ``ANT_ENABLE_HI``   RW      all ones (large)    Enables of antennas 63:32 (zero, small)
-0x020       ``ACTIVE_CONFIG``   RO      0x0001_0000         Configuration in force, fields as ``CONFIG``
-0x024       ``ACTIVE_ANT_LO``   RO      all ones            Antenna enables in force
-0x028       ``ACTIVE_ANT_HI``   RO      as ANT_ENABLE_HI    Antenna enables in force
-0x030       ``REGION0_BASE``    RWS     0                   Region 0 byte address, bits 11:0 read zero
-0x034       ``REGION1_BASE``    RWS     0x0800_0000         Region 1 byte address, bits 11:0 read zero
-0x038       ``CLOSE_TIMEOUT``   RWS     24,576              Frame close timeout in cycles
-0x03C       ``WINDOW``          RWS     0x0000_0204         7:0 AHEAD_LIMIT, 14:8 QUORUM
-0x040       ``IRQ_STATUS``      RW1C    0                   Interrupt causes (5.5)
-0x044       ``IRQ_ENABLE``      RW      0                   Enables, bits as ``IRQ_STATUS``
-0x050       ``TPG_CTRL``        RWS     0x0001_0000         0 ENABLE, 1 PATTERN (0 common, 1 independent),
-                                                            2 WIDTH, 24:16 GROUPS (5.6)
-0x054       ``TPG_PERIOD``      RWS     12,288              Cycles from one pattern frame to the next
-0x058       ``TPG_SEED``        RWS     0x1234_5678         Pattern seed
-0x05C       ``TPG_T0``          RWS     0                   t of the first pattern frame after a start
-0x060       ``TPG_ANT_LO``      RWS     all ones            Pattern antennas 31:0 that send
-0x064       ``TPG_ANT_HI``      RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
-0x070+4s    ``SUB_CONFIG[s]``   RW      see below           7:0 BLOCKS, 11:8 INTERVAL of subarray s,
-                                                            s = 0 to 3 (shadow)
-0x080+4s    ``ACTIVE_SUB[s]``   RO      as ``SUB_CONFIG``   Subarray configuration in force, fields as
-                                                            ``SUB_CONFIG``
-0x090+4s    ``SUB_SENT[s]``     RO      0                   Integrations of subarray s whose last weight
-                                                            packet was sent
-0x0A0       ``RECORD_STATE``    RO      0                   Bits 2r+1:2r hold the state of record r
-0x100+4e    ``COUNT[e]``        RO      0                   Event counter e, e = 0 to 26 (5.4)
-0x180       ``CYCLES``          RO      0                   Cycles spent running or stopping
-0x184+4k    ``ENGINE_BUSY[k]``  RO      0                   Cycles in which engine k takes a sample,
-                                                            k = 0 to 3 (zero beyond ``NUM_ENG``)
-==========  ==================  ======  ==================  ===============================================
+==========  ====================  ======  ==================  ===============================================
+Address     Name                  Access  Reset               Fields
+==========  ====================  ======  ==================  ===============================================
+0x000       ``ID``                RO      0x4858_0101         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
+0x004       ``BUILD``             RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
+                                                              23:16 tiles full, 31:24 tiles parallel
+0x008       ``CTRL``              WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
+                                                              7:4 SUBARRAYS (named by a COMMIT, 5.3)
+0x00C       ``STATUS``            RO      0                   1:0 run state (0 stopped, 1 running,
+                                                              2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
+                                                              5:4 record 0 state, 7:6 record 1 state,
+                                                              8 CONFIG_ERROR, 9 COMMIT_REFUSED
+0x010       ``CONFIG``            RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
+0x014       ``ANT_ENABLE_LO``     RW      all ones            Enables of antennas 31:0
+0x018       ``ANT_ENABLE_HI``     RW      all ones (large)    Enables of antennas 63:32 (zero, small)
+0x020       ``ACTIVE_CONFIG``     RO      0x0001_0000         Configuration in force, fields as ``CONFIG``
+0x024       ``ACTIVE_ANT_LO``     RO      all ones            Antenna enables in force
+0x028       ``ACTIVE_ANT_HI``     RO      as ANT_ENABLE_HI    Antenna enables in force
+0x030       ``REGION0_BASE``      RWS     0                   Region 0 byte address, bits 11:0 read zero
+0x034       ``REGION1_BASE``      RWS     0x0800_0000         Region 1 byte address, bits 11:0 read zero
+0x038       ``CLOSE_TIMEOUT``     RWS     24,576              Frame close timeout in cycles
+0x03C       ``WINDOW``            RWS     0x0000_0204         7:0 AHEAD_LIMIT, 14:8 QUORUM
+0x040       ``IRQ_STATUS``        RW1C    0                   Interrupt causes (5.5)
+0x044       ``IRQ_ENABLE``        RW      0                   Enables, bits as ``IRQ_STATUS``
+0x050       ``TPG_CTRL``          RWS     0x0001_0000         0 ENABLE, 1 PATTERN (0 common, 1 independent),
+                                                              2 WIDTH, 24:16 GROUPS (5.6)
+0x054       ``TPG_PERIOD``        RWS     12,288              Cycles from one pattern frame to the next
+0x058       ``TPG_SEED``          RWS     0x1234_5678         Pattern seed
+0x05C       ``TPG_T0``            RWS     0                   t of the first pattern frame after a start
+0x060       ``TPG_ANT_LO``        RWS     all ones            Pattern antennas 31:0 that send
+0x064       ``TPG_ANT_HI``        RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
+0x070+4s    ``SUB_CONFIG[s]``     RW      see below           7:0 BLOCKS, 11:8 INTERVAL of subarray s,
+                                                              s = 0 to 3 (shadow)
+0x080+4s    ``ACTIVE_SUB[s]``     RO      as ``SUB_CONFIG``   Subarray configuration in force, fields as
+                                                              ``SUB_CONFIG``
+0x090+4s    ``SUB_SENT[s]``       RO      0                   Integrations of subarray s whose last weight
+                                                              packet was sent
+0x0A0       ``RECORD_STATE``      RO      0                   Bits 2r+1:2r hold the state of record r
+0x0A4       ``SK_ENABLE``         RW      0                   3:0 ENABLE, bit s for subarray s (shadow)
+0x0A8       ``ACTIVE_SK_ENABLE``  RO      0                   SK enables in force, fields as ``SK_ENABLE``
+0x0B0+4s    ``SK_WINDOW[s]``      RW      0x2800_1800         15:0 LOWER, 31:16 UPPER of subarray s, unsigned
+                                                              Q4.12 (shadow)
+0x0C0+4s    ``ACTIVE_SK_WIN[s]``  RO      0x2800_1800         Thresholds of subarray s in force
+0x0D0       ``SK_STATUS_LO``      RW1C    0                   Antennas 31:0 flagged by SK since cleared
+0x0D4       ``SK_STATUS_HI``      RW1C    0                   Antennas 63:32 flagged by SK since cleared (zero,
+                                                              small)
+0x100+4e    ``COUNT[e]``          RO      0                   Event counter e, e = 0 to 27 (5.4)
+0x180       ``CYCLES``            RO      0                   Cycles spent running or stopping
+0x184+4k    ``ENGINE_BUSY[k]``    RO      0                   Cycles in which engine k takes a sample,
+                                                              k = 0 to 3 (zero beyond ``NUM_ENG``)
+==========  ====================  ======  ==================  ===============================================
 
 Record states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3. ``STATUS``
 shows records 0 and 1, subarray 0 in halves 0 and 1, which are the regions of
@@ -525,6 +599,17 @@ field of ``CONFIG`` are one register: a write to either changes both, and both
 read the same value. Likewise ``ACTIVE_CONFIG.INTERVAL`` is
 ``ACTIVE_SUB[0].INTERVAL``. ``SUB_SENT`` counters are 32 bits, wrap, and are
 cleared by reset and by CLEAR_COUNTERS.
+
+The spectral-kurtosis registers follow the subarrays. ``SK_ENABLE`` and
+``SK_WINDOW[s]`` are shadow registers, applied per subarray by a START or a
+COMMIT that names the subarray (5.3). A LOWER of 0x1800 and an UPPER of 0x2800
+stand for K = 1.5 and K = 2.5. No value is refused, and a LOWER above UPPER
+fails every judged packet. ``ACTIVE_SK_ENABLE`` and ``ACTIVE_SK_WIN[s]`` show the
+values in force and change together with ``ACTIVE_SUB``. Bit a of
+``SK_STATUS`` (bits 31:0 in ``SK_STATUS_LO``, 63:32 in ``SK_STATUS_HI``) is
+set when a packet of antenna a fails (3.7) and cleared by writing one. The
+register names in ``sw/hx_xeng_regs.h`` are ``ACTIVE_SK_WINDOW0`` to
+``ACTIVE_SK_WINDOW3``.
 
 ``ID`` identifies the block and its version. MAJOR and MINOR give the release
 of the block, which is 1.1, and IDENT holds the characters "HX" in ASCII. The
@@ -544,7 +629,8 @@ Bits   Field      Access  Value   Meaning
 
 The block leaves reset stopped. Writing START while stopped, with no sweep in
 progress and a legal shadow configuration, copies ``CONFIG``, the antenna
-enables and every ``SUB_CONFIG`` into the active configuration, invalidates
+enables, every ``SUB_CONFIG``, ``SK_ENABLE`` and every ``SK_WINDOW`` into the
+active configuration, invalidates
 the high-water mark, the anchor and the candidate set, and starts the block. A
 START with an illegal shadow configuration (GROUPS 0 or above 256, or the
 INTERVAL of any subarray above 10) is refused and sets CONFIG_ERROR, which the
@@ -565,13 +651,16 @@ stopping is ignored. When START and STOP are written together, STOP wins.
 -----------------
 
 The global fields (mode, sample width, group count and antenna enables) and
-each subarray's block mask and interval are shadowed. A START applies every
+each subarray's block mask, interval, SK enable and SK thresholds are
+shadowed. A START applies every
 shadow value at once. A COMMIT names the subarrays that it applies to in
 ``CTRL.SUBARRAYS`` (bit s names subarray s), and a COMMIT with SUBARRAYS = 0
-names all four. It applies the global fields and the masks and intervals of
-the named subarrays while running, at a commit time t_c that hx_ingest chooses
+names all four. It applies the global fields and the masks, intervals, SK
+enables and SK thresholds of the named subarrays while running, at a commit time t_c that hx_ingest chooses
 so that every integration stays exactly 2^n_s frames long and aligned. The
-subarrays that it does not name keep their masks, intervals and integrations.
+subarrays that it does not name keep their masks, intervals, SK values and
+integrations, so the SK values of a packet never change inside an
+integration.
 
 A COMMIT is accepted when the block is running, no commit is pending, the
 shadow configuration is legal (5.2, with the INTERVAL of every subarray
@@ -604,6 +693,10 @@ takes effect (at the first frame at or after t_c, or at once). A token whose
 epoch of subarray s differs from that of s's current record starts a new
 integration of s (6.1), so a named subarray starts a new integration at t_c
 even when its own values did not change.
+
+The SK values take no part in t_c, in m or in the rules below. A COMMIT that
+changes only the SK values of a named subarray is an ordinary commit, and the
+subarray starts a new integration at t_c.
 
 The rules that a COMMIT must keep are listed below. R_s is the mask that
 subarray s would have after the commit: the shadow ``SUB_CONFIG[s].BLOCKS``
@@ -703,6 +796,7 @@ e     Name                      Counts
 25    ``MEM_READ_ERROR``        Readout read beats (ID 1) with ``m_axi_rresp`` SLVERR or DECERR
 26    ``COMMIT_REFUSED``        COMMIT writes refused while pending or by a rule, and START
                                 writes refused by a rule (5.2, 5.3)
+27    ``SK_FLAGGED``            Accepted packets that failed the spectral-kurtosis window (3.7)
 ====  ========================  ==============================================================
 
 5.5 Interrupt
@@ -724,6 +818,7 @@ Bit  Name                  Set by
 5    ``COMMIT_DONE``       A pending commit took effect, or a COMMIT took effect at once
 6    ``COMMIT_REFUSED``    A COMMIT or START was refused by event 26's rules
 7    ``MEM_ERROR``         Any of events 23 to 25
+8    ``SK_FLAGGED``        ``SK_FLAGGED`` event
 ===  ====================  ====================================================
 
 5.6 Test patterns
@@ -951,7 +1046,11 @@ Memory error response and record handover      The error is recorded in its reco
                                                response and every RMW read precedes its write (7.3)
 Reset with a memory response outstanding       The response is abandoned with the transaction; no
                                                counter, flag or interrupt cause survives the reset
-W1C and a new event on one bit                 The bit stays set
+W1C and a new event on one bit                 The bit stays set, in ``IRQ_STATUS`` and in ``SK_STATUS``
+SK verdict and its frame's close in one cycle  The frame closes, and the verdict is applied to it in the
+                                               token queue
+Pending SK verdict and its frame's token       The token waits at the head of the queue until the verdict
+                                               is written
 START and STOP in one write                    STOP wins
 =============================================  ============================================================
 
@@ -1011,7 +1110,8 @@ Signal                     Width          Meaning
 ``tok_slot``               3              Frame buffer slot (READY), times 0 to 127 at 8 bits
 ``tok_slot2``              3              Second slot of an 8-bit frame (times 128 to 255);
                                           equal to ``tok_slot`` at 4 bits
-``tok_mask``               ``NUM_ANT``    Antennas present
+``tok_mask``               ``NUM_ANT``    Valid bitmap: antennas present and passing the
+                                          spectral-kurtosis window (3.7)
 ``tok_cfg``                ``HX_CFG_W``   Global configuration {groups, interval, width,
                                           mode}; the interval field is subarray 0's
 ``tok_blocks``             32             Block mask of subarray s in bits 8s+7:8s
@@ -1279,6 +1379,13 @@ Signal                         Width             From, to                     Me
                                                                               four when SUBARRAYS was 0)
 ``sub_blocks_active``          32                hx_ingest to hx_csr          Subarray masks and intervals of the newest
 ``sub_intervals_active``       16                                             token, or of the start before the first token
+``sk_enable_shadow``           4                 hx_csr to hx_ingest          SK enables and windows that a start or commit
+``sk_windows_shadow``          128                                            applies, held as ``cfg_shadow``; window s in
+                                                                              bits 32s+31:32s as ``SK_WINDOW[s]``
+``sk_enable_active``           4                 hx_ingest to hx_csr          SK enables and windows in force, changing
+``sk_windows_active``          128                                            with ``sub_blocks_active``
+``sk_flag``                    1                 hx_ingest to hx_csr          Pulse, registered: a verdict failed (event 27)
+``sk_flag_ant``                ``HX_ANT_W``      hx_ingest to hx_csr          Antenna of that verdict, valid with ``sk_flag``
 =============================  ================  ===========================  ================================================
 
 hx_csr refuses a COMMIT while ``commit_pending`` is high, and checks the rules
@@ -1287,8 +1394,46 @@ COMMIT applied. ``run_start``, ``run_stop`` and ``commit`` are never high
 together. The interval field of ``cfg_shadow`` is subarray 0's shadow interval,
 and hx_ingest applies it only when subarray 0 is named.
 
-8.9 Test pattern source (hx_tpg)
---------------------------------
+8.9 Spectral-kurtosis pipeline (hx_ingest to hx_ingest_sk)
+-----------------------------------------------------------
+
+``hx_ingest_sk`` sits inside hx_ingest. It takes the payload beats that
+hx_ingest writes to the frame buffer, one per cycle with no stall, and returns
+one verdict per packet whose last beat set an arrival bit. Its signals are
+listed below.
+
+=====================  ================  =========  ============================================================
+Signal                 Width             Direction  Meaning
+=====================  ================  =========  ============================================================
+``beat_valid``         1                 in         A payload beat of an accepted header whose frame is open, with
+                                                    ``tkeep`` all ones (the frame buffer write condition)
+``beat_data``          512               in         The beat, in the order of 3.2
+``beat_index``         6                 in         Payload beat number b, 0 to 31 (4-bit) or 0 to 63 (8-bit)
+``beat_wide``          1                 in         8-bit samples
+``beat_end``           1                 in         The beat sets its packet's arrival bit (valid with
+                                                    ``beat_valid``)
+``judge``              1                 in         The packet is judged (3.7), valid with every beat
+``lower``, ``upper``   16 each           in         L and U of the packet, valid with every beat
+``verdict_valid``      1                 out        Registered pulse, exactly ``HX_SK_LATENCY`` cycles after
+                                                    the cycle of ``beat_end``
+``verdict_pass``       1                 out        The packet passes: ``judge`` low, or all eight pairs pass
+``verdict_low``        8                 out        Bit 2c+p: pair (c, p) fails L * S1^2 <= 2^20 * S2
+``verdict_high``       8                 out        Bit 2c+p: pair (c, p) fails 2^20 * S2 <= U * S1^2
+``verdict_zero``       8                 out        Bit 2c+p: pair (c, p) has S1 = 0
+=====================  ================  =========  ============================================================
+
+Channel c of a packet is beats 8c to 8c+7 at 4 bits and 16c to 16c+15 at 8
+bits. The sums of a channel restart at its first beat, so a packet cut short
+leaves nothing behind for the next one, and a packet without ``beat_end``
+gives no verdict. ``judge``, ``lower`` and ``upper`` may change in the cycle
+after ``beat_end``, so the pipeline carries with each channel what it needs.
+The three pair vectors are computed for every packet, judged or not, and are
+valid with ``verdict_valid``. hx_ingest writes the valid bitmap from
+``verdict_valid`` and ``verdict_pass`` in the cycle in which they are high,
+with the slot and antenna that it kept at ``beat_end``.
+
+8.10 Test pattern source (hx_tpg)
+---------------------------------
 
 hx_tpg sits between ``s_axis`` and hx_ingest. It passes ``s_axis`` through when
 ``tpg_enable`` is low and drives its own packets otherwise (5.6). hx_csr gives

@@ -308,6 +308,32 @@
 `define HX_EV_MEM_RMW_ERROR    24
 `define HX_EV_MEM_READ_ERROR   25
 `define HX_EV_COMMIT_REFUSED   26
-`define HX_NUM_EVENTS          27
+`define HX_EV_SK_FLAGGED       27
+`define HX_NUM_EVENTS          28
+
+// ----------------------------------------------------------------------------
+// Spectral-kurtosis flagging at ingest
+// ----------------------------------------------------------------------------
+// A channel and polarization passes when L * S1^2 <= 2^20 * S2 <= U * S1^2,
+// with L and U unsigned Q4.12 and S1 > 0. A window is {upper, lower}, and
+// subarray s has bits 32s+31:32s of a windows bus.
+`define HX_SK_THRESH_W         16
+`define HX_SK_WINDOW_W         32
+`define HX_SK_WINDOWS_W        128
+`define HX_SK_LOWER_LSB        0
+`define HX_SK_UPPER_LSB        16
+`define HX_SK_SHIFT            20
+`define HX_SK_POWER4_W         8
+`define HX_SK_POWER8_W         16
+`define HX_SK_S1_W             24
+`define HX_SK_S2_W             39
+`define HX_SK_PRODUCT_W        64
+`define HX_SK_PAIRS            8
+`define HX_SK_LOWER_RESET      16'h1800
+`define HX_SK_UPPER_RESET      16'h2800
+
+// Edges from the arrival bit write of a packet to the valid bit write of
+// its verdict
+`define HX_SK_LATENCY          24
 
 `endif

@@ -137,6 +137,8 @@
 #define HX_IRQ_STATUS_COMMIT_REFUSED_MASK 0x00000040u
 #define HX_IRQ_STATUS_MEM_ERROR_SHIFT   7u
 #define HX_IRQ_STATUS_MEM_ERROR_MASK    0x00000080u
+#define HX_IRQ_STATUS_SK_FLAGGED_SHIFT  8u
+#define HX_IRQ_STATUS_SK_FLAGGED_MASK   0x00000100u
 
 /* Interrupt enables (RW) */
 #define HX_IRQ_ENABLE                   0x044u
@@ -157,6 +159,8 @@
 #define HX_IRQ_ENABLE_COMMIT_REFUSED_MASK 0x00000040u
 #define HX_IRQ_ENABLE_MEM_ERROR_SHIFT   7u
 #define HX_IRQ_ENABLE_MEM_ERROR_MASK    0x00000080u
+#define HX_IRQ_ENABLE_SK_FLAGGED_SHIFT  8u
+#define HX_IRQ_ENABLE_SK_FLAGGED_MASK   0x00000100u
 
 /* Test pattern source control (RWS) */
 #define HX_TPG_CTRL                     0x050u
@@ -287,6 +291,90 @@
 #define HX_RECORD_STATE_RECORD7_SHIFT   14u
 #define HX_RECORD_STATE_RECORD7_MASK    0x0000C000u
 
+/* Shadow spectral-kurtosis enable, bit s for subarray s (RW) */
+#define HX_SK_ENABLE                    0x0A4u
+#define HX_SK_ENABLE_RESET              0x00000000u
+#define HX_SK_ENABLE_ENABLE_SHIFT       0u
+#define HX_SK_ENABLE_ENABLE_MASK        0x0000000Fu
+
+/* Spectral-kurtosis enables in force (RO) */
+#define HX_ACTIVE_SK_ENABLE             0x0A8u
+#define HX_ACTIVE_SK_ENABLE_RESET       0x00000000u
+#define HX_ACTIVE_SK_ENABLE_ENABLE_SHIFT 0u
+#define HX_ACTIVE_SK_ENABLE_ENABLE_MASK 0x0000000Fu
+
+/* Shadow Q4.12 thresholds on K of subarray 0 (RW) */
+#define HX_SK_WINDOW0                   0x0B0u
+#define HX_SK_WINDOW0_RESET             0x28001800u
+#define HX_SK_WINDOW0_LOWER_SHIFT       0u
+#define HX_SK_WINDOW0_LOWER_MASK        0x0000FFFFu
+#define HX_SK_WINDOW0_UPPER_SHIFT       16u
+#define HX_SK_WINDOW0_UPPER_MASK        0xFFFF0000u
+
+/* Shadow Q4.12 thresholds on K of subarray 1 (RW) */
+#define HX_SK_WINDOW1                   0x0B4u
+#define HX_SK_WINDOW1_RESET             0x28001800u
+#define HX_SK_WINDOW1_LOWER_SHIFT       0u
+#define HX_SK_WINDOW1_LOWER_MASK        0x0000FFFFu
+#define HX_SK_WINDOW1_UPPER_SHIFT       16u
+#define HX_SK_WINDOW1_UPPER_MASK        0xFFFF0000u
+
+/* Shadow Q4.12 thresholds on K of subarray 2 (RW) */
+#define HX_SK_WINDOW2                   0x0B8u
+#define HX_SK_WINDOW2_RESET             0x28001800u
+#define HX_SK_WINDOW2_LOWER_SHIFT       0u
+#define HX_SK_WINDOW2_LOWER_MASK        0x0000FFFFu
+#define HX_SK_WINDOW2_UPPER_SHIFT       16u
+#define HX_SK_WINDOW2_UPPER_MASK        0xFFFF0000u
+
+/* Shadow Q4.12 thresholds on K of subarray 3 (RW) */
+#define HX_SK_WINDOW3                   0x0BCu
+#define HX_SK_WINDOW3_RESET             0x28001800u
+#define HX_SK_WINDOW3_LOWER_SHIFT       0u
+#define HX_SK_WINDOW3_LOWER_MASK        0x0000FFFFu
+#define HX_SK_WINDOW3_UPPER_SHIFT       16u
+#define HX_SK_WINDOW3_UPPER_MASK        0xFFFF0000u
+
+/* Thresholds of subarray 0 in force (RO) */
+#define HX_ACTIVE_SK_WINDOW0            0x0C0u
+#define HX_ACTIVE_SK_WINDOW0_RESET      0x28001800u
+#define HX_ACTIVE_SK_WINDOW0_LOWER_SHIFT 0u
+#define HX_ACTIVE_SK_WINDOW0_LOWER_MASK 0x0000FFFFu
+#define HX_ACTIVE_SK_WINDOW0_UPPER_SHIFT 16u
+#define HX_ACTIVE_SK_WINDOW0_UPPER_MASK 0xFFFF0000u
+
+/* Thresholds of subarray 1 in force (RO) */
+#define HX_ACTIVE_SK_WINDOW1            0x0C4u
+#define HX_ACTIVE_SK_WINDOW1_RESET      0x28001800u
+#define HX_ACTIVE_SK_WINDOW1_LOWER_SHIFT 0u
+#define HX_ACTIVE_SK_WINDOW1_LOWER_MASK 0x0000FFFFu
+#define HX_ACTIVE_SK_WINDOW1_UPPER_SHIFT 16u
+#define HX_ACTIVE_SK_WINDOW1_UPPER_MASK 0xFFFF0000u
+
+/* Thresholds of subarray 2 in force (RO) */
+#define HX_ACTIVE_SK_WINDOW2            0x0C8u
+#define HX_ACTIVE_SK_WINDOW2_RESET      0x28001800u
+#define HX_ACTIVE_SK_WINDOW2_LOWER_SHIFT 0u
+#define HX_ACTIVE_SK_WINDOW2_LOWER_MASK 0x0000FFFFu
+#define HX_ACTIVE_SK_WINDOW2_UPPER_SHIFT 16u
+#define HX_ACTIVE_SK_WINDOW2_UPPER_MASK 0xFFFF0000u
+
+/* Thresholds of subarray 3 in force (RO) */
+#define HX_ACTIVE_SK_WINDOW3            0x0CCu
+#define HX_ACTIVE_SK_WINDOW3_RESET      0x28001800u
+#define HX_ACTIVE_SK_WINDOW3_LOWER_SHIFT 0u
+#define HX_ACTIVE_SK_WINDOW3_LOWER_MASK 0x0000FFFFu
+#define HX_ACTIVE_SK_WINDOW3_UPPER_SHIFT 16u
+#define HX_ACTIVE_SK_WINDOW3_UPPER_MASK 0xFFFF0000u
+
+/* Antennas 31:0 flagged by spectral kurtosis since cleared (RW1C) */
+#define HX_SK_STATUS_LO                 0x0D0u
+#define HX_SK_STATUS_LO_RESET           0x00000000u
+
+/* Antennas 63:32 flagged by spectral kurtosis since cleared (RW1C) */
+#define HX_SK_STATUS_HI                 0x0D4u
+#define HX_SK_STATUS_HI_RESET           0x00000000u
+
 /* Packets whose antenna bit was set (RO) */
 #define HX_COUNT_PKT_ACCEPTED           0x100u
 #define HX_COUNT_PKT_ACCEPTED_RESET     0x00000000u
@@ -394,6 +482,10 @@
 /* Commits and starts refused (RO) */
 #define HX_COUNT_COMMIT_REFUSED         0x168u
 #define HX_COUNT_COMMIT_REFUSED_RESET   0x00000000u
+
+/* Accepted packets that failed the spectral-kurtosis window (RO) */
+#define HX_COUNT_SK_FLAGGED             0x16Cu
+#define HX_COUNT_SK_FLAGGED_RESET       0x00000000u
 
 /* Cycles spent running or stopping (RO) */
 #define HX_CYCLES                       0x180u
