@@ -28,6 +28,10 @@ REGISTERS = {
     "IRQ_STATUS":     0x040,
     "IRQ_ENABLE":     0x044,
     "RECORD_STATE":   0x0A0,
+    "SK_ENABLE":      0x0A4,
+    "ACTIVE_SK_ENABLE": 0x0A8,
+    "SK_STATUS_LO":   0x0D0,
+    "SK_STATUS_HI":   0x0D4,
     "CYCLES":         0x180,
 }
 ARRAYS = {
@@ -36,6 +40,8 @@ ARRAYS = {
     "SUB_CONFIG":     0x070,
     "ACTIVE_SUB":     0x080,
     "SUB_SENT":       0x090,
+    "SK_WINDOW":      0x0B0,
+    "ACTIVE_SK_WINDOW": 0x0C0,
 }
 COUNT_BASE = ARRAYS["COUNT"]
 ENGINE_BUSY_BASE = ARRAYS["ENGINE_BUSY"]
@@ -51,7 +57,7 @@ RUN_RUNNING = 1
 RUN_STOPPING = 2
 
 IRQ_BITS = {"INTEGRATION_SENT": 0, "FRAME_DROPPED": 1, "BAD_PACKET": 2, "SATURATION": 3, "STOPPED": 4,
-            "COMMIT_DONE": 5, "COMMIT_REFUSED": 6, "MEM_ERROR": 7}
+            "COMMIT_DONE": 5, "COMMIT_REFUSED": 6, "MEM_ERROR": 7, "SK_FLAGGED": 8}
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -84,7 +90,7 @@ def regmap_mismatches(events):
             name, offset = line.split("\t")[:2]
             offsets[name] = int(offset, 16)
     wanted = dict(REGISTERS)
-    for array in ("SUB_CONFIG", "ACTIVE_SUB", "SUB_SENT", "ENGINE_BUSY"):
+    for array in ("SUB_CONFIG", "ACTIVE_SUB", "SUB_SENT", "ENGINE_BUSY", "SK_WINDOW", "ACTIVE_SK_WINDOW"):
         wanted.update({f"{array}{index}": address_of(f"{array}[{index}]") for index in range(4)})
     wanted.update({f"COUNT_{name}": address_of(f"COUNT[{index}]") for index, name in enumerate(events)})
     return sorted(name for name, address in wanted.items() if offsets.get(name) != address)
