@@ -372,7 +372,10 @@ one large-build suite per test, ``subarray_large_<test>``.
      - Low
      - Target 2 is credited per record, by half and by the record's tile
        addresses.
-     - ``subarray_*::test_target2_per_record``
+     - ``subarray_*::test_target2_per_record``. It fails with the
+       deliberate test bug of Verification, section 3.2, that marks first
+       frames by half, on the readout monitor before its crediting is
+       reached.
    * - 22
      - A commit that names only an empty subarray leaves the commit time
        without an interval.
@@ -380,7 +383,13 @@ one large-build suite per test, ``subarray_large_<test>``.
      - m = 0 when no named subarray has blocks before or after the commit.
      - ``hx_csr_*::commit_empty_named``,
        ``ingest_*::test_sub_commit_empty_named``,
-       ``subarray_*::test_commit_refusals``
+       ``subarray_*::test_commit_refusals``. The first checks the fields
+       and the refusals of such a COMMIT. Its bench does not contain
+       hx_ingest_config, where the commit time is formed. With the
+       deliberate test bug of Verification, section 3.2, that counts the
+       interval of a named subarray without blocks, the second fails and the
+       third passes on the small build, because the empty subarray of the
+       third has interval 0.
    * - 23
      - The readout share of the read data buffer covers exactly the 0.375
        beats per cycle of one array at n = 0, so a readout that pauses at
@@ -391,4 +400,8 @@ one large-build suite per test, ``subarray_large_<test>``.
        and readout reads run ahead across headers, weight packets, groups and
        records.
      - ``subarray_*::test_n0_latency256``,
-       ``hx_output_*::test_read_ahead_rate``
+       ``hx_output_*::test_read_ahead_rate``. With the deliberate test bug of
+       Verification, section 3.2, that issues no read of a record until the
+       record before it has been sent, only the second fails. The first
+       passes on both builds, because the readout ring of hx_lta has room
+       for about 0.78 beats per cycle.

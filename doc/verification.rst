@@ -324,62 +324,109 @@ shipped RTL, and each copy was run with ``dv/run_tests.py --rtl-root`` to
 show that the tests of these weaknesses can fail. They are not part of the
 mutant table.
 
-============================================  =================================================  ================================================
-Deliberate test bug                           Test                                               Result
-============================================  =================================================  ================================================
-hx_lta counts a sum of exactly 2^31 - 1 as    ``width_small::test_width8_saturation``            Fails: word 1027 reads -2^31 where the model
-an overflow                                                                                      gives 2^31 - 1
-hx_tpg starts frame 0 in the third cycle      ``top_tpg_small::test_tpg_frame_timing``           Fails: 3 packets reach ingest with the STOP
-after the START, not the fourth                                                                  a cycle before the third header
-hx_tpg waits one idle cycle after a frame     ``top_tpg_small::test_tpg_frame_timing``           Fails: 64 packets reach ingest with the STOP
-that ran past its period                                                                         at frame 1's first header, not 65
-hx_wgt_bank reads the second 2048x39 macro    ``top_large_weight_macro_boundary``                Fails: group 69's weights differ at 38 pairs
-through the first macro's data                                                                   from pair 1,744 on, and group 70's at 253
-                                                                                                 pairs
-hx_xeng registers ``running`` once more on    ``top_tpg_small::test_tpg_start_latency``          Fails: the first header is taken 6 edges
-its way to hx_tpg, so the START and the STOP                                                     after the START write was accepted, not 5.
-both reach the source a cycle late                                                               ``test_tpg_frame_timing`` passes
-hx_tpg sends the first header of frame 0 in   ``top_tpg_small::test_tpg_restart_in_packet``      Fails: ``a_length`` of ``hx_tpg_checker``
-the fourth cycle after the START even while                                                      stops the simulation in the cycle in which
-a packet of the last run is in progress                                                          the cut packet should have ended
-hx_tpg leaves an idle cycle after the packet  ``top_tpg_small::test_tpg_restart_in_packet``      Fails: frame 0 starts at edge 3082, the
-of the last run before frame 0                                                                   model gives 3081. ``test_tpg_frame_timing``
-                                                                                                 and ``test_tpg_start_latency`` pass
-In region 1 only, hx_wgt takes the first      ``top_small::test_weight_boundary_walk``           Fails: group 69's weights in region 1
-2048x39 row (row 768 small) for a 256x34                                                         differ at 32 pairs from pair 432 (row 768).
-row, so it selects no macro                                                                      ``test_weight_macro_boundary`` passes on the
-                                                                                                 same copy
-hx_wgt decodes row 5,120, the first row of    ``top_large_weight_boundary_walk``                 Fails: group 116's weights differ at 46 pairs
-the third 2048x39 macro, to no macro                                                             in region 0 and 47 in region 1, all in row
-                                                                                                 5,120. ``top_large_weight_macro_boundary``
-                                                                                                 passes on the same copy
-hx_ingest_config takes t_c as the first       ``commit_small_c::test_commit_interval_boundary``  Fails: the first commit applies from t = 4
-multiple of 2^m at or after t_new, not                                                           instead of t = 6, and 16 output packets leave
-later than it                                                                                    where the model gives 14.
-                                                                                                 ``commit_small_a::test_commit_interval_up_down``
-                                                                                                 and ``ingest_small::test_commit_interval`` pass
-                                                                                                 with it.
-hx_readout reports a region done when its     ``top_small::test_output_held_interval1``          Fails: the bound checker ``hx_output_checker``
-last data packet ends, before the weight                                                         stops the simulation on a weight update and read
-packet                                                                                           of region 0 at once.
-hx_tsched takes the second slot of an         ``hx_compute_small::test_slot_reuse``              Fails: ``assert_acquire_free_slot``
-8-bit pair as the slot after the first                                                           when the full-polarization pair is
-(modulo six) and ignores ``frm_slot2``                                                           acquired as slots 0 and 1 in place
-                                                                                                 of 0 and 5, while slot 1 is still
-                                                                                                 in use. The suite as it stood before
-                                                                                                 that pair passes all 13 tests
-``HX_REGION_CLOSING`` of the include file     ``top_small::test_random_g2_n1`` and               With the bound checkers, ``a_readout_written``
-coded as READOUT (3), so a record is read     ``test_random_g3_n2``, first with the bound        of ``hx_dump_checker`` stops both tests at
-out as soon as it closes                      checkers and then on a copy of the testbench       3,700 cycles. Without them the readout monitor
-                                              that leaves them out                               fails both: an RMW read after a readout read
-                                                                                                 at edge 43,231 (g2_n1), and a readout read
-                                                                                                 with a write unanswered at edge 45,877 (g3_n2)
-============================================  =================================================  ================================================
+============================================  =======================================================  ================================================
+Deliberate test bug                           Test                                                     Result
+============================================  =======================================================  ================================================
+hx_lta counts a sum of exactly 2^31 - 1 as    ``width_small::test_width8_saturation``                  Fails: word 1027 reads -2^31 where the model
+an overflow                                                                                            gives 2^31 - 1
+hx_tpg starts frame 0 in the third cycle      ``top_tpg_small::test_tpg_frame_timing``                 Fails: 3 packets reach ingest with the STOP
+after the START, not the fourth                                                                        a cycle before the third header
+hx_tpg waits one idle cycle after a frame     ``top_tpg_small::test_tpg_frame_timing``                 Fails: 64 packets reach ingest with the STOP
+that ran past its period                                                                               at frame 1's first header, not 65
+hx_wgt_bank reads the second 2048x39 macro    ``top_large_weight_macro_boundary``                      Fails: group 69's weights differ at 38 pairs
+through the first macro's data                                                                         from pair 1,744 on, and group 70's at 253
+                                                                                                       pairs
+hx_xeng registers ``running`` once more on    ``top_tpg_small::test_tpg_start_latency``                Fails: the first header is taken 6 edges
+its way to hx_tpg, so the START and the STOP                                                           after the START write was accepted, not 5.
+both reach the source a cycle late                                                                     ``test_tpg_frame_timing`` passes
+hx_tpg sends the first header of frame 0 in   ``top_tpg_small::test_tpg_restart_in_packet``            Fails: ``a_length`` of ``hx_tpg_checker``
+the fourth cycle after the START even while                                                            stops the simulation in the cycle in which
+a packet of the last run is in progress                                                                the cut packet should have ended
+hx_tpg leaves an idle cycle after the packet  ``top_tpg_small::test_tpg_restart_in_packet``            Fails: frame 0 starts at edge 3082, the
+of the last run before frame 0                                                                         model gives 3081. ``test_tpg_frame_timing``
+                                                                                                       and ``test_tpg_start_latency`` pass
+In region 1 only, hx_wgt takes the first      ``top_small::test_weight_boundary_walk``                 Fails: group 69's weights in region 1
+2048x39 row (row 768 small) for a 256x34                                                               differ at 32 pairs from pair 432 (row 768).
+row, so it selects no macro                                                                            ``test_weight_macro_boundary`` passes on the
+                                                                                                       same copy
+hx_wgt decodes row 5,120, the first row of    ``top_large_weight_boundary_walk``                       Fails: group 116's weights differ at 46 pairs
+the third 2048x39 macro, to no macro                                                                   in region 0 and 47 in region 1, all in row
+                                                                                                       5,120. ``top_large_weight_macro_boundary``
+                                                                                                       passes on the same copy
+hx_ingest_config takes t_c as the first       ``commit_small_c::test_commit_interval_boundary``        Fails: the first commit applies from t = 4
+multiple of 2^m at or after t_new, not                                                                 instead of t = 6, and 16 output packets leave
+later than it                                                                                          where the model gives 14.
+                                                                                                       ``commit_small_a::test_commit_interval_up_down``
+                                                                                                       and ``ingest_small::test_commit_interval`` pass
+                                                                                                       with it.
+hx_readout reports a region done when its     ``top_small::test_output_held_interval1``                Fails: the bound checker ``hx_output_checker``
+last data packet ends, before the weight                                                               stops the simulation on a weight update and read
+packet                                                                                                 of region 0 at once.
+hx_tsched takes the second slot of an         ``hx_compute_small::test_slot_reuse``                    Fails: ``assert_acquire_free_slot``
+8-bit pair as the slot after the first                                                                 when the full-polarization pair is
+(modulo six) and ignores ``frm_slot2``                                                                 acquired as slots 0 and 1 in place
+                                                                                                       of 0 and 5, while slot 1 is still
+                                                                                                       in use. The suite as it stood before
+                                                                                                       that pair passes all 13 tests
+``HX_REGION_CLOSING`` of the include file     ``top_small::test_random_g2_n1`` and                     With the bound checkers, ``a_readout_written``
+coded as READOUT (3), so a record is read     ``test_random_g3_n2``, first with the bound              of ``hx_dump_checker`` stops both tests at
+out as soon as it closes                      checkers and then on a copy of the testbench             3,700 cycles. Without them the readout monitor
+                                              that leaves them out                                     fails both: an RMW read after a readout read
+                                                                                                       at edge 43,231 (g2_n1), and a readout read
+                                                                                                       with a write unanswered at edge 45,877 (g3_n2)
+hx_dump opens a record without requiring it   ``hx_dump_small::test_reopen_in_readout`` and            With the checker, ``a_open_free`` stops the two
+to be FREE (finding 18)                       ``test_reopen_in_readout_moved``, first with the bound   tests at 674 ns and 686 ns, where record 0 opens
+                                              checkers and then on a copy of the testbench that        in READOUT. Without it, both fail on a frame
+                                              leaves ``hx_dump_checker`` out                           command sent while the token must wait for
+                                                                                                       record_done
+The same bug                                  ``subarray_small_hold_a::test_readout_held_no_commit``   Fails: ``a_open_free`` of ``hx_dump_checker``
+                                              and ``test_readout_held_commit_move``                    stops both tests at 52,381 ns, where record 1
+                                                                                                       opens in READOUT
+hx_readout reads every tile of the record's   ``subarray_small::test_two_intervals``                   Fails: the readout monitor stops the test at
+half, not only the tiles of the record's                                                               edge 11,264, on an RMW read of burst 0xe000
+blocks (finding 19)                                                                                    after its readout read, where a first-frame
+                                                                                                       write must come first
+hx_dump opens a subarray without a current    ``hx_dump_small::test_split_opens_at_once``              Fails: the frame command of t = 3 has halves
+record in half 0 only (finding 20)                                                                     0b01, the model gives 0b11
+The same bug                                  ``subarray_small_hold_b::test_split_under_traffic``      Fails: 21 bursts of half 0 from 0xe000 on belong
+                                                                                                       to no record of the model, and record 3
+                                                                                                       (subarray 1, index 1) has no traffic. The
+                                                                                                       counters read after t = 13 show TOKEN_HELD 1
+hx_dump marks a frame as first from the       ``subarray_small_hold_a::test_target2_per_record``       Fails: the readout monitor stops the test at
+count of subarray 0's record in the half,                                                              edge 46,032, on an RMW read of burst 0xe000
+not from the count of the frame's own record                                                           after its readout read, where a first-frame
+(finding 21)                                                                                           write must come first. The crediting per record
+                                                                                                       is not reached
+hx_ingest_config counts the interval of a     ``ingest_small::test_sub_commit_empty_named``            Fails: the commit time is 16, the model gives 10
+named subarray without blocks in the commit
+time (finding 22)
+The same bug                                  ``subarray_small::test_commit_refusals``                 Passes. The empty subarray of its commit has
+                                                                                                       interval 0, so m is 0 with the bug as well
+hx_readout issues no read of a record until   ``hx_output_small::test_read_ahead_rate``                Fails: the read rate is 0.3907 beats per cycle,
+the record before it has been sent (finding                                                            below 0.40
+23)
+The same bug                                  ``subarray_small_hold_c::test_n0_latency256`` and        Both pass, with no token held and no frame
+                                              ``subarray_large_n0_latency256``                         dropped. The 208-beat readout ring of hx_lta
+                                                                                                       allows about 0.78 beats per cycle, so one read
+                                                                                                       latency lost per record does not hold a token
+============================================  =======================================================  ================================================
 
 The three hx_wgt bugs of the table were applied to the release 1.0 weight
 storage of 2048x39 and 256x34 macros and run against the earlier forms of
 ``test_weight_macro_boundary`` and ``test_weight_boundary_walk``. They have
 not been repeated on the storage by block pair.
+
+The bugs of findings 18 to 23 of the review of the subarray plan (Design
+Review, section 6) are kept as patches in ``dv/findings/``, and
+``dv/findings/apply.py`` copies rtl/ and applies one of them. Each copy was
+run with ``dv/run_tests.py --rtl-root``, on the small build and, for finding
+23, on the large build as well. The bug of finding 21 is stopped by the
+readout monitor before the crediting per record is reached, because a frame
+marked first by the wrong count also breaks the order of the accesses of its
+bursts. No bug could be constructed that moves traffic between the two
+records of a half and leaves the packets right, because the two records own
+different tiles. The crediting per record has therefore not been shown to
+catch a fault that the readout monitor and the packet check miss.
 
 3.3 Readout monitor
 -------------------
