@@ -277,11 +277,19 @@ reasoning, and have no failing test.
        is undetermined when two subarrays have records in one half.
        ``subarray_*::test_saturation_error_one_subarray`` therefore names the
        errored record from where it plants the error.
-   * - Subarray tests without planted RTL bugs
-     - No deliberate RTL bug was applied to show that the subarray top-level
-       tests catch the faults of findings 18 to 23. The unit benches of hx_dump,
-       hx_csr, hx_ingest, hx_tsched, hx_lta, hx_wgt and hx_readout each caught
-       their own planted bugs (their datasheets list them).
+   * - Subarray tests and planted RTL bugs
+     - One deliberate RTL bug for each of findings 18 to 23 was run on the
+       small build (Verification, section 3.2). Each made a cited test fail,
+       but two cited top-level tests pass with theirs.
+       ``subarray_*::test_n0_latency256`` passes on both builds when readout
+       reads wait at every record change, and only
+       ``hx_output_*::test_read_ahead_rate`` fails.
+       ``subarray_*::test_commit_refusals`` passes when the interval of an
+       empty named subarray is counted, because that subarray has interval 0,
+       and only ``ingest_*::test_sub_commit_empty_named`` fails. The bug of
+       finding 21 is stopped by the readout monitor, so the crediting per
+       record has not been shown to catch a fault of its own. The large-build
+       suites were run only for finding 23.
    * - Refusals while pending
      - The refusal rules are tested at the top level before any frame opens,
        not while a commit is pending, and rule 3 only on the small build,
