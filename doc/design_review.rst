@@ -400,8 +400,10 @@ one large-build suite per test, ``subarray_large_<test>``.
        and readout reads run ahead across headers, weight packets, groups and
        records.
      - ``subarray_*::test_n0_latency256``,
-       ``hx_output_*::test_read_ahead_rate``. With the deliberate test bug of
-       Verification, section 3.2, that issues no read of a record until the
-       record before it has been sent, only the second fails. The first
-       passes on both builds, because the readout ring of hx_lta has room
-       for about 0.78 beats per cycle.
+       ``hx_output_*::test_read_ahead_rate``,
+       ``hx_output_*::test_read_ahead_records``. With the deliberate test bug
+       of Verification, section 3.2, that issues no read of a record until
+       the record before it has been sent, the first passes on both builds,
+       because the readout ring of hx_lta has room for about 0.78 beats per
+       cycle, and the second fails only on the small build. The third was
+       added for that bug and fails on both builds.

@@ -466,6 +466,9 @@ Test                                Checks
                                     always ready and a read latency of 300 to 340
 ``test_read_ahead_rate``            Read rate across three records with a 112-beat share
                                     and a fixed 256-cycle latency, at least 0.40
+``test_read_ahead_records``         Two one-tile records of two groups with the read port
+                                    always ready and a fixed 256-cycle latency. The last
+                                    read is issued less than 256 cycles after the first
 ``test_errors``                     Record flag on every packet, and a read error from
                                     the next weight packet to the end of its record only
 ``test_integration_sent``           One pulse per record with its subarray, in order
@@ -499,7 +502,9 @@ Small  3 x 2 x 3 (2,304 beats)                   0.4093
 =====  ========================================  ==================
 
 Both suites (``hx_output_large`` and ``hx_output_small``) were run with the 14
-tests above, and all 28 pass (42 s and 12 s of simulation). Both units and the
+tests above that precede ``test_read_ahead_records``, and all 28 pass (42 s
+and 12 s of simulation). With that test added, both suites were run again with
+all 15 tests, and all 30 pass (53 s and 11 s). Both units and the
 harness were linted with ``verilator --lint-only -Wall`` on both builds, with
 and without ``HX_USE_MACROS``, and formatted with Verible. ``make elab``,
 ``make synth`` and the whole-design lint were not run, so the timing of the

@@ -246,8 +246,10 @@ reasoning, and have no failing test.
    * - Read-ahead margin
      - ``hx_output_*::test_read_ahead_rate`` measures 0.419 (large) and 0.409
        (small) readout beats per cycle against 0.40. A copy without read-ahead
-       across records measured 0.391, so the test separates the two by a small
-       margin.
+       across records measured 0.391 on the small build and 0.412 on the large
+       build, where the test passes with it.
+       ``hx_output_*::test_read_ahead_records`` fails with that copy on both
+       builds.
    * - Skip hold on the large build
      - A deliberate test bug that removes the skip hold of hx_lta is caught
        only on the small build. On the large build the frame barrier holds the
@@ -282,14 +284,16 @@ reasoning, and have no failing test.
        small build (Verification, section 3.2). Each made a cited test fail,
        but two cited top-level tests pass with theirs.
        ``subarray_*::test_n0_latency256`` passes on both builds when readout
-       reads wait at every record change, and only
-       ``hx_output_*::test_read_ahead_rate`` fails.
+       reads wait at every record change, and so does
+       ``hx_output_large::test_read_ahead_rate`` (0.4116 beats per cycle).
+       ``hx_output_*::test_read_ahead_records`` was added and fails with it.
        ``subarray_*::test_commit_refusals`` passes when the interval of an
        empty named subarray is counted, because that subarray has interval 0,
        and only ``ingest_*::test_sub_commit_empty_named`` fails. The bug of
        finding 21 is stopped by the readout monitor, so the crediting per
-       record has not been shown to catch a fault of its own. The large-build
-       suites were run only for finding 23.
+       record has not been shown to catch a fault of its own. On the large
+       build only the unit tests of findings 18, 20, 22 and 23 and
+       ``test_n0_latency256`` were run with the bugs.
    * - Refusals while pending
      - The refusal rules are tested at the top level before any frame opens,
        not while a commit is pending, and rule 3 only on the small build,

@@ -409,6 +409,14 @@ The same bug                                  ``subarray_small_hold_c::test_n0_l
                                               ``subarray_large_n0_latency256``                         dropped. The 208-beat readout ring of hx_lta
                                                                                                        allows about 0.78 beats per cycle, so one read
                                                                                                        latency lost per record does not hold a token
+The bug of finding 23                         ``hx_output_large::test_read_ahead_rate``                Passes: 0.4116 beats per cycle against 0.40
+The bug of finding 23                         ``hx_output_small::test_read_ahead_records`` and         Fails on both builds: the last read is issued
+                                              ``hx_output_large::test_read_ahead_records``, added for  572 cycles after the first, 496 of them waiting
+                                              it                                                       at the record change after the 32nd of 64
+                                                                                                       reads. The unchanged RTL waits at most 9 cycles
+The bugs of findings 18, 20 and 22            ``hx_dump_large::test_reopen_in_readout``,               Fail as on the small build: ``a_open_free`` at
+                                              ``hx_dump_large::test_split_opens_at_once`` and          674 ns, halves 0b01 for 0b11 at t = 3, and
+                                              ``ingest_large::test_sub_commit_empty_named``            commit time 16 for 10
 ============================================  =======================================================  ================================================
 
 The three hx_wgt bugs of the table were applied to the release 1.0 weight
@@ -419,8 +427,10 @@ not been repeated on the storage by block pair.
 The bugs of findings 18 to 23 of the review of the subarray plan (Design
 Review, section 6) are kept as patches in ``dv/findings/``, and
 ``dv/findings/apply.py`` copies rtl/ and applies one of them. Each copy was
-run with ``dv/run_tests.py --rtl-root``, on the small build and, for finding
-23, on the large build as well. The bug of finding 21 is stopped by the
+run with ``dv/run_tests.py --rtl-root``, on the small build, and the unit
+tests of findings 18, 20, 22 and 23 and ``test_n0_latency256`` on the large
+build as well. No cited test caught the bug of finding 23 on the large build,
+so ``test_read_ahead_records`` was added. The bug of finding 21 is stopped by the
 readout monitor before the crediting per record is reached, because a frame
 marked first by the wrong count also breaks the order of the accesses of its
 bursts. No bug could be constructed that moves traffic between the two

@@ -867,6 +867,29 @@ async def test_read_ahead_rate(dut):
     assert rate >= SHARE_RATE, f"read rate {rate:.4f} below {SHARE_RATE}"
 
 
+@cocotb.test()
+async def test_read_ahead_records(dut):
+    """Reads of the next group and record are issued before any read data returns."""
+    bench = Bench(dut, seed=15, read_latency=(SHARE_LATENCY, SHARE_LATENCY), info_pause=0.0, rd_ready=1.0)
+    await bench.start(watchdog_cycles=100_000)
+    masks = split_masks()
+
+    # Two one-tile records of two groups fill the 512-beat data queue exactly
+    records = [Record(0, 0, 30, make_cfg(mode=0, interval=0, groups=2), masks[0], [1, 1]),
+               Record(3, 1, 31, make_cfg(mode=0, interval=0, groups=2), masks[-1], [1, 1])]
+    for record in records:
+        bench.offer(record)
+    await bench.expect(records)
+
+    bursts = 2 * len(records) * BEATS_PER_TILE // BURST_BEATS
+    assert len(bench.read_log) == bursts, f"{len(bench.read_log)} reads, {bursts} planned"
+    cycles = [cycle for cycle, _ in bench.read_log]
+    gap, after = max((cycles[i + 1] - cycles[i], i) for i in range(len(cycles) - 1))
+    dut._log.info("longest gap between readout reads %d cycles, after read %d of %d", gap, after, bursts)
+    assert cycles[-1] - cycles[0] < SHARE_LATENCY, \
+        f"last read {cycles[-1] - cycles[0]} cycles after the first, read latency {SHARE_LATENCY}"
+
+
 # ----------------------------------------------------------------------------
 # Errors, events, reset and backpressure
 # ----------------------------------------------------------------------------
