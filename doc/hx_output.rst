@@ -502,7 +502,7 @@ Small  3 x 2 x 3 (2,304 beats)                   0.4093
 =====  ========================================  ==================
 
 Both suites (``hx_output_large`` and ``hx_output_small``) were run with the 14
-tests above that precede ``test_read_ahead_records``, and all 28 pass (42 s
+tests above other than ``test_read_ahead_records``, and all 28 pass (42 s
 and 12 s of simulation). With that test added, both suites were run again with
 all 15 tests, and all 30 pass (53 s and 11 s). Both units and the
 harness were linted with ``verilator --lint-only -Wall`` on both builds, with
