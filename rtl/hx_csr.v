@@ -47,6 +47,13 @@ module hx_csr #(
     output wire [             `HX_NUM_SUB-1:0] commit_subs,
     input  wire [         `HX_SUB_MASKS_W-1:0] sub_blocks_active,
     input  wire [     `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
+    output wire [             `HX_NUM_SUB-1:0] sk_enable_shadow,
+    output wire [        `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
+    input  wire [             `HX_NUM_SUB-1:0] sk_enable_active,
+    input  wire [        `HX_SK_WINDOWS_W-1:0] sk_windows_active,
+    // spectral-kurtosis flags
+    input  wire                                sk_flag,
+    input  wire [               `HX_ANT_W-1:0] sk_flag_ant,
     // static configuration
     output wire [          `HX_AXI_ADDR_W-1:0] region0_base,
     output wire [          `HX_AXI_ADDR_W-1:0] region1_base,
@@ -87,6 +94,8 @@ module hx_csr #(
   localparam MASKS_W = `HX_SUB_MASKS_W;
   localparam INTERVALS_W = `HX_SUB_INTERVALS_W;
   localparam UPPER_W = INTERVALS_W - INTERVAL_W;
+  localparam SK_WINDOW_W = `HX_SK_WINDOW_W;
+  localparam SK_WINDOWS_W = `HX_SK_WINDOWS_W;
   localparam RESP_OKAY = 2'b00;
   localparam RESP_SLVERR = 2'b10;
 
@@ -115,6 +124,8 @@ module hx_csr #(
   localparam [`HX_AXIL_ADDR_W-1:0] SUB_CONFIG_BASE = `HX_REG_SUB_CONFIG0;
   localparam [`HX_AXIL_ADDR_W-1:0] ACTIVE_SUB_BASE = `HX_REG_ACTIVE_SUB0;
   localparam [`HX_AXIL_ADDR_W-1:0] SUB_SENT_BASE = `HX_REG_SUB_SENT0;
+  localparam [`HX_AXIL_ADDR_W-1:0] SK_WINDOW_BASE = `HX_REG_SK_WINDOW0;
+  localparam [`HX_AXIL_ADDR_W-1:0] ACTIVE_SK_BASE = `HX_REG_ACTIVE_SK_WINDOW0;
 
   // Subarray 0 holds every block of the build after reset
   localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
@@ -163,6 +174,13 @@ module hx_csr #(
   wire wr_sub_addr = (wr_addr >= SUB_CONFIG_BASE) && (wr_addr < SUB_CONFIG_BASE + 4 * NUM_SUB);
   wire wr_sub_config = write_fire && wr_sub_addr;
   wire [`HX_SUB_W-1:0] wr_sub = wr_sub_offset[2+:`HX_SUB_W];
+  wire wr_sk_enable = write_fire && (wr_addr == `HX_REG_SK_ENABLE);
+  wire [`HX_AXIL_ADDR_W-1:0] wr_sk_offset = wr_addr - SK_WINDOW_BASE;
+  wire wr_sk_window_addr = (wr_addr >= SK_WINDOW_BASE) && (wr_addr < SK_WINDOW_BASE + 4 * NUM_SUB);
+  wire wr_sk_window = write_fire && wr_sk_window_addr;
+  wire [`HX_SUB_W-1:0] wr_sk_sub = wr_sk_offset[2+:`HX_SUB_W];
+  wire wr_sk_status_lo = write_fire && (wr_addr == `HX_REG_SK_STATUS_LO);
+  wire wr_sk_status_hi = write_fire && (wr_addr == `HX_REG_SK_STATUS_HI);
   wire wr_static_addr = (wr_addr == `HX_REG_REGION0_BASE) || (wr_addr == `HX_REG_REGION1_BASE) ||
       (wr_addr == `HX_REG_CLOSE_TIMEOUT) || (wr_addr == `HX_REG_WINDOW) ||
       (wr_addr == `HX_REG_TPG_CTRL) || (wr_addr == `HX_REG_TPG_PERIOD) ||
@@ -172,13 +190,17 @@ module hx_csr #(
       (wr_addr == `HX_REG_STATUS) || (wr_addr == `HX_REG_ACTIVE_CONFIG) ||
       (wr_addr == `HX_REG_ACTIVE_ANT_LO) || (wr_addr == `HX_REG_ACTIVE_ANT_HI) ||
       (wr_addr == `HX_REG_CYCLES) || (wr_addr == `HX_REG_RECORD_STATE) ||
+      (wr_addr == `HX_REG_ACTIVE_SK_ENABLE) ||
+      ((wr_addr >= ACTIVE_SK_BASE) && (wr_addr < ACTIVE_SK_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= ACTIVE_SUB_BASE) && (wr_addr < ACTIVE_SUB_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= SUB_SENT_BASE) && (wr_addr < SUB_SENT_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= COUNT_BASE) && (wr_addr < COUNT_BASE + 4 * NUM_COUNTERS)) ||
       ((wr_addr >= BUSY_BASE) && (wr_addr < BUSY_BASE + 4 * MAX_ENG));
   wire wr_rw_addr = (wr_addr == `HX_REG_CTRL) || (wr_addr == `HX_REG_CONFIG) ||
       (wr_addr == `HX_REG_ANT_ENABLE_LO) || (wr_addr == `HX_REG_ANT_ENABLE_HI) ||
-      (wr_addr == `HX_REG_IRQ_STATUS) || (wr_addr == `HX_REG_IRQ_ENABLE) || wr_sub_addr;
+      (wr_addr == `HX_REG_IRQ_STATUS) || (wr_addr == `HX_REG_IRQ_ENABLE) || wr_sub_addr ||
+      (wr_addr == `HX_REG_SK_ENABLE) || wr_sk_window_addr ||
+      (wr_addr == `HX_REG_SK_STATUS_LO) || (wr_addr == `HX_REG_SK_STATUS_HI);
 
   reg [1:0] run_state_reg;
   wire stopped = (run_state_reg == RUN_STOPPED);
@@ -361,6 +383,33 @@ module hx_csr #(
   end
 
   // --------------------------------------------------------------------------
+  // Spectral-kurtosis shadow registers
+  // --------------------------------------------------------------------------
+  localparam [DATA_W-1:0] SK_ENABLE_MASK =
+      ((1 << `HX_SK_ENABLE_ENABLE_W) - 1) << `HX_SK_ENABLE_ENABLE_LSB;
+  localparam [SK_WINDOW_W-1:0] SK_WINDOW_RESET = `HX_SK_WINDOW0_RESET;
+  localparam [SK_WINDOWS_W-1:0] SK_WINDOWS_RESET = {NUM_SUB{SK_WINDOW_RESET}};
+
+  reg  [     NUM_SUB-1:0] sk_enable_reg;
+  reg  [SK_WINDOWS_W-1:0] sk_windows_reg;
+  wire [ SK_WINDOW_W-1:0] sk_window_old = sk_windows_reg[SK_WINDOW_W*wr_sk_sub+:SK_WINDOW_W];
+  wire [      DATA_W-1:0] sk_enable_next;
+  wire [      DATA_W-1:0] sk_window_next;
+
+  assign sk_enable_next = merge({{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_reg}, SK_ENABLE_MASK);
+  assign sk_window_next = merge(sk_window_old, {DATA_W{1'b1}});
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sk_enable_reg  <= {NUM_SUB{1'b0}};
+      sk_windows_reg <= SK_WINDOWS_RESET;
+    end else begin
+      if (wr_sk_enable) sk_enable_reg <= sk_enable_next[`HX_SK_ENABLE_ENABLE_LSB+:NUM_SUB];
+      if (wr_sk_window) sk_windows_reg[SK_WINDOW_W*wr_sk_sub+:SK_WINDOW_W] <= sk_window_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Run state
   // --------------------------------------------------------------------------
   wire [`HX_CONFIG_GROUPS_W-1:0] shadow_groups =
@@ -411,6 +460,8 @@ module hx_csr #(
   reg [MASKS_W-1:0] sub_blocks_shadow_reg;
   reg [INTERVALS_W-1:0] sub_intervals_shadow_reg;
   reg [NUM_SUB-1:0] commit_subs_reg;
+  reg [NUM_SUB-1:0] sk_enable_shadow_reg;
+  reg [SK_WINDOWS_W-1:0] sk_windows_shadow_reg;
   wire [NUM_ANT-1:0] ant_enable_value;
 
   wire [`HX_CFG_W-1:0] config_as_cfg;
@@ -432,6 +483,8 @@ module hx_csr #(
       sub_blocks_shadow_reg    <= SUB_BLOCKS_RESET;
       sub_intervals_shadow_reg <= {INTERVALS_W{1'b0}};
       commit_subs_reg          <= {NUM_SUB{1'b0}};
+      sk_enable_shadow_reg     <= {NUM_SUB{1'b0}};
+      sk_windows_shadow_reg    <= SK_WINDOWS_RESET;
     end else begin
       run_start_reg <= start_accept;
       run_stop_reg  <= stop_accept;
@@ -447,6 +500,8 @@ module hx_csr #(
         sub_blocks_shadow_reg    <= sub_blocks_reg;
         sub_intervals_shadow_reg <= sub_intervals;
         commit_subs_reg          <= named;
+        sk_enable_shadow_reg     <= sk_enable_reg;
+        sk_windows_shadow_reg    <= sk_windows_reg;
       end else begin
         if (start_illegal || commit_illegal) config_error_reg <= 1'b1;
         if (refusal) commit_refused_reg <= 1'b1;
@@ -467,6 +522,8 @@ module hx_csr #(
   assign sub_blocks_shadow = sub_blocks_shadow_reg;
   assign sub_intervals_shadow = sub_intervals_shadow_reg;
   assign commit_subs = commit_subs_reg;
+  assign sk_enable_shadow = sk_enable_shadow_reg;
+  assign sk_windows_shadow = sk_windows_shadow_reg;
 
   hx_csr_rules #(
       .NUM_ANT(NUM_ANT)
@@ -598,9 +655,54 @@ module hx_csr #(
   end
 
   // --------------------------------------------------------------------------
+  // Spectral-kurtosis status
+  // --------------------------------------------------------------------------
+  // The flag is registered as the events are, so a flagged antenna, its count
+  // and the interrupt cause appear in one cycle.
+  reg                  sk_flag_reg;
+  reg  [`HX_ANT_W-1:0] sk_flag_ant_reg;
+  reg  [  NUM_ANT-1:0] sk_status_reg;
+  wire [  NUM_ANT-1:0] sk_status_set;
+  wire [  NUM_ANT-1:0] sk_status_clear;
+  wire [   DATA_W-1:0] sk_status_lo_clear = wr_sk_status_lo ? write_value : {DATA_W{1'b0}};
+  wire [   DATA_W-1:0] sk_status_hi_clear = wr_sk_status_hi ? write_value : {DATA_W{1'b0}};
+  wire [   DATA_W-1:0] sk_status_lo_value;
+  wire [   DATA_W-1:0] sk_status_hi_value;
+
+  genvar a;
+  generate
+    for (a = 0; a < NUM_ANT; a = a + 1) begin : g_sk_set
+      assign sk_status_set[a] = sk_flag_reg && (sk_flag_ant_reg == a);
+    end
+    if (NUM_ANT > 32) begin : g_sk_wide
+      assign sk_status_clear = {sk_status_hi_clear[NUM_ANT-DATA_W-1:0], sk_status_lo_clear};
+      assign sk_status_lo_value = sk_status_reg[DATA_W-1:0];
+      assign sk_status_hi_value = {
+        {(2 * DATA_W - NUM_ANT) {1'b0}}, sk_status_reg[NUM_ANT-1:DATA_W]
+      };
+    end else begin : g_sk_narrow
+      assign sk_status_clear = sk_status_lo_clear[NUM_ANT-1:0];
+      assign sk_status_lo_value = {{(DATA_W - NUM_ANT) {1'b0}}, sk_status_reg};
+      assign sk_status_hi_value = {DATA_W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sk_flag_reg     <= 1'b0;
+      sk_flag_ant_reg <= {`HX_ANT_W{1'b0}};
+      sk_status_reg   <= {NUM_ANT{1'b0}};
+    end else begin
+      sk_flag_reg     <= sk_flag;
+      sk_flag_ant_reg <= sk_flag_ant;
+      sk_status_reg   <= (sk_status_reg & ~sk_status_clear) | sk_status_set;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Interrupt
   // --------------------------------------------------------------------------
-  localparam IRQ_W = `HX_IRQ_STATUS_MEM_ERROR_LSB + 1;
+  localparam IRQ_W = `HX_IRQ_STATUS_SK_FLAGGED_LSB + 1;
 
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
@@ -621,6 +723,7 @@ module hx_csr #(
   assign irq_set[`HX_IRQ_STATUS_COMMIT_DONE_LSB] = commit_done_reg;
   assign irq_set[`HX_IRQ_STATUS_COMMIT_REFUSED_LSB] = counted[`HX_EV_COMMIT_REFUSED];
   assign irq_set[`HX_IRQ_STATUS_MEM_ERROR_LSB] = |events_reg[`HX_EV_MEM_READ_ERROR:`HX_EV_MEM_WRITE_ERROR];
+  assign irq_set[`HX_IRQ_STATUS_SK_FLAGGED_LSB] = events_reg[`HX_EV_SK_FLAGGED];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -657,6 +760,8 @@ module hx_csr #(
   wire [`HX_AXIL_ADDR_W-3:0] busy_index = busy_offset[`HX_AXIL_ADDR_W-1:2];
   wire [`HX_AXIL_ADDR_W-1:0] sub_offset = rd_addr - SUB_CONFIG_BASE;
   wire [`HX_AXIL_ADDR_W-3:0] sub_index = sub_offset[`HX_AXIL_ADDR_W-1:2];
+  wire [`HX_AXIL_ADDR_W-1:0] sk_offset = rd_addr - SK_WINDOW_BASE;
+  wire [`HX_AXIL_ADDR_W-3:0] sk_index = sk_offset[`HX_AXIL_ADDR_W-1:2];
   wire [         DATA_W-1:0] status_value;
 
   assign status_value =
@@ -688,6 +793,13 @@ module hx_csr #(
       default: sub_value = sent_count_reg[sub_select];
     endcase
   end
+
+  // SK_WINDOW and ACTIVE_SK_WINDOW as eight words from SK_WINDOW0
+  wire sk_window_hit = (sk_index < 2 * NUM_SUB);
+  wire [`HX_SUB_W-1:0] sk_select = sk_index[`HX_SUB_W-1:0];
+  wire [DATA_W-1:0] sk_window_value = sk_index[`HX_SUB_W] ?
+      sk_windows_active[SK_WINDOW_W*sk_select+:SK_WINDOW_W] :
+      sk_windows_reg[SK_WINDOW_W*sk_select+:SK_WINDOW_W];
 
   wire count_hit = (count_index < NUM_COUNTERS);
   wire busy_hit = (busy_index < MAX_ENG);
@@ -723,9 +835,16 @@ module hx_csr #(
       `HX_REG_IRQ_ENABLE:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
       `HX_REG_CYCLES:        read_value = cycles_reg;
       `HX_REG_RECORD_STATE:  read_value = {{(DATA_W - 2 * `HX_NUM_RECORDS) {1'b0}}, record_state};
+      `HX_REG_SK_ENABLE:     read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_reg};
+      `HX_REG_SK_STATUS_LO:  read_value = sk_status_lo_value;
+      `HX_REG_SK_STATUS_HI:  read_value = sk_status_hi_value;
       default: begin
         if (sub_hit) begin
           read_value = sub_value;
+        end else if (rd_addr == `HX_REG_ACTIVE_SK_ENABLE) begin
+          read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_active};
+        end else if (sk_window_hit) begin
+          read_value = sk_window_value;
         end else if (count_hit) begin
           read_value = count_value;
         end else if (busy_hit) begin
@@ -759,7 +878,8 @@ module hx_csr #(
   // Protection bits and byte offsets carry no meaning here
   wire unused_bits = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0],
                        irq_enable_next[DATA_W-1:IRQ_W], count_offset[1:0], busy_offset[1:0],
-                       sub_offset[1:0], wr_sub_offset, sub_config_next,
+                       sub_offset[1:0], wr_sub_offset, sub_config_next, sk_offset[1:0],
+                       wr_sk_offset, sk_enable_next, sk_status_hi_clear, sk_status_lo_clear,
                        cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]};
 
 endmodule

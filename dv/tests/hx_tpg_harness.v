@@ -70,6 +70,8 @@ module hx_tpg_harness #(
   wire [    `HX_SUB_MASKS_W-1:0] sub_blocks_shadow;
   wire [`HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow;
   wire [        `HX_NUM_SUB-1:0] commit_subs;
+  wire [        `HX_NUM_SUB-1:0] sk_enable_shadow;
+  wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_shadow;
 
   assign events = {
     {(`HX_NUM_EVENTS - `HX_EV_EXT_DISCARDED - 1) {1'b0}},
@@ -118,6 +120,12 @@ module hx_tpg_harness #(
       .commit_subs         (commit_subs),
       .sub_blocks_active   (sub_blocks_shadow),
       .sub_intervals_active(sub_intervals_shadow),
+      .sk_enable_shadow    (sk_enable_shadow),
+      .sk_windows_shadow   (sk_windows_shadow),
+      .sk_enable_active    (sk_enable_shadow),
+      .sk_windows_active   (sk_windows_shadow),
+      .sk_flag             (1'b0),
+      .sk_flag_ant         ({`HX_ANT_W{1'b0}}),
       .region0_base        (region0_base),
       .region1_base        (region1_base),
       .close_timeout       (close_timeout),
