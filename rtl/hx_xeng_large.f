@@ -12,6 +12,7 @@ rtl/hx_csr.v
 rtl/hx_tpg.v
 rtl/hx_ingest_config.v
 rtl/hx_ingest_window.v
+rtl/hx_ingest_sk.v
 rtl/hx_ingest.v
 rtl/hx_ftbuf.v
 rtl/hx_dump.v
