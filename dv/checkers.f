@@ -15,6 +15,8 @@ dv/checkers/hx_output_binds.sv
 dv/checkers/hx_ftbuf_checker.sv
 dv/checkers/hx_ingest_checker.sv
 dv/checkers/hx_input_binds.sv
+dv/checkers/hx_ingest_sk_checker.sv
+dv/checkers/hx_ingest_sk_binds.sv
 dv/checkers/hx_compute_checker.sv
 dv/checkers/hx_compute_binds.sv
 dv/checkers/hx_lta_checker.sv
