@@ -147,10 +147,8 @@ module hx_ingest_sk (
   generate
     for (i = 0; i < BYTES; i = i + 1) begin : g_component
       wire [7:0] byte_value = data_reg[8*i+:8];
-      wire signed [COMPONENT_W-1:0] operand = power_wide ?
-          {{(COMPONENT_W - 8) {byte_value[7]}}, byte_value} :
-          {{(COMPONENT_W - 4) {byte_value[7]}}, byte_value[7:4]};
-      wire signed [IMAG_W-1:0] imag = {{(IMAG_W - 4) {byte_value[3]}}, byte_value[3:0]};
+      wire signed [7:0] operand = power_wide ? byte_value : {{4{byte_value[7]}}, byte_value[7:4]};
+      wire signed [3:0] imag = byte_value[3:0];
       wire [IMAG_W-1:0] imag_square = imag * imag;
 
       assign component_square[i] = operand * operand;
