@@ -414,3 +414,113 @@ same job in bounded mode (depth 8) finds a trace from reset in which one slot
 of a pair goes FREE alone. B8 is caught by the bound assertion
 ``a_interval_alias``. The other bugs fail the named test on its own expected
 values. B6 to B9 were run on the revision that added the subarray fields.
+
+12 Spectral-Kurtosis Pipeline
+=============================
+
+``hx_ingest_sk`` computes the sums S1 and S2 of every channel and polarization
+of a packet and compares them with the thresholds of the packet, as section 3.7
+of the interface specification defines. It takes one payload beat per cycle
+and never stalls. The beat pipeline forms the power of every sample, its
+square and the two adder trees of each polarization, and accumulates them over
+the 8 beats (4-bit) or 16 beats (8-bit) of a channel. A channel's sums restart
+at its first beat, which is found from ``beat_index``, so a packet cut short
+leaves nothing behind.
+
+At the last beat of a channel the two polarizations enter one shared
+evaluation pipeline in consecutive cycles, polarization 0 straight from the
+channel sums and polarization 1 from a channel hold. A channel ends at most
+every 8 cycles, so the evaluation is free again long before the next one. The
+evaluation squares S1, forms L * S1^2 and U * S1^2 in 64 bits and compares
+both with 2^20 * S2. Every multiply is split into partial products with a
+register stage of their own, every tree level and accumulator add has its own
+stage, and the adds of the products and the 64-bit compares are split at 24 or
+32 bits.
+
+12.1 Stages
+-----------
+
+The stages are listed below. The cycle is counted from the cycle in which the
+beat is on the inputs (the cycle of ``beat_end`` for the last beat).
+
+=====  ====================================  ========  ====================================================
+Stage  Register                              Cycle     Work
+=====  ====================================  ========  ====================================================
+B0     ``data_reg``                          1         Input beat
+B1     ``power_reg``                         2         64 signed 8 by 8 component squarers shared by both
+                                                       widths, power per sample
+B2     ``entry1_reg``, ``entry2_reg``        3         P^2 (16 by 16 at 8 bits, 8 by 8 at 4 bits), 16
+                                                       entries per polarization, two 4-bit samples added
+                                                       per entry
+B3     ``level1_s1_reg``, ``_s2_reg``        4         Adder trees, 16 to 8 per polarization
+B4     ``level2_s1_reg``, ``_s2_reg``        5         Adder trees, 8 to 4
+B5     ``level3_s1_reg``, ``_s2_reg``        6         Adder trees, 4 to 2
+B6     ``beat_s1_reg``, ``beat_s2_reg``      7         Beat sums per polarization
+B7     ``s1_reg``, ``s2_reg``                8         Channel sums, loaded at a channel's first beat
+E1     ``high_high_reg`` and two more        9, 10     Three 12 by 12 partial products of S1, S1 = 0
+E2     ``cross_reg``                         10, 11    Cross term and low square
+E3     ``square_reg``                        11, 12    S1^2 in 48 bits
+E4     ``lower_part_reg``, ``upper_*``       12, 13    Six 16 by 16 partial products of L and U with S1^2
+E5     ``lower_sum_reg``, ``upper_*``        13, 14    Low two partial products added
+E6     ``lower_product_reg``, ``upper_*``    14, 15    L * S1^2 and U * S1^2 in 64 bits
+E7     ``lower_high_above_reg`` and five     15, 16    32-bit half compares with 2^20 * S2
+V      ``verdict_*_reg``                     17        Pair vectors and pass, held until the next packet
+V      ``verdict_delay_reg``                 17 to 24  Valid pulse delayed to ``HX_SK_LATENCY``
+=====  ====================================  ========  ====================================================
+
+The evaluation stages hold polarization 0 in the first cycle given and
+polarization 1 in the second. The verdict is complete at cycle 17, and only
+the valid pulse is delayed, by eight flops, so ``verdict_valid`` rises
+``HX_SK_LATENCY`` (24) cycles after ``beat_end``. The pair vectors and
+``verdict_pass`` are loaded at cycle 17 and held until the next packet's
+verdict, at least 33 cycles later.
+
+``judge``, ``lower`` and ``upper`` are captured at each channel's last beat
+and copied into the channel hold with the channel sums, eight cycles later.
+The next capture cannot land before that edge, and the hold is read until the
+compare of polarization 1, six cycles after it is loaded, so both always hold
+the values of the channel being judged.
+
+12.2 Widths
+-----------
+
+The widths of the sums are listed below. At 4 bits two samples of one
+polarization share an entry, so both widths feed the same 16-entry trees.
+
+==================  ===================  ===================  ===============
+Quantity            4-bit                8-bit                Register bits
+==================  ===================  ===================  ===============
+P                   at most 2^7          at most 2^15         8 or 16
+Entry of S1         at most 2^8          at most 2^15         16
+Entry of S2         at most 2^15         at most 2^30         31
+Beat S1             at most 2^12         at most 2^19         20
+Beat S2             at most 2^19         at most 2^34         35
+Channel S1          at most 2^15         at most 2^23         24
+Channel S2          at most 2^22         at most 2^38         39
+S1^2                at most 2^30         at most 2^46         48
+L * S1^2, U * S1^2  below 2^46           below 2^62           64
+==================  ===================  ===================  ===============
+
+12.3 Resources
+--------------
+
+The flops of the pipeline are listed below. They were counted from the
+register declarations of ``rtl/hx_ingest_sk.v`` and are the same in both
+builds. They are not measured by a make target, and the stage timing has not
+been checked by ``make synth``. The largest flop array is ``entry2_reg`` with
+992 bits.
+
+==========================================  =====
+Group                                       Flops
+==========================================  =====
+Input beat, beat control and capture        589
+Sample power                                512
+Power squares (entries)                     1,504
+Adder trees                                 1,514
+Channel sums and channel hold               269
+Evaluation control                          49
+S1 squared                                  182
+Threshold products                          482
+Compares, pair vectors and verdict          63
+Total                                       5,164
+==========================================  =====
