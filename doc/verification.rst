@@ -423,7 +423,9 @@ top-level points are in ``hx_xeng_cover_checker``
 and reads its nets and a few nets of ``hx_ingest``, ``hx_csr``, ``hx_dump``
 and ``hx_tsched``, so they are hit only by the top-level suites. The hazard
 point is in ``hx_lta_issue_checker`` and is hit by the ``hx_lta`` unit
-suites. The models of ``make test`` are built with ``--coverage-user``, and
+suites. The spectral-kurtosis points (``c_sk_*``) are in
+``hx_ingest_checker``, bound into every ``hx_ingest``, so the ingest unit
+suites and the top-level suites both count them. The models of ``make test`` are built with ``--coverage-user``, and
 ``make coverage`` lists every cover property of ``dv/checkers`` with its
 hits in each build and fails if one was never hit (section 11). The points
 are given in the following table.
@@ -431,7 +433,7 @@ are given in the following table.
 =====================================  ============================================================
 Cover property                         Hit when
 =====================================  ============================================================
-``c_event_<name>`` (27 points)         Event ``<name>`` is counted, for each of events 0 to 26.
+``c_event_<name>`` (28 points)         Event ``<name>`` is counted, for each of events 0 to 27.
                                        Events 0 to 14 are the packet outcomes of section 3.3 of the
                                        Interface Specification. Events 23 to 25 count only after an
                                        error response of their kind (write response, RMW read on ID
@@ -492,6 +494,21 @@ Cover property                         Hit when
 ``c_skip_tiles_between_subarrays``     A frame command has blocks in two or more subarrays, so the
                                        tiles between them are skipped
 ``c_skip_tiles_of_no_subarray``        A frame command leaves a block of the build in no subarray
+``c_sk_verdict_in_open_frame``         An SK verdict is written while its frame is open in the
+                                       window
+``c_sk_verdict_in_closed_frame``       An SK verdict is written while its frame is closed-waiting
+``c_sk_verdict_in_token_queue``        An SK verdict is written while its frame's token is queued
+``c_sk_token_held_for_verdict``        The head token is held because its frame's verdict is
+                                       pending
+``c_sk_pending_at_close_complete``     A frame with a pending verdict closes complete
+``c_sk_pending_at_close_third_frame``  A frame with a pending verdict, still open, is forced out
+                                       by a third frame
+``c_sk_pending_at_close_timeout``      A frame with a pending verdict times out
+``c_sk_pending_at_close_stop``         A frame with a pending verdict is closed by STOP
+``c_sk_verdict_failed``                An SK verdict fails
+``c_sk_commit_sk_only``                A commit is taken whose named subarrays change their SK
+                                       enable or window and nothing else, with the global fields
+                                       and antenna enables unchanged
 =====================================  ============================================================
 
 Every point of ``hx_xeng_cover_checker`` waits for the first reset, because

@@ -22,6 +22,8 @@ module hx_ingest #(
     input  wire [      `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
     input  wire [  `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
     input  wire [          `HX_NUM_SUB-1:0] commit_subs,
+    input  wire [          `HX_NUM_SUB-1:0] sk_enable_shadow,
+    input  wire [     `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
     input  wire [                     31:0] close_timeout,
     input  wire [                      7:0] ahead_limit,
     input  wire [                      6:0] quorum,
@@ -32,7 +34,11 @@ module hx_ingest #(
     output wire [              NUM_ANT-1:0] ant_enable_active,
     output wire [      `HX_SUB_MASKS_W-1:0] sub_blocks_active,
     output wire [  `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
+    output wire [          `HX_NUM_SUB-1:0] sk_enable_active,
+    output wire [     `HX_SK_WINDOWS_W-1:0] sk_windows_active,
     output wire [              `HX_T_W-1:0] commit_time,
+    output wire                             sk_flag,
+    output wire [            `HX_ANT_W-1:0] sk_flag_ant,
     // Frame buffer
     output wire                             buf_fill_start,
     output wire [           `HX_SLOT_W-1:0] buf_fill_start_slot,
@@ -74,9 +80,18 @@ module hx_ingest #(
   localparam BEAT_W = 6;
   localparam CFG_W = `HX_CFG_W;
   localparam SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB;
-  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + CFG_W + SUB_CFG_W +
-      NUM_ANT;
+  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + CFG_W + SUB_CFG_W + NUM_ANT;
   localparam TOKEN_DEPTH = 8;
+  localparam NUM_SUB = `HX_NUM_SUB;
+  localparam NUM_SLOTS = `HX_NUM_SLOTS;
+  localparam BLOCKS = `HX_MAX_BLOCKS;
+  localparam BLOCK_W = $clog2(BLOCKS);
+  localparam MASKS_W = `HX_SUB_MASKS_W;
+  localparam THRESH_W = `HX_SK_THRESH_W;
+  localparam WINDOW_W = `HX_SK_WINDOW_W;
+  localparam SK_CFG_W = `HX_SK_WINDOWS_W + NUM_SUB;
+  localparam SK_PICK_W = 1 + WINDOW_W;
+  localparam PAIRS = `HX_SK_PAIRS;
 
   localparam integer LAST4_INDEX = `HX_PAYLOAD4_BEATS - 1;
   localparam integer LAST8_INDEX = `HX_PAYLOAD8_BEATS - 1;
@@ -149,6 +164,9 @@ module hx_ingest #(
   wire [           CFG_W-1:0] header_cfg;
   wire [         NUM_ANT-1:0] header_enable;
   wire [       SUB_CFG_W-1:0] header_sub;
+  wire [        SK_CFG_W-1:0] low_sk;
+  wire [        SK_CFG_W-1:0] high_sk;
+  wire [       SK_PICK_W-1:0] header_sk;
   reg                         reject;
   reg  [         EVENT_W-1:0] reject_event;
 
@@ -190,6 +208,32 @@ module hx_ingest #(
   assign header_enable    = side ? high_enable : low_enable;
   assign header_sub       = side ? high_sub : low_sub;
 
+  // SK enable and window of the subarray that holds the antenna's block
+  function [SK_PICK_W-1:0] sk_pick;
+    input [MASKS_W-1:0] masks;
+    input [SK_CFG_W-1:0] sk;
+    input [BLOCK_W-1:0] block;
+    reg [BLOCKS-1:0] mask;
+    integer u;
+    begin
+      sk_pick = {SK_PICK_W{1'b0}};
+      for (u = 0; u < NUM_SUB; u = u + 1) begin
+        mask = masks[BLOCKS*u+:BLOCKS];
+        if (mask[block]) begin
+          sk_pick = sk_pick | {sk[u], sk[NUM_SUB+WINDOW_W*u+:WINDOW_W]};
+        end
+      end
+    end
+  endfunction
+
+  wire [BLOCK_W-1:0] field_block = field_ant[ANT_W-1-:BLOCK_W];
+
+  assign header_sk = side ? sk_pick(
+      high_sub[SUB_CFG_W-1-:MASKS_W], high_sk, field_block
+  ) : sk_pick(
+      low_sub[SUB_CFG_W-1-:MASKS_W], low_sk, field_block
+  );
+
   always @(*) begin
     reject       = 1'b1;
     reject_event = `HX_EV_STOPPED_PKT;
@@ -230,6 +274,7 @@ module hx_ingest #(
   reg [    CFG_W-1:0] beat_cfg_reg;
   reg [  NUM_ANT-1:0] beat_enable_reg;
   reg [SUB_CFG_W-1:0] beat_sub_reg;
+  reg [SK_PICK_W-1:0] beat_sk_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -251,6 +296,7 @@ module hx_ingest #(
     beat_cfg_reg     <= header_cfg;
     beat_enable_reg  <= header_enable;
     beat_sub_reg     <= header_sub;
+    beat_sk_reg      <= header_sk;
   end
 
   // --------------------------------------------------------------------------
@@ -273,7 +319,10 @@ module hx_ingest #(
   wire [`HX_GROUP_W-1:0] push_group;
   wire [ `HX_SLOT_W-1:0] push_slot;
   wire [ `HX_SLOT_W-1:0] push_slot2;
+  // Arrival bitmap of a leaving frame, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [    NUM_ANT-1:0] push_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [  `HX_CFG_W-1:0] push_cfg;
   wire [    NUM_ANT-1:0] push_enable;
   wire [  SUB_CFG_W-1:0] push_sub;
@@ -291,6 +340,7 @@ module hx_ingest #(
   reg                    packet_wide_reg;
   reg  [      ANT_W-1:0] packet_ant_reg;
   reg  [     BEAT_W-1:0] packet_beat_reg;
+  reg  [  SK_PICK_W-1:0] packet_sk_reg;
 
   wire                   fill_start;
   wire [ `HX_SLOT_W-1:0] fill_start_slot;
@@ -416,6 +466,7 @@ module hx_ingest #(
   wire payload_truncated;
   wire payload_overlong;
   wire payload_done;
+  wire payload_write;
 
   assign payload = beat_valid_reg && !beat_header_reg && packet_live_reg;
   assign frame_open = entry_open[packet_entry_reg];
@@ -428,7 +479,8 @@ module hx_ingest #(
       !last_expected;
   assign payload_overlong  = payload && frame_open && beat_keep_ok_reg && !beat_last_reg &&
       last_expected;
-  assign set_valid = payload && frame_open && beat_keep_ok_reg && beat_last_reg && last_expected;
+  assign payload_write = payload && frame_open && beat_keep_ok_reg;
+  assign set_valid = payload_write && beat_last_reg && last_expected;
   assign payload_done      = payload_late || payload_bad_keep || payload_truncated ||
       payload_overlong || set_valid;
 
@@ -450,6 +502,7 @@ module hx_ingest #(
       packet_wide_reg  <= beat_cfg_reg[`HX_CFG_WIDTH_LSB];
       packet_ant_reg   <= beat_ant_reg;
       packet_beat_reg  <= {BEAT_W{1'b0}};
+      packet_sk_reg    <= beat_sk_reg;
     end else if (payload) begin
       packet_beat_reg <= packet_beat_reg + BEAT_ONE;
     end
@@ -471,7 +524,7 @@ module hx_ingest #(
     if (rst) begin
       write_valid_reg <= 1'b0;
     end else begin
-      write_valid_reg <= payload && frame_open && beat_keep_ok_reg;
+      write_valid_reg <= payload_write;
     end
   end
 
@@ -496,12 +549,107 @@ module hx_ingest #(
   assign buf_wr_data  = write_data_reg;
 
   // --------------------------------------------------------------------------
+  // Spectral kurtosis
+  // --------------------------------------------------------------------------
+  wire             verdict_valid;
+  wire             verdict_pass;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIRS-1:0] verdict_low;
+  wire [PAIRS-1:0] verdict_high;
+  wire [PAIRS-1:0] verdict_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hx_ingest_sk u_sk (
+      .clk          (clk),
+      .rst          (rst),
+      .beat_valid   (payload_write),
+      .beat_data    (beat_data_reg),
+      .beat_index   (packet_beat_reg),
+      .beat_wide    (packet_wide_reg),
+      .beat_end     (set_valid),
+      .judge        (packet_sk_reg[WINDOW_W]),
+      .lower        (packet_sk_reg[`HX_SK_LOWER_LSB+:THRESH_W]),
+      .upper        (packet_sk_reg[`HX_SK_UPPER_LSB+:THRESH_W]),
+      .verdict_valid(verdict_valid),
+      .verdict_pass (verdict_pass),
+      .verdict_low  (verdict_low),
+      .verdict_high (verdict_high),
+      .verdict_zero (verdict_zero)
+  );
+
+  // Pending verdict
+  reg                  verdict_pending_reg;
+  reg [`HX_SLOT_W-1:0] verdict_slot_reg;
+  reg [     ANT_W-1:0] verdict_ant_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      verdict_pending_reg <= 1'b0;
+    end else if (set_valid) begin
+      verdict_pending_reg <= 1'b1;
+    end else if (verdict_valid) begin
+      verdict_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (set_valid) begin
+      verdict_slot_reg <= packet_slot_reg;
+      verdict_ant_reg  <= packet_ant_reg;
+    end
+  end
+
+  // Valid bitmap of every slot, named by the first slot of its frame. It is
+  // cleared in the decision cycle, together with the window entry's arrival
+  // bitmap, so the two never disagree.
+  reg  [NUM_SLOTS*NUM_ANT-1:0] valid_bits_reg;
+  wire [          NUM_ANT-1:0] verdict_bit;
+
+  assign verdict_bit = {{(NUM_ANT - 1) {1'b0}}, 1'b1} << verdict_ant_reg[ANT_INDEX_W-1:0];
+
+  integer slot;
+  always @(posedge clk) begin
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      if (fill_start && fill_start_slot == slot[`HX_SLOT_W-1:0]) begin
+        valid_bits_reg[NUM_ANT*slot+:NUM_ANT] <= {NUM_ANT{1'b0}};
+      end else if (verdict_valid && verdict_pass && verdict_slot_reg == slot[`HX_SLOT_W-1:0]) begin
+        valid_bits_reg[NUM_ANT*slot+:NUM_ANT] <= valid_bits_reg[NUM_ANT*slot+:NUM_ANT] |
+            verdict_bit;
+      end
+    end
+  end
+
+  // Failed verdicts
+  reg             sk_flag_reg;
+  reg [ANT_W-1:0] sk_flag_ant_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sk_flag_reg <= 1'b0;
+    end else begin
+      sk_flag_reg <= verdict_valid && !verdict_pass;
+    end
+  end
+
+  always @(posedge clk) begin
+    sk_flag_ant_reg <= verdict_ant_reg;
+  end
+
+  assign sk_flag     = sk_flag_reg;
+  assign sk_flag_ant = sk_flag_ant_reg;
+
+  // --------------------------------------------------------------------------
   // Token queue
   // --------------------------------------------------------------------------
   // Every queued frame token holds a slot, so the queue holds at most
   // HX_NUM_SLOTS tokens and the stop marker.
   wire [          TOKEN_W-1:0] push_token;
   wire [          TOKEN_W-1:0] head_token;
+  wire                         queue_valid;
+  wire                         queue_pop_ready;
+  wire                         head_stop;
+  wire [       `HX_SLOT_W-1:0] head_slot;
+  wire                         head_hold;
   /* verilator lint_off UNUSEDSIGNAL */
   wire                         queue_ready;
   wire [$clog2(TOKEN_DEPTH):0] queue_count;
@@ -511,8 +659,10 @@ module hx_ingest #(
 
   wire [          NUM_ANT-1:0] head_enable;
 
+  // The arrival bitmap stays behind, since the token takes its slot's valid
+  // bitmap at the head
   assign push_token = {
-    push_stop, push_t, push_group, push_slot, push_slot2, push_mask, push_cfg, push_sub, push_enable
+    push_stop, push_t, push_group, push_slot, push_slot2, push_cfg, push_sub, push_enable
   };
 
   hx_fifo #(
@@ -524,16 +674,25 @@ module hx_ingest #(
       .s_valid(push_valid),
       .s_ready(queue_ready),
       .s_data (push_token),
-      .m_valid(m_tok_valid),
-      .m_ready(m_tok_ready),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop_ready),
       .m_data (head_token),
       .count  (queue_count),
       .full   (queue_full),
       .empty  (queue_empty)
   );
 
-  assign {m_tok_stop, m_tok_t, m_tok_group, m_tok_slot, m_tok_slot2, m_tok_mask, m_tok_cfg,
-          m_tok_blocks, m_tok_intervals, m_tok_epochs, head_enable} = head_token;
+  assign {head_stop, m_tok_t, m_tok_group, head_slot, m_tok_slot2, m_tok_cfg, m_tok_blocks,
+          m_tok_intervals, m_tok_epochs, head_enable} = head_token;
+
+  // Hold the head while its frame waits for a verdict. Both sides of the
+  // compare are registers, so m_tok_ready reaches only the queue's pop.
+  assign head_hold = verdict_pending_reg && !head_stop && (verdict_slot_reg == head_slot);
+  assign m_tok_valid = queue_valid && !head_hold;
+  assign queue_pop_ready = m_tok_ready && !head_hold;
+  assign m_tok_stop = head_stop;
+  assign m_tok_slot = head_slot;
+  assign m_tok_mask = valid_bits_reg[NUM_ANT*head_slot+:NUM_ANT];
 
   // --------------------------------------------------------------------------
   // Configuration and commit
@@ -552,6 +711,8 @@ module hx_ingest #(
       .sub_blocks_shadow   (sub_blocks_shadow),
       .sub_intervals_shadow(sub_intervals_shadow),
       .commit_subs         (commit_subs),
+      .sk_enable_shadow    (sk_enable_shadow),
+      .sk_windows_shadow   (sk_windows_shadow),
       .decide              (decide),
       .anchor_valid        (anchor_valid),
       .anchor_t            (anchor_t),
@@ -563,6 +724,8 @@ module hx_ingest #(
       .high_cfg            (high_cfg),
       .high_enable         (high_enable),
       .high_sub            (high_sub),
+      .low_sk              (low_sk),
+      .high_sk             (high_sk),
       .push_valid          (push_valid),
       .push_stop           (push_stop),
       .push_epochs         (push_sub[0+:`HX_NUM_SUB]),
@@ -578,6 +741,8 @@ module hx_ingest #(
       .ant_enable_active   (ant_enable_active),
       .sub_blocks_active   (sub_blocks_active),
       .sub_intervals_active(sub_intervals_active),
+      .sk_enable_active    (sk_enable_active),
+      .sk_windows_active   (sk_windows_active),
       .commit_t            (commit_time)
   );
 

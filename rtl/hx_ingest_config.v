@@ -5,7 +5,8 @@
 
 module hx_ingest_config #(
     parameter NUM_ANT   = `HX_BUILD_NUM_ANT,
-    parameter SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB
+    parameter SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB,
+    parameter SK_CFG_W  = `HX_SK_WINDOWS_W + `HX_NUM_SUB
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -19,6 +20,8 @@ module hx_ingest_config #(
     input  wire [    `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
     input  wire [`HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
     input  wire [        `HX_NUM_SUB-1:0] commit_subs,
+    input  wire [        `HX_NUM_SUB-1:0] sk_enable_shadow,
+    input  wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
     // Window state
     input  wire                           decide,
     input  wire                           anchor_valid,
@@ -32,6 +35,8 @@ module hx_ingest_config #(
     output wire [          `HX_CFG_W-1:0] high_cfg,
     output wire [            NUM_ANT-1:0] high_enable,
     output wire [          SUB_CFG_W-1:0] high_sub,
+    output wire [           SK_CFG_W-1:0] low_sk,
+    output wire [           SK_CFG_W-1:0] high_sk,
     // Token queue
     input  wire                           push_valid,
     input  wire                           push_stop,
@@ -49,6 +54,8 @@ module hx_ingest_config #(
     output wire [            NUM_ANT-1:0] ant_enable_active,
     output wire [    `HX_SUB_MASKS_W-1:0] sub_blocks_active,
     output wire [`HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
+    output wire [        `HX_NUM_SUB-1:0] sk_enable_active,
+    output wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_active,
     output wire [            `HX_T_W-1:0] commit_t
 );
 
@@ -60,12 +67,16 @@ module hx_ingest_config #(
   localparam MASKS_W = `HX_SUB_MASKS_W;
   localparam INTERVALS_W = `HX_SUB_INTERVALS_W;
   localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
+  localparam WINDOW_W = `HX_SK_WINDOW_W;
+  localparam WINDOWS_W = `HX_SK_WINDOWS_W;
 
   // Reset values of CONFIG, the antenna enables and the subarrays
   localparam [CFG_W-1:0] CFG_RESET = 1 << `HX_CFG_GROUPS_LSB;
   localparam [BLOCKS-1:0] BUILD_BLOCKS = (1 << NUM_BLOCKS) - 1;
   localparam [MASKS_W-1:0] BLOCKS_RESET = {{(MASKS_W - BLOCKS) {1'b0}}, BUILD_BLOCKS};
   localparam [SUB_CFG_W-1:0] SUB_RESET = {BLOCKS_RESET, {INTERVALS_W{1'b0}}, {NUM_SUB{1'b0}}};
+  localparam [WINDOW_W-1:0] WINDOW_RESET = {`HX_SK_UPPER_RESET, `HX_SK_LOWER_RESET};
+  localparam [SK_CFG_W-1:0] SK_RESET = {{NUM_SUB{WINDOW_RESET}}, {NUM_SUB{1'b0}}};
   localparam [T_W-1:0] T_ONE = 1;
   localparam [3:0] COUNT_ONE = 1;
 
@@ -108,6 +119,8 @@ module hx_ingest_config #(
   reg  [      CFG_W-1:0] high_cfg_reg;
   reg  [    NUM_ANT-1:0] high_enable_reg;
   reg  [  SUB_CFG_W-1:0] high_sub_reg;
+  reg  [   SK_CFG_W-1:0] low_sk_reg;
+  reg  [   SK_CFG_W-1:0] high_sk_reg;
   reg                    boundary_valid_reg;
   reg  [        T_W-1:0] boundary_last_reg;
 
@@ -118,6 +131,7 @@ module hx_ingest_config #(
   reg  [    MASKS_W-1:0] shadow_blocks_reg;
   reg  [INTERVALS_W-1:0] shadow_intervals_reg;
   reg  [    NUM_SUB-1:0] shadow_subs_reg;
+  reg  [   SK_CFG_W-1:0] shadow_sk_reg;
   reg                    armed_reg;
   reg  [            3:0] ahead_reg;
   reg                    done_reg;
@@ -125,6 +139,7 @@ module hx_ingest_config #(
   reg  [    NUM_ANT-1:0] active_enable_reg;
   reg  [    MASKS_W-1:0] active_blocks_reg;
   reg  [INTERVALS_W-1:0] active_intervals_reg;
+  reg  [   SK_CFG_W-1:0] active_sk_reg;
 
   wire [    MASKS_W-1:0] high_blocks = high_sub_reg[SUB_CFG_W-1-:MASKS_W];
   wire [INTERVALS_W-1:0] high_intervals = high_sub_reg[NUM_SUB+:INTERVALS_W];
@@ -144,6 +159,7 @@ module hx_ingest_config #(
   wire [    MASKS_W-1:0] shadow_blocks_now;
   wire [INTERVALS_W-1:0] shadow_intervals_now;
   wire [    NUM_SUB-1:0] named;
+  wire [   SK_CFG_W-1:0] shadow_sk_now;
   wire [        T_W-1:0] boundary_last_now;
   wire                   boundary_valid_now;
   wire [        T_W-1:0] header_diff;
@@ -157,6 +173,7 @@ module hx_ingest_config #(
   assign shadow_blocks_now = wait_reg ? shadow_blocks_reg : sub_blocks_shadow;
   assign shadow_intervals_now = wait_reg ? shadow_intervals_reg : sub_intervals_shadow;
   assign named = wait_reg ? shadow_subs_reg : commit_subs;
+  assign shadow_sk_now = wait_reg ? shadow_sk_reg : {sk_windows_shadow, sk_enable_shadow};
 
   // Named subarrays take their shadow values, the others keep theirs
   wire [    MASKS_W-1:0] merged_blocks;
@@ -164,6 +181,7 @@ module hx_ingest_config #(
   wire [    NUM_SUB-1:0] merged_epochs;
   wire [      CFG_W-1:0] merged_cfg;
   wire [  SUB_CFG_W-1:0] merged_sub;
+  wire [   SK_CFG_W-1:0] merged_sk;
   wire [        T_W-1:0] span_old         [0:NUM_SUB-1];
   wire [        T_W-1:0] span_new         [0:NUM_SUB-1];
 
@@ -174,6 +192,9 @@ module hx_ingest_config #(
           high_blocks[BLOCKS*s+:BLOCKS];
       assign merged_intervals[INTERVAL_W*s+:INTERVAL_W] = named[s] ?
           shadow_intervals_now[INTERVAL_W*s+:INTERVAL_W] : high_intervals[INTERVAL_W*s+:INTERVAL_W];
+      assign merged_sk[s] = named[s] ? shadow_sk_now[s] : high_sk_reg[s];
+      assign merged_sk[NUM_SUB+WINDOW_W*s+:WINDOW_W] = named[s] ?
+          shadow_sk_now[NUM_SUB+WINDOW_W*s+:WINDOW_W] : high_sk_reg[NUM_SUB+WINDOW_W*s+:WINDOW_W];
 
       // Intervals of the named subarrays that have blocks, old and new
       assign span_old[s] = (named[s] && (high_blocks[BLOCKS*s+:BLOCKS] != 0)) ? interval_mask(
@@ -206,10 +227,13 @@ module hx_ingest_config #(
   assign high_cfg = resolve ? merged_cfg : high_cfg_reg;
   assign high_enable = resolve ? shadow_enable_now : high_enable_reg;
   assign high_sub = resolve ? merged_sub : high_sub_reg;
+  assign low_sk = resolve ? high_sk_reg : low_sk_reg;
+  assign high_sk = resolve ? merged_sk : high_sk_reg;
 
   // Start: every value from the shadow, every epoch toggled
   wire [    CFG_W-1:0] start_cfg = with_interval(cfg_shadow, sub_intervals_shadow[0+:INTERVAL_W]);
   wire [SUB_CFG_W-1:0] start_sub = pack_sub(sub_blocks_shadow, sub_intervals_shadow, ~high_epochs);
+  wire [ SK_CFG_W-1:0] start_sk = {sk_windows_shadow, sk_enable_shadow};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -219,6 +243,8 @@ module hx_ingest_config #(
       high_cfg_reg       <= CFG_RESET;
       high_enable_reg    <= {NUM_ANT{1'b1}};
       high_sub_reg       <= SUB_RESET;
+      low_sk_reg         <= SK_RESET;
+      high_sk_reg        <= SK_RESET;
       boundary_valid_reg <= 1'b0;
       boundary_last_reg  <= {T_W{1'b0}};
       pending_reg        <= 1'b0;
@@ -230,6 +256,8 @@ module hx_ingest_config #(
       high_cfg_reg       <= start_cfg;
       high_enable_reg    <= ant_enable_shadow;
       high_sub_reg       <= start_sub;
+      low_sk_reg         <= start_sk;
+      high_sk_reg        <= start_sk;
       boundary_valid_reg <= 1'b0;
       pending_reg        <= 1'b0;
       wait_reg           <= 1'b0;
@@ -247,6 +275,8 @@ module hx_ingest_config #(
         high_cfg_reg       <= merged_cfg;
         high_enable_reg    <= shadow_enable_now;
         high_sub_reg       <= merged_sub;
+        low_sk_reg         <= merged_sk;
+        high_sk_reg        <= merged_sk;
         boundary_valid_reg <= 1'b0;
       end else if (resolve) begin
         low_cfg_reg        <= high_cfg_reg;
@@ -255,6 +285,8 @@ module hx_ingest_config #(
         high_cfg_reg       <= merged_cfg;
         high_enable_reg    <= shadow_enable_now;
         high_sub_reg       <= merged_sub;
+        low_sk_reg         <= high_sk_reg;
+        high_sk_reg        <= merged_sk;
         boundary_valid_reg <= 1'b1;
         boundary_last_reg  <= boundary_last_now;
         pending_reg        <= 1'b1;
@@ -273,6 +305,7 @@ module hx_ingest_config #(
       shadow_blocks_reg    <= sub_blocks_shadow;
       shadow_intervals_reg <= sub_intervals_shadow;
       shadow_subs_reg      <= commit_subs;
+      shadow_sk_reg        <= {sk_windows_shadow, sk_enable_shadow};
     end
   end
 
@@ -306,6 +339,14 @@ module hx_ingest_config #(
   // --------------------------------------------------------------------------
   // Configuration in force
   // --------------------------------------------------------------------------
+  // Tokens carry no SK values. Every token still queued or in the window
+  // belongs to the low or the high configuration, and the epochs tell which,
+  // because a commit is taken only after every frame before the last commit
+  // time has left.
+  wire [SK_CFG_W-1:0] pop_sk;
+
+  assign pop_sk = (pop_sub[0+:NUM_SUB] == high_epochs) ? high_sk_reg : low_sk_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       done_reg             <= 1'b0;
@@ -313,6 +354,7 @@ module hx_ingest_config #(
       active_enable_reg    <= {NUM_ANT{1'b1}};
       active_blocks_reg    <= BLOCKS_RESET;
       active_intervals_reg <= {INTERVALS_W{1'b0}};
+      active_sk_reg        <= SK_RESET;
     end else begin
       done_reg <= (at_once || leaves) && !run_start && !run_stop;
       if (run_start) begin
@@ -320,16 +362,19 @@ module hx_ingest_config #(
         active_enable_reg    <= ant_enable_shadow;
         active_blocks_reg    <= sub_blocks_shadow;
         active_intervals_reg <= sub_intervals_shadow;
+        active_sk_reg        <= start_sk;
       end else if (at_once) begin
         active_cfg_reg       <= merged_cfg;
         active_enable_reg    <= shadow_enable_now;
         active_blocks_reg    <= merged_blocks;
         active_intervals_reg <= merged_intervals;
+        active_sk_reg        <= merged_sk;
       end else if (pop_valid && !pop_stop) begin
         active_cfg_reg       <= pop_cfg;
         active_enable_reg    <= pop_enable;
         active_blocks_reg    <= pop_sub[SUB_CFG_W-1-:MASKS_W];
         active_intervals_reg <= pop_sub[NUM_SUB+:INTERVALS_W];
+        active_sk_reg        <= pop_sk;
       end
     end
   end
@@ -340,9 +385,8 @@ module hx_ingest_config #(
   assign ant_enable_active    = active_enable_reg;
   assign sub_blocks_active    = active_blocks_reg;
   assign sub_intervals_active = active_intervals_reg;
+  assign sk_enable_active     = active_sk_reg[0+:NUM_SUB];
+  assign sk_windows_active    = active_sk_reg[NUM_SUB+:WINDOWS_W];
   assign commit_t             = boundary_last_reg + T_ONE;
-
-  // The epochs of a token in force are not reported
-  wire unused_pop_epochs = ^pop_sub[0+:NUM_SUB];
 
 endmodule

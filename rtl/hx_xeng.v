@@ -221,6 +221,12 @@ module hx_xeng #(
   wire [                   `HX_NUM_SUB-1:0] commit_subs;
   wire [               `HX_SUB_MASKS_W-1:0] sub_blocks_active;
   wire [           `HX_SUB_INTERVALS_W-1:0] sub_intervals_active;
+  wire [                   `HX_NUM_SUB-1:0] sk_enable_shadow;
+  wire [              `HX_SK_WINDOWS_W-1:0] sk_windows_shadow;
+  wire [                   `HX_NUM_SUB-1:0] sk_enable_active;
+  wire [              `HX_SK_WINDOWS_W-1:0] sk_windows_active;
+  wire                                      sk_flag;
+  wire [                     `HX_ANT_W-1:0] sk_flag_ant;
   wire [                `HX_AXI_ADDR_W-1:0] region0_base;
   wire [                `HX_AXI_ADDR_W-1:0] region1_base;
   wire [                              31:0] close_timeout;
@@ -475,6 +481,12 @@ module hx_xeng #(
       .commit_subs         (commit_subs),
       .sub_blocks_active   (sub_blocks_active),
       .sub_intervals_active(sub_intervals_active),
+      .sk_enable_shadow    (sk_enable_shadow),
+      .sk_windows_shadow   (sk_windows_shadow),
+      .sk_enable_active    (sk_enable_active),
+      .sk_windows_active   (sk_windows_active),
+      .sk_flag             (sk_flag),
+      .sk_flag_ant         (sk_flag_ant),
       .region0_base        (region0_base),
       .region1_base        (region1_base),
       .close_timeout       (close_timeout),
@@ -554,7 +566,13 @@ module hx_xeng #(
       .commit_subs         (commit_subs),
       .sub_blocks_active   (sub_blocks_active),
       .sub_intervals_active(sub_intervals_active),
+      .sk_enable_shadow    (sk_enable_shadow),
+      .sk_windows_shadow   (sk_windows_shadow),
+      .sk_enable_active    (sk_enable_active),
+      .sk_windows_active   (sk_windows_active),
       .commit_time         (commit_time),
+      .sk_flag             (sk_flag),
+      .sk_flag_ant         (sk_flag_ant),
       .buf_fill_start      (buf_fill_start),
       .buf_fill_start_slot (buf_fill_start_slot),
       .buf_fill_start_pair (buf_fill_start_pair),
@@ -1007,6 +1025,7 @@ module hx_xeng #(
   assign events[`HX_EV_MEM_RMW_ERROR]    = mem_errors[1];
   assign events[`HX_EV_MEM_READ_ERROR]   = mem_errors[2];
   assign events[`HX_EV_COMMIT_REFUSED]   = 1'b0;
+  assign events[`HX_EV_SK_FLAGGED]       = sk_flag;
 
   // Status outputs used only by the bound checkers and the tests
   wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,

@@ -36,7 +36,44 @@ module hx_ingest_checker #(
     input logic [          `HX_NUM_SUB-1:0] commit_subs,
     input logic                             commit_pending,
     input logic                             commit_done,
-    input logic [`HX_EV_FRAME_INCOMPLETE:0] events
+    input logic [`HX_EV_FRAME_INCOMPLETE:0] events,
+    // Spectral kurtosis
+    input logic                             set_valid,
+    input logic [           `HX_SLOT_W-1:0] set_slot,
+    input logic                             verdict_valid,
+    input logic                             verdict_pass,
+    input logic                             queue_valid,
+    input logic [           `HX_SLOT_W-1:0] tok_slot,
+    input logic [              NUM_ANT-1:0] tok_mask,
+    input logic                             push_stop,
+    input logic [           `HX_SLOT_W-1:0] push_slot,
+    input logic [              NUM_ANT-1:0] push_mask,
+    input logic [                      1:0] entry_closed,
+    input logic [                      1:0] entry_dropped,
+    input logic [           `HX_SLOT_W-1:0] entry_slot0,
+    input logic [           `HX_SLOT_W-1:0] entry_slot1,
+    input logic [              NUM_ANT-1:0] entry_bitmap0,
+    input logic [              NUM_ANT-1:0] entry_bitmap1,
+    input logic [`HX_NUM_SLOTS*NUM_ANT-1:0] valid_bits,
+    input logic [                      1:0] close_complete,
+    input logic [                      1:0] close_timeout,
+    input logic [                      1:0] close_stop,
+    input logic                             close_forced,
+    input logic                             oldest,
+    input logic [                      1:0] closed_now,
+    input logic                             commit_take,
+    input logic [            `HX_CFG_W-1:0] cfg_shadow,
+    input logic [              NUM_ANT-1:0] ant_enable_shadow,
+    input logic [      `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
+    input logic [  `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
+    input logic [          `HX_NUM_SUB-1:0] sk_enable_shadow,
+    input logic [     `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
+    input logic [            `HX_CFG_W-1:0] high_cfg,
+    input logic [              NUM_ANT-1:0] high_enable,
+    input logic [      `HX_SUB_MASKS_W-1:0] high_blocks,
+    input logic [  `HX_SUB_INTERVALS_W-1:0] high_intervals,
+    input logic [          `HX_NUM_SUB-1:0] high_sk_enable,
+    input logic [     `HX_SK_WINDOWS_W-1:0] high_sk_windows
 );
 
   // State is random until a reset has been seen at two edges, because the
@@ -181,6 +218,134 @@ module hx_ingest_checker #(
   a_commit_names :
   assert property (@(posedge clk) disable iff (inactive) commit |-> commit_subs != 0)
   else $error("commit names no subarray");
+
+  // ==========================================================================
+  // Spectral-kurtosis verdicts
+  // ==========================================================================
+  // The verdict of a packet is tracked here from the arrival bit that starts
+  // it, independently of the design's own pending register.
+  logic                  pending;
+  logic [`HX_SLOT_W-1:0] pending_slot;
+  logic [   NUM_ANT-1:0] arrival      [`HX_NUM_SLOTS];
+  logic [           1:0] entry_here;
+  logic [`HX_SLOT_W-1:0] entry_slot   [            2];
+  logic [   NUM_ANT-1:0] entry_bitmap [            2];
+
+  assign entry_slot[0]   = entry_slot0;
+  assign entry_slot[1]   = entry_slot1;
+  assign entry_bitmap[0] = entry_bitmap0;
+  assign entry_bitmap[1] = entry_bitmap1;
+  assign entry_here[0]   = entry_valid[0] && !entry_dropped[0] && entry_slot0 == pending_slot;
+  assign entry_here[1]   = entry_valid[1] && !entry_dropped[1] && entry_slot1 == pending_slot;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pending <= 1'b0;
+    end else begin
+      if (verdict_valid) pending <= 1'b0;
+      if (set_valid) begin
+        pending      <= 1'b1;
+        pending_slot <= set_slot;
+      end
+    end
+    if (push_valid && !push_stop) arrival[push_slot] <= push_mask;
+  end
+
+  // At most one verdict pending, each exactly HX_SK_LATENCY cycles late
+  a_sk_one_pending :
+  assert property (@(posedge clk) disable iff (inactive) set_valid |-> !pending || verdict_valid)
+  else $error("arrival bit set while a verdict is pending");
+
+  a_sk_verdict_expected :
+  assert property (@(posedge clk) disable iff (inactive) verdict_valid |-> pending)
+  else $error("verdict without a packet");
+
+  a_sk_latency :
+  assert property (@(posedge clk) disable iff (inactive)
+      set_valid |-> ##(`HX_SK_LATENCY) verdict_valid)
+  else $error("verdict not %0d cycles after the arrival bit", `HX_SK_LATENCY);
+
+  // No token passes while its frame's verdict is pending
+  a_sk_token_after_verdict :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && tok_ready && !tok_stop |-> !(pending && pending_slot == tok_slot))
+  else $error("token of slot %0d passed with its verdict pending", tok_slot);
+
+  // Valid bitmap within the arrival bitmap, in the queue and in the window
+  a_sk_token_mask :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && tok_ready && !tok_stop |-> (tok_mask & ~arrival[tok_slot]) == '0)
+  else $error("token mask of slot %0d holds an antenna that did not arrive", tok_slot);
+
+  genvar e;
+  generate
+    for (e = 0; e < 2; e = e + 1) begin : g_entry
+      a_sk_window_mask :
+      assert property (@(posedge clk) disable iff (inactive)
+          entry_valid[e] && !entry_dropped[e] |->
+          (valid_bits[NUM_ANT*entry_slot[e]+:NUM_ANT] & ~entry_bitmap[e]) == '0)
+      else $error("valid bitmap of slot %0d holds an antenna that did not arrive", entry_slot[e]);
+    end
+  endgenerate
+
+  // Where the verdict finds its frame
+  c_sk_verdict_in_open_frame :
+  cover property (@(posedge clk) disable iff (inactive)
+      verdict_valid && |(entry_here & ~entry_closed));
+
+  c_sk_verdict_in_closed_frame :
+  cover property (@(posedge clk) disable iff (inactive)
+      verdict_valid && |(entry_here & entry_closed));
+
+  c_sk_verdict_in_token_queue :
+  cover property (@(posedge clk) disable iff (inactive) verdict_valid && entry_here == 2'b00);
+
+  c_sk_token_held_for_verdict :
+  cover property (@(posedge clk) disable iff (inactive)
+      queue_valid && !tok_stop && pending && pending_slot == tok_slot);
+
+  c_sk_verdict_failed :
+  cover property (@(posedge clk) disable iff (inactive) verdict_valid && !verdict_pass);
+
+  // Closes of a frame whose verdict is pending
+  c_sk_pending_at_close_complete :
+  cover property (@(posedge clk) disable iff (inactive) pending && |(entry_here & close_complete));
+
+  c_sk_pending_at_close_third_frame :
+  cover property (@(posedge clk) disable iff (inactive)
+      pending && close_forced && entry_here[oldest] && !closed_now[oldest]);
+
+  c_sk_pending_at_close_timeout :
+  cover property (@(posedge clk) disable iff (inactive) pending && |(entry_here & close_timeout));
+
+  c_sk_pending_at_close_stop :
+  cover property (@(posedge clk) disable iff (inactive) pending && |(entry_here & close_stop));
+
+  // A commit whose named subarrays change their SK values and nothing else
+  logic [  `HX_CFG_W-1:0] cfg_keep;
+  logic [`HX_NUM_SUB-1:0] sub_same;
+  logic [`HX_NUM_SUB-1:0] sk_differs;
+
+  always_comb begin
+    cfg_keep = '1;
+    cfg_keep[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W] = '0;
+    for (int u = 0; u < `HX_NUM_SUB; u++) begin
+      sub_same[u] = !commit_subs[u] ||
+          (sub_blocks_shadow[`HX_MAX_BLOCKS*u+:`HX_MAX_BLOCKS] ==
+           high_blocks[`HX_MAX_BLOCKS*u+:`HX_MAX_BLOCKS] &&
+           sub_intervals_shadow[`HX_INTERVAL_W*u+:`HX_INTERVAL_W] ==
+           high_intervals[`HX_INTERVAL_W*u+:`HX_INTERVAL_W]);
+      sk_differs[u] = commit_subs[u] &&
+          (sk_enable_shadow[u] != high_sk_enable[u] ||
+           sk_windows_shadow[`HX_SK_WINDOW_W*u+:`HX_SK_WINDOW_W] !=
+           high_sk_windows[`HX_SK_WINDOW_W*u+:`HX_SK_WINDOW_W]);
+    end
+  end
+
+  c_sk_commit_sk_only :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_take && &sub_same && |sk_differs && ant_enable_shadow == high_enable &&
+      (cfg_shadow & cfg_keep) == (high_cfg & cfg_keep));
 
   c_epoch_change :
   cover property (@(posedge clk) disable iff (inactive)

@@ -174,6 +174,8 @@ module hx_xeng_cover_checker #(
   cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_TOKEN_HELD]);
   c_event_ext_discarded :
   cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_EXT_DISCARDED]);
+  c_event_sk_flagged :
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_SK_FLAGGED]);
 
   // A memory error event counts only after an error response of its kind
   // at the port, so that a stray event bit cannot hit it

@@ -23,6 +23,7 @@ HARNESS_SOURCES = [
     "rtl/hx_ram_sp.v",
     "rtl/hx_ingest_window.v",
     "rtl/hx_ingest_config.v",
+    "rtl/hx_ingest_sk.v",
     "rtl/hx_ingest.v",
     "rtl/hx_ftbuf.v",
     "dv/tests/hx_input_harness.v",
@@ -57,6 +58,8 @@ SUITES = [
 ]
 
 FRAME_EVENTS = D["HX_EV_FRAME_INCOMPLETE"] + 1
+SK_WINDOW_RESET = (D["HX_SK_UPPER_RESET"] << 16) | D["HX_SK_LOWER_RESET"]
+SK_WINDOWS_RESET = sum(SK_WINDOW_RESET << (32 * s) for s in range(D["HX_NUM_SUB"]))
 PAYLOAD_BYTES = D["HX_PAYLOAD4_BYTES"]
 QUADS_PER_ANT = D["HX_READ_ANTS"]
 WORD_W = D["HX_FTBUF_WORD_W"]
@@ -155,6 +158,9 @@ class Tb:
         self.compute_busy = False
         self.ports = NamedPorts(dut)
         self.read = self.ports.read
+        self.sk_enable = 0
+        self.sk_windows = SK_WINDOWS_RESET
+        self.sk_flags = []
         self.drive_input = self.ports.drive
         self._tok_ready_high = True
         self.model = None
@@ -187,6 +193,7 @@ class Tb:
         dut.run_stop.value = 0
         dut.commit.value = 0
         dut.commit_subs.value = ALL_SUBS
+        dut.sk_enable_shadow.value = 0
         dut.acquire.value = 0
         dut.acquire_slot.value = 0
         dut.acquire_pair.value = 0
@@ -218,6 +225,8 @@ class Tb:
         dut.ant_enable_shadow.value = shadow.enable_mask
         dut.sub_blocks_shadow.value = shadow.blocks_word
         dut.sub_intervals_shadow.value = shadow.intervals_word
+        dut.sk_enable_shadow.value = self.sk_enable
+        dut.sk_windows_shadow.value = self.sk_windows
 
     async def _clock(self):
         # The first edge comes after reset is driven, so no checker samples
@@ -261,6 +270,8 @@ class Tb:
             if read("access_error"):
                 self.failures.append(f"cycle {self.cycle}: frame buffer access error")
             self.commit_done += read("commit_done")
+            if read("sk_flag"):
+                self.sk_flags.append(read("sk_flag_ant"))
             self.pending_seen += read("commit_pending")
             if read("m_tok_valid") and read("m_tok_ready"):
                 token = {"stop": read("m_tok_stop")}
