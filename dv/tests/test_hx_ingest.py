@@ -8,13 +8,15 @@ import random
 from collections import Counter
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import (ClockCycles, FallingEdge, ReadOnly, RisingEdge,
                              SimTimeoutError, Timer, with_timeout)
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
-from ingest_ref import ALL_SUBS, D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet, build_blocks
+from ingest_ref import (ALL_SUBS, D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet, build_blocks,
+                        t_at_or_after)
 from unit_ports import NamedPorts, Waiters
 
 HARNESS_SOURCES = [
@@ -1365,3 +1367,244 @@ async def test_sub_epochs_start_and_at_once(dut):
     # Reset 0b0000, start 0b1111, commit of subarray 1 0b1101, start 0b0010
     assert epochs == [0b1101, 0b0010], [bin(e) for e in epochs]
     assert [t["blocks"] for t in tb.tokens if not t["stop"]] == [0b0001 | 0b0110 << 8] * 2
+
+
+# ----------------------------------------------------------------------------
+# Spectral kurtosis
+# ----------------------------------------------------------------------------
+SK_UNIT = 1 << 12
+
+
+def sk_window(lower, upper):
+    """SK_WINDOW value of thresholds given as K."""
+    return int(round(upper * SK_UNIT)) << 16 | int(round(lower * SK_UNIT))
+
+
+def sk_fails(payload, wide, window):
+    """True when the packet fails the window, by the integer rule of the specification."""
+    lower, upper = window & 0xFFFF, window >> 16
+    raw = np.frombuffer(payload, dtype=np.uint8)
+    if wide:
+        fields = raw.view(np.int8).astype(np.int64).reshape(4, 256, 2, 2)
+        real, imag = fields[..., 0], fields[..., 1]
+    else:
+        fields = raw.astype(np.int64).reshape(4, 256, 2)
+        real = ((fields >> 4) ^ 8) - 8
+        imag = ((fields & 15) ^ 8) - 8
+    power = real * real + imag * imag
+    s1 = power.sum(axis=1)
+    s2 = (power * power).sum(axis=1)
+    for channel in range(4):
+        for pol in range(2):
+            sum1, sum2 = int(s1[channel, pol]), int(s2[channel, pol])
+            if sum1 == 0 or not lower * sum1 * sum1 <= sum2 << 20 <= upper * sum1 * sum1:
+                return True
+    return False
+
+
+def pack_samples(real, imag, wide):
+    """Payload bytes from sample arrays shaped (channel, time, polarization)."""
+    if wide:
+        fields = np.stack([real, imag], axis=-1).astype(np.int8)
+        return fields.tobytes()
+    return (((real & 15) << 4) | (imag & 15)).astype(np.uint8).tobytes()
+
+
+class SkPayloads:
+    """Sample sets for the SK tests, from the bench's random generator."""
+
+    def __init__(self, tb, wide=0):
+        self.rng = np.random.default_rng(tb.rng.getrandbits(32))
+        self.wide = wide
+        self.limit = 127 if wide else 7
+        self.sigma = 24.0 if wide else 2.0
+
+    def clip(self, values):
+        return np.clip(np.rint(values), -self.limit - 1, self.limit).astype(np.int64)
+
+    def noise(self):
+        shape = (4, 256, 2)
+        return pack_samples(self.clip(self.rng.normal(0, self.sigma, shape)),
+                            self.clip(self.rng.normal(0, self.sigma, shape)), self.wide)
+
+    def tone(self):
+        # Constant power at every sample, so K = 1
+        scale = 10 if self.wide else 1
+        points = np.array([(3, 4), (4, 3), (-3, 4), (5, 0), (0, -5), (-4, -3)]) * scale
+        pick = points[self.rng.integers(0, len(points), (4, 256, 2))]
+        return pack_samples(pick[..., 0], pick[..., 1], self.wide)
+
+    def bursts(self):
+        # Mostly silent with a few full-scale samples, so K is large
+        real = np.zeros((4, 256, 2), dtype=np.int64)
+        imag = np.zeros((4, 256, 2), dtype=np.int64)
+        real[:, ::64, :] = self.limit
+        imag[:, 1::64, :] = -self.limit - 1
+        return pack_samples(real, imag, self.wide)
+
+    def silent_pair(self):
+        # Channel 2, polarization 1 has S1 = 0
+        raw = bytearray(self.noise())
+        if self.wide:
+            for time in range(256):
+                base = 2 * 1024 + 4 * time + 2
+                raw[base:base + 2] = b"\0\0"
+        else:
+            for time in range(256):
+                raw[2 * 512 + 2 * time + 1] = 0
+        return bytes(raw)
+
+
+class SkBench:
+    """Packets with chosen samples, and the mask and flags the specification expects."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.failed = {}
+        self.flagged = []
+
+    def judged_window(self, ant, t, sk_sides):
+        """Window of the packet, or None when it is not judged."""
+        config, _ = self.tb.model.config_of(t % T_MOD)
+        enable, windows = sk_sides(t)
+        block = ant // D["HX_ANT_PER_BLOCK"]
+        for sub in range(D["HX_NUM_SUB"]):
+            if config.blocks[sub] >> block & 1:
+                if enable >> sub & 1:
+                    return windows >> (32 * sub) & 0xFFFFFFFF
+                return None
+        return None
+
+    async def send(self, ant, t, payload, sk_sides, group=0):
+        tb = self.tb
+        wide = tb.model.config_of(t % T_MOD)[0].wide
+        outcome = await tb.send(Packet.build(ant, group, t, payload, width=wide))
+        if outcome == "PKT_ACCEPTED":
+            window = self.judged_window(ant, t, sk_sides)
+            if window is not None and sk_fails(payload, wide, window):
+                self.failed[(t, group)] = self.failed.get((t, group), 0) | 1 << ant
+                self.flagged.append(ant)
+        return outcome
+
+    def check(self):
+        """Model tokens with the failed antennas taken out, then the bench checks."""
+        for token in self.tb.model.tokens:
+            if not token["stop"]:
+                token["mask"] &= ~self.failed.get((token["t"], token["group"]), 0)
+        self.tb.check()
+        assert self.tb.sk_flags == self.flagged, \
+            f"SK flags on antennas {self.tb.sk_flags}, expected {self.flagged}"
+
+
+async def sk_setup(dut, enable, windows, **kw):
+    tb = await setup(dut, **kw)
+    tb.sk_enable = enable
+    tb.sk_windows = windows
+    tb.drive_shadow(tb.model.shadow)
+    return tb, SkBench(tb)
+
+
+async def sk_frames(dut, wide):
+    window = sk_window(1.5, 2.5)
+    tb, bench = await sk_setup(dut, 0b0001, SK_WINDOWS_RESET, wide=wide, quorum=1,
+                               close_timeout=200000, watchdog_cycles=400_000)
+    sides = lambda t: (0b0001, SK_WINDOWS_RESET)  # noqa: E731
+    payloads = SkPayloads(tb, wide)
+    special = {1: payloads.tone, 3: payloads.bursts, 4: payloads.silent_pair,
+               tb.num_ant - 1: payloads.tone}
+    await tb.start()
+    for t in (20, 21):
+        for ant in range(tb.num_ant):
+            payload = special.get(ant, payloads.noise)()
+            assert await bench.send(ant, t, payload, sides) == "PKT_ACCEPTED"
+    await tb.drain(20000)
+    await tb.stop()
+    bench.check()
+    # The chosen sets fail and most noise passes, or the test proves little
+    for t in (20, 21):
+        failed = bench.failed.get((t, 0), 0)
+        assert all(failed >> ant & 1 for ant in special), f"t {t}: failed {failed:#x}"
+        assert bin(failed).count("1") < tb.num_ant // 2, f"t {t}: failed {failed:#x}"
+    assert window == SK_WINDOW_RESET
+    assert value(dut.sk_enable_active) == 0b0001
+
+
+@cocotb.test()
+async def test_sk_flags(dut):
+    """4-bit frames judged by SK: tone, bursts and a silent pair fail, the last packet too."""
+    await sk_frames(dut, 0)
+
+
+@cocotb.test()
+async def test_sk_flags_wide(dut):
+    """8-bit frames judged by SK with the same sample sets at full scale."""
+    await sk_frames(dut, 1)
+
+
+@cocotb.test()
+async def test_sk_subarrays_and_commit(dut):
+    """SK values by subarray, a block in no subarray, and a commit of SK values alone."""
+    blocks = [0b0001, 0b0010, 0, 0]
+    intervals = [0, 0, 0, 0]
+    narrow = sk_window(1.25, 4.0)
+    windows = SK_WINDOWS_RESET & ~(0xFFFFFFFF << 32) | narrow << 32
+    tb, bench = await sk_setup(dut, 0b0001, SK_WINDOWS_RESET, blocks=blocks, intervals=intervals,
+                               quorum=1, close_timeout=200000, watchdog_cycles=400_000)
+    commit_t = None
+
+    def sides(t):
+        if commit_t is not None and t_at_or_after(t % T_MOD, commit_t):
+            return 0b0011, windows
+        return 0b0001, SK_WINDOWS_RESET
+
+    payloads = SkPayloads(tb)
+    # Antenna 1 in subarray 0, 9 in subarray 1, 17 in a block of no subarray
+    tones = {1, 9, 17}
+    await tb.start()
+    for t in (5, 6):
+        for ant in range(tb.num_ant):
+            payload = payloads.tone() if ant in tones else payloads.noise()
+            await bench.send(ant, t, payload, sides)
+    tb.sk_enable = 0b0011
+    tb.sk_windows = windows
+    commit_t = await tb.commit(subs=0b0010, blocks=blocks, intervals=intervals)
+    assert commit_t == 7
+    for t in (7, 8):
+        for ant in range(tb.num_ant):
+            payload = payloads.tone() if ant in tones else payloads.noise()
+            await bench.send(ant, t, payload, sides)
+    await tb.drain(20000)
+    await tb.stop()
+    bench.check()
+    for t in (5, 6):
+        assert bench.failed[(t, 0)] >> 1 & 1 and not bench.failed[(t, 0)] >> 9 & 1
+    for t in (7, 8):
+        assert bench.failed[(t, 0)] >> 1 & 1 and bench.failed[(t, 0)] >> 9 & 1
+    assert all(not mask >> 17 & 1 for mask in bench.failed.values())
+    assert value(dut.sk_enable_active) == 0b0011
+    assert value(dut.sk_windows_active) == windows
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
+async def test_sk_verdict_after_close(dut):
+    """Failing packets whose frames close by a third frame, a timeout and a stop."""
+    tb, bench = await sk_setup(dut, 0b0001, SK_WINDOWS_RESET, quorum=1, close_timeout=3000,
+                               ahead_limit=8)
+    sides = lambda t: (0b0001, SK_WINDOWS_RESET)  # noqa: E731
+    payloads = SkPayloads(tb)
+    await tb.start()
+    for ant in (0, 1):
+        await bench.send(ant, 30, payloads.noise(), sides)
+        await bench.send(ant, 31, payloads.noise(), sides)
+    # The tone of t = 30 ends right before the first packet of t = 32 forces it out
+    assert await bench.send(2, 30, payloads.tone(), sides) == "PKT_ACCEPTED"
+    assert await bench.send(0, 32, payloads.noise(), sides) == "PKT_ACCEPTED"
+    # t = 31 and 32 time out; then a tone of t = 33 is cut off by the stop
+    await tb.idle(3200)
+    assert await bench.send(3, 33, payloads.tone(), sides) == "PKT_ACCEPTED"
+    await tb.stop()
+    await tb.drain()
+    bench.check()
+    assert bench.flagged == [2, 3]
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == [30, 31, 32, 33]
