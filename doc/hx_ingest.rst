@@ -11,17 +11,20 @@ Input Path (hx_ingest, hx_ftbuf)
 
 ``hx_ingest`` takes one 512-bit beat per cycle from ``s_axis``, checks each
 packet header, finds or opens the packet's frame and writes the payload into
-that frame's slots of ``hx_ftbuf`` as it arrives. When a frame closes, a token
-with its key, slots, antenna mask, global configuration and the block mask,
-interval and epoch of each of the four subarrays enters a token queue towards
-hx_dump. ``hx_ftbuf`` holds six slots, tracks the owner of every
+that frame's slots of ``hx_ftbuf`` as it arrives. Every accepted packet is
+also judged by the spectral kurtosis of its channels in ``hx_ingest_sk``. When
+a frame closes, a token with its key, slots, global configuration and the
+block mask, interval and epoch of each of the four subarrays enters a token
+queue towards hx_dump, and it takes the frame's valid bitmap as its antenna
+mask when it leaves the queue. ``hx_ftbuf`` holds six slots, tracks the owner of every
 slot and serves the compute port. A 4-bit frame fills one slot and an 8-bit
 frame fills two, which always change owner together.
 
-``hx_ingest`` also keeps the configuration in force. A start applies the
-shadow values from hx_csr at once, and a commit applies the global fields and
-the values of the subarrays it names from a commit time t_c onwards, so that
-frames before t_c keep the old configuration.
+``hx_ingest`` also keeps the configuration in force, including the SK enable
+and thresholds of each subarray. A start applies the shadow values from hx_csr
+at once, and a commit applies the global fields and the values of the
+subarrays it names from a commit time t_c onwards, so that frames before t_c
+keep the old configuration.
 
 ``s_axis_tready`` is the inverse of reset, so the port never stalls. Packets
 that cannot be used are discarded and counted. The header checks, the window
@@ -30,10 +33,12 @@ move through the same stages, so the beat that follows a header always meets
 the decision for that header.
 
 The unit is split into ``hx_ingest`` (input stages, header checks, payload
-checks, slot writes, token queue and events), ``hx_ingest_window`` (frame
-window, high-water mark, anchor, candidate set, timers, stop sequence) and
-``hx_ingest_config`` (configurations on both sides of t_c, commit time,
-per-subarray epochs and the configuration in force).
+checks, slot writes, valid bitmaps, token queue and events),
+``hx_ingest_window`` (frame window, arrival bitmaps, high-water mark, anchor,
+candidate set, timers, stop sequence), ``hx_ingest_config`` (configurations on
+both sides of t_c, commit time, per-subarray epochs and the configuration in
+force) and ``hx_ingest_sk`` (the SK sums and threshold compares of one packet
+at a time).
 
 2 Ports
 =======
@@ -54,15 +59,23 @@ Port                        Width                   Direction  Meaning
 ``sub_blocks_shadow``       ``HX_SUB_MASKS_W``      in         Shadow block masks, 8 bits per subarray
 ``sub_intervals_shadow``    ``HX_SUB_INTERVALS_W``  in         Shadow intervals, 4 bits per subarray
 ``commit_subs``             ``HX_NUM_SUB``          in         Subarrays named by the commit
+``sk_enable_shadow``        ``HX_NUM_SUB``          in         Shadow SK enables, bit s for subarray s
+``sk_windows_shadow``       ``HX_SK_WINDOWS_W``     in         Shadow SK windows, 32 bits per subarray
+                                                               (LOWER low half, UPPER high half)
 ``commit_pending``          1                       out        A commit waits for its first token
 ``commit_done``             1                       out        Pulse, a commit took effect
 ``cfg_active``              ``HX_CFG_W``            out        Configuration of the newest token
 ``ant_enable_active``       ``NUM_ANT``             out        Antenna enables of the newest token
 ``sub_blocks_active``       ``HX_SUB_MASKS_W``      out        Block masks of the newest token
 ``sub_intervals_active``    ``HX_SUB_INTERVALS_W``  out        Intervals of the newest token
+``sk_enable_active``        ``HX_NUM_SUB``          out        SK enables of the newest token
+``sk_windows_active``       ``HX_SK_WINDOWS_W``     out        SK windows of the newest token
+``sk_flag``                 1                       out        Pulse, registered: a verdict failed
+``sk_flag_ant``             ``HX_ANT_W``            out        Antenna of that verdict
 ``commit_time``             32                      out        t_c of the newest commit (debug)
 ``m_tok_slot2``             ``HX_SLOT_W``           out        Second slot, equal to ``m_tok_slot`` at
                                                                4 bits
+``m_tok_mask``              ``NUM_ANT``             out        Valid bitmap of the head token's slot
 ``m_tok_blocks``            ``HX_SUB_MASKS_W``      out        Block masks of the frame
 ``m_tok_intervals``         ``HX_SUB_INTERVALS_W``  out        Intervals of the frame
 ``m_tok_epochs``            ``HX_NUM_SUB``          out        Configuration epoch of each subarray
@@ -79,13 +92,21 @@ Stage  Register                  Work
 =====  ========================  ============================================================
 0      ``in_*_reg``              Input beat, header framing (first beat after reset or tlast)
 1      ``beat_*_reg``            t against t_c, header checks against both configurations
-                                 and the pick of one, serial differences of t against both
-                                 window entries, the high-water mark and the anchor,
-                                 equality with the candidate t
+                                 and the pick of one, SK enable and window of the antenna's
+                                 subarray on both sides and the pick of one, serial
+                                 differences of t against both window entries, the
+                                 high-water mark and the anchor, equality with the
+                                 candidate t
 2      ``packet_*_reg``          Frame decision for a header, payload checks for other beats,
-                                 window and slot state update
+                                 window and slot state update, beat into ``hx_ingest_sk``
 3      ``write_*_reg``           Frame buffer write of two 256-bit words
 =====  ========================  ============================================================
+
+``hx_ingest_sk`` takes the stage 2 beats that are written to the frame buffer,
+with the beat number, the width, and the judge bit and thresholds that the
+header left in ``packet_sk_reg``. Its ``beat_end`` is the arrival bit set
+(``set_valid``), and its verdict follows ``HX_SK_LATENCY`` cycles later. Its
+stages are given in section 13.
 
 A packet that reaches the frame checks has at least two beats, so two frame
 decisions are never in consecutive cycles. The lookup of stage 1 therefore
@@ -216,7 +237,47 @@ reaches its macro at the fourth clock edge after the port takes it. A write is
 issued only while the packet's frame is open, and only for beats with
 ``tkeep`` all ones.
 
-7 Frame Buffer
+7 Spectral-Kurtosis Verdicts
+============================
+
+A packet's SK values are picked in stage 1 from the configuration side that
+its header checks use. Its block (antenna / 8) is looked up in the four block
+masks of that side, and the subarray whose mask holds it gives the enable
+(``judge``) and the LOWER and UPPER thresholds. A block in no mask gives
+``judge`` low, so the packet passes. The pick is registered with the header
+and held in ``packet_sk_reg`` for every payload beat of the packet.
+
+When a packet sets its arrival bit, its slot (the frame's first slot) and
+antenna are kept with a pending flag. The verdict clears the flag and, on a
+pass, sets the antenna's bit in the valid bitmap of that slot. A fail raises
+``sk_flag`` with ``sk_flag_ant`` one cycle later. A packet has at least 33
+beats and the latency is 24 cycles, so one pending verdict is enough.
+
+Every slot has a valid bitmap of ``NUM_ANT`` bits. It is cleared in the cycle
+of the decision that opens a frame in the slot, together with the window
+entry's arrival bitmap, and is written only by verdicts. A verdict therefore
+reaches its frame by slot wherever the frame is (open or closed-waiting in the
+window, or in the token queue). The token queue does not carry the arrival
+bitmap. ``m_tok_mask`` is read from the valid bitmap of the head token's slot,
+and ``FRAME_INCOMPLETE`` is still decided from the arrival bitmap when the
+token enters the queue.
+
+The head token is held (``m_tok_valid`` low, no pop) while the pending flag is
+set and the pending slot equals the head's slot. The stop marker is never
+held. The hold and the mask read use only registers (the pending flag and
+slot, and the queue head), so ``m_tok_ready`` reaches nothing but the queue's
+pop. A slot stays out of FREE until its token has left, so a head token with
+the pending slot is always the pending frame.
+
+The values in force for hx_csr (``sk_enable_active``, ``sk_windows_active``)
+change with ``sub_blocks_active`` when a token leaves. Tokens do not carry SK
+values. A token that leaves belongs either to the low or to the high
+configuration, and it belongs to the high one exactly when its epochs equal
+those of the high side. A commit is taken only after the first token at or
+after the previous t_c has left, and a later frame before that t_c would be
+``LATE``, so no token of an older configuration is still queued.
+
+8 Frame Buffer
 ==============
 
 Each slot has its own macros, 16 in the large build and 8 in the small build,
@@ -255,7 +316,7 @@ outside COMPUTE, and every event that names one slot of an 8-bit frame alone
 or a wrong partner. Slot numbers from ``HX_NUM_SLOTS`` up are refused the
 same way. ``slot_state`` gives the state of slot s in bits 2s+1:2s.
 
-8 Stop and Reset
+9 Stop and Reset
 ================
 
 ``run_stop`` makes the unit stop accepting packets at once. Packets whose header
@@ -265,14 +326,15 @@ queued behind them once the window is empty and no decision is pending.
 ``running`` stays high from ``run_start`` until the marker is queued.
 ``run_start`` invalidates the high-water mark, the anchor and the candidate set.
 
-Reset clears all control state, empties the token queue, cancels a pending
-commit, returns the configuration in force to the reset values of the
-registers and returns every slot to FREE. Slot contents are not cleared. A
+Reset clears all control state, empties the token queue, discards a pending
+verdict, cancels a pending commit, returns the configuration in force to the
+reset values of the registers and returns every slot to FREE. The valid
+bitmaps are not reset, since each is cleared when a frame opens in its slot. Slot contents are not cleared. A
 packet in progress at reset is lost, and the first beat after reset is a
 header.
 
-9 Rules Chosen Here
-===================
+10 Rules Chosen Here
+====================
 
 The specification leaves the following open, and the unit behaves as stated.
 
@@ -297,7 +359,7 @@ The specification leaves the following open, and the unit behaves as stated.
   SUBARRAYS of 0 names all four, and the bound checker fails a commit that
   names none.
 
-10 Resources
+11 Resources
 ============
 
 The storage of the input path is listed below. The figures follow from the
@@ -309,11 +371,13 @@ Item                                 Large      Small
 Frame buffer macros (256 x 256)      96         48
 Frame buffer capacity                768 KB     384 KB
 Token queue entries                  8          8
-Token queue width (bits)             242        178
+Token queue width (bits)             178        146
 Window entries                       2          2
+Valid bitmap flops (6 slots)         384        192
+SK value flops (four copies)         528        528
 ===================================  =========  =========
 
-11 Verification
+12 Verification
 ===============
 
 The unit tests drive ``hx_input_harness`` (both units, with a compute-side read
@@ -333,8 +397,8 @@ runner of ``make test``.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  35     Complete frames, every header and payload rejection,
-``ingest_small``  35     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  39     Complete frames, every header and payload rejection,
+``ingest_small``  39     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
@@ -349,7 +413,9 @@ Suite             Tests  Covers
                          naming subarray 0 only, one moving a block between
                          subarrays 1 and 2, one naming only an empty subarray
                          (m = 0), epochs at a start and at a commit before any
-                         frame
+                         frame, SK flags at both widths, SK values by subarray and
+                         an SK-only commit, failing verdicts at third-frame,
+                         timeout and stop closes
 ``ftbuf_large``   7      Ownership errors, READY order, release and request in one
 ``ftbuf_small``   7      cycle, writes and reads every cycle on two slots, reset
                          under reads and writes, paired ownership, random requests
@@ -372,6 +438,25 @@ while ``commit_pending`` is high. Verilator ``-Wall``, slang and
 ``verible-verilog-format --verify`` passed on the three ingest files in both
 builds. The top level was not run, because its wiring of the new ports is not
 yet in place.
+
+The SK tests enable SK with chosen sample sets (a constant-power tone, full-scale
+bursts, a channel and polarization with S1 = 0, and quantized Gaussian noise)
+and expect, for each accepted packet, the verdict that the integer rule of the
+specification gives on sums computed with NumPy from the packet's own bytes.
+The model's tokens then lose the failed antennas from their masks, and the
+``sk_flag`` antennas must match the failed packets in order. The other tests
+run with every SK enable clear, so every packet passes.
+
+With the spectral-kurtosis changes (and the merged ``hx_ingest_sk``),
+``ingest_large`` and ``ingest_small`` passed 39 of 39 each, and ``top_small``
+passed 25 of 25, run with ``dv/run_tests.py --suite <suite> -j 2 --make-jobs
+2``. ``make lint`` passed. The ingest checker gained five assertions: at most
+one verdict pending, each verdict exactly ``HX_SK_LATENCY`` cycles after its
+arrival bit, no token passed while its frame's verdict is pending, the
+token's valid bitmap within the frame's arrival bitmap at the pop (the
+checker keeps the arrival bitmap that each frame had when its token entered
+the queue), and the valid bitmap of a window entry's slot within the entry's
+arrival bitmap. ``s_axis_tready`` is checked by ``a_tready`` as before.
 
 ``dv/formal/hx_ftbuf_own.sby`` proves the ownership properties of
 ``hx_ftbuf_checker`` by k-induction (depth 3, bitwuzla) on the small build
@@ -406,6 +491,10 @@ B8    ``hx_ingest_config``  Interval of ``cfg_shadow`` applied         ``ingest_
                             without subarray 0 named                   (checker ``a_interval_alias``)
 B9    ``hx_ingest_config``  New interval counted for an empty new      ``ingest_small::test_sub_commit_empty_named``
                             mask
+B10   ``hx_ingest.v``       Valid bit set by a failing verdict         Every ``ingest_small::test_sk_*`` test
+B11   ``hx_ingest.v``       Head token never held                      Every ``ingest_small::test_sk_*`` test
+                                                                       (checker ``a_sk_token_after_verdict``)
+B12   ``hx_ingest.v``       SK values always from the low side         ``ingest_small::test_sk_subarrays_and_commit``
 ====  ====================  =========================================  ==============================================
 
 B1 is caught in simulation by the bound assertion ``a_pair_together``, which
@@ -413,9 +502,11 @@ ends the test. On the same copy ``hx_ftbuf_own.sby`` fails induction, and the
 same job in bounded mode (depth 8) finds a trace from reset in which one slot
 of a pair goes FREE alone. B8 is caught by the bound assertion
 ``a_interval_alias``. The other bugs fail the named test on its own expected
-values. B6 to B9 were run on the revision that added the subarray fields.
+values. B6 to B9 were run on the revision that added the subarray fields, and
+B10 to B12 on the revision that added the valid bitmaps, with the four
+``test_sk_*`` tests only.
 
-12 Spectral-Kurtosis Pipeline
+13 Spectral-Kurtosis Pipeline
 =============================
 
 ``hx_ingest_sk`` computes the sums S1 and S2 of every channel and polarization
@@ -437,7 +528,7 @@ register stage of their own, every tree level and accumulator add has its own
 stage, and the adds of the products and the 64-bit compares are split at 24 or
 32 bits.
 
-12.1 Stages
+13.1 Stages
 -----------
 
 The stages are listed below. The cycle is counted from the cycle in which the
@@ -481,7 +572,7 @@ The next capture cannot land before that edge, and the hold is read until the
 compare of polarization 1, six cycles after it is loaded, so both always hold
 the values of the channel being judged.
 
-12.2 Widths
+13.2 Widths
 -----------
 
 The widths of the sums are listed below. At 4 bits two samples of one
@@ -501,7 +592,7 @@ S1^2                at most 2^30         at most 2^46         48
 L * S1^2, U * S1^2  below 2^46           below 2^62           64
 ==================  ===================  ===================  ===============
 
-12.3 Resources
+13.3 Resources
 --------------
 
 The flops of the pipeline are listed below. They were counted from the
