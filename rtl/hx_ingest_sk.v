@@ -33,6 +33,10 @@ module hx_ingest_sk (
   localparam S2_W = `HX_SK_S2_W;
   localparam PRODUCT_W = `HX_SK_PRODUCT_W;
 
+  localparam PHASE4_W = $clog2(`HX_BEATS4_PER_CH);
+  localparam PHASE8_W = $clog2(`HX_BEATS8_PER_CH);
+  localparam CHAN_W = $clog2(`HX_PAYLOAD4_BEATS / `HX_BEATS4_PER_CH);
+
   localparam BYTES = DATA_W / 8;
   localparam FIELDS = DATA_W / POWER8_W;
   localparam LEAVES = FIELDS / 2;
@@ -85,9 +89,11 @@ module hx_ingest_sk (
   // --------------------------------------------------------------------------
   // Beat control
   // --------------------------------------------------------------------------
-  wire in_first = beat_wide ? (beat_index[3:0] == 4'd0) : (beat_index[2:0] == 3'd0);
-  wire in_last = beat_wide ? (beat_index[3:0] == 4'd15) : (beat_index[2:0] == 3'd7);
-  wire [1:0] in_chan = beat_wide ? beat_index[5:4] : beat_index[4:3];
+  wire [PHASE8_W-1:0] phase8 = beat_index[PHASE8_W-1:0];
+  wire [PHASE4_W-1:0] phase4 = beat_index[PHASE4_W-1:0];
+  wire in_first = beat_wide ? (phase8 == {PHASE8_W{1'b0}}) : (phase4 == {PHASE4_W{1'b0}});
+  wire in_last = beat_wide ? (phase8 == {PHASE8_W{1'b1}}) : (phase4 == {PHASE4_W{1'b1}});
+  wire [CHAN_W-1:0] in_chan = beat_wide ? beat_index[PHASE8_W+:CHAN_W] : beat_index[PHASE4_W+:CHAN_W];
 
   reg [BEAT_STAGES-1:0] stage_valid_reg;
   reg [TAG_W-1:0] stage_tag_reg[0:BEAT_STAGES-1];
@@ -248,14 +254,14 @@ module hx_ingest_sk (
   // --------------------------------------------------------------------------
   // Channel sums
   // --------------------------------------------------------------------------
-  wire             sum_valid = stage_valid_reg[SUM_STAGE];
-  wire [TAG_W-1:0] sum_tag = stage_tag_reg[SUM_STAGE];
+  wire              sum_valid = stage_valid_reg[SUM_STAGE];
+  wire [ TAG_W-1:0] sum_tag = stage_tag_reg[SUM_STAGE];
 
-  reg  [ S1_W-1:0] s1_reg                                 [0:1];
-  reg  [ S2_W-1:0] s2_reg                                 [0:1];
-  reg              channel_done_reg;
-  reg  [      1:0] channel_reg;
-  reg              channel_end_reg;
+  reg  [  S1_W-1:0] s1_reg                                 [0:1];
+  reg  [  S2_W-1:0] s2_reg                                 [0:1];
+  reg               channel_done_reg;
+  reg  [CHAN_W-1:0] channel_reg;
+  reg               channel_end_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -276,7 +282,7 @@ module hx_ingest_sk (
           s2_reg[k] <= s2_reg[k] + {{(S2_W - BEAT2_W) {1'b0}}, beat_s2_reg[k]};
         end
       end
-      channel_reg     <= sum_tag[TAG_CHAN+:2];
+      channel_reg     <= sum_tag[TAG_CHAN+:CHAN_W];
       channel_end_reg <= sum_tag[TAG_END];
     end
   end
@@ -288,7 +294,7 @@ module hx_ingest_sk (
   reg                hold_pending_reg;
   reg [    S1_W-1:0] hold_s1_reg;
   reg [    S2_W-1:0] hold_s2_reg      [0:1];
-  reg [         1:0] hold_channel_reg;
+  reg [  CHAN_W-1:0] hold_channel_reg;
   reg                hold_end_reg;
   reg                hold_judge_reg;
   reg [THRESH_W-1:0] hold_lower_reg;
@@ -456,7 +462,7 @@ module hx_ingest_sk (
   // --------------------------------------------------------------------------
   wire pair_valid = eval_valid_reg[EVAL_STAGES-1];
   wire [EVAL_TAG_W-1:0] pair_tag = eval_tag_reg[EVAL_STAGES-1];
-  wire [2:0] pair_index = {pair_tag[EVAL_CHAN+:2], pair_tag[EVAL_POL]};
+  wire [CHAN_W:0] pair_index = {pair_tag[EVAL_CHAN+:CHAN_W], pair_tag[EVAL_POL]};
   wire pair_low = lower_high_above_reg || (lower_high_equal_reg && lower_low_above_reg);
   wire pair_high = upper_high_below_reg || (upper_high_equal_reg && upper_low_below_reg);
   wire pair_zero = pair_tag[EVAL_ZERO];
