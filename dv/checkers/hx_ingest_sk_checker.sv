@@ -99,7 +99,7 @@ module hx_ingest_sk_checker (
 
   // Packets
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (inactive) packet_end ##2 beat_valid);
+  cover property (@(posedge clk) disable iff (inactive) packet_end ##[1:2] beat_valid);
   c_wide_packet :
   cover property (@(posedge clk) disable iff (inactive) packet_end && beat_wide);
   c_verdict_fail :
