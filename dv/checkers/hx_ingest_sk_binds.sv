@@ -15,6 +15,7 @@ bind hx_ingest_sk hx_ingest_sk_checker u_ingest_sk_checker (
     .verdict_low  (verdict_low),
     .verdict_high (verdict_high),
     .verdict_zero (verdict_zero),
+    .channel_done (channel_done_reg),
     .compare_valid(eval_valid_reg[5]),
     .compare_zero (eval_tag_reg[5][5]),
     .lower_product(lower_product_reg),

@@ -15,7 +15,8 @@ module hx_ingest_sk_checker (
     input logic [    `HX_SK_PAIRS-1:0] verdict_low,
     input logic [    `HX_SK_PAIRS-1:0] verdict_high,
     input logic [    `HX_SK_PAIRS-1:0] verdict_zero,
-    // Compare stage inputs and pair results
+    // Internal stages
+    input logic                        channel_done,
     input logic                        compare_valid,
     input logic                        compare_zero,
     input logic [`HX_SK_PRODUCT_W-1:0] lower_product,
@@ -82,6 +83,12 @@ module hx_ingest_sk_checker (
       verdict_valid && judge_pipe[LATENCY-1] |->
       verdict_pass == !(|{verdict_low, verdict_high, verdict_zero}))
   else $error("verdict_pass disagrees with the pair vectors");
+
+  // The channel hold and the capture are reused no sooner than eight cycles
+  // after a channel ends, which the shared evaluation relies on.
+  a_channel_spacing :
+  assert property (@(posedge clk) disable iff (inactive) channel_done |=> !channel_done [* 7])
+  else $error("channel ends closer than eight cycles");
 
   // Pair outcomes
   c_pair_low :
