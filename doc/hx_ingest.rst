@@ -524,3 +524,29 @@ Threshold products                          482
 Compares, pair vectors and verdict          63
 Total                                       5,164
 ==========================================  =====
+
+12.4 Bound Checker
+------------------
+
+``hx_ingest_sk_checker`` is bound to every instance of ``hx_ingest_sk`` by
+``dv/checkers/hx_ingest_sk_binds.sv``. Its assertions and cover points are
+listed below.
+
+======================  ======  ==============================================================
+Name                    Kind    Rule
+======================  ======  ==============================================================
+``a_verdict_latency``   assert  ``verdict_valid`` is high exactly ``HX_SK_LATENCY`` cycles
+                                after each ``beat_end`` and in no other cycle
+``a_one_pending``       assert  At most one verdict is pending
+``a_pass_unjudged``     assert  A packet with ``judge`` low passes
+``a_pass_pairs``        assert  A judged packet passes exactly when no pair bit is set
+``a_channel_spacing``   assert  Channel ends are at least eight cycles apart
+``c_pair_low``          cover   A pair fails the lower threshold
+``c_pair_high``         cover   A pair fails the upper threshold
+``c_pair_zero``         cover   A pair has S1 = 0
+``c_lower_equal``       cover   L * S1^2 equals 2^20 * S2 with S1 above zero
+``c_upper_equal``       cover   U * S1^2 equals 2^20 * S2 with S1 above zero
+``c_back_to_back``      cover   A packet's first beat one or two cycles after the last one
+``c_wide_packet``       cover   An 8-bit packet ends
+``c_verdict_fail``      cover   A packet fails
+======================  ======  ==============================================================
