@@ -546,7 +546,7 @@ Name                    Kind    Rule
 ``c_pair_zero``         cover   A pair has S1 = 0
 ``c_lower_equal``       cover   L * S1^2 equals 2^20 * S2 with S1 above zero
 ``c_upper_equal``       cover   U * S1^2 equals 2^20 * S2 with S1 above zero
-``c_back_to_back``      cover   A packet's first beat one or two cycles after the last one
+``c_back_to_back``      cover   A payload beat one or two cycles after a packet's last beat
 ``c_wide_packet``       cover   An 8-bit packet ends
 ``c_verdict_fail``      cover   A packet fails
 ======================  ======  ==============================================================
