@@ -32,7 +32,7 @@ SUITES = [
     for build in ("large", "small")
 ]
 
-EVENTS = 27
+EVENTS = 28
 NUM_SUB = 4
 WATCHDOG_CYCLES = 200_000
 
@@ -82,6 +82,9 @@ class Env:
         self.pulses = {"run_start": 0, "run_stop": 0, "commit": 0}
         self.commit_values = []
         self.commit_subs = []
+        self.commit_sk = []
+        self.start_sk = []
+        self.sk_shadow_moves = []
         self.cycle = 0
         self.write_effects = []
         for name in ("stop_done", "sweep_busy", "record_state", "events", "engine_busy",
@@ -92,6 +95,10 @@ class Env:
         dut.ant_enable_active.value = (1 << self.num_ant) - 1
         dut.sub_blocks_active.value = build_blocks(self.num_ant)
         dut.sub_intervals_active.value = 0
+        dut.sk_enable_active.value = SK_ENABLE_RESET
+        dut.sk_windows_active.value = sk_windows_value([SK_WINDOW_RESET] * NUM_SUB)
+        dut.sk_flag.value = 0
+        dut.sk_flag_ant.value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         cocotb.start_soon(self._count_pulses())
         cocotb.start_soon(self._watchdog())
@@ -105,21 +112,31 @@ class Env:
 
     async def _count_pulses(self):
         """Counts the control pulses, records write effect cycles and stands in
-        for hx_ingest at a start (section 8.8: the shadow copy applies at once)."""
+        for hx_ingest at a start (section 8.8: the shadow copy applies at once).
+        Every change of the SK shadow ports outside a START or COMMIT pulse is
+        recorded in sk_shadow_moves."""
         dut = self.dut
         aw_cycle = w_cycle = None
         apply = None
+        sk_before = None
         while True:
             await RisingEdge(dut.clk)
             if apply is not None:
                 (dut.cfg_active.value, dut.ant_enable_active.value, dut.sub_blocks_active.value,
-                 dut.sub_intervals_active.value) = apply
+                 dut.sub_intervals_active.value, dut.sk_enable_active.value,
+                 dut.sk_windows_active.value) = apply
                 apply = None
             await ReadOnly()
             self.cycle += 1
             if dut.rst.value == 1:
                 aw_cycle = w_cycle = None
+                sk_before = None
                 continue
+            sk_now = (int(dut.sk_enable_shadow.value), int(dut.sk_windows_shadow.value))
+            pulse = dut.run_start.value == 1 or dut.commit.value == 1
+            if sk_before is not None and sk_now != sk_before and not pulse:
+                self.sk_shadow_moves.append((self.cycle, sk_before, sk_now))
+            sk_before = sk_now
             for name in self.pulses:
                 if getattr(dut, name).value == 1:
                     self.pulses[name] += 1
@@ -127,6 +144,7 @@ class Env:
                 self.commit_values.append((int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value)))
                 self.commit_subs.append((int(dut.commit_subs.value), int(dut.sub_blocks_shadow.value),
                                          int(dut.sub_intervals_shadow.value)))
+                self.commit_sk.append(sk_now)
             if dut.s_axil_awvalid.value == 1 and dut.s_axil_awready.value == 1:
                 aw_cycle = self.cycle
             if dut.s_axil_wvalid.value == 1 and dut.s_axil_wready.value == 1:
@@ -135,8 +153,10 @@ class Env:
                 self.write_effects.append(max(aw_cycle, w_cycle) + 1)
                 aw_cycle = w_cycle = None
             if dut.run_start.value == 1:
+                self.start_sk.append(sk_now)
                 apply = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value),
-                         int(dut.sub_blocks_shadow.value), int(dut.sub_intervals_shadow.value))
+                         int(dut.sub_blocks_shadow.value), int(dut.sub_intervals_shadow.value),
+                         sk_now[0], sk_now[1])
 
     async def reset(self, cycles=5):
         self.dut.rst.value = 1
@@ -186,6 +206,17 @@ def cfg_bits(config):
 
 def config_value(cfg):
     return ((cfg >> 6) << 16) | (((cfg >> 2) & 0xF) << 4) | (((cfg >> 1) & 1) << 1) | (cfg & 1)
+
+
+# Spectral-kurtosis reset values (section 5.1): every enable clear, LOWER
+# 0x1800 (K = 1.5) and UPPER 0x2800 (K = 2.5)
+SK_ENABLE_RESET = 0
+SK_WINDOW_RESET = (0x2800 << 16) | 0x1800
+
+
+def sk_windows_value(windows):
+    """Window s in bits 32s+31:32s (section 8.8)."""
+    return sum(w << (32 * s) for s, w in enumerate(windows))
 
 
 def expected_reset(env, name):
@@ -273,7 +304,7 @@ async def read_write_masks(dut):
     assert await env.write("ID", 0) == AxiResp.OKAY
     assert await env.read("ID") == 0x48580101
     # Unmapped addresses answer SLVERR and read zero
-    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0A4, 0x0B0, 0x16C, 0x194, 0xFFC):
+    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0AC, 0x0D8, 0x0FC, 0x170, 0x17C, 0x194, 0xFFC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
         value, resp = await env.read_resp(a)
         assert resp == AxiResp.SLVERR and value == 0, f"address {a:#x}"
@@ -409,10 +440,11 @@ async def counters_and_interrupt(dut):
     await ClockCycles(dut.clk, 3)
     for index, name in enumerate(sorted(names, key=addr)):
         assert await env.read(name) == expected[index] + 1, name
+    # Causes 0 to 3 and 6 to 8 (section 5.5); STOPPED and COMMIT_DONE have no event
     status = await env.read("IRQ_STATUS")
-    assert status == 0xCF, f"IRQ_STATUS {status:#x}"
+    assert status == 0x1CF, f"IRQ_STATUS {status:#x}"
     await env.write("IRQ_STATUS", 0x5)
-    assert await env.read("IRQ_STATUS") == 0xCA
+    assert await env.read("IRQ_STATUS") == 0x1CA
     await env.write("CTRL", 0x8)
     await ClockCycles(dut.clk, 2)
     for name in names + ["CYCLES", "ENGINE_BUSY0"]:
@@ -454,6 +486,8 @@ async def irq_cause_per_event(dut):
     for name in ("MEM_WRITE_ERROR", "MEM_RMW_ERROR", "MEM_READ_ERROR"):
         expected[event[name]] = 1 << cause_bit["MEM_ERROR"]
     expected[event["COMMIT_REFUSED"]] = 1 << cause_bit["COMMIT_REFUSED"]
+    expected[event["SK_FLAGGED"]] = 1 << cause_bit["SK_FLAGGED"]
+    assert event["SK_FLAGGED"] == 27 and cause_bit["SK_FLAGGED"] == 8
 
     await env.write("IRQ_ENABLE", sum(1 << bit for bit in cause_bit.values()))
     for index in range(EVENTS):
@@ -1117,3 +1151,470 @@ async def start_rules(dut):
     status = await env.read("STATUS")
     assert status & STATUS_RUN == 1 and not status & (STATUS_CONFIG_ERROR | STATUS_REFUSED)
     assert (await env.read("ACTIVE_SUB2")) == sub_config(0b0100, 10)
+
+
+# ----------------------------------------------------------------------------
+# Spectral kurtosis (sections 3.7, 5.1 to 5.5, 7.2 and 8.8)
+# ----------------------------------------------------------------------------
+SK_ENABLE_MASK = 0xF
+IRQ_SK_FLAGGED = 1 << 8
+EVENT_SK_FLAGGED = 27
+SK_WINDOW_NAMES = [f"SK_WINDOW{s}" for s in range(NUM_SUB)]
+ACTIVE_SK_NAMES = [f"ACTIVE_SK_WINDOW{s}" for s in range(NUM_SUB)]
+STROBES = (None, (0, 1), (1, 2), (2, 3), (3, 4), (0, 2), (2, 4), (1, 3))
+
+
+def merge_bytes(old, value, strobe):
+    """Register value after a write of value on the byte lanes of strobe."""
+    if strobe is None:
+        return value
+    lo, hi = strobe
+    lanes = sum(0xFF << (8 * b) for b in range(lo, hi))
+    return (old & ~lanes) | (value & lanes)
+
+
+def sk_shadow(dut):
+    return int(dut.sk_enable_shadow.value), int(dut.sk_windows_shadow.value)
+
+
+async def sk_flag(env, antennas, event=True, status=True):
+    """Pulses sk_flag for one cycle per antenna, back to back, with events[27]
+    beside it as the top level drives it."""
+    dut = env.dut
+    for a in antennas:
+        dut.sk_flag.value = int(status)
+        dut.sk_flag_ant.value = a
+        dut.events.value = (1 << EVENT_SK_FLAGGED) if event else 0
+        await RisingEdge(dut.clk)
+    dut.sk_flag.value = 0
+    dut.sk_flag_ant.value = 0
+    dut.events.value = 0
+    await ClockCycles(dut.clk, 3)
+
+
+async def sk_status(env):
+    return (await env.read("SK_STATUS_HI")) << 32 | await env.read("SK_STATUS_LO")
+
+
+@cocotb.test()
+async def sk_registers(dut):
+    """SK_ENABLE and SK_WINDOW reset, RW with byte strobes, stay off the shadow ports, and ACTIVE reads hx_ingest."""
+    env = Env(dut)
+    await env.reset()
+    for name in ["SK_ENABLE", "ACTIVE_SK_ENABLE", "SK_STATUS_LO", "SK_STATUS_HI"]:
+        assert await env.read(name) == 0, name
+    for name in SK_WINDOW_NAMES + ACTIVE_SK_NAMES:
+        assert await env.read(name) == SK_WINDOW_RESET, name
+    assert sk_shadow(dut) == (0, sk_windows_value([SK_WINDOW_RESET] * NUM_SUB))
+
+    # Full writes keep ENABLE 3:0 and all 32 window bits
+    rng = random.Random(61)
+    enable = 0
+    windows = [SK_WINDOW_RESET] * NUM_SUB
+    for _ in range(6):
+        value = rng.getrandbits(32)
+        assert await env.write("SK_ENABLE", value) == AxiResp.OKAY
+        enable = value & SK_ENABLE_MASK
+        assert await env.read("SK_ENABLE") == enable
+        for s in rng.sample(range(NUM_SUB), NUM_SUB):
+            value = rng.getrandbits(32)
+            assert await env.write(SK_WINDOW_NAMES[s], value) == AxiResp.OKAY
+            windows[s] = value
+        for s in range(NUM_SUB):
+            assert await env.read(SK_WINDOW_NAMES[s]) == windows[s], SK_WINDOW_NAMES[s]
+
+    # Byte strobes
+    for strobe in STROBES:
+        value = rng.getrandbits(32)
+        await env.write("SK_ENABLE", value, strobe_bytes=strobe)
+        enable = merge_bytes(enable, value, strobe) & SK_ENABLE_MASK
+        assert await env.read("SK_ENABLE") == enable, f"SK_ENABLE strobe {strobe}"
+        s = rng.randrange(NUM_SUB)
+        value = rng.getrandbits(32)
+        await env.write(SK_WINDOW_NAMES[s], value, strobe_bytes=strobe)
+        windows[s] = merge_bytes(windows[s], value, strobe)
+        for u in range(NUM_SUB):
+            assert await env.read(SK_WINDOW_NAMES[u]) == windows[u], f"strobe {strobe} on {s}"
+
+    # Stopped, so nothing reached the copy
+    assert sk_shadow(dut) == (0, sk_windows_value([SK_WINDOW_RESET] * NUM_SUB))
+    assert env.sk_shadow_moves == [], env.sk_shadow_moves
+
+    # Values in force come from hx_ingest
+    for _ in range(6):
+        active_enable = rng.getrandbits(4)
+        active_windows = [rng.getrandbits(32) for _ in range(NUM_SUB)]
+        dut.sk_enable_active.value = active_enable
+        dut.sk_windows_active.value = sk_windows_value(active_windows)
+        assert await env.read("ACTIVE_SK_ENABLE") == active_enable
+        for s in range(NUM_SUB):
+            assert await env.read(ACTIVE_SK_NAMES[s]) == active_windows[s], ACTIVE_SK_NAMES[s]
+        # The shadow registers are not the values in force
+        assert await env.read("SK_ENABLE") == enable
+        assert [await env.read(n) for n in SK_WINDOW_NAMES] == windows
+
+    # Writes to the read-only registers are ignored with OKAY
+    for name in ["ACTIVE_SK_ENABLE"] + ACTIVE_SK_NAMES:
+        before = await env.read(name)
+        assert await env.write(name, before ^ 0xFFFF_FFFF) == AxiResp.OKAY, name
+        assert await env.read(name) == before, name
+
+
+@cocotb.test()
+async def sk_shadow_copy(dut):
+    """The SK shadow ports take the registers only at an accepted START or COMMIT and hold through later writes."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0x1FF)
+    rng = random.Random(67)
+    sub = SubEnv(env)
+    await sub.set_sub(0, 0b0011)
+    await sub.set_sub(1, 0b1100)
+    await sub.set_config(groups=2)
+    reset_copy = (0, sk_windows_value([SK_WINDOW_RESET] * NUM_SUB))
+
+    async def program():
+        enable = rng.getrandbits(4)
+        windows = [rng.getrandbits(32) for _ in range(NUM_SUB)]
+        await env.write("SK_ENABLE", enable)
+        for s in range(NUM_SUB):
+            await env.write(SK_WINDOW_NAMES[s], windows[s])
+        return enable, sk_windows_value(windows)
+
+    # Writes while stopped wait for the START
+    first = await program()
+    await ClockCycles(dut.clk, 4)
+    assert sk_shadow(dut) == reset_copy
+    await sub.control(0x1, 0, expect=set())
+    assert env.start_sk == [first], env.start_sk
+    assert sk_shadow(dut) == first
+    # The stand-in for hx_ingest applied the start, so ACTIVE reads the copy
+    assert await env.read("ACTIVE_SK_ENABLE") == first[0]
+    for s in range(NUM_SUB):
+        assert await env.read(ACTIVE_SK_NAMES[s]) == first[1] >> (32 * s) & 0xFFFF_FFFF
+
+    # Writes while running wait for the COMMIT
+    second = await program()
+    await ClockCycles(dut.clk, 4)
+    assert sk_shadow(dut) == first
+    await sub.control(0x4, 0b0010, expect=set())
+    assert env.commit_sk == [second], env.commit_sk
+    assert env.commit_subs[-1][0] == 0b0010
+    assert sk_shadow(dut) == second
+    assert await env.read("ACTIVE_SK_ENABLE") == first[0], "ACTIVE follows hx_ingest, not the commit"
+
+    # Later writes leave the pending commit's copy
+    dut.commit_pending.value = 1
+    third = await program()
+    await ClockCycles(dut.clk, 4)
+    assert sk_shadow(dut) == second
+    # A COMMIT refused while pending leaves it too
+    await env.write("CTRL", 0x4)
+    assert (await env.read("STATUS")) & STATUS_REFUSED
+    assert sk_shadow(dut) == second and len(env.commit_sk) == 1
+    dut.commit_pending.value = 0
+
+    # A COMMIT refused by a rule or for an illegal value leaves it
+    await sub.set_sub(2, 0b0001)
+    await sub.control(0x4, 0b0100, expect={1})
+    assert sk_shadow(dut) == second
+    await sub.set_sub(2, 0)
+    await env.write("CONFIG", 0)
+    await env.write("CTRL", 0x4)
+    assert (await env.read("STATUS")) & STATUS_CONFIG_ERROR
+    assert sk_shadow(dut) == second and len(env.commit_sk) == 1
+    await sub.set_config(groups=2)
+
+    # The next accepted COMMIT carries the newest shadow values
+    await sub.control(0x4, 0, expect=set())
+    assert env.commit_sk[-1] == third
+    assert sk_shadow(dut) == third
+
+    # STOP leaves the copy, and the next START carries the newest values
+    await env.write("CTRL", 0x2)
+    fourth = await program()
+    await ClockCycles(dut.clk, 4)
+    assert sk_shadow(dut) == third
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    await ClockCycles(dut.clk, 2)
+    # START written with COMMIT: the START applies and the COMMIT is ignored
+    await sub.control(0x5, 0, expect=set())
+    assert env.start_sk[-1] == fourth and len(env.commit_sk) == 2
+    assert sk_shadow(dut) == fourth
+
+    assert env.sk_shadow_moves == [], f"SK shadow ports moved without a pulse: {env.sk_shadow_moves}"
+
+
+@cocotb.test()
+async def sk_values_not_checked(dut):
+    """No SK value is refused or checked for legality, and an SK-only COMMIT of one subarray is ordinary."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0x1FF)
+    sub = SubEnv(env)
+    await sub.set_sub(0, 0b0011)
+    await sub.set_sub(1, 0b0100)
+    await sub.set_config(groups=3)
+
+    # LOWER above UPPER, all ones, all zeros, enables of empty subarrays
+    cases = [
+        (0xF, [0x0000_FFFF, 0xFFFF_FFFF, 0, 0x1800_2800]),
+        (0b1100, [0, 0, 0xFFFF_0000, 0x0001_0001]),
+        (0, [SK_WINDOW_RESET] * NUM_SUB),
+    ]
+    enable, windows = cases[0]
+    await env.write("SK_ENABLE", enable)
+    for s in range(NUM_SUB):
+        await env.write(SK_WINDOW_NAMES[s], windows[s])
+    await sub.control(0x1, 0, expect=set())
+    status = await env.read("STATUS")
+    assert status & STATUS_RUN == 1 and not status & (STATUS_CONFIG_ERROR | STATUS_REFUSED)
+    assert env.start_sk[-1] == (enable, sk_windows_value(windows))
+
+    # SK values alone, naming one subarray while the other keeps its blocks
+    # (rules 5 and 6 look at the global fields and antenna enables only)
+    for named in (0b0001, 0b0010, 0b1000):
+        for enable, windows in cases[1:]:
+            await env.write("SK_ENABLE", enable)
+            for s in range(NUM_SUB):
+                await env.write(SK_WINDOW_NAMES[s], windows[s])
+            await sub.control(0x4, named, expect=set())
+            assert env.commit_sk[-1] == (enable, sk_windows_value(windows))
+            assert env.commit_subs[-1][0] == named
+    status = await env.read("STATUS")
+    assert not status & (STATUS_CONFIG_ERROR | STATUS_REFUSED), f"STATUS {status:#x}"
+    assert await env.read("COUNT_COMMIT_REFUSED") == 0
+    assert env.sk_shadow_moves == [], env.sk_shadow_moves
+
+
+@cocotb.test()
+async def sk_status_flags(dut):
+    """SK_STATUS takes a bit per flagged antenna, back to back, clears by writing one, HI zero in the small build."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(71)
+    ants = env.num_ant
+    full = (1 << ants) - 1
+
+    # Every antenna once, then a random order with repeats and back-to-back pulses
+    expected = 0
+    for a in range(ants):
+        await sk_flag(env, [a])
+        expected |= 1 << a
+        assert await sk_status(env) == expected, f"antenna {a}"
+    assert expected == full
+    await env.write("SK_STATUS_LO", 0xFFFF_FFFF)
+    await env.write("SK_STATUS_HI", 0xFFFF_FFFF)
+    expected = 0
+    assert await sk_status(env) == expected
+    for _ in range(6):
+        flagged = [rng.randrange(ants) for _ in range(rng.randint(1, 6))]
+        await sk_flag(env, flagged)
+        for a in flagged:
+            expected |= 1 << a
+        assert await sk_status(env) == expected, f"after {flagged}"
+        # Clear a random set of bits by writing one, in one half or both
+        clear = rng.getrandbits(64) & full
+        await env.write("SK_STATUS_LO", clear & 0xFFFF_FFFF)
+        if rng.random() < 0.5:
+            await env.write("SK_STATUS_HI", clear >> 32)
+        else:
+            clear &= 0xFFFF_FFFF
+        expected &= ~clear
+        assert await sk_status(env) == expected, f"after clearing {clear:#x}"
+
+    # Both halves in one run (antennas 0, 31 and, in the large build, 32 and 63)
+    edge = [a for a in (0, 31, 32, 63) if a < ants]
+    await sk_flag(env, edge)
+    for a in edge:
+        expected |= 1 << a
+    assert await env.read("SK_STATUS_LO") == expected & 0xFFFF_FFFF
+    assert await env.read("SK_STATUS_HI") == expected >> 32
+    if ants <= 32:
+        assert expected >> 32 == 0
+
+    # Byte strobes of a clear: ones on the lanes not written do nothing
+    await sk_flag(env, range(min(ants, 32)))
+    expected |= 0xFFFF_FFFF & full
+    await env.write("SK_STATUS_LO", 0xFFFF_FFFF, strobe_bytes=(1, 2))
+    expected &= ~0x0000_FF00
+    assert await env.read("SK_STATUS_LO") == expected & 0xFFFF_FFFF
+    await env.write("SK_STATUS_LO", 0)
+    assert await env.read("SK_STATUS_LO") == expected & 0xFFFF_FFFF, "a zero cleared a bit"
+
+    # sk_flag sets the status alone, events[27] counts and sets the cause alone
+    await env.write("SK_STATUS_LO", 0xFFFF_FFFF)
+    await env.write("SK_STATUS_HI", 0xFFFF_FFFF)
+    await env.write("CTRL", 0x8)
+    await env.write("IRQ_STATUS", 0x1FF)
+    assert await env.read("COUNT_SK_FLAGGED") == 0
+    assert await env.read("IRQ_STATUS") == 0
+    await sk_flag(env, [5], event=False)
+    assert await sk_status(env) == 1 << 5
+    assert await env.read("COUNT_SK_FLAGGED") == 0
+    assert await env.read("IRQ_STATUS") == 0
+    await sk_flag(env, [9], status=False)
+    assert await sk_status(env) == 1 << 5
+    assert await env.read("COUNT_SK_FLAGGED") == 1
+    assert await env.read("IRQ_STATUS") == IRQ_SK_FLAGGED
+
+
+@cocotb.test()
+async def sk_set_meets_clear(dut):
+    """A flag and a write of one to its SK_STATUS bit, or event 27 and a clear of cause 8, in one cycle leave the bit set."""
+    env = Env(dut)
+    await env.reset()
+    high = env.num_ant - 1
+    other = high - 1
+    half, shift = ("SK_STATUS_HI", 32) if high >= 32 else ("SK_STATUS_LO", 0)
+
+    async def held_until_effect(register, value, antenna):
+        """Holds sk_flag and events[27] up to the cycle before the write takes
+        effect. hx_csr registers both inputs once, as it does every event, so
+        the set and the clear meet in the effect cycle."""
+        count = len(env.write_effects)
+
+        async def drop():
+            while len(env.write_effects) <= count:
+                await RisingEdge(dut.clk)
+            dut.sk_flag.value = 0
+            dut.events.value = 0
+
+        dut.sk_flag.value = 1
+        dut.sk_flag_ant.value = antenna
+        dut.events.value = 1 << EVENT_SK_FLAGGED
+        task = cocotb.start_soon(drop())
+        await env.write(register, value)
+        await task
+        await ClockCycles(dut.clk, 3)
+
+    # One write clears the bits of two antennas while the flag of one meets
+    # it: that bit stays and the other is cleared
+    await sk_flag(env, [other, high])
+    assert await sk_status(env) == (1 << high) | (1 << other)
+    await held_until_effect(half, ((1 << high) | (1 << other)) >> shift, high)
+    status = await sk_status(env)
+    assert status == 1 << high, f"SK_STATUS {status:#x}: clear won over the flag in one cycle"
+    # A clear alone then clears it
+    await env.write(half, 1 << (high - shift))
+    assert await sk_status(env) == 0
+
+    # Cause 8 the same way, with cause 0 cleared in the same write
+    await env.write("IRQ_ENABLE", IRQ_SK_FLAGGED)
+    await env.event(EVENT_INTEGRATION_SENT)
+    await env.event(EVENT_SK_FLAGGED)
+    assert await env.read("IRQ_STATUS") == IRQ_SK_FLAGGED | 1
+    await held_until_effect("IRQ_STATUS", IRQ_SK_FLAGGED | 1, 3)
+    assert await env.read("IRQ_STATUS") == IRQ_SK_FLAGGED, "cause 8 cleared in its set cycle"
+    await ReadOnly()
+    assert dut.irq.value == 1
+    await RisingEdge(dut.clk)
+    await env.write("IRQ_STATUS", IRQ_SK_FLAGGED)
+    assert await env.read("IRQ_STATUS") == 0
+
+
+@cocotb.test()
+async def sk_interrupt_and_counter(dut):
+    """Event 27 counts in COUNT[27], sets cause 8, drives irq only when enabled, and CLEAR_COUNTERS leaves SK_STATUS."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(73)
+    total = 0
+    flagged = 0
+    for _ in range(20):
+        ants = [rng.randrange(env.num_ant) for _ in range(rng.randint(1, 4))]
+        await sk_flag(env, ants)
+        total += len(ants)
+        for a in ants:
+            flagged |= 1 << a
+    assert await env.read("COUNT_SK_FLAGGED") == total
+    assert await env.read(0x100 + 4 * EVENT_SK_FLAGGED) == total
+    for index in range(EVENTS - 1):
+        assert await env.read(0x100 + 4 * index) == 0, f"COUNT[{index}]"
+
+    # Cause set, irq low while disabled
+    assert await env.read("IRQ_STATUS") == IRQ_SK_FLAGGED
+    await ReadOnly()
+    assert dut.irq.value == 0, "irq with cause 8 disabled"
+    await RisingEdge(dut.clk)
+    await env.write("IRQ_ENABLE", 0xFF)
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert dut.irq.value == 0, "irq from cause 8 with only causes 0 to 7 enabled"
+    await RisingEdge(dut.clk)
+    await env.write("IRQ_ENABLE", IRQ_SK_FLAGGED)
+    assert await env.read("IRQ_ENABLE") == IRQ_SK_FLAGGED
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert dut.irq.value == 1, "irq low with cause 8 set and enabled"
+    await RisingEdge(dut.clk)
+    # IRQ_ENABLE bit 8 by byte lane 1 only
+    await env.write("IRQ_ENABLE", 0, strobe_bytes=(0, 1))
+    assert await env.read("IRQ_ENABLE") == IRQ_SK_FLAGGED
+    await env.write("IRQ_ENABLE", 0, strobe_bytes=(1, 2))
+    assert await env.read("IRQ_ENABLE") == 0
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert dut.irq.value == 0
+    await RisingEdge(dut.clk)
+    await env.write("IRQ_ENABLE", 0xFFFF_FFFF)
+    assert await env.read("IRQ_ENABLE") == 0x1FF
+    await env.write("IRQ_STATUS", IRQ_SK_FLAGGED)
+    assert await env.read("IRQ_STATUS") == 0
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert dut.irq.value == 0
+    await RisingEdge(dut.clk)
+
+    # CLEAR_COUNTERS clears the count, not SK_STATUS and not the cause
+    await sk_flag(env, [0])
+    flagged |= 1
+    await env.write("CTRL", 0x8)
+    await ClockCycles(dut.clk, 2)
+    assert await env.read("COUNT_SK_FLAGGED") == 0
+    assert await sk_status(env) == flagged
+    assert await env.read("IRQ_STATUS") == IRQ_SK_FLAGGED
+    # Counting resumes, also with a flag in every cycle
+    dut.events.value = 1 << EVENT_SK_FLAGGED
+    await ClockCycles(dut.clk, 7)
+    dut.events.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert await env.read("COUNT_SK_FLAGGED") == 7
+
+
+@cocotb.test()
+async def sk_reset(dut):
+    """Reset returns every SK register, the shadow ports, SK_STATUS, COUNT[27] and cause 8 to their reset values."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", 0x1FF)
+    await env.write("SK_ENABLE", 0xA)
+    for s in range(NUM_SUB):
+        await env.write(SK_WINDOW_NAMES[s], 0x1111_1111 * (s + 1))
+    await env.write("CTRL", 0x1)
+    assert sk_shadow(dut) == (0xA, sk_windows_value([0x1111_1111 * (s + 1) for s in range(NUM_SUB)]))
+    await sk_flag(env, [a for a in (3, 30, 40, 62) if a < env.num_ant])
+    assert await sk_status(env) != 0
+    assert await env.read("COUNT_SK_FLAGGED") != 0
+    await ReadOnly()
+    assert dut.irq.value == 1
+    await RisingEdge(dut.clk)
+
+    # hx_ingest's values in force return to theirs too
+    dut.rst.value = 1
+    dut.sk_enable_active.value = SK_ENABLE_RESET
+    dut.sk_windows_active.value = sk_windows_value([SK_WINDOW_RESET] * NUM_SUB)
+    await ClockCycles(dut.clk, 2)
+    await ReadOnly()
+    assert sk_shadow(dut) == (0, sk_windows_value([SK_WINDOW_RESET] * NUM_SUB)), "shadow ports in reset"
+    assert dut.irq.value == 0
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    await RisingEdge(dut.clk)
+    for name in ("SK_ENABLE", "ACTIVE_SK_ENABLE", "SK_STATUS_LO", "SK_STATUS_HI",
+                 "COUNT_SK_FLAGGED", "IRQ_STATUS", "IRQ_ENABLE"):
+        assert await env.read(name) == 0, name
+    for name in SK_WINDOW_NAMES + ACTIVE_SK_NAMES:
+        assert await env.read(name) == SK_WINDOW_RESET, name
