@@ -10,16 +10,18 @@ Registers and Test Patterns (hx_csr, hx_tpg)
 ========
 
 ``hx_csr`` is the AXI4-Lite slave of the block. It holds the shadow and static
-registers of interface section 5.1, including the block mask and interval of
-each of the four subarrays, runs the start, stop and commit controls, checks
-the refusal rules of section 5.3, counts the events of section 5.4 and raises
-the interrupt of section 5.5. The configuration in force is kept by hx_ingest,
-which resolves commits, so ``hx_csr`` passes a copy of the shadow registers and
-the named subarrays to it and reads the values in force back for
-``ACTIVE_CONFIG``, the ``ACTIVE_ANT`` registers and ``ACTIVE_SUB``. The
-refusal rules and the copy of the values that the last accepted START or
-COMMIT applied are in ``hx_csr_rules``.
-``ID`` is a constant that holds the block identifier and version 1.0 of the
+registers of interface section 5.1, including the block mask, interval,
+spectral-kurtosis (SK) enable and SK thresholds of each of the four subarrays,
+runs the start, stop and commit controls, checks the refusal rules of section
+5.3, counts the events of section 5.4 and raises the interrupt of section 5.5.
+The configuration in force is kept by hx_ingest, which resolves commits, so
+``hx_csr`` passes a copy of the shadow registers and the named subarrays to it
+and reads the values in force back for ``ACTIVE_CONFIG``, the ``ACTIVE_ANT``
+registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE`` and ``ACTIVE_SK_WINDOW``. The
+antennas that hx_ingest flags by SK are kept in ``SK_STATUS``. The refusal
+rules and the copy of the values that the last accepted START or COMMIT
+applied are in ``hx_csr_rules``.
+``ID`` is a constant that holds the block identifier and version 1.1 of the
 block in its fields IDENT, MAJOR and MINOR (interface section 5.1).
 
 ``hx_tpg`` sits between ``s_axis`` and hx_ingest. With ``TPG_CTRL.ENABLE``
@@ -65,6 +67,14 @@ Port                       Width              Dir  Meaning
 ``sub_blocks_active``      32                 in   From hx_ingest, read as ``ACTIVE_SUB``;
 ``sub_intervals_active``   16                 in   subarray 0's interval is also
                                                    ``ACTIVE_CONFIG.INTERVAL``
+``sk_enable_shadow``       4                  out  Copy of ``SK_ENABLE`` and every
+``sk_windows_shadow``      128                out  ``SK_WINDOW`` (window s in bits 32s+31:32s),
+                                                   taken with ``cfg_shadow``
+``sk_enable_active``       4                  in   From hx_ingest, read as ``ACTIVE_SK_ENABLE``
+``sk_windows_active``      128                in   From hx_ingest, read as ``ACTIVE_SK_WINDOW``
+``sk_flag``                1                  in   Pulse from hx_ingest: a packet failed SK
+``sk_flag_ant``            ``HX_ANT_W``       in   Antenna of that packet, sets its ``SK_STATUS``
+                                                   bit
 ``region0_base``,          32                 out  Static registers
 ``region1_base``
 ``close_timeout``          32                 out  Static register
@@ -149,11 +159,12 @@ rules 1 to 4 of interface section 5.3 with every subarray named. Both sample
 widths are legal. A COMMIT is taken into account only while running and only
 when neither START nor STOP is set in the same write. It is accepted when
 ``commit_pending`` is low, the shadow is legal and rules 1 to 6 hold. An
-accepted START or COMMIT copies ``CONFIG``, the antenna enables and every
-``SUB_CONFIG`` into the shadow outputs and the named set into ``commit_subs``,
-at the same edge that raises ``run_start`` or ``commit``, and clears
-CONFIG_ERROR and COMMIT_REFUSED. The copy holds until the next accepted START
-or COMMIT.
+accepted START or COMMIT copies ``CONFIG``, the antenna enables, every
+``SUB_CONFIG``, ``SK_ENABLE`` and every ``SK_WINDOW`` into the shadow outputs
+and the named set into ``commit_subs``, at the same edge that raises
+``run_start`` or ``commit``, and clears CONFIG_ERROR and COMMIT_REFUSED. The
+copy holds until the next accepted START or COMMIT. The SK values are copied
+for all four subarrays, and hx_ingest applies those of the named ones.
 
 The rules are checked in ``hx_csr_rules`` against its own copy of the masks,
 global fields and enables that the last accepted START or COMMIT applied,
@@ -204,9 +215,30 @@ level ties low. CLEAR_COUNTERS clears every counter one cycle after its write.
 
 Events 23 to 25 come from hx_lta's ``mem_errors`` and are counted like every
 other event. Cause 7 (``MEM_ERROR``) is the OR of the three registered event
-bits, so it is set in the same cycle as the counters increment.
+bits, so it is set in the same cycle as the counters increment. Cause 8
+(``SK_FLAGGED``) is registered event bit 27, which the top level drives from
+``sk_flag``.
 
-3.5 Rules chosen here
+3.5 Spectral-kurtosis registers
+-------------------------------
+
+``SK_ENABLE`` keeps its four ENABLE bits and each ``SK_WINDOW[s]`` all 32 bits
+(LOWER 15:0, UPPER 31:16), with the byte strobes applied as for the other RW
+registers. They reset to 0 and 0x2800_1800. No SK value is checked for
+legality or by a refusal rule, so a LOWER above its UPPER or an enable of an
+empty subarray is accepted. ``ACTIVE_SK_ENABLE`` and ``ACTIVE_SK_WINDOW[s]``
+show ``sk_enable_active`` and ``sk_windows_active`` directly.
+
+``sk_flag`` and ``sk_flag_ant`` are registered once, as the event inputs are,
+and the registered flag sets the bit of its antenna in ``SK_STATUS``. The bit,
+``COUNT[27]`` and cause 8 therefore change at the same edge when the top level
+drives event 27 from the same pulse. A write of ones to ``SK_STATUS_LO`` or
+``SK_STATUS_HI`` clears the bits on the byte lanes written, and a set in the
+same cycle wins. In the small build ``SK_STATUS_HI`` has no storage, reads zero
+and ignores writes with OKAY. Reset returns ``SK_STATUS``, the SK registers and
+their copy on the shadow outputs to their reset values.
+
+3.6 Rules chosen here
 ---------------------
 
 The specification leaves the following open, and the unit behaves as stated.
@@ -221,6 +253,10 @@ The specification leaves the following open, and the unit behaves as stated.
 * The ``STATUS`` fields of records 0 and 1 are named ``RECORD0_STATE`` and
   ``RECORD1_STATE`` in the register table, so the ``REGION0_STATE`` and
   ``REGION1_STATE`` macros of release 1.0 are gone from the C header.
+* ``SK_STATUS`` is set by ``sk_flag`` alone, and ``COUNT[27]`` and cause 8 by
+  event bit 27 alone, so the top level must drive both from one pulse.
+* CLEAR_COUNTERS leaves ``SK_STATUS`` and ``IRQ_STATUS``, which are not
+  counters.
 
 4 Test Pattern Source
 =====================
@@ -294,8 +330,11 @@ the block.
 ``test_hx_csr.py`` drives ``hx_csr`` alone with the cocotbext-axi AXI4-Lite
 master. A monitor counts the control pulses, records the cycle in which each
 write takes effect from the port handshakes, and stands in for hx_ingest at a
-start (``cfg_active``, ``ant_enable_active`` and the subarray values in force
-take the shadow copy in the cycle after ``run_start``). The subarray tests
+start (``cfg_active``, ``ant_enable_active``, the subarray values and the SK
+values in force take the shadow copy in the cycle after ``run_start``). The
+monitor also records every change of ``sk_enable_shadow`` or
+``sk_windows_shadow`` in a cycle without ``run_start`` or ``commit``, and the SK
+tests require that record to be empty. The subarray tests
 keep a reference of the refusal rules, written from interface section 5.3, on
 their own copy of the applied values, and check every COMMIT and START against
 it.
@@ -319,11 +358,11 @@ Test                                Checks
 ==================================  ==================================================================
 ``reset_values``                    Every register after reset, a read in the first cycle after reset
 ``read_write_masks``                Field masks, byte enables, bases, unmapped addresses
-``id_fields``                       ``ID`` fields by name against release 1.0, writes on every byte
+``id_fields``                       ``ID`` fields by name against release 1.1, writes on every byte
                                     lane ignored with OKAY
 ``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
                                     running, START with STOP, stop on ``stop_done``, ``running``
-``counters_and_interrupt``          All 27 counters, simultaneous events, clear, busy counters,
+``counters_and_interrupt``          All 28 counters, simultaneous events, clear, busy counters,
                                     records 0 and 1 in ``STATUS``
 ``irq_cause_per_event``             Each event sets only its own cause
 ``mem_error_counters``              Events 23 to 25 at 0x15C to 0x164, cause 7 and ``irq``, W1C,
@@ -347,6 +386,27 @@ Test                                Checks
                                     SUBARRAYS of 0, then 30 random COMMITs against the reference
 ``start_rules``                     START refused on rules 1, 2, 4 and (small) 3, an illegal
                                     interval with an overlap flags both, a legal START clears them
+``sk_registers``                    SK reset values, ENABLE mask, all window bits, every byte strobe,
+                                    shadow outputs unchanged while stopped, ``ACTIVE_SK_*`` from
+                                    the inputs, writes to them ignored with OKAY
+``sk_shadow_copy``                  SK copy taken at START, at a COMMIT naming one subarray and at
+                                    a COMMIT naming all, held through later writes, a refusal while
+                                    pending, a rule refusal, CONFIG_ERROR and STOP, START with COMMIT
+``sk_values_not_checked``           LOWER above UPPER, all ones, all zeros and enables of empty
+                                    subarrays accepted at START and in SK-only COMMITs of one
+                                    subarray while another keeps its blocks
+``sk_status_flags``                 Every antenna in turn, random back-to-back flags, random clears of
+                                    one or both halves, antennas 0 and 31 (and 32 and 63, large),
+                                    a clear on one byte lane, a zero write, ``sk_flag`` and event
+                                    27 each alone
+``sk_set_meets_clear``              A flag meeting the clear of its ``SK_STATUS`` bit, and event 27
+                                    meeting the clear of cause 8, leave the bit set while the other
+                                    bit of the same write is cleared
+``sk_interrupt_and_counter``        ``COUNT[27]``, no other counter, cause 8 with ``irq`` disabled,
+                                    enabled and enabled by byte lane, CLEAR_COUNTERS clears
+                                    ``COUNT[27]`` and leaves ``SK_STATUS`` and cause 8
+``sk_reset``                        Reset returns SK registers, shadow outputs, ``SK_STATUS``,
+                                    ``COUNT[27]``, cause 8 and ``irq`` to their reset values
 ``patterns_bit_exact``              Both patterns at both widths, two groups, seven antennas with
                                     every a mod 4, t across 2^32, visibility rule
 ``pacing``                          Periods 0, 1, frame length -1, 0, +1, +57, 8-bit frames
@@ -370,22 +430,24 @@ listed below.
 ================  =====  ======
 Suite             Tests  Passed
 ================  =====  ======
-``hx_csr_large``  18     18
-``hx_csr_small``  18     18
+``hx_csr_large``  25     25
+``hx_csr_small``  25     25
 ``tpg_large``     8      8
 ``tpg_small``     8      8
 ================  =====  ======
 
 All four rows are from one run of
-``dv/run_tests.py --suite 'tpg_*' --suite 'hx_csr_*'`` after the subarray
-registers were added. ``tpg_*`` has no bound checker on ``hx_csr``, and
-``hx_csr`` has no bound checker of its own. For that revision Verilator
-``-Wall`` with ``lint/hx_xeng.vlt``, slang with ``lint/slang.f`` and
-``verible-verilog-format --verify`` passed on ``hx_csr`` and ``hx_csr_rules``
-alone in both builds, ``python3 sw/gen_regs.py --check`` passed, and the C
-header compiled with the options of ``make lint``. ``make lint`` and the
-top-level suites were not run, because the top level does not yet connect the
-new ports.
+``dv/run_tests.py --suite 'tpg_*' --suite 'hx_csr_*'`` after the SK registers
+were added. ``tpg_*`` has no bound checker on ``hx_csr``, and ``hx_csr`` has no
+bound checker of its own. For that revision ``python3 sw/gen_regs.py --check``
+passed and the C header compiled with the options of ``make lint``.
+``make lint`` itself failed, because the top level on which it runs does not
+yet connect the six SK ports of ``hx_csr`` (PINMISSING) or drive event bit 27
+(UNDRIVEN). On a copy of the top level in ``build/`` with the SK ports tied
+off and event 27 tied low, Verilator ``-Wall`` with ``lint/hx_xeng.vlt`` and
+slang with ``lint/slang.f`` passed in both builds, and every RTL and checker
+file passed ``verible-verilog-format --verify``. The top-level suites were not
+run.
 
 The test reference and the transaction model's pattern source
 (``dv/model/hx_tpg_model.py``), written separately from section 5.6, give the
@@ -400,8 +462,9 @@ released block are given in the README and in Build and Test, section 8.5.
 ------------------------
 
 Each of the deliberate test bugs below was applied to a copy of ``rtl/`` outside
-the repository and run with ``--rtl-root`` against the named test on the small
-build. They are not part of the product.
+the repository (for c18 to c28, an untracked copy under ``build/``) and run
+with ``--rtl-root`` against the named test on the small build, c21 on the
+large build. They are not part of the product.
 
 =====  ============================================================  ========================================================
 Bug    Change                                                        Caught by
@@ -435,9 +498,21 @@ c14    ``SUB_CONFIG0`` write leaves ``CONFIG.INTERVAL``              ``sub_regis
 c15    ``SUB_SENT`` always counts subarray 0                         ``sub_sent_counters``
 c16    START not refused by the mask rules                           ``start_rules``
 c17    SUBARRAYS of 0 names no subarray                              ``commit_named_values``
+c18    ``SK_WINDOW`` write ignores the byte strobes                  ``sk_registers``
+c19    SK enable copy follows every ``SK_ENABLE`` write              ``sk_shadow_copy``
+c20    ``SK_STATUS`` clear wins over a set in one cycle              ``sk_set_meets_clear``
+c21    ``SK_STATUS_HI`` also cleared by a write of ``SK_STATUS_LO``  ``sk_status_flags`` (large)
+c22    Cause 8 set by ``sk_flag`` instead of event 27                ``sk_status_flags``
+c23    ``ACTIVE_SK_WINDOW`` reads the shadow register                ``sk_registers``
+c24    Shadow illegal when window 0 has LOWER above UPPER            ``sk_values_not_checked``
+c25    SK window copy kept through reset                             ``sk_reset``
+c26    ``SK_STATUS`` bit a set by a flag of antenna a + 1            ``sk_status_flags``
+c27    Window 0 copied for every subarray                            ``sk_shadow_copy``
+c28    ``IRQ_ENABLE`` bit 8 not stored                               ``sk_interrupt_and_counter``
 =====  ============================================================  ========================================================
 
-Every one of them made its test fail. Bugs c12 to c17 were run on the
-revision that added the subarray registers. Bug c3 first survived, because with one
+Every one of them made its test fail with an assertion of the test, not a
+build error. Bugs c12 to c17 were run on the revision that added the subarray
+registers, and c18 to c28 on the revision that added the SK registers. Bug c3 first survived, because with one
 shadow write after the commit the wrong copy still held the committed value.
 ``commit_accepted`` now writes the shadow registers twice.
