@@ -1405,8 +1405,9 @@ async def sk_status_flags(dut):
         expected |= 1 << a
         assert await sk_status(env) == expected, f"antenna {a}"
     assert expected == full
-    await env.write("SK_STATUS_LO", 0xFFFF_FFFF)
-    await env.write("SK_STATUS_HI", 0xFFFF_FFFF)
+    assert await env.write("SK_STATUS_LO", 0xFFFF_FFFF) == AxiResp.OKAY
+    # RW1C in both builds, without storage in the small build
+    assert await env.write("SK_STATUS_HI", 0xFFFF_FFFF) == AxiResp.OKAY
     expected = 0
     assert await sk_status(env) == expected
     for _ in range(6):
