@@ -616,7 +616,7 @@ Compares, pair vectors and verdict          63
 Total                                       5,164
 ==========================================  =====
 
-12.4 Bound Checker
+13.4 Bound Checker
 ------------------
 
 ``hx_ingest_sk_checker`` is bound to every instance of ``hx_ingest_sk`` by
