@@ -439,15 +439,13 @@ Suite             Tests  Passed
 All four rows are from one run of
 ``dv/run_tests.py --suite 'tpg_*' --suite 'hx_csr_*'`` after the SK registers
 were added. ``tpg_*`` has no bound checker on ``hx_csr``, and ``hx_csr`` has no
-bound checker of its own. For that revision ``python3 sw/gen_regs.py --check``
-passed and the C header compiled with the options of ``make lint``.
-``make lint`` itself failed, because the top level on which it runs does not
-yet connect the six SK ports of ``hx_csr`` (PINMISSING) or drive event bit 27
-(UNDRIVEN). On a copy of the top level in ``build/`` with the SK ports tied
-off and event 27 tied low, Verilator ``-Wall`` with ``lint/hx_xeng.vlt`` and
-slang with ``lint/slang.f`` passed in both builds, and every RTL and checker
-file passed ``verible-verilog-format --verify``. The top-level suites were not
-run.
+bound checker of its own. ``python3 sw/gen_regs.py --check`` passed.
+``make lint`` was run on this revision merged with the hx_ingest change that
+connects the SK ports and drives event 27, and passed. Without that change it
+fails on the six unconnected SK ports (PINMISSING) and the undriven event bit
+27 (UNDRIVEN). On the merge both ``hx_csr`` suites passed 25 of 25 again, and
+``test_random_initial_state``, ``test_bad_packets`` and ``test_one_frame_stop``
+of ``top_small`` passed. No other top-level test was run.
 
 The test reference and the transaction model's pattern source
 (``dv/model/hx_tpg_model.py``), written separately from section 5.6, give the
