@@ -32,6 +32,11 @@ MAX_BLOCKS = DEFS["HX_MAX_BLOCKS"]
 SQUARE = DEFS["HX_SQUARE_COUNTS"]
 FULL = DEFS["HX_MODE_FULL"]
 PARALLEL = DEFS["HX_MODE_PARALLEL"]
+SK_SHIFT = DEFS["HX_SK_SHIFT"]
+SK_PAIRS = DEFS["HX_SK_PAIRS"]
+SK_THRESH_MAX = (1 << DEFS["HX_SK_THRESH_W"]) - 1
+SK_WINDOW_RESET = (DEFS["HX_SK_LOWER_RESET"], DEFS["HX_SK_UPPER_RESET"])
+SK_LATENCY = DEFS["HX_SK_LATENCY"]
 ERROR_EVENTS = {"write": "MEM_WRITE_ERROR", "rmw": "MEM_RMW_ERROR", "readout": "MEM_READ_ERROR"}
 
 EVENTS = [
@@ -40,7 +45,7 @@ EVENTS = [
     "DUPLICATE", "UNANCHORED", "DROPPED_PKT", "STOPPED_PKT", "FRAME_ACCEPTED",
     "FRAME_DROPPED", "FRAME_TIMEOUT", "FRAME_INCOMPLETE", "SATURATION",
     "INTEGRATION_SENT", "TOKEN_HELD", "EXT_DISCARDED", "MEM_WRITE_ERROR",
-    "MEM_RMW_ERROR", "MEM_READ_ERROR", "COMMIT_REFUSED",
+    "MEM_RMW_ERROR", "MEM_READ_ERROR", "COMMIT_REFUSED", "SK_FLAGGED",
 ]
 assert all(DEFS[f"HX_EV_{name}"] == index for index, name in enumerate(EVENTS))
 
@@ -149,12 +154,13 @@ class Build:
 
 @dataclass
 class Config:
-    """Shadow or active configuration: CONFIG, antenna enables and SUB_CONFIG.
+    """Shadow or active configuration: CONFIG, antenna enables, SUB_CONFIG and SK.
 
     interval is subarray 0's (the INTERVAL field of CONFIG and SUB_CONFIG[0]
     are one register). blocks holds the four block masks, None for the reset
     value (subarray 0 on every block of the build), and intervals those of
-    subarrays 1 to 3.
+    subarrays 1 to 3. sk_enable holds SK_ENABLE (bit s for subarray s) and
+    sk_windows the (lower, upper) thresholds of each subarray.
     """
     mode: int = DEFS["HX_MODE_FULL"]
     bits: int = 4
@@ -163,6 +169,8 @@ class Config:
     enable: int = 0
     blocks: tuple = None
     intervals: tuple = (0, 0, 0)
+    sk_enable: int = 0
+    sk_windows: tuple = (SK_WINDOW_RESET,) * SUBARRAYS
 
     @property
     def width_code(self):
@@ -191,9 +199,42 @@ class Config:
 
     def copy(self, **changes):
         values = dict(mode=self.mode, bits=self.bits, interval=self.interval, groups=self.groups,
-                      enable=self.enable, blocks=self.blocks, intervals=tuple(self.intervals))
+                      enable=self.enable, blocks=self.blocks, intervals=tuple(self.intervals),
+                      sk_enable=self.sk_enable, sk_windows=tuple(self.sk_windows))
         values.update(changes)
         return Config(**values)
+
+    # Spectral kurtosis
+    def sk_enable_register(self):
+        return self.sk_enable & ((1 << SUBARRAYS) - 1)
+
+    def sk_window_register(self, sub):
+        lower, upper = self.sk_windows[sub]
+        return (lower << DEFS["HX_SK_LOWER_LSB"]) | (upper << DEFS["HX_SK_UPPER_LSB"])
+
+    def sk_at_reset(self):
+        """True when SK_ENABLE and every SK_WINDOW hold their reset values."""
+        return self.sk_enable == 0 and tuple(self.sk_windows) == (SK_WINDOW_RESET,) * SUBARRAYS
+
+    def with_sk(self, sub, enable, lower=None, upper=None):
+        """Copy with subarray sub's SK enable and, where given, its thresholds."""
+        windows = list(self.sk_windows)
+        old_lower, old_upper = windows[sub]
+        windows[sub] = (old_lower if lower is None else lower, old_upper if upper is None else upper)
+        bit = 1 << sub
+        enables = (self.sk_enable | bit) if enable else (self.sk_enable & ~bit)
+        return self.copy(sk_enable=enables, sk_windows=tuple(windows))
+
+    def sk_rule(self, build, antenna):
+        """(subarray, lower, upper) that judge antenna's packets, or None when they pass unjudged."""
+        block = antenna // ANT_PER_BLOCK
+        for sub, mask in enumerate(self.masks(build)):
+            if (mask >> block) & 1:
+                if not (self.sk_enable >> sub) & 1:
+                    return None
+                lower, upper = self.sk_windows[sub]
+                return sub, lower, upper
+        return None
 
     def with_subarray(self, build, sub, blocks, interval):
         """Copy with subarray sub set to blocks and interval."""
@@ -218,6 +259,8 @@ def merge_commit(build, in_force, shadow, named):
     for sub in range(SUBARRAYS):
         source = shadow if sub in named else in_force
         merged = merged.with_subarray(build, sub, source.masks(build)[sub], source.sub_interval(sub))
+        lower, upper = source.sk_windows[sub]
+        merged = merged.with_sk(sub, (source.sk_enable >> sub) & 1, lower, upper)
     return merged.copy(mode=shadow.mode, bits=shadow.bits, groups=shadow.groups, enable=shadow.enable)
 
 
@@ -315,6 +358,70 @@ def square_weights(build, weights, blocks):
 
 
 # ----------------------------------------------------------------------------
+# Spectral kurtosis
+# ----------------------------------------------------------------------------
+def sk_sums(samples):
+    """S1 and S2 of one packet's samples (channel, time, pol, re/im) as (channel, pol) int64."""
+    x = np.asarray(samples, dtype=np.int64)
+    power = x[..., 0] * x[..., 0] + x[..., 1] * x[..., 1]
+    return power.sum(axis=1), (power * power).sum(axis=1)
+
+
+@dataclass
+class SkVerdict:
+    """Verdict of one packet; bit 2c+p of each vector names pair (c, p)."""
+    passed: bool
+    judged: bool
+    low: int
+    high: int
+    zero: int
+    s1: object = dataclass_field(default=None, repr=False)
+    s2: object = dataclass_field(default=None, repr=False)
+
+    @property
+    def failed_pairs(self):
+        return self.low | self.high | self.zero
+
+
+def sk_verdict(samples, lower, upper, judged=True):
+    """Compare every pair in Python integers, because the products reach 2^62 at 8 bits."""
+    s1, s2 = sk_sums(samples)
+    low = high = zero = 0
+    for channel in range(CHANNELS):
+        for pol in range(POLS):
+            bit = 1 << (POLS * channel + pol)
+            total = int(s1[channel, pol])
+            scaled = int(s2[channel, pol]) << SK_SHIFT
+            square = total * total
+            if lower * square > scaled:
+                low |= bit
+            if scaled > upper * square:
+                high |= bit
+            if total == 0:
+                zero |= bit
+    passed = not judged or not (low | high | zero)
+    return SkVerdict(passed, judged, low, high, zero, s1, s2)
+
+
+@dataclass
+class SkFlag:
+    """One failed verdict: the cycle of its packet's last beat, antenna and frame key."""
+    end: int
+    antenna: int
+    key: tuple
+    verdict: SkVerdict = dataclass_field(repr=False)
+
+
+def sk_status(flags, since=None):
+    """SK_STATUS bits (antenna a in bit a) of the flags whose packet ended after since."""
+    status = 0
+    for flag in flags:
+        if since is None or flag.end > since:
+            status |= 1 << flag.antenna
+    return status
+
+
+# ----------------------------------------------------------------------------
 # Ingest
 # ----------------------------------------------------------------------------
 @dataclass
@@ -337,6 +444,7 @@ class InPacket:
     start: int = None
     end: int = None
     outcome: str = None
+    verdict: SkVerdict = None
 
     def __post_init__(self):
         if self.width is None:
@@ -363,6 +471,7 @@ class Token:
     samples: object = dataclass_field(repr=False)
     stop: bool = False
     epoch: tuple = (0,) * SUBARRAYS
+    arrival: int = None
 
 
 @dataclass
@@ -371,6 +480,7 @@ class Entry:
     opened: int
     dropped: bool
     bitmap: int = 0
+    valid: int = 0
     closed: bool = False
     samples: dict = dataclass_field(default_factory=dict)
     config: Config = None
@@ -399,6 +509,12 @@ class IngestModel:
     design's pipeline, and Undetermined is raised instead of a guess. The same
     margin applies between a COMMIT and a header that moves the newest t, and
     between a COMMIT and the token that completes a pending one.
+
+    bitmap is a frame's arrival bitmap and valid its valid bitmap, which the
+    token carries as its mask. The SK verdict of an accepted packet is
+    applied at its last beat. The design writes it HX_SK_LATENCY edges later
+    and holds the frame's token until then, so tokens, masks and counts come
+    out the same.
     """
 
     def __init__(self, build, close_timeout, ahead_limit, quorum, margin=64, dropped_keys=()):
@@ -427,6 +543,7 @@ class IngestModel:
         self.commits = []
         self.active = None
         self.previous = None
+        self.sk_flags = []
 
     # Control
     def start(self, cycle, config):
@@ -586,8 +703,8 @@ class IngestModel:
             for antenna, samples in oldest.samples.items():
                 frame[antenna] = samples
             self.active = oldest.config
-            self.tokens.append(Token(oldest.key[0], oldest.key[1], oldest.bitmap,
-                                     oldest.config, frame, epoch=oldest.epoch))
+            self.tokens.append(Token(oldest.key[0], oldest.key[1], oldest.valid,
+                                     oldest.config, frame, epoch=oldest.epoch, arrival=oldest.bitmap))
 
     def _anchored(self, packet):
         if self.anchor is not None and not later(packet.t, (self.anchor + self.ahead_limit) & T_MASK):
@@ -693,6 +810,7 @@ class IngestModel:
                 outcome = "PKT_ACCEPTED"
                 entry.bitmap |= 1 << packet.antenna
                 entry.samples[packet.antenna] = np.asarray(packet.samples, dtype=np.int64)
+                self._judge(packet, entry)
                 if entry.bitmap == entry.config.enable:
                     entry.closed = True
                     self.closes["complete"] += 1
@@ -700,6 +818,27 @@ class IngestModel:
         packet.outcome = outcome
         self.counts[outcome] += 1
         return outcome
+
+    def _judge(self, packet, entry):
+        rule = entry.config.sk_rule(self.build, packet.antenna)
+        if rule is None:
+            entry.valid |= 1 << packet.antenna
+            return
+        _, lower, upper = rule
+        packet.verdict = sk_verdict(packet.samples, lower, upper)
+        if packet.verdict.passed:
+            entry.valid |= 1 << packet.antenna
+            return
+        self.counts["SK_FLAGGED"] += 1
+        self.sk_flags.append(SkFlag(packet.end, packet.antenna, entry.key, packet.verdict))
+
+    def sk_status(self, since=None):
+        """SK_STATUS expected after a clear at cycle since (None: since reset)."""
+        return sk_status(self.sk_flags, since)
+
+    def sk_cause(self, since=None):
+        """IRQ_STATUS.SK_FLAGGED expected after a clear at cycle since."""
+        return int(bool(self.sk_status(since)))
 
 
 # ----------------------------------------------------------------------------

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import sys
+from fractions import Fraction
 from pathlib import Path
 
 import numpy as np
@@ -14,7 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 from hx_model import (  # noqa: E402
     CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config, IngestModel,
     InPacket, IntegrationModel, Token, Undetermined, commit_rules, commit_time, frame_products,
-    pair_weights, run_model,
+    merge_commit, pair_weights, run_model, sk_sums, sk_verdict,
 )
 from hx_packets import DEFS, input_packet, parse_output_header, payload_bytes, unpack_payload  # noqa: E402
 
@@ -708,6 +709,156 @@ def check_readout_monitor(rng, build):
         assert errors, f"accesses {wrong} passed the per-record check"
 
 
+# ----------------------------------------------------------------------------
+# Spectral kurtosis
+# ----------------------------------------------------------------------------
+def gaussian_payload(rng, bits, sigma, margin=False):
+    """Quantized noise; with margin, redrawn until every pair lies in K = 1.6 to 2.4."""
+    limit = 8 if bits == 4 else 128
+    while True:
+        values = np.rint(rng.normal(0.0, sigma, size=(CHANNELS, TIMES, POLS, 2)))
+        samples = np.clip(values, -limit, limit - 1).astype(np.int64)
+        if not margin or sk_verdict(samples, 0x1999, 0x2666).passed:
+            return samples
+
+
+def fraction_verdict(samples, lower, upper):
+    """Failed pairs by the ratio K = 256 * S2 / S1^2 in fractions, for cross-checking sk_verdict."""
+    failed = 0
+    for channel in range(CHANNELS):
+        for pol in range(POLS):
+            x = [(int(re), int(im)) for re, im in samples[channel, :, pol]]
+            power = [re * re + im * im for re, im in x]
+            total = sum(power)
+            if total == 0:
+                failed |= 1 << (POLS * channel + pol)
+                continue
+            ratio = Fraction(TIMES * sum(p * p for p in power), total * total)
+            if not Fraction(lower, 4096) <= ratio <= Fraction(upper, 4096):
+                failed |= 1 << (POLS * channel + pol)
+    return failed
+
+
+def check_sk_compare(rng):
+    assert TIMES == 256 and DEFS["HX_SK_SHIFT"] == 20
+    cases = []
+    for bits in (4, 8):
+        limit = 8 if bits == 4 else 128
+        cases.append((bits, gaussian_payload(rng, bits, 2.0 if bits == 4 else 30.0)))
+        cases.append((bits, rng.integers(-limit, limit, size=(CHANNELS, TIMES, POLS, 2))))
+        cases.append((bits, np.full((CHANNELS, TIMES, POLS, 2), -limit, dtype=np.int64)))
+        single = np.zeros((CHANNELS, TIMES, POLS, 2), dtype=np.int64)
+        single[2, 17, 1] = (-limit, 3)
+        cases.append((bits, single))
+    windows = [(0x1800, 0x2800), (0, 0xFFFF), (0x1000, 0x1000), (0xFFFF, 0), (0x1001, 0x0FFF), (0, 0)]
+    for bits, samples in cases:
+        for lower, upper in windows:
+            verdict = sk_verdict(samples, lower, upper)
+            assert verdict.failed_pairs == fraction_verdict(samples, lower, upper), (bits, lower, upper)
+            assert verdict.passed == (verdict.failed_pairs == 0)
+            assert sk_verdict(samples, lower, upper, judged=False).passed
+
+    # Constant power: K = 1 exactly at the largest magnitudes, so 0x1000 is the edge
+    extreme = np.full((CHANNELS, TIMES, POLS, 2), -128, dtype=np.int64)
+    s1, s2 = sk_sums(extreme)
+    assert int(s1[0, 0]) == 1 << 23 and int(s2[0, 0]) == 1 << 38
+    assert sk_verdict(extreme, 0x1000, 0x1000).passed
+    assert sk_verdict(extreme, 0x1001, 0xFFFF).low == 0xFF
+    assert sk_verdict(extreme, 0, 0x0FFF).high == 0xFF
+    single = cases[7][1]
+    verdict = sk_verdict(single, 0, 0xFFFF)
+    assert verdict.zero == 0xFF & ~(1 << 5) and verdict.high == 1 << 5 and verdict.low == 0
+
+
+def sk_config(build, enable_bits, windows):
+    low, high = halves_of(build)
+    config = Config(interval=0, groups=1, enable=build.all_antennas, blocks=(low, high, 0, 0))
+    return config.copy(sk_enable=enable_bits, sk_windows=tuple(windows))
+
+
+def check_sk_ingest(rng, build):
+    """Flagged packets leave the valid bitmap only; unjudged blocks and SK off pass."""
+    low, high = halves_of(build)
+    base = sk_config(build, 0b10, [(0x1800, 0x2800)] * 4)
+    frame = np.stack([gaussian_payload(rng, 4, 2.0, True) for _ in range(build.num_ant)])
+    tone = np.zeros((CHANNELS, TIMES, POLS, 2), dtype=np.int64)
+    tone[..., 0] = 3
+    flagged_ant = build.num_ant - 3
+    quiet_ant = 2
+    frame[flagged_ant] = tone
+    frame[quiet_ant] = tone
+    for antenna in range(build.num_ant):
+        if antenna not in (flagged_ant, quiet_ant):
+            assert sk_verdict(frame[antenna], 0x1800, 0x2800).passed
+    packets = frame_packets(build, 5, 0, frame, 1000)
+    again = InPacket(flagged_ant, 0, 6, frame[flagged_ant], start=1000 + 40 * build.num_ant, end=0)
+    again.end = again.start + 32
+    twice = InPacket(flagged_ant, 0, 6, frame[0], start=again.end + 1, end=again.end + 33)
+    controls = [(10, "start", base), (20_000, "stop", None)]
+    ingest, integration = run_model(build, packets + [again, twice], controls, 5000, 4, 1)
+    token = ingest.tokens[0]
+    assert token.arrival == build.all_antennas
+    assert token.mask == build.all_antennas & ~(1 << flagged_ant)
+    assert ingest.counts["SK_FLAGGED"] == 2 and ingest.counts["FRAME_INCOMPLETE"] == 1
+    assert ingest.counts["PKT_ACCEPTED"] == build.num_ant + 1
+    assert twice.outcome == "DUPLICATE" and twice.verdict is None
+    assert packets[flagged_ant].verdict.low == 0xFF and packets[quiet_ant].verdict is None
+    assert ingest.sk_status() == 1 << flagged_ant and ingest.sk_cause() == 1
+    assert ingest.sk_status(since=again.end) == 0
+    weights = integration.integrations()[0].groups[0].weights
+    assert weights[flagged_ant].sum() == 0 and weights[0, 0] == DEFS["HX_WEIGHT_PER_FRAME"]
+
+    # Block in no subarray: not judged
+    outside = base.copy(blocks=(low, high & ~(high & -high), 0, 0))
+    alone = (high & -high).bit_length() - 1
+    antenna = alone * 8
+    frame[antenna] = tone
+    packets = frame_packets(build, 5, 0, frame, 1000)
+    ingest, _ = run_model(build, packets, [(10, "start", outside), (20_000, "stop", None)], 5000, 4, 1)
+    assert packets[antenna].verdict is None and (ingest.tokens[0].mask >> antenna) & 1
+
+    # Every SK enable clear: valid bitmap equals arrival bitmap
+    ingest, _ = run_model(build, packets, [(10, "start", base.copy(sk_enable=0)), (20_000, "stop", None)],
+                          5000, 4, 1)
+    assert all(t.stop or t.mask == t.arrival for t in ingest.tokens)
+    assert ingest.counts["SK_FLAGGED"] == 0 and not ingest.sk_flags
+
+
+def check_sk_commit(rng, build):
+    """COMMIT naming subarray 1 with a new window: frames before t_c keep the old one."""
+    low, high = halves_of(build)
+    base = sk_config(build, 0b11, [(0x1800, 0x2800)] * 4)
+    tone_window = base.with_sk(1, 1, 0x0F00, 0x1100).with_sk(0, 0, 0, 0)
+    assert merge_commit(build, base, tone_window, frozenset({1})).sk_windows[0] == (0x1800, 0x2800)
+    merged = merge_commit(build, base, tone_window, frozenset({1}))
+    assert merged.sk_enable == 0b11 and merged.sk_windows[1] == (0x0F00, 0x1100)
+    assert merge_commit(build, base, tone_window, frozenset({0, 1})).sk_enable == 0b10
+    tone = np.zeros((CHANNELS, TIMES, POLS, 2), dtype=np.int64)
+    tone[..., 1] = -5
+    member = build.num_ant - 1
+    outsider = 0
+    packets = []
+    for index, t in enumerate(range(8, 14)):
+        frame = np.stack([gaussian_payload(rng, 4, 2.0, True) for _ in range(build.num_ant)])
+        frame[member] = tone
+        frame[outsider] = tone
+        packets += frame_packets(build, t, 0, frame, 1000 + 3000 * index)
+    controls = [(10, "start", base), (1000 + 3000 + 1500, "commit", tone_window, 0b10), (40_000, "stop", None)]
+    ingest, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    record = ingest.commits[0]
+    assert (record.outcome, record.t_c) == ("done", 10), record
+    tokens = [t for t in ingest.tokens if not t.stop]
+    for token in tokens:
+        member_valid = (token.mask >> member) & 1
+        assert member_valid == int(token.t >= 10), (token.t, hex(token.mask))
+        assert not (token.mask >> outsider) & 1
+        assert token.config.sk_windows[1] == ((0x0F00, 0x1100) if token.t >= 10 else (0x1800, 0x2800))
+    # Noise in subarray 1 fails the tone window from t_c on
+    high_antennas = bin(high).count("1") * 8
+    assert ingest.counts["SK_FLAGGED"] == 2 + 6 + 4 * (high_antennas - 1)
+    assert [r.sub for r in integration.integrations()].count(1) == 6
+
+
 def check_register_table():
     """The testbench's register addresses against the register map."""
     from hx_model import EVENTS
@@ -723,6 +874,7 @@ def run_all(seed=1):
     check_payload(rng)
     check_payload8_order()
     check_commit_time()
+    check_sk_compare(rng)
     for name in ("small", "large"):
         build = Build(name)
         check_products(rng, build)
@@ -747,6 +899,8 @@ def run_all(seed=1):
         check_split_half(rng, build)
         check_eight_records(rng, build)
         check_readout_monitor(rng, build)
+        check_sk_ingest(rng, build)
+        check_sk_commit(rng, build)
     return True
 
 
