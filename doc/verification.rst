@@ -184,6 +184,45 @@ are built so that none of them matters, and the model refuses to guess.
   compute time of such a frame plus 1,024 cycles (6,144 large, 7,168 small),
   and its ``FRAME_DROPPED`` count must be zero.
 
+2.3 Spectral kurtosis
+---------------------
+
+A configuration also holds the SK enable and the (LOWER, UPPER) thresholds of
+every subarray. A START applies all of them, and an accepted COMMIT merges
+those of the named subarrays with their masks and intervals, so a COMMIT that
+changes only SK values toggles the epochs of the subarrays it names like any
+other. An accepted packet is judged with the values of the subarray whose
+mask, in the configuration of the packet's own frame, holds the antenna's
+block. When no mask holds it, or that subarray's enable is clear, the packet
+passes unjudged.
+
+For a judged packet the model forms S1 and S2 per channel and polarization
+with NumPy in 64-bit integers and makes the two comparisons of the Interface
+Specification (section 3.7) in Python integers, because the products reach
+2^62 at 8 bits. The verdict keeps the low, high and zero vectors, with bit
+2c+p for the pair (c, p), as ``hx_ingest_sk`` reports them. Every frame
+carries an arrival bitmap and a valid bitmap. The window rules and
+``FRAME_INCOMPLETE`` use the arrival bitmap, and the token carries the valid
+bitmap as its mask, so a flagged antenna is left out of the products and
+weights of that frame only. A failed verdict counts ``SK_FLAGGED``, and the
+model lists the flags with the stamp of the packet's last beat, from which a
+test forms ``SK_STATUS`` and the ``SK_FLAGGED`` cause after a clear.
+
+The model applies a verdict at the packet's last beat. The design writes it
+``HX_SK_LATENCY`` edges later and holds the frame's token until then, so the
+tokens, their masks and the counts are the same. A W1C of ``SK_STATUS``
+within that latency of a failing packet's last beat is left to the design's
+timing, so a test must keep such writes away from failing packets. With every
+SK enable clear, which is the reset value, the valid bitmap equals the
+arrival bitmap and the model gives what it gave before SK was added.
+
+``dv/tests/test_model.py`` checks the comparison against the ratio K in
+fractions for noise, uniform, negative-limit and single-sample payloads under
+six windows, the edge of constant power at -128, a flagged antenna that still
+completes its frame and makes its next packet ``DUPLICATE``, an antenna in no
+subarray, and a COMMIT that gives one subarray a new window at t_c while the
+other keeps its own.
+
 3 Tests
 =======
 
@@ -740,7 +779,7 @@ two tests of the table, in suites ``subarray_large_cover`` and
 them in ``subarray_small`` and ``subarray_small_hold_a`` to ``_c``. Every test
 starts from random flops with a falling ``rst_n``, takes every expected packet
 and counter from the transaction model and NumPy, checks every burst against
-the model's records with the readout monitor, and compares all 27 event
+the model's records with the readout monitor, and compares all 28 event
 counters, ``SUB_SENT`` and ``RECORD_STATE`` after the stop. The tests are
 listed below with the design review finding that each covers and their
 simulated cycles, measured with ``dv/run_tests.py --suite 'subarray_*' -j 3``
@@ -786,6 +825,58 @@ Test                                     Finding  Large       Small       Checks
 ``test_block_moved_held``                none     36,061      24,733      One block moved between two running subarrays, so
                                                                           the token waits for the other subarray's record
 =======================================  =======  ==========  ==========  ===================================================
+
+5.3 Spectral kurtosis
+---------------------
+
+The payload builders are in ``dv/tests/sk_support.py``. They give quantized
+complex Gaussian noise of a chosen sigma, uniform samples, a tone of constant
+power (K = 1 exactly), impulsive bursts, every component at -8 or -128, one
+nonzero sample and all zeros, at 4 and 8 bits in the payload order. Any of
+them can be placed on one channel and polarization of another payload, so a
+test can flag one pair of one antenna. An edge set is one pair whose S1 is a
+power of two and whose 2^20 * S2 equals T * S1^2 for a chosen threshold T.
+It is found by moving power between samples at a fixed S1 until S2 is within
+a few units of its target, and 32 couples of samples at powers (1, 1) or
+(2, 0) then make up the rest exactly. The same set with one couple changed
+lies one step (2 in S2) above or below the edge. ``passing_window`` gives the
+thresholds that pass a list of payloads with a margin in K.
+
+The unit bench ``dv/tests/test_hx_ingest_sk.py`` (suite ``ingest_sk``) has
+``hx_ingest_sk`` as its toplevel with the ports of the Interface
+Specification (section 8.9) and the small-build define. It drives one beat
+per cycle, with one idle cycle between packets for the header, and random
+values on every input that is don't care while ``beat_valid`` is low. In
+every cycle it checks that ``verdict_valid`` is high exactly
+``HX_SK_LATENCY`` cycles after each ``beat_end`` and never otherwise, and
+that ``verdict_pass`` and the three pair vectors equal the NumPy verdict. Its
+tests are listed below.
+
+==============================  ===========================================================================
+Test                            Stimulus
+==============================  ===========================================================================
+``test_reset_quiet``            Random inputs with ``beat_valid`` low, and a reset. No verdict may appear
+``test_noise_sets``             Gaussian payloads at both widths in a window with margin and in the reset
+                                window, and uniform payloads
+``test_extreme_sets``           -8 and -128, one nonzero sample, all zeros, tone and burst, each under the
+                                reset window, 0 and 0xFFFF in all four combinations, and 0x1000 for both
+``test_edges``                  Edge sets at 0x1800, 0x2000, 0x2800 and 0x3C00 on a random pair at both
+                                widths, with each bound on the edge and one step to either side, the sets
+                                one step above and below, and -8 and -128 on the edge at 0x1000
+``test_flag_one_pair``          A tone and a burst on each of the eight pairs in turn of passing noise
+``test_back_to_back_widths``    60 packets of random width, payload, window and ``judge``
+``test_cut_short``              Packets that end without ``beat_end`` after 1 beat, inside and at the end of
+                                a channel, at the last beat and at every beat, each followed by noise in a
+                                window of margin 0.02, also across a change of width
+``test_judge_low``              Failing and passing payloads with ``judge`` low and high
+``test_gaps``                   Idle cycles inside packets and pauses between them
+``test_reset_pending``          A reset 0 to ``HX_SK_LATENCY`` - 2 cycles after ``beat_end``, whose
+                                verdict must not appear, then a good packet
+==============================  ===========================================================================
+
+The suite checks 358 verdicts in 19,780 cycles and took 17 s (14 s
+CPU) with ``dv/run_tests.py --suite ingest_sk -j 2 --make-jobs 2``. The
+top-level tests of spectral kurtosis use the model of section 2.3.
 
 6 Not Tested
 ============
