@@ -301,3 +301,34 @@ def passing_window(payloads, margin=0.25):
     if lower < 0 or upper > SK_THRESH_MAX:
         raise ValueError(f"K from {float(low):.3f} to {float(high):.3f} leaves no margin of {margin}")
     return lower, upper
+
+
+# ----------------------------------------------------------------------------
+# Frames
+# ----------------------------------------------------------------------------
+def noise_inside(rng, bits, sigma, window, tries=100):
+    """Gaussian payload redrawn until every pair passes window (lower, upper)."""
+    lower, upper = window
+    for _ in range(tries):
+        samples = gaussian(rng, bits, sigma)
+        s1, s2 = sk_sums(samples)
+        if all(total and lower * total * total <= (square << SK_SHIFT) <= upper * total * total
+               for total, square in zip(s1.ravel().tolist(), s2.ravel().tolist())):
+            return samples
+    raise ValueError(f"no {bits}-bit noise of sigma {sigma} inside {window} in {tries} draws")
+
+
+def flagged_frame(rng, antennas, bits, sigma, window, flags=None):
+    """(antenna, channel, time, pol, re/im) noise inside window, with chosen pairs replaced.
+
+    flags maps an antenna to a list of (channel, pol, kind), kind "tone" or
+    "burst" or a 256 x re/im pair of its own.
+    """
+    frame = np.stack([noise_inside(rng, bits, sigma, window) for _ in range(antennas)])
+    for antenna, pairs in (flags or {}).items():
+        for channel, pol, kind in pairs:
+            if isinstance(kind, str):
+                source = tone(bits, 3, -2) if kind == "tone" else burst(rng, bits)
+                kind = pair_of(source, 0, 0)
+            frame[antenna] = place(frame[antenna], channel, pol, kind)
+    return frame
