@@ -840,7 +840,9 @@ It is found by moving power between samples at a fixed S1 until S2 is within
 a few units of its target, and 32 couples of samples at powers (1, 1) or
 (2, 0) then make up the rest exactly. The same set with one couple changed
 lies one step (2 in S2) above or below the edge. ``passing_window`` gives the
-thresholds that pass a list of payloads with a margin in K.
+thresholds that pass a list of payloads with a margin in K, and
+``flagged_frame`` a frame of noise inside a window in which chosen pairs of
+chosen antennas carry a tone or a burst.
 
 The unit bench ``dv/tests/test_hx_ingest_sk.py`` (suite ``ingest_sk``) has
 ``hx_ingest_sk`` as its toplevel with the ports of the Interface
