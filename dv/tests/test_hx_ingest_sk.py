@@ -171,11 +171,16 @@ class Bench:
             self.drive(rst_n, inputs)
             valid, passed, low, high, zero = self.read()
 
-            # Outputs read here are those of the edge before this cycle
+            # Outputs read here are those of the edge before this cycle, so the
+            # first cycle of a reset still shows a verdict written before it
             if not rst_n:
                 if previous_reset and valid:
                     self.error(f"cycle {number}: verdict_valid high in reset")
+                first_of_reset = not previous_reset
+                previous_reset = True
                 due = {}
+                if first_of_reset:
+                    continue
             previous_reset = not rst_n
             expected = due.pop(number, None)
             if expected is None and valid:
