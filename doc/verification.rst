@@ -602,6 +602,10 @@ Module                  Suites                                 Checks
 ``test_top_memerr.py``  ``memerr_small``, ``memerr_large_a``   SLVERR and DECERR on RMW read beats, write
                         and ``_b``                             responses and readout read beats, and a reset
                                                                with error responses outstanding (5.1)
+``test_top_sk.py``      ``sk_small``, ``sk_large_<test>``      Spectral-kurtosis flags from noise, tones and
+                                                               bursts at both widths, verdicts pending at every
+                                                               kind of close and at reset, and the pattern
+                                                               source with SK enabled (5.3)
 ======================  =====================================  ==================================================
 
 ``test_tpg_frame_timing`` places STOP writes on either side of a pattern
@@ -787,6 +791,73 @@ Test                                     Finding  Large       Small       Checks
                                                                           the token waits for the other subarray's record
 =======================================  =======  ==========  ==========  ===================================================
 
+5.3 Spectral-kurtosis flagging
+------------------------------
+
+The top-level tests of spectral-kurtosis flagging are in
+``dv/tests/test_top_sk.py``. The small build runs them all in ``sk_small``, and
+each large-build test is a suite of its own, ``sk_large_<test>``, on the shared
+large model. Every run has one group, an interval of 0 or 1 and at most six
+frames. The noise is complex Gaussian with a standard deviation of 2.5 (4 bits)
+or 30 (8 bits), rounded and clipped to the sample range. A tone replaces one
+channel and polarization of a packet by samples of one power (25 or 10,000)
+with random phases, so K = 1. A burst replaces one pair by quiet noise with six
+consecutive samples at full scale (7 or 120 in both components), which gives K
+above 20. Unless a test says otherwise, SK is enabled for subarray 0 with
+LOWER = 0x1400 and UPPER = 0x3000 (K = 1.25 to 3.0). The noise of these tests
+gives K between 1.62 and 2.57, so the default window would flag some of it.
+
+Every test first asserts that the model flags exactly the packets that the
+stimulus means to flag, so a stimulus that goes wrong fails the test. Every
+output packet (products and weights), all 28 event counters, ``SK_STATUS`` and
+``IRQ_STATUS`` bit 8 are then compared with the model, whose SK verdicts are
+computed from the samples with NumPy. The tests are listed below.
+
+===============================  =============================================================================
+Test                             Stimulus and check
+===============================  =============================================================================
+``test_sk_noise_4bit``,          Two frames of noise at n = 1 (one frame at n = 0 at 8 bits). No packet is
+``test_sk_noise_8bit``           flagged, every product and weight is exact, ``SK_FLAGGED`` and
+                                 ``SK_STATUS`` are zero and ``ACTIVE_SK_ENABLE`` reads 1
+``test_sk_tone_burst_4bit``,     Two frames at n = 1, a tone on channel 2, polarization Y of antenna 5 in the
+``test_sk_tone_burst_8bit``      first and a burst on channel 1, polarization X of antenna 41 (21 small) in
+                                 the second. Only those two packets are flagged, with no
+                                 ``FRAME_INCOMPLETE``. ``SK_STATUS`` must hold bits 5 and 41 (21), ``irq``
+                                 must follow bit 8 when it is enabled, each W1C of one ``SK_STATUS`` bit must
+                                 clear that bit alone and leave bit 8 set, and the W1C of bit 8 must clear it
+                                 and ``irq``
+``test_sk_flagged_completes``    A flagged packet of antenna 5 comes first in its frame and a clean packet of
+                                 that antenna follows it, which must be ``DUPLICATE``. In the next frame the
+                                 flagged packet is the last one. Both frames complete, with no
+                                 ``FRAME_TIMEOUT`` and no ``FRAME_INCOMPLETE``
+``test_sk_pending_third_frame``  A frame waits for one antenna while the next frame is complete. That
+                                 antenna's packet is followed at once by a packet of a third frame, which
+                                 closes the frame 1 cycle after the packet's last beat. Done once with a
+                                 passing packet (its antenna must be in the frame's products) and once with
+                                 a failing one
+``test_sk_pending_timeout``      ``CLOSE_TIMEOUT`` = 3,000. The last packet of an incomplete frame ends 10
+                                 cycles before the frame's timeout, once passing and once failing. The model
+                                 runs with a margin of 8 cycles here (section 2.2)
+``test_sk_pending_stop``         The STOP takes effect 10 cycles after the last beat of a packet of an
+                                 incomplete frame, placed at the ``s_axil`` port as in
+                                 ``test_tpg_frame_timing``, once passing and once failing
+``test_sk_reset_pending``        A tone packet is followed at once by another packet, and reset is asserted
+                                 10 cycles after the tone's last beat. A packet and an ``ID`` read are driven
+                                 in the first cycle after reset. Every counter but ``STOPPED_PKT``, the SK
+                                 registers and ``IRQ_STATUS`` must hold their reset values. A frame with a
+                                 tone (which the reset window fails) is then run without writing the SK
+                                 registers and must pass unflagged
+``test_sk_tpg``                  The independent pattern, one frame at the reset window, which fails every
+                                 packet because the pattern's K lies between about 1.28 and 1.47, and one at
+                                 LOWER = 0x1500 (K = 1.3125), which fails 8 of 32 (14 of 64) packets
+===============================  =============================================================================
+
+In each pending case the verdict is written about 24 cycles after the last
+beat, so the close comes first and the token must still carry it. A passing
+packet tells a verdict that is applied apart from one that is lost, because a
+lost verdict leaves the antenna out of the products, and a failing packet
+checks ``SK_FLAGGED`` and ``SK_STATUS`` on the same path.
+
 6 Not Tested
 ============
 
@@ -799,6 +870,9 @@ The items below are not covered by these tests.
   input stream cannot produce at the top level.
 * Memory errors are placed by ordinal only while one subarray at a time has
   records in a half (section 2).
+* An SK verdict written in the cycle of its frame's close, and a W1C of
+  ``SK_STATUS`` or ``IRQ_STATUS`` bit 8 in the cycle of a new flag, are not
+  driven, because the verdict's cycle is not seen at a port.
 * A memory error and a W1C of ``IRQ_STATUS`` bit 7 in one cycle, and reset
   falling in the cycle in which an error response is taken, are not driven.
   ``irq`` is checked four cycles after each change of the cause or enable,
