@@ -513,7 +513,7 @@ async def test_sk_reset_pending(dut):
     frame = noise_frame(env.rng, build, 4)
     frame[flagged] = tone_packet(env.rng, 4, channel=0, pol=1, base=frame[flagged])
     sent = session.send_frame(140, 0, begin, frame, antennas=[other, flagged, 0])
-    await until_end(env, sent[flagged])
+    await until_start(env, sent[0])
     assert sent[0].start == sent[flagged].end + 1, "stimulus: the next packet must follow at once"
     await env.until(sent[flagged].end + PENDING_GAP)
     assert int(dut.s_axis_tvalid.value) and sent[0].end is None, "stimulus: no packet arriving at the reset"
