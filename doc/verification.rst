@@ -797,7 +797,7 @@ Test                                     Finding  Large       Small       Checks
 The top-level tests of spectral-kurtosis flagging are in
 ``dv/tests/test_top_sk.py``. The small build runs them all in ``sk_small``, and
 each large-build test is a suite of its own, ``sk_large_<test>``, on the shared
-large model. Every run has one group, an interval of 0 or 1 and at most six
+large model. Every run has one group, an interval of 0 or 1 and at most five
 frames. The noise is complex Gaussian with a standard deviation of 2.5 (4 bits)
 or 30 (8 bits), rounded and clipped to the sample range. A tone replaces one
 channel and polarization of a packet by samples of one power (25 or 10,000)
@@ -809,9 +809,10 @@ gives K between 1.62 and 2.57, so the default window would flag some of it.
 
 Every test first asserts that the model flags exactly the packets that the
 stimulus means to flag, so a stimulus that goes wrong fails the test. Every
-output packet (products and weights), all 28 event counters, ``SK_STATUS`` and
-``IRQ_STATUS`` bit 8 are then compared with the model, whose SK verdicts are
-computed from the samples with NumPy. The tests are listed below.
+output packet (products and weights), the event counters other than
+``TOKEN_HELD`` (and ``EXT_DISCARDED`` with the pattern source), ``SK_STATUS``
+and ``IRQ_STATUS`` bit 8 are then compared with the model, whose SK verdicts
+are computed from the samples with NumPy. The tests are listed below.
 
 ===============================  =============================================================================
 Test                             Stimulus and check

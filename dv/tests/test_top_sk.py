@@ -402,28 +402,29 @@ async def test_sk_pending_third_frame(dut):
     begin = await session.start() + 200
     everyone = list(range(build.num_ant))
 
-    # Two rounds: t0 waits for one antenna, t0 + 1 opens, then t0's last packet and a packet of t0 + 2
+    # t = 100 and then 102 wait for one antenna while the next frame completes behind them, and that
+    # antenna's packet is followed at once by the first packet of the frame after next
+    frames = {t: noise_frame(env.rng, build, 4) for t in range(100, 105)}
+    frames[102][failing] = tone_packet(env.rng, 4, channel=1, pol=1, base=frames[102][failing])
+    waiting = {100: passing, 102: failing}
     results = []
-    for t0, late_antenna, tone in ((100, passing, False), (103, failing, True)):
-        frame = noise_frame(env.rng, build, 4)
-        if tone:
-            frame[late_antenna] = tone_packet(env.rng, 4, channel=1, pol=1, base=frame[late_antenna])
-        session.send_frame(t0, 0, begin, frame, antennas=[a for a in everyone if a not in (0, late_antenna)])
-        session.send_frame(t0 + 1, 0, begin, noise_frame(env.rng, build, 4), antennas=everyone)
-        last = session.send_frame(t0, 0, begin, frame, antennas=[late_antenna])[late_antenna]
-        third = session.send_frame(t0 + 2, 0, begin, noise_frame(env.rng, build, 4))
-        results.append((last, third[0]))
-        await until_end(env, third[0])
-        begin = env.cycle
+    session.send_frame(100, 0, begin, frames[100], antennas=[a for a in everyone if a not in (0, passing)])
+    for t0, late_antenna in waiting.items():
+        session.send_frame(t0 + 1, 0, begin, frames[t0 + 1])
+        last = session.send_frame(t0, 0, begin, frames[t0], antennas=[late_antenna])[late_antenna]
+        third_antennas = [a for a in everyone if t0 + 2 not in waiting or a not in (0, waiting[t0 + 2])]
+        third = session.send_frame(t0 + 2, 0, begin, frames[t0 + 2], antennas=third_antennas)
+        results.append((last, third[min(third)]))
+    await until_end(env, results[-1][1])
     for last, third in results:
         gap = third.start - last.end
         assert gap < SK_LATENCY, f"stimulus: third-frame header {gap} cycles after the pending packet"
-    ingest, integration, seen = await pending_finish(env, session, [(103, 0, failing)])
+    ingest, integration, seen = await pending_finish(env, session, [(102, 0, failing)])
     assert ingest.closes["forced"] == 2 and seen["FRAME_INCOMPLETE"] == 2, (ingest.closes, seen)
     index = {item.index: item for item in integration.integrations()}
     per_frame = DEFS["HX_WEIGHT_PER_FRAME"]
     assert index[100].groups[0].weights[passing, passing] == per_frame
-    assert index[103].groups[0].weights[failing, failing] == 0
+    assert index[102].groups[0].weights[failing, failing] == 0
 
 
 @cocotb.test()
