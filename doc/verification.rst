@@ -798,14 +798,16 @@ The top-level tests of spectral-kurtosis flagging are in
 ``dv/tests/test_top_sk.py``. The small build runs them all in ``sk_small``, and
 each large-build test is a suite of its own, ``sk_large_<test>``, on the shared
 large model. Every run has one group, an interval of 0 or 1 and at most five
-frames. The noise is complex Gaussian with a standard deviation of 2.5 (4 bits)
-or 30 (8 bits), rounded and clipped to the sample range. A tone replaces one
-channel and polarization of a packet by samples of one power (25 or 10,000)
-with random phases, so K = 1. A burst replaces one pair by quiet noise with six
-consecutive samples at full scale (7 or 120 in both components), which gives K
-above 20. Unless a test says otherwise, SK is enabled for subarray 0 with
-LOWER = 0x1400 and UPPER = 0x3000 (K = 1.25 to 3.0). The noise of these tests
-gives K between 1.62 and 2.57, so the default window would flag some of it.
+frames. The payloads come from ``dv/tests/sk_support.py``. The noise is
+complex Gaussian with a standard deviation of 2.5 (4 bits) or 30 (8 bits) per
+component, rounded and clipped to the sample range. A tone replaces one channel
+and polarization of a packet by one sample turned by 90 degrees at every time,
+so K = 1, at one of three phases (power 45 to 50 at 4 bits, 13,600 to 16,200
+at 8 bits). A burst replaces one pair by noise of standard deviation 1 with
+two samples at the negative limit in both components, which gives K above 10.
+Unless a test says otherwise, SK is enabled for subarray 0 with LOWER = 0x1400
+and UPPER = 0x3000 (K = 1.25 to 3.0). Over 20 seeds this noise gave K between
+1.62 and 2.57 per pair, so the default window would flag some of it.
 
 Every test first asserts that the model flags exactly the packets that the
 stimulus means to flag, so a stimulus that goes wrong fails the test. Every

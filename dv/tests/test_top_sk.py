@@ -14,12 +14,11 @@ for folder in ("model", "tb", "tests"):
     if str(DV / folder) not in sys.path:
         sys.path.insert(0, str(DV / folder))
 
-from hx_model import (  # noqa: E402
-    CHANNELS, POLS, SK_WINDOW_RESET, SUBARRAYS, TIMES, Config, InPacket, run_model, sk_verdict,
-)
+from hx_model import SK_WINDOW_RESET, SUBARRAYS, Config, InPacket, run_model, sk_verdict  # noqa: E402
 from hx_packets import DEFS  # noqa: E402
 from hx_regs import CTRL_START, CTRL_STOP, IRQ_BITS, RESP_OKAY  # noqa: E402
 from hx_tpg_model import PATTERN_INDEPENDENT, TpgSettings  # noqa: E402
+from sk_support import burst, gaussian, pair_of, place, tone  # noqa: E402
 from test_top import Session, check_all, first_cycle_access, new_env  # noqa: E402
 from test_top_tpg import LOOSE as TPG_LOOSE, PatternRun, WriteWatch  # noqa: E402
 from top_flow_support import powered_env  # noqa: E402
@@ -72,35 +71,22 @@ TPG_TIMEOUT = 100_000
 # Stimulus
 # ----------------------------------------------------------------------------
 NOISE_SIGMA = {4: 2.5, 8: 30.0}
-TONE_POINTS = {4: ((5, 0), (3, 4), (4, 3), (0, 5)), 8: ((100, 0), (60, 80), (80, 60), (28, 96), (96, 28))}
-BURST_LEVEL = {4: 7, 8: 120}
-BURST_TIMES = 6
+TONE_PHASES = {4: ((7, 0), (5, 5), (3, 6)), 8: ((127, 0), (90, 90), (60, 100))}
 
 
 def noise_frame(rng, build, bits):
-    limit = 1 << (bits - 1)
-    shape = (build.num_ant, CHANNELS, TIMES, POLS, 2)
-    return np.clip(np.rint(rng.normal(0.0, NOISE_SIGMA[bits], size=shape)), -limit, limit - 1).astype(np.int64)
+    return np.stack([gaussian(rng, bits, NOISE_SIGMA[bits]) for _ in range(build.num_ant)])
 
 
 def tone_packet(rng, bits, channel, pol, base):
-    """base with pair (channel, pol) replaced by a tone of constant power (K = 1)."""
-    samples = np.array(base, dtype=np.int64)
-    points = np.array(TONE_POINTS[bits], dtype=np.int64)
-    picks = points[rng.integers(0, len(points), size=TIMES)]
-    signs = rng.choice((-1, 1), size=(TIMES, 2))
-    samples[channel, :, pol] = picks * signs
-    return samples
+    """base with pair (channel, pol) replaced by a tone of constant power (K = 1) at a random phase."""
+    re, im = TONE_PHASES[bits][int(rng.integers(0, len(TONE_PHASES[bits])))]
+    return place(base, channel, pol, pair_of(tone(bits, re, im), channel, pol))
 
 
 def burst_packet(rng, bits, channel, pol, base):
-    """base with a short burst of large samples on pair (channel, pol), over quiet noise (K large)."""
-    samples = np.array(base, dtype=np.int64)
-    quiet = np.rint(rng.normal(0.0, NOISE_SIGMA[bits] / 4, size=(TIMES, 2))).astype(np.int64)
-    first = int(rng.integers(0, TIMES - BURST_TIMES))
-    quiet[first:first + BURST_TIMES] = BURST_LEVEL[bits] * rng.choice((-1, 1), size=(BURST_TIMES, 2))
-    samples[channel, :, pol] = quiet
-    return samples
+    """base with pair (channel, pol) replaced by weak noise with two samples at the negative limit."""
+    return place(base, channel, pol, pair_of(burst(rng, bits), channel, pol))
 
 
 # ----------------------------------------------------------------------------
