@@ -117,7 +117,7 @@ class SkSession(Session):
                          margin=self.margin, memory_errors=self.memory_errors(), settled=self.settled)
 
     def send_frame(self, t, group, at, frame, antennas=None, bits=4):
-        """Queue frame's packets in ascending antenna order from cycle at; returns them by antenna."""
+        """Queue frame's packets in the order of antennas from cycle at; returns them by antenna."""
         if antennas is None:
             antennas = [a for a in range(self.env.build.num_ant) if (self.config.enable >> a) & 1]
         self.frames[(t, group)] = frame
