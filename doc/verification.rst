@@ -861,6 +861,27 @@ packet tells a verdict that is applied apart from one that is lost, because a
 lost verdict leaves the antenna out of the products, and a failing packet
 checks ``SK_FLAGGED`` and ``SK_STATUS`` on the same path.
 
+The results below were measured with ``dv/run_tests.py --suite sk_small
+--suite 'sk_large_*' -j 2 --make-jobs 2``, with default seeds and bound
+checkers included, on a shared machine. Every test passed. The CPU times are
+the suites' ``cost_s``.
+
+==================================  =====  ==============  ========
+Suite                               Tests  Wall-clock (s)  CPU (s)
+==================================  =====  ==============  ========
+``sk_small``                        10     125             115
+``sk_large_noise_4bit``             1      47              29
+``sk_large_noise_8bit``             1      83              54
+``sk_large_tone_burst_4bit``        1      43              31
+``sk_large_tone_burst_8bit``        1      131             118
+``sk_large_flagged_completes``      1      46              39
+``sk_large_pending_third_frame``    1      77              70
+``sk_large_pending_timeout``        1      42              39
+``sk_large_pending_stop``           1      54              47
+``sk_large_reset_pending``          1      30              25
+``sk_large_tpg``                    1      49              47
+==================================  =====  ==============  ========
+
 6 Not Tested
 ============
 

@@ -40,7 +40,19 @@ SUITES = [
 ]
 
 # Measured CPU seconds per suite, which order the runner's work
-COST_S = {}
+COST_S = {
+    "sk_large_flagged_completes":   39,
+    "sk_large_noise_4bit":          29,
+    "sk_large_noise_8bit":          54,
+    "sk_large_pending_stop":        47,
+    "sk_large_pending_third_frame": 70,
+    "sk_large_pending_timeout":     39,
+    "sk_large_reset_pending":       25,
+    "sk_large_tone_burst_4bit":     31,
+    "sk_large_tone_burst_8bit":     118,
+    "sk_large_tpg":                 47,
+    "sk_small":                     115,
+}
 for suite in SUITES:
     if suite["name"] in COST_S:
         suite["cost_s"] = COST_S[suite["name"]]
