@@ -26,7 +26,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 DEFAULT_UNITS = [
-    "hx_ingest", "hx_ftbuf", "hx_opnet", "hx_tile", "hx_tsched",
+    "hx_ingest", "hx_ingest_sk", "hx_ftbuf", "hx_opnet", "hx_tile", "hx_tsched",
     "hx_lta", "hx_wgt", "hx_dump", "hx_readout", "hx_csr", "hx_tpg",
 ]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
@@ -139,7 +139,9 @@ def classify(text):
 
 
 def unit_files(unit, rtl_root):
+    # A file that is a unit of its own (hx_ingest_sk) is not part of its prefix
     files = [rtl_root / f"{unit}.v"] + sorted(rtl_root.glob(f"{unit}_*.v"))
+    files = [path for path in files if path.stem == unit or path.stem not in DEFAULT_UNITS]
     return [path for path in files if path.exists()]
 
 
