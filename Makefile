@@ -123,7 +123,7 @@ lint:
 # ----------------------------------------------------------------------------
 test:
 	$(call require,verilator)
-	$(PYTHON) dv/run_tests.py --coverage $(TEST_ARGS)
+	$(PYTHON) dv/run_tests.py --coverage --json $(BUILD_DIR)/test/results.json $(TEST_ARGS)
 
 # ----------------------------------------------------------------------------
 # Coverage of the last make test

@@ -80,7 +80,8 @@ the ``ID`` fields from its macros is then compiled with
 4 Tests
 =======
 
-``make test`` runs ``dv/run_tests.py --coverage``. Arguments are passed with
+``make test`` runs ``dv/run_tests.py --coverage --json
+build/test/results.json``. Arguments are passed with
 ``TEST_ARGS``, for example ``make test TEST_ARGS="--suite 'fifo*' -j 4"``.
 
 4.1 Suites
@@ -225,6 +226,15 @@ reported as ``XFAIL`` with its reason when it fails and does not fail the
 run. When it passes it is reported as ``XPASS``, so that the list can be
 trimmed. Both are counted apart from the closing line.
 
+With ``--json`` the runner deletes the file when it starts and writes it
+when all suites have ended, so a run that stops early leaves none. Each
+record holds the suite, the test, its status and message, how the suite
+ended (``test`` when it ran to its end, otherwise ``timeout``, ``crash`` or
+``build``), the seed, the digest of the RTL, checkers, testbench, model and
+test module, the ``--rtl-root`` folder and the test's wall-clock seconds
+from ``results.xml``. ``make mutants`` reads the file of ``make test``
+(section 6).
+
 The options of ``dv/run_tests.py`` are listed below.
 
 =====================  ==============================================
@@ -241,6 +251,7 @@ Option                 Effect
 ``--opt=FLAG``         per-cycle C++ flag of every model (for example
                        ``--opt=-O0``)
 ``--json FILE``        writes the per-test results as JSON
+                       (section 4.3)
 ``--coverage``         builds every model with coverage and keeps
                        each suite's coverage data (section 4.4)
 =====================  ==============================================
@@ -357,15 +368,28 @@ the same place, and a note in the table names the row. A row whose line is
 removed leaves the table, and the next draw adds a row for its unit.
 
 ``make mutants`` runs ``dv/mutants/run.py`` for the units listed in
-``dv/mutants/enabled.txt``. It first runs the named tests of each suite on
-the unchanged RTL, one model per suite, and stops unless all pass. Each row
-is then applied to ``build/mutants/<id>/rtl`` and its test is run against
-that copy. Every model of the mutant run, the unchanged ones included, is
+``dv/mutants/enabled.txt``. It first needs a pass of every named test on
+the unchanged RTL, and stops unless all pass. ``make test`` writes its
+results to ``build/test/results.json``, and a named test that passed there
+is not run again. Its record must show a pass in a suite that ran to its
+end (no time-out or crash), on ``rtl/`` and not a copy, with the suite's
+seed and with the digest of the RTL, checkers, testbench, model and test
+module that ``dv/mutants/run.py`` computes from the files as they are. Every
+other named test, a failed one or one missing from the file included, runs
+here on the unchanged RTL, one model per suite. ``--no-reuse`` runs them
+all, and ``--reuse FILE`` reads another report. Note that ``make test``
+runs a test after the tests before it in its suite, on a model built with
+coverage, while the baseline and the mutant copy run it alone from random
+initial state. Every test starts with a reset, and the seeds of the
+simulator and of each test are the same in both. Each row is then applied
+to ``build/mutants/<id>/rtl`` and its test is run against that copy. Every model of the mutant run, the unchanged ones included, is
 built with ``--opt=-O0``, because each runs one short test, and assertions
 stay on. The compiles go through ``ccache`` where it is installed, so a
 mutant copy recompiles only the files that its changed line alters. Rows
-run as many at a time as the cores and memory allow (as in ``make test``),
-and the rows whose suites took longest in the baseline start first. On a
+run as many at a time as the cores and memory allow (as in ``make test``).
+The rows whose tests took longest start first, and the rows of different
+suites take turns, so that the first row of a suite builds the whole model
+before the next row of that suite takes the unchanged objects from ccache. On a
 shared machine ``-j`` and ``--make-jobs`` set the number of rows at once and
 the compile jobs of each, and ``--rows`` runs chosen rows only, with the
 baseline of their own tests. The fault

@@ -301,7 +301,7 @@ def suite_cost(suite):
     return DEFAULT_COST_SHARE * int(suite.get("timeout_s", DEFAULT_TIMEOUT_S))
 
 
-def run_spec(suite, tests, model, build_root, coverage=None):
+def run_spec(suite, tests, model, build_root, sources, coverage=None):
     return {
         "name": suite["name"],
         "module": suite["module"],
@@ -315,6 +315,7 @@ def run_spec(suite, tests, model, build_root, coverage=None):
         "run_dir": str(Path(build_root) / suite["name"]),
         "timeout_s": int(suite.get("timeout_s", DEFAULT_TIMEOUT_S)),
         "cost_s": suite_cost(suite),
+        "sources": sources,
         "coverage": coverage,
     }
 
@@ -480,6 +481,21 @@ def parse_results(path):
         else:
             outcome[name] = ("pass", "")
     return outcome
+
+
+def test_times(path):
+    """Wall seconds of each test from a cocotb results.xml, where it is readable."""
+    try:
+        root = ElementTree.parse(path).getroot()
+    except (OSError, ElementTree.ParseError):
+        return {}
+    times = {}
+    for case in root.iter("testcase"):
+        try:
+            times[case.get("name")] = float(case.get("time"))
+        except (TypeError, ValueError):
+            pass
+    return times
 
 
 def parse_log(path, module):
@@ -793,6 +809,10 @@ def main():
         build_worker(args.build_worker)
         return 0
 
+    # A report of an earlier run never stands for this one
+    if args.json:
+        Path(args.json).unlink(missing_ok=True)
+
     suites, broken = discover()
     every_suite = suites
     if args.suite:
@@ -834,11 +854,12 @@ def main():
         opt = args.opt or opts[model_spec(suite, build_root, rtl_root, None)["key"]]
         model = model_spec(suite, build_root, rtl_root, opt, args.coverage)
         models.setdefault(model["build_dir"], model)
+        sources = source_digest(suite["module"], rtl_root)
         stamp = None
         if args.coverage:
             stamp = {"suite": suite["name"], "tests": tests, "model": model["key"],
-                     "sources": source_digest(suite["module"], rtl_root)}
-        runs.append(run_spec(suite, tests, model, build_root, stamp))
+                     "sources": sources}
+        runs.append(run_spec(suite, tests, model, build_root, sources, stamp))
     jobs = min(jobs, len(runs) + len(models))
     print(f"{len(runs)} suites on {len(models)} models, {jobs} at once on {cores} cores", flush=True)
 
@@ -867,9 +888,12 @@ def main():
                 return
             report, elapsed, cpu, kind_of = result
             name = item["name"]
+            times = test_times(Path(item["run_dir"]) / "results.xml") if kind_of == "test" else {}
             for test, (status, message) in report.items():
                 records.append({"suite": name, "test": test, "status": status, "message": message,
-                                "kind": kind_of if status not in ("pass", "skip") else ""})
+                                "kind": kind_of if status not in ("pass", "skip") else "",
+                                "run": kind_of, "seed": item["seed"], "sources": item["sources"],
+                                "rtl_root": rtl_root, "time_s": times.get(test)})
                 key = f"{name}::{test}"
                 if key in known:
                     if status == "fail":

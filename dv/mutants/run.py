@@ -29,7 +29,8 @@ sys.path.insert(0, str(HERE))
 from draw import read_table  # noqa: E402
 
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import available_cores, default_jobs  # noqa: E402
+from run_tests import (available_cores, default_jobs, discover, source_digest,  # noqa: E402
+                       suite_seed)
 
 MAX_WAIVED = 2
 
@@ -79,6 +80,58 @@ def run_tests(suite, names, rtl_root, build_root, report, make_jobs):
         else:
             outcome[name] = ("error", f"{found[0]['kind']}: {found[0]['message']}")
     return outcome
+
+
+def reusable(report, suites):
+    """Tests of the baseline that passed in the make test report, with their run times.
+
+    A result counts only when it is a pass in a suite that ran to its end, on
+    the repository's rtl/ and with the suite's seed and the digest of the
+    RTL, checkers, testbench, model and test module as they are now. Every
+    other named test, one missing from the report included, runs in the
+    baseline.
+    """
+    if report is None or not report.exists():
+        return {}
+    try:
+        records = json.loads(report.read_text())
+    except (OSError, ValueError):
+        return {}
+    known, _ = discover()
+    specs = {suite["name"]: suite for suite in known}
+    digests = {}
+    passed = {}
+    for record in records:
+        suite = specs.get(record.get("suite"))
+        if suite is None or record.get("test") not in suites.get(suite["name"], ()):
+            continue
+        if suite["module"] not in digests:
+            digests[suite["module"]] = source_digest(suite["module"])
+        if (record.get("status") == "pass" and record.get("run") == "test"
+                and record.get("rtl_root") is None
+                and record.get("seed") == suite_seed(suite)
+                and record.get("sources") == digests[suite["module"]]):
+            passed[(suite["name"], record["test"])] = float(record.get("time_s") or 0.0)
+    return passed
+
+
+def row_order(rows, cost):
+    """Rows by the cost of their suite, longest first, one row of each suite in turn.
+
+    The first row of a suite builds its whole model, and the later rows of
+    that suite take the unchanged objects from ccache, so two rows of one
+    suite should not start together.
+    """
+    by_suite = {}
+    for row in sorted(rows, key=lambda row: -cost[row["test"].split("::", 1)[0]]):
+        by_suite.setdefault(row["test"].split("::", 1)[0], []).append(row)
+    order = []
+    while by_suite:
+        for suite in list(by_suite):
+            order.append(by_suite[suite].pop(0))
+            if not by_suite[suite]:
+                del by_suite[suite]
+    return order
 
 
 def locate_line(row, lines):
@@ -151,6 +204,10 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=0)
     parser.add_argument("--make-jobs", type=int, default=0,
                         help="compile jobs per build (default: cores over jobs)")
+    parser.add_argument("--reuse", default=str(ROOT / "build" / "test" / "results.json"),
+                        help="make test report whose passes stand for the baseline")
+    parser.add_argument("--no-reuse", action="store_true",
+                        help="run every baseline test, whatever make test reported")
     args = parser.parse_args()
 
     units = args.units or read_enabled(Path(args.enabled))
@@ -196,28 +253,38 @@ def main():
     jobs = args.jobs or default_jobs(cores)
     make_jobs = args.make_jobs or max(1, cores // jobs)
 
-    # Baseline: every named test must pass on the unchanged RTL
+    # Baseline: every named test must pass on the unchanged RTL, in make test
+    # of the same sources or in a run of its own here
     suites = {}
     for row in rows:
         suite, name = row["test"].split("::", 1)
         suites.setdefault(suite, set()).add(name)
     tests = sum(len(names) for names in suites.values())
+    passed = {} if args.no_reuse else reusable(Path(args.reuse), suites)
+    missing = {}
+    for suite, names in suites.items():
+        left = sorted(name for name in names if (suite, name) not in passed)
+        if left:
+            missing[suite] = left
+    cost = {suite: 0.0 for suite in suites}
+    for (suite, _), seconds in passed.items():
+        cost[suite] += seconds
     print(f"mutants: baseline of {tests} tests in {len(suites)} suites on the unchanged RTL, "
-          f"{jobs} at once on {cores} cores")
-    cost = {}
+          f"{len(passed)} passed in {Path(args.reuse).name} of make test, "
+          f"{tests - len(passed)} to run, {jobs} at once on {cores} cores")
 
     def baseline_suite(suite):
         start = time.monotonic()
         folder = work / f"baseline_{suite}"
-        outcome = run_tests(suite, sorted(suites[suite]), None, folder / "test",
+        outcome = run_tests(suite, missing[suite], None, folder / "test",
                             folder / "report.json", make_jobs)
-        cost[suite] = time.monotonic() - start
+        cost[suite] += time.monotonic() - start
         return outcome
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        baseline = list(pool.map(baseline_suite, sorted(suites)))
+        baseline = list(pool.map(baseline_suite, sorted(missing)))
     failed = 0
-    for suite, outcome in zip(sorted(suites), baseline):
+    for suite, outcome in zip(sorted(missing), baseline):
         for name, (result, message) in sorted(outcome.items()):
             if result != "pass":
                 print(f"mutants: baseline {suite}::{name} does not pass ({result}: {message})")
@@ -227,7 +294,7 @@ def main():
 
     # Rows of the slowest baseline suites first, so the last rows to run are short
     print(f"mutants: {len(rows)} rows of {' '.join(units)}")
-    order = sorted(rows, key=lambda row: -cost[row["test"].split("::", 1)[0]])
+    order = row_order(rows, cost)
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         finished = dict(zip((row["id"] for row in order),
                             pool.map(lambda row: run_row(row, work, make_jobs), order)))
