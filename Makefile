@@ -34,9 +34,9 @@ endef
 # CI
 # ----------------------------------------------------------------------------
 # Every stage runs and reports, and make ci fails at the end if any stage
-# failed. elab and formal run at nice 19 beside the test stage, so they take
-# only the cores that the test stage leaves idle, and go back to normal
-# priority when it ends. Coverage reads the data of the test stage, and the
+# failed. elab and formal run side by side at nice 19 beside the test stage,
+# so they take only the cores that the test stage leaves idle, and go back to
+# normal priority when it ends. Coverage reads the data of the test stage, and the
 # output of elab and formal is printed after it.
 # Mutants run last on their own, because their runs have wall-clock limits
 # that a shared core could break.
@@ -75,14 +75,17 @@ ci:
 
 # The side stages get a session of their own, because the kernel's autogroup
 # scheduling shares the cores between sessions before it looks at nice values.
+# Both run at once, so that what is left of them when the test stage ends
+# takes two cores and not one.
 ci-side:
 	@echo 19 > /proc/self/autogroup 2> /dev/null || true; \
 	renice -n 19 -p $$$$ > /dev/null 2>&1 || true; \
 	for target in elab formal; do \
-	  start=$$(date +%s); status=0; \
-	  $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/ci/$$target.log 2>&1 || status=$$?; \
-	  echo "$$status $$(($$(date +%s) - start))" > $(BUILD_DIR)/ci/$$target.status; \
-	done
+	  { start=$$(date +%s); status=0; \
+	    $(MAKE) --no-print-directory $$target > $(BUILD_DIR)/ci/$$target.log 2>&1 || status=$$?; \
+	    echo "$$status $$(($$(date +%s) - start))" > $(BUILD_DIR)/ci/$$target.status; } & \
+	done; \
+	wait
 
 # ----------------------------------------------------------------------------
 # Lint

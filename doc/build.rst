@@ -44,9 +44,10 @@ Target           Check                                          In CI
 ===============  =============================================  ================
 
 ``make ci`` runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
-``mutants``. ``elab`` and ``formal`` run at nice 19 beside ``test``, so that
-they use the cores that the test stage leaves idle, and their output is
-printed after ``coverage``.
+``mutants``. ``elab`` and ``formal`` run side by side at nice 19 beside
+``test``, so that they use the cores that the test stage leaves idle, and
+their output is printed after ``coverage``. What is left of them when the
+test stage ends then runs on two cores, not one after the other on one.
 Every stage runs and prints its result and time, and ``make ci`` fails at
 the end when any stage failed.
 
