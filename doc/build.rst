@@ -381,14 +381,16 @@ here on the unchanged RTL, one model per suite. ``--no-reuse`` runs them
 all, and ``--reuse FILE`` reads another report. Note that ``make test``
 runs a test after the tests before it in its suite, on a model built with
 coverage, while the baseline and the mutant copy run it alone from random
-initial state. Every test starts with a reset, and the seeds of the
-simulator and of each test are the same in both. Each row is then applied
-to ``build/mutants/<id>/rtl`` and its test is run against that copy. Every model of the mutant run, the unchanged ones included, is
+initial state. The seeds of the simulator and of each test are the same in
+both, but the state that a test finds before its own reset is not.
+Each row is then applied to ``build/mutants/<id>/rtl`` and its test is run
+against that copy. Every model of the mutant run, the unchanged ones included, is
 built with ``--opt=-O0``, because each runs one short test, and assertions
 stay on. The compiles go through ``ccache`` where it is installed, so a
 mutant copy recompiles only the files that its changed line alters. Rows
 run as many at a time as the cores and memory allow (as in ``make test``).
-The rows whose tests took longest start first, and the rows of different
+The rows of the suites whose named tests took longest (in ``make test`` or
+in the baseline) start first, and the rows of different
 suites take turns, so that the first row of a suite builds the whole model
 before the next row of that suite takes the unchanged objects from ccache. On a
 shared machine ``-j`` and ``--make-jobs`` set the number of rows at once and

@@ -1166,6 +1166,74 @@ large-build suites of that run hit all four, so no line, branch or cover point
 lost its only hit. The cover points of section 4 were hit in ``top_small``
 (``test_cover_points`` passed). The two-core ``.ci/run`` was not run.
 
+8.5 Work done twice and the stage tails
+---------------------------------------
+
+The figures of this section were measured on the shared 8-core machine at a
+load average of 9 to 20, beside the model builds of other work and a
+layout, so a CPU time here can differ from an idle run by as much as the
+cuts. Simulated cycles do not depend on the load. The changes of
+this section remove no test and no check.
+
+The two hold tests in the following table were run with ``dv/run_tests.py
+--coverage`` (the runner of ``make test``) to see what a cut could take out.
+Neither was cut, so the cycles before and after are the same. Cycles are
+read from each test's ``results.xml`` (simulated time over the 2 ns clock),
+and they match section 5.2.
+
+======================================  ====  =========================  ==================  ==================
+Test                                    Cut   Reason                     Large cycles (CPU)  Small cycles (CPU)
+======================================  ====  =========================  ==================  ==================
+``test_mode_change_opposite_halves``    none  The first dropped frames   148,842 (137 s)     138,480 (43 s)
+                                              are the last two, t = 8
+                                              and 9
+``test_n0_latency256``                  none  Four integrations give     121,370 (131 s)     113,449 (38 s)
+                                              two handovers under load
+======================================  ====  =========================  ==================  ==================
+
+In ``test_mode_change_opposite_halves`` the frames of t = 2 to 7 wait in
+the frame buffer while the output is held, and frames are dropped only once
+it is full. Both builds dropped exactly (8, 0) and (9, 0), so a shorter hold
+or fewer frames would drop nothing and the test would no longer reach its
+case. Releasing the output between the two drops would save at most half a
+frame period (6,144 cycles, about 4%), which was not tried. In
+``test_n0_latency256`` the two halves alternate, so the token of t = 42 needs
+the half that the readout of t = 40 holds, and the token of t = 43 the half
+of t = 41. Three integrations would leave one such handover, and the design
+review asks for several integrations.
+
+Rows m42 and m44 of the mutant table were applied to copies of the RTL and
+the whole ``hx_output_small`` suite was run against each copy
+(``dv/run_tests.py --rtl-root``, ``--opt=-O0`` as in ``make mutants``), to
+find a test that fails on a compare before the 200,000-cycle watchdog. None
+does. Every test that ran failed after exactly 200,000 cycles, by its
+watchdog or by the 200,000-cycle wait of ``expect`` for the next output
+packet, because both faults stop the readout before any packet of the record
+is sent. With m42 that was 8 tests, with m44 11 tests, and the suite then
+reached its 600 s limit. The rows keep ``test_weights_one_subarray`` and
+``test_zero_group``, and remain watchdog kills.
+
+``make mutants`` ran its baseline, 21 named tests in 9 suites for the 49
+rows, on models of its own, although ``make test`` of the same run had just
+passed them with the same seeds on the same RTL. ``make test`` now writes
+``build/test/results.json``, and a named test that passed there on the same
+sources is not run again (Build and Test, section 6). Without ``make test``,
+or after a source change, every named test runs as before, and a missing or
+failed record never counts as a pass. With ``hx_csr_small`` run as in
+``make test`` beforehand, ``dv/mutants/run.py --units hx_csr`` took its 4
+baseline tests from the report, ran none, and killed all 7 rows. The first
+row of each suite now builds the model that the baseline used to build, so
+the saving is the baseline's test runs, not its builds. It was not timed
+over the whole table.
+
+``make elab`` took 121 s of CPU time for both builds (93 s large, 28 s
+small) and 161 s of wall-clock time. Yosys spends 38% of it in ``check`` and
+20% in ``scc`` on the flattened design. The 612 s and 4,816 s of the README
+are wall-clock times at nice 19 beside the test stage, which leaves it
+little CPU until the tests end. ``make formal`` was not run here. Both now run
+side by side in the side stage, so that what is left of them when the test
+stage ends runs on both cores.
+
 9 Formal Proofs
 ===============
 
