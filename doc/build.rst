@@ -152,16 +152,19 @@ following table.
 =====================  ========  ============================================
 Sum of suite limits    Flag      Models of this release
 =====================  ========  ============================================
-3,600 s and more       ``-O2``   ``hx_xeng`` (both builds),
-                                 ``hx_compute_harness`` and
-                                 ``hx_output_harness`` (large build)
-600 s to 3,599 s       ``-O1``   the other harness models, ``hx_lta``,
-                                 ``hx_ftbuf`` and ``hx_tile`` at ``DIM`` 16
+3,600 s and more       ``-O2``   ``hx_xeng`` (both builds)
+600 s to 3,599 s       ``-O1``   the harness models, ``hx_lta``,
+                                 ``hx_dump``, ``hx_ftbuf`` and ``hx_tile``
+                                 at ``DIM`` 16
 below 600 s            ``-O0``   ``hx_fifo``, ``hx_reg_slice``,
                                  ``hx_ram_sp``, ``hx_reset_sync``,
                                  ``hx_clock_gate``, ``hx_csr`` and
                                  ``hx_tile`` at ``DIM`` 4
 =====================  ========  ============================================
+
+The large ``hx_compute_harness`` model, whose 3,600 s limit would give it
+``-O2``, is the exception. Its suite sets ``opt`` to ``-O1``, because its ``-O2`` compile took 443 s more CPU time
+than ``-O1`` and saved only 52 s in its run (Verification, section 8.5).
 
 The classes follow single-test runs with ``dv/run_tests.py`` on the loaded
 shared machine. ``test_random_g1_n0`` of the large build took 164 s of CPU

@@ -1226,6 +1226,26 @@ row of each suite now builds the model that the baseline used to build, so
 the saving is the baseline's test runs, not its builds. It was not timed
 over the whole table.
 
+The large ``hx_compute_harness`` model is built for one suite, whose
+3,600 s limit puts its per-cycle code at ``-O2``. Both flags were built and
+run with ``dv/run_tests.py --coverage --suite hx_compute_large -j 1
+--make-jobs 1``, each with an empty ccache of its own, side by side on the
+shared machine. The results are given in the following table. All 18 tests
+passed at both flags.
+
+=====  ===============  =============  ===========  ==================
+Flag   Build CPU (s)    Run CPU (s)    Total (s)    Run wall time (s)
+=====  ===============  =============  ===========  ==================
+-O2               737            616        1,353                 627
+-O1               294            668          962                 748
+=====  ===============  =============  ===========  ==================
+
+At ``-O1`` the build takes 443 s less and the run 52 s (8%) more, 391 s less
+in all. The suite now sets ``opt`` to ``-O1``. The one-run comparison on an
+idle machine in section 8 gave 159 s less build time and 44 s more run
+time, so the saving depends on the load, and the idle two-core run will
+show it.
+
 ``make elab`` took 121 s of CPU time for both builds (93 s large, 28 s
 small) and 161 s of wall-clock time. Yosys spends 38% of it in ``check`` and
 20% in ``scc`` on the flattened design. The 612 s and 4,816 s of the README

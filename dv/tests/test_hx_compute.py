@@ -86,6 +86,13 @@ for suite in SUITES:
     if suite["name"] in COST_S:
         suite["cost_s"] = COST_S[suite["name"]]
 
+# The large model is built at -O1 although its limit asks for -O2, because
+# the -O2 compile costs more CPU time than the faster run gives back
+# (Verification, section 8.5)
+for suite in SUITES:
+    if suite["name"] == "hx_compute_large":
+        suite["opt"] = "-O1"
+
 
 # ----------------------------------------------------------------------------
 # Specification constants
