@@ -1221,7 +1221,9 @@ sources is not run again (Build and Test, section 6). Without ``make test``,
 or after a source change, every named test runs as before, and a missing or
 failed record never counts as a pass. With ``hx_csr_small`` run as in
 ``make test`` beforehand, ``dv/mutants/run.py --units hx_csr`` took its 4
-baseline tests from the report, ran none, and killed all 7 rows. The first
+baseline tests from the report, ran none, and killed all 7 rows. With a
+report in which that test failed, and with ``--no-reuse``, the baseline ran
+it again before row m28. The first
 row of each suite now builds the model that the baseline used to build, so
 the saving is the baseline's test runs, not its builds. It was not timed
 over the whole table.
