@@ -1206,10 +1206,10 @@ Rows m42 and m44 of the mutant table were applied to copies of the RTL and
 the whole ``hx_output_small`` suite was run against each copy
 (``dv/run_tests.py --rtl-root``, ``--opt=-O0`` as in ``make mutants``), to
 find a test that fails on a compare before the 200,000-cycle watchdog. None
-does. Every test that ran failed after exactly 200,000 cycles, by its
-watchdog or by the 200,000-cycle wait of ``expect`` for the next output
-packet, because both faults stop the readout before any packet of the record
-is sent. With m42 that was 8 tests, with m44 11 tests, and the suite then
+does. Every test that ran failed by its 200,000-cycle watchdog or by the
+200,000-cycle wait of ``expect`` for the next output packet, 200,000 to
+201,326 cycles after it started, because both faults stop the readout
+before any packet of the record is sent. With m42 that was 8 tests, with m44 11 tests, and the suite then
 reached its 600 s limit. The rows keep ``test_weights_one_subarray`` and
 ``test_zero_group``, and remain watchdog kills.
 
