@@ -1208,8 +1208,8 @@ the whole ``hx_output_small`` suite was run against each copy
 find a test that fails on a compare before the 200,000-cycle watchdog. None
 does. Every test that ran failed by its 200,000-cycle watchdog or by the
 200,000-cycle wait of ``expect`` for the next output packet, 200,000 to
-201,326 cycles after it started, because both faults stop the readout
-before any packet of the record is sent. With m42 that was 8 tests, with m44 11 tests, and the suite then
+201,326 cycles after it started, and none failed on a compare of a packet
+or a count. With m42 that was 8 tests, with m44 11 tests, and the suite then
 reached its 600 s limit. The rows keep ``test_weights_one_subarray`` and
 ``test_zero_group``, and remain watchdog kills.
 
