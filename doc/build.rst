@@ -464,7 +464,8 @@ which nothing reads, and it was proved equivalent (section 6.2). Three kills sto
 ``assert_transfer_into_free_shadow`` of ``hx_tile_checker``). Rows m42 and
 m44 are killed by the cycle watchdog of the ``hx_output_small`` bench at
 200,000 cycles, and their rows took 92 s and 54 s of wall time, the most of
-the draw. Note that m47 (hx_tsched with a frame that has no member tile)
+the draw. The watchdogs of their tests were later set to 50,000 and 20,000
+cycles (Verification, section 8.5). Note that m47 (hx_tsched with a frame that has no member tile)
 can only be reached at unit level, because the commit rules refuse a
 configuration with every mask empty.
 

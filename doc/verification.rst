@@ -1213,6 +1213,31 @@ or a count. With m42 that was 8 tests, with m44 11 tests, and the suite then
 reached its 600 s limit. The rows keep ``test_weights_one_subarray`` and
 ``test_zero_group``, and remain watchdog kills.
 
+Both tests need far fewer cycles than the watchdog allows. On the unchanged
+RTL ``test_weights_one_subarray`` took 10,940 cycles on the large build and
+3,437 on the small build, and ``test_zero_group`` 2,939 and 959. Their
+watchdogs were therefore set to 50,000 and 20,000 cycles, about five and
+seven times the large build's need, as given in the following table. A
+tighter watchdog can only fail a run sooner, so every kill stays a kill, and
+the other rows of ``test_zero_group`` (m25, m27, m43 and m45) fail no later
+than before. The other tests of the bench keep their limits.
+
+===============================  =================  ==========================
+Test                             Watchdog (cycles)  Row killed by the watchdog
+===============================  =================  ==========================
+``test_weights_one_subarray``    200,000 to 50,000  m42
+``test_zero_group``              200,000 to 20,000  m44
+===============================  =================  ==========================
+
+Both suites passed with the new limits on both builds (``dv/run_tests.py
+--coverage --suite hx_output_small --suite hx_output_large``, 28 passed), and
+the simulated cycles of every test are unchanged. ``dv/mutants/run.py --rows
+m25 m27 m42 m43 m44 m45`` then took its 2 baseline tests from that report
+and killed all 6 rows in 60 s of wall-clock time (114 s of CPU time with the
+builds, which ccache partly served): m42 at 50,000 cycles, m25 and m44 at
+20,000 cycles, each by the watchdog, and m27, m43 and m45 on a compare of a
+packet's length or header, as before.
+
 ``make mutants`` ran its baseline, 21 named tests in 9 suites for the 49
 rows, on models of its own, although ``make test`` of the same run had just
 passed them with the same seeds on the same RTL. ``make test`` now writes

@@ -654,7 +654,9 @@ def split_masks():
 async def test_weights_one_subarray(dut):
     """One subarray of every block: squares by block pair, diagonals symmetric."""
     bench = Bench(dut, seed=1)
-    await bench.start(watchdog_cycles=200_000)
+    # About five times the 10,940 cycles of the large build, so that a readout
+    # that stops fails here in a quarter of the usual limit
+    await bench.start(watchdog_cycles=50_000)
     rng = bench.rng
     blocks = all_blocks()
     subs = [blocks, 0, 0, 0]
@@ -808,7 +810,9 @@ async def test_headers(dut):
 async def test_zero_group(dut):
     """A group without frames is sent as zeros without reading memory."""
     bench = Bench(dut, seed=7)
-    await bench.start(watchdog_cycles=200_000)
+    # About seven times the 2,939 cycles of the large build, so that a readout
+    # that stops fails here in a tenth of the usual limit
+    await bench.start(watchdog_cycles=20_000)
     masks = split_masks()
     record = Record(1, 1, 50, make_cfg(mode=0, interval=1, groups=3), masks[1], [2, 0, 1])
     bench.offer(record)
