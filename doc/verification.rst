@@ -1236,7 +1236,7 @@ m25 m27 m42 m43 m44 m45`` then took its 2 baseline tests from that report
 and killed all 6 rows in 60 s of wall-clock time (114 s of CPU time with the
 builds, which ccache partly served): m42 at 50,000 cycles, m25 and m44 at
 20,000 cycles, each by the watchdog, and m27, m43 and m45 on a compare of a
-packet's length or header, as before.
+packet's length or header.
 
 ``make mutants`` ran its baseline, 21 named tests in 9 suites for the 49
 rows, on models of its own, although ``make test`` of the same run had just
