@@ -1172,8 +1172,8 @@ lost its only hit. The cover points of section 4 were hit in ``top_small``
 The figures of this section were measured on the shared 8-core machine at a
 load average of 9 to 20, beside the model builds of other work and a
 layout, so a CPU time here can differ from an idle run by as much as the
-cuts. Simulated cycles do not depend on the load. The changes of
-this section remove no test and no check.
+cuts. Simulated cycles do not depend on the load. The changes of this
+section remove no test and no check.
 
 The two hold tests in the following table were run with ``dv/run_tests.py
 --coverage`` (the runner of ``make test``) to see what a cut could take out.
@@ -1248,10 +1248,9 @@ failed record never counts as a pass. With ``hx_csr_small`` run as in
 ``make test`` beforehand, ``dv/mutants/run.py --units hx_csr`` took its 4
 baseline tests from the report, ran none, and killed all 7 rows. With a
 report in which that test failed, and with ``--no-reuse``, the baseline ran
-it again before row m28. The first
-row of each suite now builds the model that the baseline used to build, so
-the saving is the baseline's test runs, not its builds. It was not timed
-over the whole table.
+it again before row m28. The first row of each suite now builds the model
+that the baseline used to build, so the saving is the baseline's test runs,
+not its builds. It was not timed over the whole table.
 
 The large ``hx_compute_harness`` model is built for one suite, whose
 3,600 s limit puts its per-cycle code at ``-O2``. Both flags were built and
@@ -1277,9 +1276,10 @@ show it.
 small) and 161 s of wall-clock time. Yosys spends 38% of it in ``check`` and
 20% in ``scc`` on the flattened design. The 612 s and 4,816 s of the README
 are wall-clock times at nice 19 beside the test stage, which leaves it
-little CPU until the tests end. ``make formal`` was not run here. Both now run
-side by side in the side stage, so that what is left of them when the test
-stage ends runs on both cores.
+little CPU until the tests end. ``make formal`` was not run here. Both now
+run side by side in the side stage, so that what is left of them when the
+test stage ends runs on both cores. This was checked only for the start and
+the status files of the side stage, not timed in a ``make ci`` run.
 
 9 Formal Proofs
 ===============
