@@ -44,9 +44,10 @@ Target           Check                                          In CI
 ===============  =============================================  ================
 
 ``make ci`` runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
-``mutants``. ``elab`` and ``formal`` run at nice 19 beside ``test``, so that
-they use the cores that the test stage leaves idle, and their output is
-printed after ``coverage``.
+``mutants``. ``elab`` and ``formal`` run side by side at nice 19 beside
+``test``, so that they use the cores that the test stage leaves idle, and
+their output is printed after ``coverage``. What is left of them when the
+test stage ends then runs on two cores, not one after the other on one.
 Every stage runs and prints its result and time, and ``make ci`` fails at
 the end when any stage failed.
 
@@ -80,7 +81,8 @@ the ``ID`` fields from its macros is then compiled with
 4 Tests
 =======
 
-``make test`` runs ``dv/run_tests.py --coverage``. Arguments are passed with
+``make test`` runs ``dv/run_tests.py --coverage --json
+build/test/results.json``. Arguments are passed with
 ``TEST_ARGS``, for example ``make test TEST_ARGS="--suite 'fifo*' -j 4"``.
 
 4.1 Suites
@@ -150,16 +152,19 @@ following table.
 =====================  ========  ============================================
 Sum of suite limits    Flag      Models of this release
 =====================  ========  ============================================
-3,600 s and more       ``-O2``   ``hx_xeng`` (both builds),
-                                 ``hx_compute_harness`` and
-                                 ``hx_output_harness`` (large build)
-600 s to 3,599 s       ``-O1``   the other harness models, ``hx_lta``,
-                                 ``hx_ftbuf`` and ``hx_tile`` at ``DIM`` 16
+3,600 s and more       ``-O2``   ``hx_xeng`` (both builds)
+600 s to 3,599 s       ``-O1``   the harness models, ``hx_lta``,
+                                 ``hx_dump``, ``hx_ftbuf`` and ``hx_tile``
+                                 at ``DIM`` 16
 below 600 s            ``-O0``   ``hx_fifo``, ``hx_reg_slice``,
                                  ``hx_ram_sp``, ``hx_reset_sync``,
                                  ``hx_clock_gate``, ``hx_csr`` and
                                  ``hx_tile`` at ``DIM`` 4
 =====================  ========  ============================================
+
+The large ``hx_compute_harness`` model, whose 3,600 s limit would give it
+``-O2``, is the exception. Its suite sets ``opt`` to ``-O1``, because its ``-O2`` compile took 443 s more CPU time
+than ``-O1`` and saved only 52 s in its run (Verification, section 8.5).
 
 The classes follow single-test runs with ``dv/run_tests.py`` on the loaded
 shared machine. ``test_random_g1_n0`` of the large build took 164 s of CPU
@@ -225,6 +230,15 @@ reported as ``XFAIL`` with its reason when it fails and does not fail the
 run. When it passes it is reported as ``XPASS``, so that the list can be
 trimmed. Both are counted apart from the closing line.
 
+With ``--json`` the runner deletes the file when it starts and writes it
+when all suites have ended, so a run that stops early leaves none. Each
+record holds the suite, the test, its status and message, how the suite
+ended (``test`` when it ran to its end, otherwise ``timeout``, ``crash`` or
+``build``), the seed, the digest of the RTL, checkers, testbench, model and
+test module, the ``--rtl-root`` folder and the test's wall-clock seconds
+from ``results.xml``. ``make mutants`` reads the file of ``make test``
+(section 6).
+
 The options of ``dv/run_tests.py`` are listed below.
 
 =====================  ==============================================
@@ -241,6 +255,7 @@ Option                 Effect
 ``--opt=FLAG``         per-cycle C++ flag of every model (for example
                        ``--opt=-O0``)
 ``--json FILE``        writes the per-test results as JSON
+                       (section 4.3)
 ``--coverage``         builds every model with coverage and keeps
                        each suite's coverage data (section 4.4)
 =====================  ==============================================
@@ -357,15 +372,30 @@ the same place, and a note in the table names the row. A row whose line is
 removed leaves the table, and the next draw adds a row for its unit.
 
 ``make mutants`` runs ``dv/mutants/run.py`` for the units listed in
-``dv/mutants/enabled.txt``. It first runs the named tests of each suite on
-the unchanged RTL, one model per suite, and stops unless all pass. Each row
-is then applied to ``build/mutants/<id>/rtl`` and its test is run against
-that copy. Every model of the mutant run, the unchanged ones included, is
+``dv/mutants/enabled.txt``. It first needs a pass of every named test on
+the unchanged RTL, and stops unless all pass. ``make test`` writes its
+results to ``build/test/results.json``, and a named test that passed there
+is not run again. Its record must show a pass in a suite that ran to its
+end (no time-out or crash), on ``rtl/`` and not a copy, with the suite's
+seed and with the digest of the RTL, checkers, testbench, model and test
+module that ``dv/mutants/run.py`` computes from the files as they are. Every
+other named test, a failed one or one missing from the file included, runs
+here on the unchanged RTL, one model per suite. ``--no-reuse`` runs them
+all, and ``--reuse FILE`` reads another report. Note that ``make test``
+runs a test after the tests before it in its suite, on a model built with
+coverage, while the baseline and the mutant copy run it alone from random
+initial state. The seeds of the simulator and of each test are the same in
+both, but the state that a test finds before its own reset is not.
+Each row is then applied to ``build/mutants/<id>/rtl`` and its test is run
+against that copy. Every model of the mutant run, the unchanged ones included, is
 built with ``--opt=-O0``, because each runs one short test, and assertions
 stay on. The compiles go through ``ccache`` where it is installed, so a
 mutant copy recompiles only the files that its changed line alters. Rows
-run as many at a time as the cores and memory allow (as in ``make test``),
-and the rows whose suites took longest in the baseline start first. On a
+run as many at a time as the cores and memory allow (as in ``make test``).
+The rows of the suites whose named tests took longest (in ``make test`` or
+in the baseline) start first, and the rows of different
+suites take turns, so that the first row of a suite builds the whole model
+before the next row of that suite takes the unchanged objects from ccache. On a
 shared machine ``-j`` and ``--make-jobs`` set the number of rows at once and
 the compile jobs of each, and ``--rows`` runs chosen rows only, with the
 baseline of their own tests. The fault
@@ -434,7 +464,8 @@ which nothing reads, and it was proved equivalent (section 6.2). Three kills sto
 ``assert_transfer_into_free_shadow`` of ``hx_tile_checker``). Rows m42 and
 m44 are killed by the cycle watchdog of the ``hx_output_small`` bench at
 200,000 cycles, and their rows took 92 s and 54 s of wall time, the most of
-the draw. Note that m47 (hx_tsched with a frame that has no member tile)
+the draw. The watchdogs of their tests were later set to 50,000 and 20,000
+cycles (Verification, section 8.5). Note that m47 (hx_tsched with a frame that has no member tile)
 can only be reached at unit level, because the commit rules refuse a
 configuration with every mask empty.
 
