@@ -425,9 +425,10 @@ frame, timeout and stop).
 
 A packet that fails counts ``SK_FLAGGED`` (event 27, 5.4), in addition to the
 ``PKT_ACCEPTED`` of its last beat, sets its antenna's bit in ``SK_STATUS``
-(5.1) and sets the interrupt cause ``SK_FLAGGED`` (5.5), each when its verdict
-is written. A reset discards a pending verdict with the rest of the
-state of ingest.
+(5.1) and sets the interrupt cause ``SK_FLAGGED`` (5.5). The three take effect
+together, in the second cycle after the verdict is written, and a read of
+``SK_STATUS`` or ``COUNT[27]`` sees them from the cycle after that. A reset
+discards a pending verdict with the rest of the state of ingest.
 
 4 Memory and Output Formats
 ===========================
