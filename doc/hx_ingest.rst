@@ -106,7 +106,7 @@ Stage  Register                  Work
 with the beat number, the width, and the judge bit and thresholds that the
 header left in ``packet_sk_reg``. Its ``beat_end`` is the arrival bit set
 (``set_valid``), and its verdict follows ``HX_SK_LATENCY`` cycles later. Its
-stages are given in section 13.
+stages are given in section 8.
 
 A packet that reaches the frame checks has at least two beats, so two frame
 decisions are never in consecutive cycles. The lookup of stage 1 therefore
@@ -277,7 +277,144 @@ those of the high side. A commit is taken only after the first token at or
 after the previous t_c has left, and a later frame before that t_c would be
 ``LATE``, so no token of an older configuration is still queued.
 
-8 Frame Buffer
+8 Spectral-Kurtosis Pipeline
+============================
+
+``hx_ingest_sk`` computes the sums S1 and S2 of every channel and polarization
+of a packet and compares them with the thresholds of the packet, as section 3.7
+of the interface specification defines. It takes one payload beat per cycle
+and never stalls. The beat pipeline forms the power of every sample, its
+square and the two adder trees of each polarization, and accumulates them over
+the 8 beats (4-bit) or 16 beats (8-bit) of a channel. A channel's sums restart
+at its first beat, which is found from ``beat_index``, so a packet cut short
+leaves nothing behind.
+
+At the last beat of a channel the two polarizations enter one shared
+evaluation pipeline in consecutive cycles, polarization 0 straight from the
+channel sums and polarization 1 from a channel hold. A channel ends at most
+every 8 cycles, so the evaluation is free again long before the next one. The
+evaluation squares S1, forms L * S1^2 and U * S1^2 in 64 bits and compares
+both with 2^20 * S2. Every multiply is split into partial products with a
+register stage of their own, every tree level and accumulator add has its own
+stage, and the adds of the products and the 64-bit compares are split at 24 or
+32 bits.
+
+8.1 Stages
+----------
+
+The stages are listed below. The cycle is counted from the cycle in which the
+beat is on the inputs (the cycle of ``beat_end`` for the last beat).
+
+=====  ====================================  ========  ====================================================
+Stage  Register                              Cycle     Work
+=====  ====================================  ========  ====================================================
+B0     ``data_reg``                          1         Input beat
+B1     ``power_reg``                         2         64 signed 8 by 8 component squarers shared by both
+                                                       widths, power per sample
+B2     ``entry1_reg``, ``entry2_reg``        3         P^2 (16 by 16 at 8 bits, 8 by 8 at 4 bits), 16
+                                                       entries per polarization, two 4-bit samples added
+                                                       per entry
+B3     ``level1_s1_reg``, ``_s2_reg``        4         Adder trees, 16 to 8 per polarization
+B4     ``level2_s1_reg``, ``_s2_reg``        5         Adder trees, 8 to 4
+B5     ``level3_s1_reg``, ``_s2_reg``        6         Adder trees, 4 to 2
+B6     ``beat_s1_reg``, ``beat_s2_reg``      7         Beat sums per polarization
+B7     ``s1_reg``, ``s2_reg``                8         Channel sums, loaded at a channel's first beat
+E1     ``high_high_reg`` and two more        9, 10     Three 12 by 12 partial products of S1, S1 = 0
+E2     ``cross_reg``                         10, 11    Cross term and low square
+E3     ``square_reg``                        11, 12    S1^2 in 48 bits
+E4     ``lower_part_reg``, ``upper_*``       12, 13    Six 16 by 16 partial products of L and U with S1^2
+E5     ``lower_sum_reg``, ``upper_*``        13, 14    Low two partial products added
+E6     ``lower_product_reg``, ``upper_*``    14, 15    L * S1^2 and U * S1^2 in 64 bits
+E7     ``lower_high_above_reg`` and five     15, 16    32-bit half compares with 2^20 * S2
+V      ``verdict_*_reg``                     17        Pair vectors and pass, held until the next packet
+V      ``verdict_delay_reg``                 17 to 24  Valid pulse delayed to ``HX_SK_LATENCY``
+=====  ====================================  ========  ====================================================
+
+The evaluation stages hold polarization 0 in the first cycle given and
+polarization 1 in the second. The verdict is complete at cycle 17, and only
+the valid pulse is delayed, by eight flops, so ``verdict_valid`` rises
+``HX_SK_LATENCY`` (24) cycles after ``beat_end``. The pair vectors and
+``verdict_pass`` are loaded at cycle 17 and held until the next packet's
+verdict, at least 33 cycles later.
+
+``judge``, ``lower`` and ``upper`` are captured at each channel's last beat
+and copied into the channel hold with the channel sums, eight cycles later.
+The next capture cannot land before that edge, and the hold is read until the
+compare of polarization 1, six cycles after it is loaded, so both always hold
+the values of the channel being judged.
+
+8.2 Widths
+----------
+
+The widths of the sums are listed below. At 4 bits two samples of one
+polarization share an entry, so both widths feed the same 16-entry trees.
+
+==================  ===================  ===================  ===============
+Quantity            4-bit                8-bit                Register bits
+==================  ===================  ===================  ===============
+P                   at most 2^7          at most 2^15         8 or 16
+Entry of S1         at most 2^8          at most 2^15         16
+Entry of S2         at most 2^15         at most 2^30         31
+Beat S1             at most 2^12         at most 2^19         20
+Beat S2             at most 2^19         at most 2^34         35
+Channel S1          at most 2^15         at most 2^23         24
+Channel S2          at most 2^22         at most 2^38         39
+S1^2                at most 2^30         at most 2^46         48
+L * S1^2, U * S1^2  below 2^46           below 2^62           64
+==================  ===================  ===================  ===============
+
+8.3 Resources
+-------------
+
+The flops of the pipeline are listed below. They were counted from the
+register declarations of ``rtl/hx_ingest_sk.v`` and are the same in both
+builds. They are not measured by a make target, and the stage timing has not
+been checked by ``make synth``. The largest flop array is ``entry2_reg`` with
+992 bits.
+
+==========================================  =====
+Group                                       Flops
+==========================================  =====
+Input beat, beat control and capture        589
+Sample power                                512
+Power squares (entries)                     1,504
+Adder trees                                 1,514
+Channel sums and channel hold               269
+Evaluation control                          49
+S1 squared                                  182
+Threshold products                          482
+Compares, pair vectors and verdict          63
+Total                                       5,164
+==========================================  =====
+
+8.4 Bound Checker
+-----------------
+
+``hx_ingest_sk_checker`` is bound to every instance of ``hx_ingest_sk`` by
+``dv/checkers/hx_ingest_sk_binds.sv``. Its assertions and cover points are
+listed below.
+
+======================  ======  ==============================================================
+Name                    Kind    Rule
+======================  ======  ==============================================================
+``a_verdict_latency``   assert  ``verdict_valid`` is high exactly ``HX_SK_LATENCY`` cycles
+                                after each ``beat_end`` and in no other cycle
+``a_one_pending``       assert  At most one verdict is pending
+``a_pass_unjudged``     assert  A packet with ``judge`` low passes
+``a_pass_pairs``        assert  A judged packet passes exactly when no pair bit is set
+``a_channel_spacing``   assert  Channel ends are at least eight cycles apart
+``c_pair_low``          cover   A pair fails the lower threshold
+``c_pair_high``         cover   A pair fails the upper threshold
+``c_pair_zero``         cover   A pair has S1 = 0
+``c_lower_equal``       cover   L * S1^2 equals 2^20 * S2 with S1 above zero
+``c_upper_equal``       cover   U * S1^2 equals 2^20 * S2 with S1 above zero
+``c_back_to_back``      cover   A payload beat one or two cycles after a packet's last beat
+``c_wide_packet``       cover   An 8-bit packet ends
+``c_verdict_fail``      cover   A packet fails
+======================  ======  ==============================================================
+
+
+9 Frame Buffer
 ==============
 
 Each slot has its own macros, 16 in the large build and 8 in the small build,
@@ -316,8 +453,8 @@ outside COMPUTE, and every event that names one slot of an 8-bit frame alone
 or a wrong partner. Slot numbers from ``HX_NUM_SLOTS`` up are refused the
 same way. ``slot_state`` gives the state of slot s in bits 2s+1:2s.
 
-9 Stop and Reset
-================
+10 Stop and Reset
+=================
 
 ``run_stop`` makes the unit stop accepting packets at once. Packets whose header
 the port takes in the cycle of ``run_stop`` or later are ``STOPPED_PKT``. The open entries close,
@@ -333,7 +470,7 @@ bitmaps are not reset, since each is cleared when a frame opens in its slot. Slo
 packet in progress at reset is lost, and the first beat after reset is a
 header.
 
-10 Rules Chosen Here
+11 Rules Chosen Here
 ====================
 
 The specification leaves the following open, and the unit behaves as stated.
@@ -359,7 +496,7 @@ The specification leaves the following open, and the unit behaves as stated.
   SUBARRAYS of 0 names all four, and the bound checker fails a commit that
   names none.
 
-11 Resources
+12 Resources
 ============
 
 The storage of the input path is listed below. The figures follow from the
@@ -377,7 +514,7 @@ Valid bitmap flops (6 slots)         384        192
 SK value flops (four copies)         528        528
 ===================================  =========  =========
 
-12 Verification
+13 Verification
 ===============
 
 The unit tests drive ``hx_input_harness`` (both units, with a compute-side read
@@ -505,139 +642,3 @@ of a pair goes FREE alone. B8 is caught by the bound assertion
 values. B6 to B9 were run on the revision that added the subarray fields, and
 B10 to B12 on the revision that added the valid bitmaps, with the four
 ``test_sk_*`` tests only.
-
-13 Spectral-Kurtosis Pipeline
-=============================
-
-``hx_ingest_sk`` computes the sums S1 and S2 of every channel and polarization
-of a packet and compares them with the thresholds of the packet, as section 3.7
-of the interface specification defines. It takes one payload beat per cycle
-and never stalls. The beat pipeline forms the power of every sample, its
-square and the two adder trees of each polarization, and accumulates them over
-the 8 beats (4-bit) or 16 beats (8-bit) of a channel. A channel's sums restart
-at its first beat, which is found from ``beat_index``, so a packet cut short
-leaves nothing behind.
-
-At the last beat of a channel the two polarizations enter one shared
-evaluation pipeline in consecutive cycles, polarization 0 straight from the
-channel sums and polarization 1 from a channel hold. A channel ends at most
-every 8 cycles, so the evaluation is free again long before the next one. The
-evaluation squares S1, forms L * S1^2 and U * S1^2 in 64 bits and compares
-both with 2^20 * S2. Every multiply is split into partial products with a
-register stage of their own, every tree level and accumulator add has its own
-stage, and the adds of the products and the 64-bit compares are split at 24 or
-32 bits.
-
-13.1 Stages
------------
-
-The stages are listed below. The cycle is counted from the cycle in which the
-beat is on the inputs (the cycle of ``beat_end`` for the last beat).
-
-=====  ====================================  ========  ====================================================
-Stage  Register                              Cycle     Work
-=====  ====================================  ========  ====================================================
-B0     ``data_reg``                          1         Input beat
-B1     ``power_reg``                         2         64 signed 8 by 8 component squarers shared by both
-                                                       widths, power per sample
-B2     ``entry1_reg``, ``entry2_reg``        3         P^2 (16 by 16 at 8 bits, 8 by 8 at 4 bits), 16
-                                                       entries per polarization, two 4-bit samples added
-                                                       per entry
-B3     ``level1_s1_reg``, ``_s2_reg``        4         Adder trees, 16 to 8 per polarization
-B4     ``level2_s1_reg``, ``_s2_reg``        5         Adder trees, 8 to 4
-B5     ``level3_s1_reg``, ``_s2_reg``        6         Adder trees, 4 to 2
-B6     ``beat_s1_reg``, ``beat_s2_reg``      7         Beat sums per polarization
-B7     ``s1_reg``, ``s2_reg``                8         Channel sums, loaded at a channel's first beat
-E1     ``high_high_reg`` and two more        9, 10     Three 12 by 12 partial products of S1, S1 = 0
-E2     ``cross_reg``                         10, 11    Cross term and low square
-E3     ``square_reg``                        11, 12    S1^2 in 48 bits
-E4     ``lower_part_reg``, ``upper_*``       12, 13    Six 16 by 16 partial products of L and U with S1^2
-E5     ``lower_sum_reg``, ``upper_*``        13, 14    Low two partial products added
-E6     ``lower_product_reg``, ``upper_*``    14, 15    L * S1^2 and U * S1^2 in 64 bits
-E7     ``lower_high_above_reg`` and five     15, 16    32-bit half compares with 2^20 * S2
-V      ``verdict_*_reg``                     17        Pair vectors and pass, held until the next packet
-V      ``verdict_delay_reg``                 17 to 24  Valid pulse delayed to ``HX_SK_LATENCY``
-=====  ====================================  ========  ====================================================
-
-The evaluation stages hold polarization 0 in the first cycle given and
-polarization 1 in the second. The verdict is complete at cycle 17, and only
-the valid pulse is delayed, by eight flops, so ``verdict_valid`` rises
-``HX_SK_LATENCY`` (24) cycles after ``beat_end``. The pair vectors and
-``verdict_pass`` are loaded at cycle 17 and held until the next packet's
-verdict, at least 33 cycles later.
-
-``judge``, ``lower`` and ``upper`` are captured at each channel's last beat
-and copied into the channel hold with the channel sums, eight cycles later.
-The next capture cannot land before that edge, and the hold is read until the
-compare of polarization 1, six cycles after it is loaded, so both always hold
-the values of the channel being judged.
-
-13.2 Widths
------------
-
-The widths of the sums are listed below. At 4 bits two samples of one
-polarization share an entry, so both widths feed the same 16-entry trees.
-
-==================  ===================  ===================  ===============
-Quantity            4-bit                8-bit                Register bits
-==================  ===================  ===================  ===============
-P                   at most 2^7          at most 2^15         8 or 16
-Entry of S1         at most 2^8          at most 2^15         16
-Entry of S2         at most 2^15         at most 2^30         31
-Beat S1             at most 2^12         at most 2^19         20
-Beat S2             at most 2^19         at most 2^34         35
-Channel S1          at most 2^15         at most 2^23         24
-Channel S2          at most 2^22         at most 2^38         39
-S1^2                at most 2^30         at most 2^46         48
-L * S1^2, U * S1^2  below 2^46           below 2^62           64
-==================  ===================  ===================  ===============
-
-13.3 Resources
---------------
-
-The flops of the pipeline are listed below. They were counted from the
-register declarations of ``rtl/hx_ingest_sk.v`` and are the same in both
-builds. They are not measured by a make target, and the stage timing has not
-been checked by ``make synth``. The largest flop array is ``entry2_reg`` with
-992 bits.
-
-==========================================  =====
-Group                                       Flops
-==========================================  =====
-Input beat, beat control and capture        589
-Sample power                                512
-Power squares (entries)                     1,504
-Adder trees                                 1,514
-Channel sums and channel hold               269
-Evaluation control                          49
-S1 squared                                  182
-Threshold products                          482
-Compares, pair vectors and verdict          63
-Total                                       5,164
-==========================================  =====
-
-13.4 Bound Checker
-------------------
-
-``hx_ingest_sk_checker`` is bound to every instance of ``hx_ingest_sk`` by
-``dv/checkers/hx_ingest_sk_binds.sv``. Its assertions and cover points are
-listed below.
-
-======================  ======  ==============================================================
-Name                    Kind    Rule
-======================  ======  ==============================================================
-``a_verdict_latency``   assert  ``verdict_valid`` is high exactly ``HX_SK_LATENCY`` cycles
-                                after each ``beat_end`` and in no other cycle
-``a_one_pending``       assert  At most one verdict is pending
-``a_pass_unjudged``     assert  A packet with ``judge`` low passes
-``a_pass_pairs``        assert  A judged packet passes exactly when no pair bit is set
-``a_channel_spacing``   assert  Channel ends are at least eight cycles apart
-``c_pair_low``          cover   A pair fails the lower threshold
-``c_pair_high``         cover   A pair fails the upper threshold
-``c_pair_zero``         cover   A pair has S1 = 0
-``c_lower_equal``       cover   L * S1^2 equals 2^20 * S2 with S1 above zero
-``c_upper_equal``       cover   U * S1^2 equals 2^20 * S2 with S1 above zero
-``c_back_to_back``      cover   A payload beat one or two cycles after a packet's last beat
-``c_wide_packet``       cover   An 8-bit packet ends
-``c_verdict_fail``      cover   A packet fails
-======================  ======  ==============================================================
