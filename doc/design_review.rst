@@ -392,3 +392,39 @@ one large-build suite per test, ``subarray_large_<test>``.
        records.
      - ``subarray_*::test_n0_latency256``,
        ``hx_output_*::test_read_ahead_rate``
+
+7 Review of the Spectral-Kurtosis Plan
+======================================
+
+The spectral-kurtosis section of the plan (Architecture, section 12) was
+reviewed by one reader with the requirements and the plan alone. The finding
+is numbered as in the Design Review of the Architecture Plan, section Review
+of the spectral-kurtosis plan, and was fixed in the plan before design work.
+The suites are ``sk_commit_small`` and one large-build suite per test,
+``sk_commit_large_<test>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 24
+     - The SK enable and thresholds take effect at the next packet header
+       after their register write. A write for subarray 0 that lands while a
+       frame arrives judges part of that frame with the old window and the
+       rest with the new, mixes two rules inside one integration, and
+       changes the flagging of a subarray at another interval that was not
+       meant.
+     - Medium
+     - Each subarray has its own shadowed SK enable and thresholds, applied
+       with that subarray's commit at t_c, and a packet is judged with the
+       values of its antenna's subarray in its own frame's configuration
+       (Interface, sections 3.7 and 5.3).
+     - ``sk_commit_*::test_sk_window_commit``, with the commit written while
+       a frame arrives and the other subarray's shadow values changed too,
+       and ``sk_commit_*::test_sk_enable_commit``, a commit of an SK enable
+       alone
