@@ -401,7 +401,8 @@ reviewed by one reader with the requirements and the plan alone. The finding
 is numbered as in the Design Review of the Architecture Plan, section Review
 of the spectral-kurtosis plan, and was fixed in the plan before design work.
 The suites are ``sk_commit_small`` and one large-build suite per test,
-``sk_commit_large_<test>``.
+named after the test without ``test_sk_`` (``sk_commit_large_window_commit``
+and ``sk_commit_large_enable_commit``).
 
 .. list-table::
    :header-rows: 1
