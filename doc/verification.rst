@@ -787,6 +787,67 @@ Test                                     Finding  Large       Small       Checks
                                                                           the token waits for the other subarray's record
 =======================================  =======  ==========  ==========  ===================================================
 
+5.3 Spectral-kurtosis flagging
+------------------------------
+
+The commits of SK values and the targets with SK on are tested in
+``dv/tests/test_top_sk_commit.py``. The small build runs its four tests in
+``sk_commit_small``, and each large-build test is a suite of its own on the
+shared large model, named after the test without ``test_sk_``
+(``sk_commit_large_window_commit``, ``_enable_commit``, ``_target1`` and
+``_target3``). A packet carries either Gaussian noise (sigma 2.0, rounded and
+clipped to 4 bits, K near 2) or a tone of constant power 25 at random phases
+(K exactly 1). Each payload is drawn again until its verdicts under the
+test's windows are the planned ones, so that the stimulus cannot lose the
+case it is built for. The old window is K = 1.5 to 2.5 (LOWER 0x1800, UPPER
+0x2800), which passes noise and fails a tone, and the new window is K = 0.75
+to 1.75 (0x0C00, 0x1C00), which does the opposite. Every antenna of a commit
+test therefore changes its verdict where its window changes.
+
+Besides the model comparison of every packet, weight and counter (section
+5.2), each commit test reads the diagonal weights of every record and
+compares them with the valid sets computed from the payloads with the window
+planned for each frame, and checks ``ACTIVE_SK_ENABLE``,
+``ACTIVE_SK_WINDOW`` before and after t_c, ``SK_STATUS`` and the outcome and
+t_c of the commit in the model. The model comparison runs last, so that a
+failure reports both. The tests are listed below with their simulated cycles.
+
+==========================  =======  =========  =========  ====================================================
+Test                        Finding  Large      Small      Stimulus and checks
+==========================  =======  =========  =========  ====================================================
+``test_sk_window_commit``   24       LARGE1     28,386     Subarray 0 (lower half of the blocks, n = 0) and
+                                                           subarray 1 (upper half, n = 2), SK on in both with
+                                                           the old window, t = 4 to 7 one frame after another.
+                                                           In frame 5 the shadow ``SK_WINDOW[0]`` and
+                                                           ``SK_WINDOW[1]`` take the new window and
+                                                           ``SK_ENABLE`` clears bit 1, and then a COMMIT names
+                                                           subarray 0 alone (t_c = 6). Frames 4 and 5 of
+                                                           subarray 0 must be judged with the old window and
+                                                           frames 6 and 7 with the new, and the integration of
+                                                           subarray 1 must keep its four frames, its enable
+                                                           and its old window
+``test_sk_enable_commit``   24       LARGE2     28,367     Subarray 0 at n = 1 with SK off, subarray 1 at n = 2
+                                                           with SK on. In frame 4 a COMMIT naming subarray 0
+                                                           sets its enable alone (t_c = 6, from subarray 0's
+                                                           interval). Subarray 0 must be unjudged in its
+                                                           record of t = 4 and 5 and judged from its new
+                                                           record at t_c, and subarray 1 undisturbed
+``test_sk_target1``         none     LARGE3     123,811    Target 1 as in ``test_target1_throughput`` with SK on
+                                                           for every antenna and two antennas flagged by a tone
+                                                           in each of the 9 frames: engine busy over 8 frame
+                                                           periods within 3 points of the computed load (75.0%
+                                                           large, 83.3% small), no frame dropped, late or timed
+                                                           out, ``s_axis_tready`` never low, and
+                                                           ``SK_FLAGGED``, ``SK_STATUS`` and cause 8 as planned
+``test_sk_target3``         none     LARGE4     74,464     Target 3 as in ``test_target3_parallel_hand`` with
+                                                           antennas 5 and ``NUM_ANT`` - 3 flagged by a tone in
+                                                           every frame in place of missing. Every frame
+                                                           completes, so the window starts 1,000 cycles before
+                                                           the second frame closes. Every stage enable low in
+                                                           at least 50% of cycles and high once per sample,
+                                                           and zero operand toggles in idle or flagged cycles
+==========================  =======  =========  =========  ====================================================
+
 6 Not Tested
 ============
 

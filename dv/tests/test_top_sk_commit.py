@@ -25,18 +25,30 @@ from subarray_support import (  # noqa: E402
 from test_top import FRAME_PERIOD, Session, check_all, frame_keys  # noqa: E402
 from top_flow_support import STAGES, differences, power_monitors, powered_env, snapshot  # noqa: E402
 
-LARGE_TESTS = ["test_sk_window_commit", "test_sk_enable_commit", "test_sk_target1", "test_sk_target3"]
+TESTS = ["test_sk_window_commit", "test_sk_enable_commit", "test_sk_target1", "test_sk_target3"]
 TIMEOUT_S = 1800
 
 SUITES = [
     {"name": f"sk_commit_large_{test[len('test_sk_'):]}", "toplevel": "hx_xeng",
      "filelists": ["rtl/hx_xeng_large.f"], "checkers": True, "timeout_s": TIMEOUT_S,
      "units": ["hx_xeng"], "tests": [test]}
-    for test in LARGE_TESTS
+    for test in TESTS
 ] + [
     {"name": "sk_commit_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
-     "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"], "tests": LARGE_TESTS},
+     "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"], "tests": TESTS},
 ]
+
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "sk_commit_large_window_commit": 38,
+    "sk_commit_large_enable_commit": 53,
+    "sk_commit_large_target1":       148,
+    "sk_commit_large_target3":       87,
+    "sk_commit_small":               78,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
