@@ -815,7 +815,7 @@ failure reports both. The tests are listed below with their simulated cycles.
 ==========================  =======  =========  =========  ====================================================
 Test                        Finding  Large      Small      Stimulus and checks
 ==========================  =======  =========  =========  ====================================================
-``test_sk_window_commit``   24       LARGE1     28,386     Subarray 0 (lower half of the blocks, n = 0) and
+``test_sk_window_commit``   24       39,860     28,386     Subarray 0 (lower half of the blocks, n = 0) and
                                                            subarray 1 (upper half, n = 2), SK on in both with
                                                            the old window, t = 4 to 7 one frame after another.
                                                            In frame 5 the shadow ``SK_WINDOW[0]`` and
@@ -826,20 +826,20 @@ Test                        Finding  Large      Small      Stimulus and checks
                                                            frames 6 and 7 with the new, and the integration of
                                                            subarray 1 must keep its four frames, its enable
                                                            and its old window
-``test_sk_enable_commit``   24       LARGE2     28,367     Subarray 0 at n = 1 with SK off, subarray 1 at n = 2
+``test_sk_enable_commit``   24       39,809     28,367     Subarray 0 at n = 1 with SK off, subarray 1 at n = 2
                                                            with SK on. In frame 4 a COMMIT naming subarray 0
                                                            sets its enable alone (t_c = 6, from subarray 0's
                                                            interval). Subarray 0 must be unjudged in its
                                                            record of t = 4 and 5 and judged from its new
                                                            record at t_c, and subarray 1 undisturbed
-``test_sk_target1``         none     LARGE3     123,811    Target 1 as in ``test_target1_throughput`` with SK on
+``test_sk_target1``         none     127,110    123,811    Target 1 as in ``test_target1_throughput`` with SK on
                                                            for every antenna and two antennas flagged by a tone
                                                            in each of the 9 frames: engine busy over 8 frame
                                                            periods within 3 points of the computed load (75.0%
                                                            large, 83.3% small), no frame dropped, late or timed
                                                            out, ``s_axis_tready`` never low, and
                                                            ``SK_FLAGGED``, ``SK_STATUS`` and cause 8 as planned
-``test_sk_target3``         none     LARGE4     74,464     Target 3 as in ``test_target3_parallel_hand`` with
+``test_sk_target3``         none     76,724     74,464     Target 3 as in ``test_target3_parallel_hand`` with
                                                            antennas 5 and ``NUM_ANT`` - 3 flagged by a tone in
                                                            every frame in place of missing. Every frame
                                                            completes, so the window starts 1,000 cycles before
@@ -847,6 +847,26 @@ Test                        Finding  Large      Small      Stimulus and checks
                                                            at least 50% of cycles and high once per sample,
                                                            and zero operand toggles in idle or flagged cycles
 ==========================  =======  =========  =========  ====================================================
+
+The results below were measured with ``dv/run_tests.py --suite NAME -j 1
+--make-jobs 2``, the runner of ``make test``, with default seeds and bound
+checkers included, on a shared machine. Every test passed. The target figures
+are those of ``make test`` (``sk_commit_*::test_sk_target1`` and
+``sk_commit_*::test_sk_target3``). They equal the SK-off figures of
+``top_*::test_target1_throughput`` and ``top_flow_*::test_target3_parallel_hand``
+in the README's measured results, which were not rerun for this table.
+
+=================================  =====  ==============  ========  ==============================================
+Suite                              Tests  Wall-clock (s)  CPU (s)   Target figures
+=================================  =====  ==============  ========  ==============================================
+``sk_commit_small``                4      100             91        Engine busy 83.33%, lowest stage enable low
+                                                                    50.00%, 0 operand toggles
+``sk_commit_large_window_commit``  1      35              35
+``sk_commit_large_enable_commit``  1      46              45
+``sk_commit_large_target1``        1      150             139       Engine busy 75.00% on each engine
+``sk_commit_large_target3``        1      68              68        Lowest stage enable low 58.33%, 0 operand
+                                                                    toggles
+=================================  =====  ==============  ========  ==============================================
 
 6 Not Tested
 ============
