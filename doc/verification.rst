@@ -787,8 +787,8 @@ Test                                     Finding  Large       Small       Checks
                                                                           the token waits for the other subarray's record
 =======================================  =======  ==========  ==========  ===================================================
 
-5.3 Spectral-kurtosis flagging
-------------------------------
+5.3 Spectral kurtosis
+---------------------
 
 The commits of SK values and the targets with SK on are tested in
 ``dv/tests/test_top_sk_commit.py``. The small build runs its four tests in
