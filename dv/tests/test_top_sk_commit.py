@@ -19,6 +19,7 @@ from hx_model import ANT_PER_BLOCK, CHANNELS, POLS, TIMES, sk_verdict  # noqa: E
 from hx_packets import DEFS  # noqa: E402
 from hx_regs import IRQ_BITS  # noqa: E402
 from hx_top_config import IRQ_COMMIT_DONE, PARALLEL  # noqa: E402
+from sk_support import gaussian, tone  # noqa: E402
 from subarray_support import (  # noqa: E402
     SUBARRAYS, array_session, check_array, current_build, expect, lower_upper,
 )
@@ -75,14 +76,12 @@ REDRAWS = 50
 # Payloads
 # ----------------------------------------------------------------------------
 def noise(rng):
-    shape = (CHANNELS, TIMES, POLS, 2)
-    return np.clip(np.rint(rng.normal(0.0, NOISE_SIGMA, size=shape)), -8, 7).astype(np.int64)
+    return gaussian(rng, 4, NOISE_SIGMA)
 
 
-def tone(rng):
-    """Constant power 25 at random phases, so K is exactly 1."""
-    picks = rng.integers(len(TONE_POINTS), size=(CHANNELS, TIMES, POLS))
-    return TONE_POINTS[picks].astype(np.int64)
+def constant_power(rng):
+    """A tone of power 25 from a random first sample, so K is exactly 1."""
+    return tone(4, *(int(v) for v in TONE_POINTS[rng.integers(len(TONE_POINTS))]))
 
 
 def passes(samples, window):
@@ -103,7 +102,7 @@ def flipping_frame(rng, build, tones):
     samples = np.zeros((build.num_ant, CHANNELS, TIMES, POLS, 2), dtype=np.int64)
     for antenna in range(build.num_ant):
         if antenna in tones:
-            samples[antenna] = drawn(rng, tone, [(WINDOW_OLD, False), (WINDOW_NEW, True)])
+            samples[antenna] = drawn(rng, constant_power, [(WINDOW_OLD, False), (WINDOW_NEW, True)])
         else:
             samples[antenna] = drawn(rng, noise, [(WINDOW_OLD, True), (WINDOW_NEW, False)])
     return samples
@@ -334,7 +333,7 @@ def judged_frame(rng, build, flagged):
     samples = np.zeros((build.num_ant, CHANNELS, TIMES, POLS, 2), dtype=np.int64)
     for antenna in range(build.num_ant):
         if antenna in flagged:
-            samples[antenna] = drawn(rng, tone, [(WINDOW_OLD, False)])
+            samples[antenna] = drawn(rng, constant_power, [(WINDOW_OLD, False)])
         else:
             samples[antenna] = drawn(rng, noise, [(WINDOW_OLD, True)])
     return samples
