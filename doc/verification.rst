@@ -949,12 +949,12 @@ in the README's measured results, which were not rerun for this table.
 =================================  =====  ==============  ========  ==============================================
 Suite                              Tests  Wall-clock (s)  CPU (s)   Target figures
 =================================  =====  ==============  ========  ==============================================
-``sk_commit_small``                4      100             91        Engine busy 83.33%, lowest stage enable low
+``sk_commit_small``                4      70              69        Engine busy 83.33%, lowest stage enable low
                                                                     50.00%, 0 operand toggles
-``sk_commit_large_window_commit``  1      35              35
-``sk_commit_large_enable_commit``  1      46              45
-``sk_commit_large_target1``        1      150             139       Engine busy 75.00% on each engine
-``sk_commit_large_target3``        1      68              68        Lowest stage enable low 58.33%, 0 operand
+``sk_commit_large_window_commit``  1      46              46
+``sk_commit_large_enable_commit``  1      39              38
+``sk_commit_large_target1``        1      113             112       Engine busy 75.00% on each engine
+``sk_commit_large_target3``        1      55              54        Lowest stage enable low 58.33%, 0 operand
                                                                     toggles
 =================================  =====  ==============  ========  ==============================================
 

@@ -41,11 +41,11 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "sk_commit_large_window_commit": 38,
-    "sk_commit_large_enable_commit": 53,
-    "sk_commit_large_target1":       148,
-    "sk_commit_large_target3":       87,
-    "sk_commit_small":               78,
+    "sk_commit_large_window_commit": 46,
+    "sk_commit_large_enable_commit": 38,
+    "sk_commit_large_target1":       112,
+    "sk_commit_large_target3":       54,
+    "sk_commit_small":               69,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
