@@ -15,7 +15,7 @@ for folder in ("model", "tb", "tests"):
         sys.path.insert(0, str(DV / folder))
 
 import numpy as np  # noqa: E402
-from hx_model import ANT_PER_BLOCK, CHANNELS, POLS, TIMES, sk_verdict  # noqa: E402
+from hx_model import ANT_PER_BLOCK, CHANNELS, POLS, SQUARE, TIMES, sk_verdict  # noqa: E402
 from hx_packets import DEFS  # noqa: E402
 from hx_regs import IRQ_BITS  # noqa: E402
 from hx_top_config import IRQ_COMMIT_DONE, PARALLEL  # noqa: E402
@@ -153,7 +153,7 @@ def diagonal_counts(build, packet):
     for place, (bi, bj) in enumerate(build.block_pairs(packet.header["blocks"])):
         if bi != bj:
             continue
-        square = weights[place * 64:(place + 1) * 64].reshape(8, 8)
+        square = weights[place * SQUARE:(place + 1) * SQUARE].reshape(ANT_PER_BLOCK, ANT_PER_BLOCK)
         for index in range(ANT_PER_BLOCK):
             counts[ANT_PER_BLOCK * bi + index] = int(square[index, index])
     return counts
@@ -163,7 +163,7 @@ def weight_packets(env, sub):
     return {p.header["index"]: p for p in env.sink.packets if not p.is_data and p.header["subarray"] == sub}
 
 
-def check_frames_valid(env, errors, sub, index, frames):
+def check_frames_valid(env, errors, sub, index, antennas, frames):
     """Diagonal weights of one record against the valid sets of its frames."""
     build = env.build
     packets = weight_packets(env, sub)
@@ -171,7 +171,9 @@ def check_frames_valid(env, errors, sub, index, frames):
         expect(errors, env, False, f"subarray {sub}: no weight packet of index {index}")
         return
     seen = diagonal_counts(build, packets[index])
-    antennas = sorted(seen)
+    if sorted(seen) != sorted(antennas):
+        expect(errors, env, False, f"subarray {sub} index {index}: weights of antennas {sorted(seen)}")
+        return
     want = {a: DEFS["HX_WEIGHT_PER_FRAME"] * sum(1 for valid in frames if a in valid) for a in antennas}
     wrong = [(a, seen[a], want[a]) for a in antennas if seen[a] != want[a]]
     expect(errors, env, not wrong,
@@ -239,8 +241,8 @@ async def test_sk_window_commit(dut):
     sub1 = antennas_of(upper)
     for t in (4, 5, 6, 7):
         window = WINDOW_OLD if t < t_c else WINDOW_NEW
-        check_frames_valid(env, errors, 0, t, [valid_antennas(frames[t], sub0, window)])
-    check_frames_valid(env, errors, 1, 1, [valid_antennas(frames[t], sub1, WINDOW_OLD) for t in (4, 5, 6, 7)])
+        check_frames_valid(env, errors, 0, t, sub0, [valid_antennas(frames[t], sub0, window)])
+    check_frames_valid(env, errors, 1, 1, sub1, [valid_antennas(frames[t], sub1, WINDOW_OLD) for t in (4, 5, 6, 7)])
 
     # The stimulus must tell the fault of the review apart: packets of frame 5
     # whose headers follow the shadow writes, in both subarrays
@@ -303,9 +305,9 @@ async def test_sk_enable_commit(dut):
     # Subarray 0 unjudged before t_c and judged from it, subarray 1 judged throughout
     sub0 = antennas_of(lower)
     sub1 = antennas_of(upper)
-    check_frames_valid(env, errors, 0, 2, [valid_antennas(frames[t], sub0, None) for t in (4, 5)])
-    check_frames_valid(env, errors, 0, 3, [valid_antennas(frames[t], sub0, WINDOW_OLD) for t in (6, 7)])
-    check_frames_valid(env, errors, 1, 1, [valid_antennas(frames[t], sub1, WINDOW_OLD) for t in (4, 5, 6, 7)])
+    check_frames_valid(env, errors, 0, 2, sub0, [valid_antennas(frames[t], sub0, None) for t in (4, 5)])
+    check_frames_valid(env, errors, 0, 3, sub0, [valid_antennas(frames[t], sub0, WINDOW_OLD) for t in (6, 7)])
+    check_frames_valid(env, errors, 1, 1, sub1, [valid_antennas(frames[t], sub1, WINDOW_OLD) for t in (4, 5, 6, 7)])
     after_write = [p for p in session.packets if p.t == 4 and p.start > written and p.antenna in sub1]
     expect(errors, env, after_write, f"no packet of subarray 1 in frame 4 after the shadow write at {written}")
 
