@@ -255,7 +255,7 @@ async def test_sk_window_commit(dut):
     after = await active_sk(env)
     final = ingest.commits[0].config
     expect(errors, env, after == expected_sk(final), f"ACTIVE_SK after t_c {after}, expected {expected_sk(final)}")
-    expect(errors, env, final.sk_windows[1] == WINDOW_OLD and final.sk_enable == 0b0011,
+    expect(errors, env, final.sk_windows[:2] == (WINDOW_NEW, WINDOW_OLD) and final.sk_enable == 0b0011,
            f"model in force after the commit: enable {final.sk_enable:#x}, windows {final.sk_windows}")
     irq = await regs.read("IRQ_STATUS")
     expect(errors, env, irq & IRQ_COMMIT_DONE, f"IRQ_STATUS 0x{irq:x} without COMMIT_DONE")
