@@ -938,6 +938,12 @@ Test                        Finding  Large      Small      Stimulus and checks
                                                            and zero operand toggles in idle or flagged cycles
 ==========================  =======  =========  =========  ====================================================
 
+The operand toggles of target 3 are counted by ``hx_tile_power_monitor`` in
+cycles in which a cell does not load. A cell of a flagged lane that loaded
+the flagged samples and had its product discarded later would therefore not
+be counted, and the output would still be exact. No test checks separately
+that the cells of a flagged antenna never load.
+
 The results below were measured with ``dv/run_tests.py --suite NAME -j 1
 --make-jobs 2``, the runner of ``make test``, with default seeds and bound
 checkers included, on a shared machine. Every test passed. The target figures
