@@ -1046,6 +1046,90 @@ Suite                               Tests  Wall-clock (s)  CPU (s)
 ``sk_large_tpg``                    1      49              47
 ==================================  =====  ==============  ========
 
+The commits of SK values and the targets with SK on are tested in
+``dv/tests/test_top_sk_commit.py``. The small build runs its four tests in
+``sk_commit_small``, and each large-build test is a suite of its own on the
+shared large model, named after the test without ``test_sk_``
+(``sk_commit_large_window_commit``, ``_enable_commit``, ``_target1`` and
+``_target3``). A packet carries either Gaussian noise (``gaussian`` at 4 bits
+and sigma 2.0, K near 2) or a tone of power 25 (``tone`` from a random first
+sample, K exactly 1). Each payload is drawn again until its verdicts under the
+test's windows are the planned ones, so that the stimulus cannot lose the
+case it is built for. The old window is K = 1.5 to 2.5 (LOWER 0x1800, UPPER
+0x2800), which passes noise and fails a tone, and the new window is K = 0.75
+to 1.75 (0x0C00, 0x1C00), which does the opposite. Every antenna of a commit
+test therefore changes its verdict where its window changes.
+
+Besides the model comparison of every packet, weight and counter (section
+5.2), each commit test reads the diagonal weights of every record and
+compares them with the valid sets computed from the payloads with the window
+planned for each frame, and checks ``ACTIVE_SK_ENABLE``,
+``ACTIVE_SK_WINDOW`` before and after t_c, ``SK_STATUS`` and the outcome and
+t_c of the commit in the model. The model comparison runs last, so that a
+failure reports both. The tests are listed below with their simulated cycles.
+
+==========================  =======  =========  =========  ====================================================
+Test                        Finding  Large      Small      Stimulus and checks
+==========================  =======  =========  =========  ====================================================
+``test_sk_window_commit``   24       39,860     28,386     Subarray 0 (lower half of the blocks, n = 0) and
+                                                           subarray 1 (upper half, n = 2), SK on in both with
+                                                           the old window, t = 4 to 7 one frame after another.
+                                                           In frame 5 the shadow ``SK_WINDOW[0]`` and
+                                                           ``SK_WINDOW[1]`` take the new window and
+                                                           ``SK_ENABLE`` clears bit 1, and then a COMMIT names
+                                                           subarray 0 alone (t_c = 6). Frames 4 and 5 of
+                                                           subarray 0 must be judged with the old window and
+                                                           frames 6 and 7 with the new, and the integration of
+                                                           subarray 1 must keep its four frames, its enable
+                                                           and its old window
+``test_sk_enable_commit``   24       39,809     28,367     Subarray 0 at n = 1 with SK off, subarray 1 at n = 2
+                                                           with SK on. In frame 4 a COMMIT naming subarray 0
+                                                           sets its enable alone (t_c = 6, from subarray 0's
+                                                           interval). Subarray 0 must be unjudged in its
+                                                           record of t = 4 and 5 and judged from its new
+                                                           record at t_c, and subarray 1 undisturbed
+``test_sk_target1``         none     127,110    123,811    Target 1 as in ``test_target1_throughput`` with SK on
+                                                           for every antenna and two antennas flagged by a tone
+                                                           in each of the 9 frames: engine busy over 8 frame
+                                                           periods within 3 points of the computed load (75.0%
+                                                           large, 83.3% small), no frame dropped, late or timed
+                                                           out, ``s_axis_tready`` never low, and
+                                                           ``SK_FLAGGED``, ``SK_STATUS`` and cause 8 as planned
+``test_sk_target3``         none     76,724     74,464     Target 3 as in ``test_target3_parallel_hand`` with
+                                                           antennas 5 and ``NUM_ANT`` - 3 flagged by a tone in
+                                                           every frame in place of missing. Every frame
+                                                           completes, so the window starts 1,000 cycles before
+                                                           the second frame closes. Every stage enable low in
+                                                           at least 50% of cycles and high once per sample,
+                                                           and zero operand toggles in idle or flagged cycles
+==========================  =======  =========  =========  ====================================================
+
+The operand toggles of target 3 are counted by ``hx_tile_power_monitor`` in
+cycles in which a cell does not load. A cell of a flagged lane that loaded
+the flagged samples and had its product discarded later would therefore not
+be counted, and the output would still be exact. No test checks separately
+that the cells of a flagged antenna never load.
+
+The results below were measured with ``dv/run_tests.py --suite NAME -j 1
+--make-jobs 2``, the runner of ``make test``, with default seeds and bound
+checkers included, on a shared machine. Every test passed. The target figures
+are those of ``make test`` (``sk_commit_*::test_sk_target1`` and
+``sk_commit_*::test_sk_target3``). They equal the SK-off figures of
+``top_*::test_target1_throughput`` and ``top_flow_*::test_target3_parallel_hand``
+in the README's measured results, which were not rerun for this table.
+
+=================================  =====  ==============  ========  ==============================================
+Suite                              Tests  Wall-clock (s)  CPU (s)   Target figures
+=================================  =====  ==============  ========  ==============================================
+``sk_commit_small``                4      70              69        Engine busy 83.33%, lowest stage enable low
+                                                                    50.00%, 0 operand toggles
+``sk_commit_large_window_commit``  1      46              46
+``sk_commit_large_enable_commit``  1      39              38
+``sk_commit_large_target1``        1      113             112       Engine busy 75.00% on each engine
+``sk_commit_large_target3``        1      55              54        Lowest stage enable low 58.33%, 0 operand
+                                                                    toggles
+=================================  =====  ==============  ========  ==============================================
+
 6 Not Tested
 ============
 
