@@ -456,6 +456,13 @@ The bug of finding 23                         ``hx_output_small::test_read_ahead
 The bugs of findings 18, 20 and 22            ``hx_dump_large::test_reopen_in_readout``,               Fail as on the small build: ``a_open_free`` at
                                               ``hx_dump_large::test_split_opens_at_once`` and          674 ns, halves 0b01 for 0b11 at t = 3, and
                                               ``ingest_large::test_sub_commit_empty_named``            commit time 16 for 10
+hx_csr passes the live ``SK_ENABLE`` and      ``sk_commit_small::test_sk_window_commit``               Fails: frame t = 5 of subarray 0 weighs
+``SK_WINDOW`` registers to hx_ingest, which                                                            antennas 0 to 3 as 0 and 4 to 5 as 1,024, the
+judges each packet at its header with them                                                             reverse of the model, subarray 1's integration
+(finding 24)                                                                                           counts 4,096 where the model gives 3,072, and
+                                                                                                       ``SK_FLAGGED`` reads 45 for 48
+The bug of finding 24                         ``sk_commit_large_window_commit``                        Fails: the same pattern, with ``SK_FLAGGED``
+                                              (``test_sk_window_commit``)                              90 for 106
 ============================================  =======================================================  ================================================
 
 The three hx_wgt bugs of the table were applied to the release 1.0 weight
