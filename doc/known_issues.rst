@@ -8,7 +8,8 @@ Known Issues
 
 This list holds every failing test, every missed or unmeasured target and
 every feature of the requirements that the block does not have, for release
-1.1 (release 1.0 with the subarrays). None of the entries is a data
+1.1 (release 1.0 with the subarrays) and the spectral-kurtosis flagging built
+on it, which is not yet closed as a release. None of the entries is a data
 corruption or a hang. Each line gives the reason. A test listed here that
 fails is also listed in ``dv/known_failures.txt`` so that it does not fail
 CI.
@@ -18,12 +19,14 @@ CI.
 
 Every feature of the requirements is in release 1.0 and is tested at the top
 level of both builds. Of the requirements' later work, the independent
-subarrays are built and tested at the top level of both builds. Spectral
-kurtosis flagging, Walsh demodulation, the beamformer tap and the 2x16-bit
-output are not built. The tile is laid out only at ``DIM`` = 4, and hx_lta
+subarrays and the spectral-kurtosis flagging at ingest are built and tested at
+the top level of both builds. Walsh demodulation, the beamformer tap and the
+2x16-bit output are not built. The tile is laid out only at ``DIM`` = 4, and hx_lta
 has no layout at the large build's size.
 
-The closure of release 1.1 is not complete. The items below are open.
+The closure of release 1.1 is not complete, and spectral-kurtosis flagging
+is not yet closed as release 1.2, so ``ID`` still reads 1.1. The items below
+are open.
 
 .. list-table::
    :header-rows: 1
@@ -38,6 +41,21 @@ The closure of release 1.1 is not complete. The items below are open.
        hx_tile and the synthesis of both builds in one round on the shared
        machine. The hx_tile layout of the release 1.1 RTL passed (Build and
        Test, section 8.5).
+   * - Synthesis with spectral kurtosis
+     - ``make synth`` of both builds has not been run on the RTL with
+       ``hx_ingest_sk``. Its stages were sized from the figures of a 32-bit
+       add (1.1 ns) and a 16x16 multiply (1.5 ns) at the slow corner, and the
+       widest beat stage (an 8x8 square, a 16-bit add and two multiplexers)
+       and the SK pick after the t_c adder of the header stage are untimed.
+       The token mask is now a six-way multiplexer from the valid bitmaps
+       into hx_dump, also untimed.
+   * - Gate-level test with spectral kurtosis
+     - ``make gate-test`` has no SK test yet, and the small-build netlist has
+       not been made from the RTL with ``hx_ingest_sk``.
+   * - Release 1.2
+     - ``ID`` reads 0x4858_0101 and the documents say 1.1. Coverage of the
+       SK RTL is measured by ``make coverage`` in CI, and the SK cover points
+       are in its list, but no figure of it is quoted yet.
 
 2 Failing Tests
 ===============
@@ -57,8 +75,11 @@ No test in ``dv/known_failures.txt`` fails at present.
      - The 49 rows of the mutant table took 1,476 s of CPU time (13.4 minutes
        of wall time on two shared cores, in two parts) outside ``.ci/run``
        (Build and Test, section 6.1), about twice the 33-row table of
-       release 1.0. Rows m42 and m44 are killed only by the 200,000-cycle
-       watchdog of the ``hx_output_small`` bench.
+       release 1.0. Rows m42 and m44 are killed only by the cycle watchdog
+       of their ``hx_output_small`` tests, now 50,000 and 20,000 cycles in
+       place of 200,000 (Verification, section 8.5). The table now holds 61
+       rows, with m55 to m66 on the SK lines of hx_ingest_sk, hx_ingest and
+       hx_csr, all 12 killed in their first run.
    * - Two-core CI time
      - ``.ci/run`` under ``taskset -c 0,1`` took 100.8 minutes on commit
        69e3899 and passed, against the 90-minute limit (README, CI time).
@@ -329,6 +350,47 @@ reasoning, and have no failing test.
        run only at the reduced size. The readout order, the conditions of
        CLOSING to READOUT, the counts and flags, stop completion and the
        release of every held token are not proved (Verification, section 9).
+   * - Verdict in the cycle of its frame's close
+     - Interface 7.2 says a verdict written in the cycle in which its frame
+       closes is applied to the frame in the token queue. No test drives
+       that cycle and no cover point marks it. The close causes with a
+       verdict pending a few cycles longer are tested
+       (``sk_*::test_sk_pending_*``, ``ingest_*::test_sk_verdict_after_close``).
+   * - SK values in force
+     - hx_ingest does not carry the SK values in its tokens. ``ACTIVE_SK_ENABLE``
+       and ``ACTIVE_SK_WINDOW`` take the old or the new configuration's values
+       by comparing the leaving token's epochs with the new side's, which
+       saves about 1,000 queue flops. No assertion checks the choice. The SK
+       commit tests read the registers before and after t_c.
+   * - Channel spacing in hx_ingest_sk
+     - The channel hold and the threshold capture of ``hx_ingest_sk`` need
+       channel ends at least 8 cycles apart, with no margin. The payload
+       order guarantees it, and ``a_channel_spacing`` checks it in every
+       simulation.
+   * - SK status clear near a verdict
+     - A write of one to ``SK_STATUS`` within the verdict latency of a
+       failing packet is not tested. The top-level tests keep such writes
+       away from failing packets, because the cycle in which the bit is set
+       follows the verdict pipeline.
+   * - Flagged cells in target 3
+     - ``sk_commit_*::test_sk_target3`` counts operand toggles only in
+       cycles in which a cell does not load. A cell of an SK-flagged antenna
+       that loaded and whose product was dropped later would not be counted,
+       and the output would still be exact. No test checks that flagged cells
+       never load.
+   * - SK on one subarray in the functional tests
+     - ``test_top_sk.py`` judges subarray 0 only. Per-subarray enables and
+       windows, a block in no subarray and commits of SK values are tested
+       by ``sk_commit_*`` and ``ingest_*::test_sk_subarrays_and_commit``.
+   * - Mutant baseline taken from the test stage
+     - ``make mutants`` takes the baseline pass of a test from the results of
+       ``make test`` of the same sources and seed (Build and Test, section
+       6). There the test ran after the others of its suite, on a model with
+       coverage, while a mutant run starts it alone from the same seed.
+   * - Run time of killed suites
+     - A suite killed at its time limit is reported with about 1 s of CPU
+       time, because the simulator processes that were killed are not
+       counted by the runner.
    * - Testbench share of CI time
      - A profile of two top-level tests put the Verilator model at about 70%
        (large build) and 55% (small build) of the CPU time, and the cocotb
