@@ -106,7 +106,7 @@ Every figure below names the make target and the test that measured it.
 | Operand toggles in idle or flagged cycles | zero | 0 on both builds | `make test` (`top_flow_*::test_target3_parallel_hand`) |
 | Target 3 with SK-flagged antennas | at least 50% low, zero toggles | lowest stage 58.33% (large), 50.00% (small), 0 toggles | `make test` (`sk_commit_*::test_sk_target3`) |
 | SK verdicts of `hx_ingest_sk` | bit-exact against NumPy | 358 verdicts exact, each exactly 24 cycles after its last beat | `make test` (`ingest_sk`) |
-| Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`) |
+| Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`, `sk_*`) |
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
 | Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.96% (2,520 of 2,521), branches 99.5% (1,139 of 1,145), after 12 exclusions; the holes are in hx_readout (99.6% and 95.9%) | `make coverage` |
