@@ -84,7 +84,9 @@ module hx_ingest_sk (
   genvar i;
   genvar p;
   genvar r;
-  integer k;
+  integer stage;
+  integer pol;
+  integer step;
 
   // --------------------------------------------------------------------------
   // Beat control
@@ -108,8 +110,8 @@ module hx_ingest_sk (
 
   always @(posedge clk) begin
     stage_tag_reg[0] <= {in_chan, beat_end, in_last, in_first};
-    for (k = 1; k < BEAT_STAGES; k = k + 1) begin
-      stage_tag_reg[k] <= stage_tag_reg[k-1];
+    for (stage = 1; stage < BEAT_STAGES; stage = stage + 1) begin
+      stage_tag_reg[stage] <= stage_tag_reg[stage-1];
     end
   end
 
@@ -273,13 +275,13 @@ module hx_ingest_sk (
 
   always @(posedge clk) begin
     if (sum_valid) begin
-      for (k = 0; k < 2; k = k + 1) begin
+      for (pol = 0; pol < 2; pol = pol + 1) begin
         if (sum_tag[TAG_FIRST]) begin
-          s1_reg[k] <= {{(S1_W - BEAT1_W) {1'b0}}, beat_s1_reg[k]};
-          s2_reg[k] <= {{(S2_W - BEAT2_W) {1'b0}}, beat_s2_reg[k]};
+          s1_reg[pol] <= {{(S1_W - BEAT1_W) {1'b0}}, beat_s1_reg[pol]};
+          s2_reg[pol] <= {{(S2_W - BEAT2_W) {1'b0}}, beat_s2_reg[pol]};
         end else begin
-          s1_reg[k] <= s1_reg[k] + {{(S1_W - BEAT1_W) {1'b0}}, beat_s1_reg[k]};
-          s2_reg[k] <= s2_reg[k] + {{(S2_W - BEAT2_W) {1'b0}}, beat_s2_reg[k]};
+          s1_reg[pol] <= s1_reg[pol] + {{(S1_W - BEAT1_W) {1'b0}}, beat_s1_reg[pol]};
+          s2_reg[pol] <= s2_reg[pol] + {{(S2_W - BEAT2_W) {1'b0}}, beat_s2_reg[pol]};
         end
       end
       channel_reg     <= sum_tag[TAG_CHAN+:CHAN_W];
@@ -343,8 +345,8 @@ module hx_ingest_sk (
 
   always @(posedge clk) begin
     eval_tag_reg[0] <= issue_tag;
-    for (k = 1; k < EVAL_STAGES; k = k + 1) begin
-      eval_tag_reg[k] <= eval_tag_reg[k-1];
+    for (step = 1; step < EVAL_STAGES; step = step + 1) begin
+      eval_tag_reg[step] <= eval_tag_reg[step-1];
     end
   end
 
