@@ -679,6 +679,7 @@ the target that produced it. No array was cut with
 Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 ``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
+``make pnr DESIGN=hx_lta``                 61,775     7,709.9       25.9      64.7      444.1     20.2      0      pass
 ``make synth BUILDS=small``                803,792    426,759.0     613.8     n/j       1,026.0   n/j       n/a    pass
 ``make synth BUILDS=large``                2,496,376  1,217,056.3   497.7     n/j       1,038.6   n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
@@ -700,17 +701,27 @@ about 21 minutes and the large build's about 50 minutes, both with 6
 threads on the shared machine. Every ``hx_xeng`` build holds its tiles at
 ``DIM`` = 16.
 
-``hx_lta`` has not been laid out on the release 1.1 RTL (Known Issues). Its
-layout of the release 1.0 RTL (``make pnr DESIGN=hx_lta``, small build, one
-engine) had 62,400 cells and 7,693.8 um² at 44.3% utilization, WC setup
-+132.2 ps, WC hold +79.9 ps, BC setup +488.8 ps, BC hold +19.9 ps and no
-DRC violation. It passed at the third attempt, with the clock tree and cell
-settings of section 8.3, after two attempts had stopped in clock tree
-synthesis (section 8.6). It checked 725 data inputs and 1,225 outputs for
-both port delays. The run took 2 hours 17 minutes with 6 threads, 1 hour 17
-minutes of it in detailed routing, whose memory peaked at 21.8 GB. The
-layout area is standard-cell area, and the synthesis area includes the
-macros.
+The ``hx_lta`` layout (``make pnr DESIGN=hx_lta``, small build, one engine)
+is of the release 1.1 RTL, on a copy of main at a5b4919, with the config of
+the release 1.0 layout. It routed every net with no DRC violation at 44.1%
+utilization, and checked 730 data inputs and 1,229 outputs for both port
+delays. Its worst setup path at WC (+25.9 ps) runs from the input
+``s_rd_len`` to the output ``s_rd_ready``, a path through the unit between
+two port delays, and its worst hold path at BC (+20.2 ps) from the AXI
+unit's last-beat flop to the readout ring. The run took 3 hours 31 minutes
+with 4 threads on a machine shared with test runs, 1 hour 57 minutes of it
+in detailed routing, whose memory peaked at 22.5 GB (22,458,996 kB as the
+flow reports it). The RTL of hx_lta, its submodules and ``hx_ram_1r1w`` has
+not changed since, and the spectral-kurtosis changes of ``hx_defs.vh`` touch
+only defines that hx_lta does not read, so the layout was not run again.
+
+The release 1.0 RTL's layout of ``hx_lta`` had 62,400 cells and 7,693.8 um²
+at 44.3% utilization, WC setup +132.2 ps, WC hold +79.9 ps, BC setup
++488.8 ps and BC hold +19.9 ps. It passed at the third attempt, with the
+clock tree and cell settings of section 8.3, after two attempts had stopped
+in clock tree synthesis (section 8.6), and took 2 hours 17 minutes with 6
+threads. The layout area is standard-cell area, and the synthesis area
+includes the macros.
 
 The macros of each build are given in the following table.
 

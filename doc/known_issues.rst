@@ -24,9 +24,10 @@ the top level of both builds. Walsh demodulation, the beamformer tap and the
 2x16-bit output are not built. The tile is laid out only at ``DIM`` = 4, and hx_lta
 has no layout at the large build's size.
 
-The closure of release 1.1 is not complete, and spectral-kurtosis flagging
-is not yet closed as release 1.2, so ``ID`` still reads 1.1. The items below
-are open.
+Spectral-kurtosis flagging is not yet closed as release 1.2, so ``ID`` still
+reads 1.1. The items below are open. The layouts of hx_tile and hx_lta on the
+release 1.1 RTL passed (Build and Test, section 8.5), and neither unit has
+changed since.
 
 .. list-table::
    :header-rows: 1
@@ -34,13 +35,6 @@ are open.
 
    * - Item
      - State
-   * - Layout of hx_lta
-     - hx_lta changed for the subarrays (frame skips, subarray tags) and has
-       not been laid out on the release 1.1 RTL. Its release 1.0 layout took
-       2 hours 17 minutes and 21.8 GB, and did not fit beside the layout of
-       hx_tile and the synthesis of both builds in one round on the shared
-       machine. The hx_tile layout of the release 1.1 RTL passed (Build and
-       Test, section 8.5).
    * - Synthesis with spectral kurtosis
      - ``make synth`` of both builds has not been run on the RTL with
        ``hx_ingest_sk``. Its stages were sized from the figures of a 32-bit
@@ -154,15 +148,17 @@ reasoning, and have no failing test.
        40,000 cells up to which a block is laid out whole, and it has no
        reduced size.
    * - Layout of hx_lta
-     - Passed at the third attempt (``make pnr DESIGN=hx_lta``, small build,
-       Build and Test, sections 8.5 and 8.6). Its config allows the ASAP7
-       hold buffers in every step of the flow, so 10,850 of them stand in
-       the final netlist, most as ordinary buffers from synthesis, port
-       buffering and design repair, where the flow would otherwise place
-       its ``BUFx`` cells. Hold slack at BC is +19.9 ps and setup slack at
-       WC +132.2 ps. Detailed routing took 1 hour 17 minutes and 21.8 GB of
-       the machine's 24 GB, so a machine with less memory may not route it.
-       hx_lta at the large build's size was not laid out.
+     - Passed on the release 1.1 RTL (``make pnr DESIGN=hx_lta``, small
+       build, Build and Test, sections 8.5 and 8.6), with WC setup slack of
+       +25.9 ps on a path from an input port to an output port, against
+       +132.2 ps on the release 1.0 RTL, and BC hold slack of +20.2 ps. Its
+       config allows the ASAP7 hold buffers in every step of the flow, so
+       they also stand in the netlist as ordinary buffers from synthesis,
+       port buffering and design repair. Detailed routing took 1 hour 57
+       minutes with 4 threads and peaked at 22.5 GB of the machine's 24 GB,
+       so a machine with less memory may not route it, and nothing else of
+       size can run beside it. hx_lta at the large build's size was not laid
+       out.
    * - Commit time of older frames
      - hx_ingest keeps only the newest commit time. A packet older than the
        commit before it is checked against the wrong configuration. Such a

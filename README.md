@@ -118,12 +118,15 @@ Every figure below names the make target and the test that measured it.
 | Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +613.8 ps, 803,792 cells, 147 macros | `make synth BUILDS=small` |
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,496,376 cells, 375 macros | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
-| hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not laid out on the release 1.1 RTL (Known Issues); the release 1.0 RTL routed with 0 DRC, worst setup +132.2 ps (WC), worst hold +19.9 ps (BC), 62,400 cells, at the third attempt | `make pnr DESIGN=hx_lta` |
+| hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
 | Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets) and the two-subarray `test_commit_refusals` (ten packets) passed | `make gate-test` |
 | Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
-The layout and the gate-level checks run outside CI, and every figure of
-the table is of the release 1.1 RTL except the hx_lta layout. `hx_tile` is
+The layout and the gate-level checks run outside CI. The synthesis, layout
+and gate-level figures are of the release 1.1 RTL. Since then only hx_ingest,
+hx_csr, the include files and the top level have changed (spectral
+kurtosis), and neither laid-out unit has, while synthesis and the gate-level
+checks have not been run on the new RTL (Known Issues). `hx_tile` is
 laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
 cell maps to 1,873 cells and `DIM` = 8 is already 128,597 cells. `hx_lta` is
 laid out whole at the small build's size (one engine, 44,845 cells after
