@@ -154,7 +154,8 @@ reasoning, and have no failing test.
        +132.2 ps on the release 1.0 RTL, and BC hold slack of +20.2 ps. Its
        config allows the ASAP7 hold buffers in every step of the flow, so
        they also stand in the netlist as ordinary buffers from synthesis,
-       port buffering and design repair. Detailed routing took 1 hour 57
+       port buffering and design repair (9,992 instance lines of
+       ``HB1xp67`` to ``HB4xp67`` in the final netlist). Detailed routing took 1 hour 57
        minutes with 4 threads and peaked at 22.5 GB of the machine's 24 GB,
        so a machine with less memory may not route it, and nothing else of
        size can run beside it. hx_lta at the large build's size was not laid
