@@ -47,9 +47,15 @@ changed since.
      - ``make gate-test`` has no SK test yet, and the small-build netlist has
        not been made from the RTL with ``hx_ingest_sk``.
    * - Release 1.2
-     - ``ID`` reads 0x4858_0101 and the documents say 1.1. Coverage of the
-       SK RTL is measured by ``make coverage`` in CI, and the SK cover points
-       are in its list, but no figure of it is quoted yet.
+     - ``ID`` reads 0x4858_0101 and the documents say 1.1. The coverage and
+       cover point figures of the SK RTL are those of the eight-core
+       ``.ci/run`` of 5c8e353 (README).
+   * - Two-core CI time of the SK RTL
+     - ``.ci/run`` under ``taskset -c 0,1`` with the other cores idle has not
+       been run on the RTL with spectral kurtosis, because the hx_lta layout
+       held the machine (22.5 GB in routing) until too late in the round for
+       a run of about 90 minutes. The eight-core run of 5c8e353 took 38.1
+       minutes (README, CI time).
 
 2 Failing Tests
 ===============
@@ -77,7 +83,13 @@ No test in ``dv/known_failures.txt`` fails at present.
    * - Two-core CI time
      - ``.ci/run`` under ``taskset -c 0,1`` took 100.8 minutes on commit
        69e3899 and passed, against the 90-minute limit (README, CI time).
-       This is the first measurement on the release 1.1 RTL. The tests took
+       This is the only measurement on the release 1.1 RTL, and it was taken
+       beside other builds. Since then the mutant baseline reuses the passes
+       of ``make test``, elab and formal run side by side, and the
+       hx_compute_large model is built at ``-O1`` (391 CPU-s less in one
+       measurement), while the spectral-kurtosis suites add about 16 CPU
+       minutes by the cost of their suites (Verification, sections 5.3 and
+       8.5). The tests took
        85.3 minutes (7,232 s of CPU time in suites and 2,812 s in model
        builds) and the mutants 11.4, against 6.9 for the 33-row table of
        release 1.0. The synthesis of both builds, the gate-level model build
