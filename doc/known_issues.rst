@@ -83,20 +83,16 @@ No test in ``dv/known_failures.txt`` fails at present.
    * - Two-core CI time
      - ``.ci/run`` under ``taskset -c 0,1`` took 100.8 minutes on commit
        69e3899 and passed, against the 90-minute limit (README, CI time).
-       This is the only measurement on the release 1.1 RTL, and it was taken
-       beside other builds. Since then the mutant baseline reuses the passes
-       of ``make test``, elab and formal run side by side, and the
+       This is the only measurement on the release 1.1 RTL, and the synthesis
+       of both builds, the gate-level model build and the hx_lta layout ran
+       on the other six cores during it. Its tests took 85.3 minutes (7,232 s
+       of CPU time in suites and 2,812 s in model builds) and its mutants
+       11.4. Since then the mutant baseline reuses the passes of
+       ``make test``, elab and formal run side by side, and the
        hx_compute_large model is built at ``-O1`` (391 CPU-s less in one
        measurement), while the spectral-kurtosis suites add about 16 CPU
        minutes by the cost of their suites (Verification, sections 5.3 and
-       8.5). The tests took
-       85.3 minutes (7,232 s of CPU time in suites and 2,812 s in model
-       builds) and the mutants 11.4, against 6.9 for the 33-row table of
-       release 1.0. The synthesis of both builds, the gate-level model build
-       and the hx_lta layout ran on the other six cores during the run. The
-       cycle cuts of Verification, section 8.4 took out about 6 minutes of
-       CPU time, which the 20 new mutant rows, two cover tests and the
-       record rules proof more than used up.
+       8.5).
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
