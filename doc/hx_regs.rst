@@ -21,7 +21,7 @@ registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE`` and ``ACTIVE_SK_WINDOW``. The
 antennas that hx_ingest flags by SK are kept in ``SK_STATUS``. The refusal
 rules and the copy of the values that the last accepted START or COMMIT
 applied are in ``hx_csr_rules``.
-``ID`` is a constant that holds the block identifier and version 1.1 of the
+``ID`` is a constant that holds the block identifier and version 1.2 of the
 block in its fields IDENT, MAJOR and MINOR (interface section 5.1).
 
 ``hx_tpg`` sits between ``s_axis`` and hx_ingest. With ``TPG_CTRL.ENABLE``
@@ -488,7 +488,7 @@ c6     Illegal COMMIT does not set CONFIG_ERROR                      ``commit_il
 c7     ``ACTIVE_CONFIG.INTERVAL`` placed one bit high                ``commit_accepted``
 c8     Refusal while pending not flagged for an illegal shadow       ``commit_illegal_and_ignored``
 c9     Cause 7 set by event 23 only                                  ``irq_cause_per_event``, ``mem_error_counters``
-c10    ``ID`` MINOR reads 1                                          ``id_fields``
+c10    ``ID`` MINOR reads 2                                          ``id_fields``
 c11    Write to ``ID`` answered SLVERR                               ``id_fields``
 c12    Rule 5 never raised                                           ``commit_rules``
 c13    Rule 6 checks the antennas outside the unnamed subarrays      ``commit_empty_named``

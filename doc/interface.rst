@@ -539,7 +539,7 @@ zero and answer SLVERR. Writes to RO registers are ignored and answered OKAY.
 ==========  ====================  ======  ==================  ===============================================
 Address     Name                  Access  Reset               Fields
 ==========  ====================  ======  ==================  ===============================================
-0x000       ``ID``                RO      0x4858_0101         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
+0x000       ``ID``                RO      0x4858_0102         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
 0x004       ``BUILD``             RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
                                                               23:16 tiles full, 31:24 tiles parallel
 0x008       ``CTRL``              WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
@@ -613,7 +613,7 @@ register names in ``sw/hx_xeng_regs.h`` are ``ACTIVE_SK_WINDOW0`` to
 ``ACTIVE_SK_WINDOW3``.
 
 ``ID`` identifies the block and its version. MAJOR and MINOR give the release
-of the block, which is 1.1, and IDENT holds the characters "HX" in ASCII. The
+of the block, which is 1.2, and IDENT holds the characters "HX" in ASCII. The
 fields are constant in both builds. A write leaves them unchanged and is
 answered OKAY, as for every RO register. The fields of ``ID`` are listed below.
 
@@ -622,7 +622,7 @@ Bits   Field      Access  Value   Meaning
 =====  =========  ======  ======  ============================
 31:16  ``IDENT``  RO      0x4858  Block identifier ("HX")
 15:8   ``MAJOR``  RO      1       Major number of the release
-7:0    ``MINOR``  RO      1       Minor number of the release
+7:0    ``MINOR``  RO      2       Minor number of the release
 =====  =========  ======  ======  ============================
 
 5.2 Start and stop

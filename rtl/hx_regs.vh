@@ -6,7 +6,7 @@
 `define HX_REGS_VH
 
 `define HX_REG_ID                         12'h000
-`define HX_ID_RESET                         32'h48580101
+`define HX_ID_RESET                         32'h48580102
 `define HX_ID_MINOR_LSB                   0
 `define HX_ID_MINOR_W                     8
 `define HX_ID_MAJOR_LSB                   8

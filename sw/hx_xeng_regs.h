@@ -5,9 +5,9 @@
 #ifndef HX_XENG_REGS_H
 #define HX_XENG_REGS_H
 
-/* Block identifier and version 1.1 (RO) */
+/* Block identifier and version 1.2 (RO) */
 #define HX_ID                           0x000u
-#define HX_ID_RESET                     0x48580101u
+#define HX_ID_RESET                     0x48580102u
 #define HX_ID_MINOR_SHIFT               0u
 #define HX_ID_MINOR_MASK                0x000000FFu
 #define HX_ID_MAJOR_SHIFT               8u

@@ -62,8 +62,8 @@ IRQ_BITS = {"INTEGRATION_SENT": 0, "FRAME_DROPPED": 1, "BAD_PACKET": 2, "SATURAT
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
-# ID of release 1.1, IDENT "HX"
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 1}
+# ID of release 1.2, IDENT "HX"
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 2}
 
 
 def address_of(name):

@@ -63,8 +63,8 @@ def field_layout(register):
 
 REGS = load_regmap()
 
-# ID of release 1.1, IDENT "HX" (interface section 5.1)
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 1}
+# ID of release 1.2, IDENT "HX" (interface section 5.1)
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 2}
 
 
 def addr(name):
@@ -262,7 +262,7 @@ async def reset_values(dut):
     dut.s_axil_arvalid.value = 0
     await ReadOnly()
     assert dut.s_axil_rvalid.value == 1
-    assert int(dut.s_axil_rdata.value) == 0x48580101
+    assert int(dut.s_axil_rdata.value) == 0x48580102
     await RisingEdge(dut.clk)
     dut.s_axil_rready.value = 0
     await ClockCycles(dut.clk, 2)
@@ -302,7 +302,7 @@ async def read_write_masks(dut):
     assert await env.read("ANT_ENABLE_HI") == 0x9ABCDEF0 & hi_mask
     # Read-only registers ignore writes with OKAY
     assert await env.write("ID", 0) == AxiResp.OKAY
-    assert await env.read("ID") == 0x48580101
+    assert await env.read("ID") == 0x48580102
     # Unmapped addresses answer SLVERR and read zero
     for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0AC, 0x0D8, 0x0FC, 0x170, 0x17C, 0x194, 0xFFC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
@@ -312,7 +312,7 @@ async def read_write_masks(dut):
 
 @cocotb.test()
 async def id_fields(dut):
-    """ID reads IDENT "HX" and release 1.1 by field, and ignores writes with OKAY."""
+    """ID reads IDENT "HX" and release 1.2 by field, and ignores writes with OKAY."""
     env = Env(dut)
     await env.reset()
     layout = field_layout("ID")

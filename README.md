@@ -31,7 +31,7 @@ for ASAP7 at one 480 MHz clock. The datasheet is in `doc/`, starting with
 
 ## Features
 
-Working on both builds (the `ID` register reads 0x4858_0101, release 1.1):
+Working on both builds (the `ID` register reads 0x4858_0102, release 1.2):
 
 - Input packets of 4-bit and 8-bit samples with header, length and `tkeep`
   checks against the configuration of each packet's own frame, a two-frame
