@@ -73,7 +73,12 @@ module hx_ingest_checker #(
     input logic [      `HX_SUB_MASKS_W-1:0] high_blocks,
     input logic [  `HX_SUB_INTERVALS_W-1:0] high_intervals,
     input logic [          `HX_NUM_SUB-1:0] high_sk_enable,
-    input logic [     `HX_SK_WINDOWS_W-1:0] high_sk_windows
+    input logic [     `HX_SK_WINDOWS_W-1:0] high_sk_windows,
+    // SK values in force
+    input logic                             run_start,
+    input logic                             run_stop,
+    input logic [          `HX_NUM_SUB-1:0] sk_enable_active,
+    input logic [     `HX_SK_WINDOWS_W-1:0] sk_windows_active
 );
 
   // State is random until a reset has been seen at two edges, because the
@@ -321,6 +326,15 @@ module hx_ingest_checker #(
   c_sk_pending_at_close_stop :
   cover property (@(posedge clk) disable iff (inactive) pending && |(entry_here & close_stop));
 
+  // Verdict in the cycle in which its frame closes
+  logic [1:0] closing;
+
+  assign closing = close_complete | close_timeout | close_stop |
+      ({2{close_forced}} & (oldest ? 2'b10 : 2'b01) & ~closed_now);
+
+  c_sk_verdict_at_close :
+  cover property (@(posedge clk) disable iff (inactive) verdict_valid && |(entry_here & closing));
+
   // A commit whose named subarrays change their SK values and nothing else
   logic [  `HX_CFG_W-1:0] cfg_keep;
   logic [`HX_NUM_SUB-1:0] sub_same;
@@ -346,6 +360,122 @@ module hx_ingest_checker #(
   cover property (@(posedge clk) disable iff (inactive)
       commit_take && &sub_same && |sk_differs && ant_enable_shadow == high_enable &&
       (cfg_shadow & cfg_keep) == (high_cfg & cfg_keep));
+
+  // ==========================================================================
+  // SK values in force
+  // ==========================================================================
+  // Rebuilt from the start and commit inputs: each subarray keeps the values
+  // of both its epochs, and the values in force are those of the epochs of
+  // the newest token that left, or of the start, or of a commit taken before
+  // any frame opened. A subarray changed twice while a token of its older
+  // epoch still waits would alias, which a commit while pending rules out.
+  localparam WINDOW_W = `HX_SK_WINDOW_W;
+  localparam [WINDOW_W-1:0] WINDOW_RESET = {`HX_SK_UPPER_RESET, `HX_SK_LOWER_RESET};
+
+  logic [     `HX_NUM_SUB-1:0] sk_newest;
+  logic [     `HX_NUM_SUB-1:0] sk_in_force;
+  logic [     `HX_NUM_SUB-1:0] sk_enable_of        [2];
+  logic [`HX_SK_WINDOWS_W-1:0] sk_windows_of       [2];
+  logic                        sk_opened;
+  logic                        sk_wait;
+  logic [     `HX_NUM_SUB-1:0] sk_named;
+  logic [     `HX_NUM_SUB-1:0] sk_enable_taken;
+  logic [`HX_SK_WINDOWS_W-1:0] sk_windows_taken;
+  logic                        sk_resolve;
+  logic                        sk_at_once;
+  logic [     `HX_NUM_SUB-1:0] sk_resolve_named;
+  logic [     `HX_NUM_SUB-1:0] sk_resolve_enable;
+  logic [`HX_SK_WINDOWS_W-1:0] sk_resolve_windows;
+  logic [     `HX_NUM_SUB-1:0] sk_enable_expected;
+  logic [`HX_SK_WINDOWS_W-1:0] sk_windows_expected;
+  logic [     `HX_NUM_SUB-1:0] sk_sides_differ;
+  logic                        tok_leaves;
+
+  // A commit in a decision cycle resolves one cycle later (hx_ingest
+  // datasheet, section 5), so that the frame this decision opens counts
+  assign sk_resolve = ((commit_take && !decide) || sk_wait) && !run_start && !run_stop;
+  assign sk_at_once = sk_resolve && !sk_opened && entry_valid == 2'b00;
+  assign sk_resolve_named = sk_wait ? sk_named : commit_subs;
+  assign sk_resolve_enable = sk_wait ? sk_enable_taken : sk_enable_shadow;
+  assign sk_resolve_windows = sk_wait ? sk_windows_taken : sk_windows_shadow;
+  assign tok_leaves = tok_valid && tok_ready && !tok_stop;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      sk_newest        <= '0;
+      sk_in_force      <= '0;
+      sk_enable_of[0]  <= '0;
+      sk_enable_of[1]  <= '0;
+      sk_windows_of[0] <= {`HX_NUM_SUB{WINDOW_RESET}};
+      sk_windows_of[1] <= {`HX_NUM_SUB{WINDOW_RESET}};
+      sk_opened        <= 1'b0;
+      sk_wait          <= 1'b0;
+    end else if (run_start) begin
+      for (int u = 0; u < `HX_NUM_SUB; u++) begin
+        sk_enable_of[!sk_newest[u]][u] <= sk_enable_shadow[u];
+        sk_windows_of[!sk_newest[u]][WINDOW_W*u+:WINDOW_W] <=
+            sk_windows_shadow[WINDOW_W*u+:WINDOW_W];
+      end
+      sk_newest   <= ~sk_newest;
+      sk_in_force <= ~sk_newest;
+      sk_opened   <= 1'b0;
+      sk_wait     <= 1'b0;
+    end else begin
+      if (entry_valid != 2'b00) sk_opened <= 1'b1;
+      sk_wait <= commit_take && decide;
+      if (commit_take) begin
+        sk_named         <= commit_subs;
+        sk_enable_taken  <= sk_enable_shadow;
+        sk_windows_taken <= sk_windows_shadow;
+      end
+
+      // Named subarrays take their new values under a new epoch
+      if (sk_resolve) begin
+        for (int u = 0; u < `HX_NUM_SUB; u++) begin
+          if (sk_resolve_named[u]) begin
+            sk_enable_of[!sk_newest[u]][u] <= sk_resolve_enable[u];
+            sk_windows_of[!sk_newest[u]][WINDOW_W*u+:WINDOW_W] <=
+                sk_resolve_windows[WINDOW_W*u+:WINDOW_W];
+          end
+        end
+        sk_newest <= sk_newest ^ sk_resolve_named;
+      end
+
+      if (sk_at_once) begin
+        sk_in_force <= sk_newest ^ sk_resolve_named;
+      end else if (tok_leaves) begin
+        sk_in_force <= tok_epochs;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int u = 0; u < `HX_NUM_SUB; u++) begin
+      sk_enable_expected[u] = sk_enable_of[sk_in_force[u]][u];
+      sk_windows_expected[WINDOW_W*u+:WINDOW_W] =
+          sk_windows_of[sk_in_force[u]][WINDOW_W*u+:WINDOW_W];
+      sk_sides_differ[u] = sk_enable_of[0][u] != sk_enable_of[1][u] ||
+          sk_windows_of[0][WINDOW_W*u+:WINDOW_W] != sk_windows_of[1][WINDOW_W*u+:WINDOW_W];
+    end
+  end
+
+  a_sk_active_enable :
+  assert property (@(posedge clk) disable iff (inactive) sk_enable_active == sk_enable_expected)
+  else $error("SK enables in force %b, expected %b", sk_enable_active, sk_enable_expected);
+
+  a_sk_active_windows :
+  assert property (@(posedge clk) disable iff (inactive) sk_windows_active == sk_windows_expected)
+  else $error("SK windows in force %h, expected %h", sk_windows_active, sk_windows_expected);
+
+  // A token leaves with the older SK values of a subarray whose newer ones differ
+  c_sk_active_keeps_old :
+  cover property (@(posedge clk) disable iff (inactive)
+      tok_leaves && |(sk_sides_differ & (tok_epochs ^ sk_newest)));
+
+  // A token changes the SK values in force
+  c_sk_active_takes_new :
+  cover property (@(posedge clk) disable iff (inactive)
+      tok_leaves && |(sk_sides_differ & (tok_epochs ^ sk_in_force)));
 
   c_epoch_change :
   cover property (@(posedge clk) disable iff (inactive)

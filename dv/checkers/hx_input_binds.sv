@@ -106,7 +106,11 @@ bind hx_ingest hx_ingest_checker #(
     .high_blocks         (u_config.high_blocks),
     .high_intervals      (u_config.high_intervals),
     .high_sk_enable      (u_config.high_sk_reg[0+:`HX_NUM_SUB]),
-    .high_sk_windows     (u_config.high_sk_reg[`HX_NUM_SUB+:`HX_SK_WINDOWS_W])
+    .high_sk_windows     (u_config.high_sk_reg[`HX_NUM_SUB+:`HX_SK_WINDOWS_W]),
+    .run_start           (run_start),
+    .run_stop            (run_stop),
+    .sk_enable_active    (sk_enable_active),
+    .sk_windows_active   (sk_windows_active)
 );
 
 bind hx_ingest hx_handshake_checker #(
