@@ -72,7 +72,12 @@ module hx_input_harness #(
     output wire                                      ready_pair,
     output wire [                    `HX_SLOT_W-1:0] ready_head2,
     output wire                                      access_error,
-    output wire                                      decide_debug
+    output wire                                      decide_debug,
+    output wire                                      verdict_debug,
+    output wire [                     `HX_ANT_W-1:0] verdict_ant_debug,
+    output wire [                    `HX_SLOT_W-1:0] verdict_slot_debug,
+    output wire [                               1:0] close_debug,
+    output wire [                  2*`HX_SLOT_W-1:0] close_slots_debug
 );
 
   wire                     fill_start;
@@ -201,5 +206,18 @@ module hx_input_harness #(
 
   // Frame decision cycle, for tests that place a commit on it
   assign decide_debug = u_ingest.decide;
+
+  // SK verdicts and window closes, for tests that place a verdict on a close
+  wire [1:0] forced_entry = u_ingest.u_window.oldest_reg ? 2'b10 : 2'b01;
+
+  assign verdict_debug = u_ingest.verdict_valid;
+  assign verdict_ant_debug = u_ingest.verdict_ant_reg;
+  assign verdict_slot_debug = u_ingest.verdict_slot_reg;
+  assign close_debug = u_ingest.u_window.close_complete_now | u_ingest.u_window.close_timeout_now |
+      u_ingest.u_window.close_stop_now |
+      ({2{u_ingest.u_window.force_retire}} & forced_entry & ~u_ingest.u_window.closed_now);
+  assign close_slots_debug = {
+    u_ingest.u_window.entry_slot_reg[1], u_ingest.u_window.entry_slot_reg[0]
+  };
 
 endmodule

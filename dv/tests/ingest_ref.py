@@ -7,12 +7,16 @@ The model takes whole packets with the cycle at which each was sent, and
 applies the close timeout at packet granularity. Tests keep every packet well
 clear of a timeout instant, because the unit's own pipeline latency is not part
 of the rules. A commit is applied between two packets, so tests commit once
-every packet sent before it has been decided.
+every packet sent before it has been decided. The SK verdict of an accepted
+packet is applied at once, which gives the same tokens as a verdict written
+later, because a token waits for its frame's verdict.
 """
 
 import re
 from collections import Counter
 from pathlib import Path
+
+import numpy as np
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -120,6 +124,35 @@ def t_at_or_after(t, t0):
     return t == t0 or t_later(t, t0)
 
 
+# ----------------------------------------------------------------------------
+# Spectral kurtosis
+# ----------------------------------------------------------------------------
+SK_WINDOW_RESET = (D["HX_SK_UPPER_RESET"] << 16) | D["HX_SK_LOWER_RESET"]
+SK_WINDOWS_RESET = sum(SK_WINDOW_RESET << (32 * s) for s in range(D["HX_NUM_SUB"]))
+
+
+def sk_fails(payload, wide, window):
+    """True when the packet fails the window, by the integer rule of the specification."""
+    lower, upper = window & 0xFFFF, window >> 16
+    raw = np.frombuffer(payload, dtype=np.uint8)
+    if wide:
+        fields = raw.view(np.int8).astype(np.int64).reshape(4, 256, 2, 2)
+        real, imag = fields[..., 0], fields[..., 1]
+    else:
+        fields = raw.astype(np.int64).reshape(4, 256, 2)
+        real = ((fields >> 4) ^ 8) - 8
+        imag = ((fields & 15) ^ 8) - 8
+    power = real * real + imag * imag
+    s1 = power.sum(axis=1)
+    s2 = (power * power).sum(axis=1)
+    for channel in range(4):
+        for pol in range(2):
+            sum1, sum2 = int(s1[channel, pol]), int(s2[channel, pol])
+            if sum1 == 0 or not lower * sum1 * sum1 <= sum2 << 20 <= upper * sum1 * sum1:
+                return True
+    return False
+
+
 NUM_SUB = D["HX_NUM_SUB"]
 BLOCK_BITS = D["HX_MAX_BLOCKS"]
 INTERVAL_BITS = D["HX_INTERVAL_W"]
@@ -132,18 +165,21 @@ def build_blocks(num_ant):
 
 
 class Config:
-    """One set of shadowed values: mode, width, groups, enables and the masks
-    and intervals of the subarrays. After reset subarray 0 holds every block
-    and takes the interval, and the others are empty (section 5.1)."""
+    """One set of shadowed values: mode, width, groups, enables and the masks,
+    intervals, SK enables and SK windows of the subarrays. After reset
+    subarray 0 holds every block and takes the interval, the others are empty
+    and every SK enable is clear (section 5.1)."""
 
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
-                 blocks=None, intervals=None):
+                 blocks=None, intervals=None, sk_enable=0, sk_windows=SK_WINDOWS_RESET):
         self.groups = groups
         self.wide = wide
         self.mode = mode
         self.blocks = list(blocks) if blocks is not None else [build_blocks(num_ant), 0, 0, 0]
         self.intervals = list(intervals) if intervals is not None else [interval, 0, 0, 0]
         self.interval = self.intervals[0]
+        self.sk_enable = sk_enable
+        self.sk_windows = sk_windows
         self.enabled = set(range(num_ant)) if ant_enable is None else {
             a for a in range(num_ant) if (ant_enable >> a) & 1}
         self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) |
@@ -165,8 +201,25 @@ class Config:
         blocks = [shadow.blocks[s] if named >> s & 1 else self.blocks[s] for s in range(NUM_SUB)]
         intervals = [shadow.intervals[s] if named >> s & 1 else self.intervals[s]
                      for s in range(NUM_SUB)]
+        sk_enable = 0
+        sk_windows = 0
+        for s in range(NUM_SUB):
+            side = shadow if named >> s & 1 else self
+            sk_enable |= side.sk_enable & 1 << s
+            sk_windows |= side.sk_windows & 0xFFFFFFFF << (32 * s)
         return Config(num_ant, shadow.groups, shadow.wide, shadow.mode,
-                      ant_enable=shadow.enable_mask, blocks=blocks, intervals=intervals)
+                      ant_enable=shadow.enable_mask, blocks=blocks, intervals=intervals,
+                      sk_enable=sk_enable, sk_windows=sk_windows)
+
+    def sk_window(self, ant):
+        """SK window that judges antenna ant, or None when its packets pass unjudged."""
+        block = ant // D["HX_ANT_PER_BLOCK"]
+        for s in range(NUM_SUB):
+            if self.blocks[s] >> block & 1:
+                if self.sk_enable >> s & 1:
+                    return self.sk_windows >> (32 * s) & 0xFFFFFFFF
+                return None
+        return None
 
     @property
     def enable_mask(self):
@@ -191,6 +244,7 @@ class Entry:
         self.dropped = dropped
         self.closed = False
         self.bitmap = set()
+        self.valid = set()
         self.opened = cycle
         self.config = config
         self.epoch = epoch
@@ -217,6 +271,7 @@ class IngestRef:
         self.frame_wide = {}
         self.outcomes = []
         self.last_accepted = None
+        self.sk_flags = []
         # Configuration on both sides of the commit time
         reset = Config(num_ant)
         self.low = reset
@@ -300,6 +355,9 @@ class IngestRef:
         if cycle is not None and last is not None and cycle < last["end"]:
             entry = last["entry"]
             entry.bitmap.discard(last["ant"])
+            entry.valid.discard(last["ant"])
+            if last["flagged"]:
+                self.sk_flags.pop()
             del self.frame_data[entry.key][last["ant"]]
             self.events["PKT_ACCEPTED"] -= 1
             self.events["LATE"] += 1
@@ -333,7 +391,7 @@ class IngestRef:
             self.hwm = entry.key
             if entry.dropped:
                 continue
-            mask = sum(1 << a for a in entry.bitmap)
+            mask = sum(1 << a for a in entry.valid)
             self.tokens.append({"stop": 0, "t": entry.key[0], "group": entry.key[1],
                                 "mask": mask, "cfg": entry.config.cfg,
                                 "blocks": entry.config.blocks_word,
@@ -431,9 +489,19 @@ class IngestRef:
             if last:
                 break
         entry.bitmap.add(ant)
-        self.frame_data.setdefault(key, {})[ant] = b"".join(b[0] for b in beats)
+        payload = b"".join(b[0] for b in beats)
+        self.frame_data.setdefault(key, {})[ant] = payload
         self.frame_wide[key] = entry.config.wide
-        self.last_accepted = {"entry": entry, "ant": ant, "end": cycle + len(packet.beats)}
+
+        # SK verdict with the values of the frame's own configuration
+        window = entry.config.sk_window(ant)
+        flagged = window is not None and sk_fails(payload, entry.config.wide, window)
+        if flagged:
+            self.sk_flags.append(ant)
+        else:
+            entry.valid.add(ant)
+        self.last_accepted = {"entry": entry, "ant": ant, "end": cycle + len(packet.beats),
+                              "flagged": flagged}
         if entry.config.enabled <= entry.bitmap:
             entry.closed = True
         return "PKT_ACCEPTED"

@@ -15,8 +15,8 @@ from cocotb.triggers import (ClockCycles, FallingEdge, ReadOnly, RisingEdge,
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
-from ingest_ref import (ALL_SUBS, D, EVENT_NAMES, KEEP_ALL, IngestRef, Packet, build_blocks,
-                        t_at_or_after)
+from ingest_ref import (ALL_SUBS, D, EVENT_NAMES, KEEP_ALL, SK_WINDOW_RESET, SK_WINDOWS_RESET,
+                        IngestRef, Packet, build_blocks, sk_fails, t_at_or_after)
 from unit_ports import NamedPorts, Waiters
 
 HARNESS_SOURCES = [
@@ -60,13 +60,13 @@ SUITES = [
 ]
 
 FRAME_EVENTS = D["HX_EV_FRAME_INCOMPLETE"] + 1
-SK_WINDOW_RESET = (D["HX_SK_UPPER_RESET"] << 16) | D["HX_SK_LOWER_RESET"]
-SK_WINDOWS_RESET = sum(SK_WINDOW_RESET << (32 * s) for s in range(D["HX_NUM_SUB"]))
 PAYLOAD_BYTES = D["HX_PAYLOAD4_BYTES"]
 QUADS_PER_ANT = D["HX_READ_ANTS"]
 WORD_W = D["HX_FTBUF_WORD_W"]
 WORD_MASK = (1 << WORD_W) - 1
 T_MOD = 1 << D["HX_T_W"]
+SLOT_W = D["HX_SLOT_W"]
+SLOT_MASK = (1 << SLOT_W) - 1
 
 
 def frame_cycles(num_ant):
@@ -170,6 +170,9 @@ class Tb:
         self.waiters = Waiters()
         self.commit_done = 0
         self.pending_seen = 0
+        self.track_closes = False
+        self.verdicts = []
+        self.closes = []
 
         # Reset from time zero, before any checker samples the random state
         dut.rst.value = 1
@@ -222,6 +225,9 @@ class Tb:
         return self.model
 
     def drive_shadow(self, shadow):
+        # The model applies the SK values that the bench drives
+        shadow.sk_enable = self.sk_enable
+        shadow.sk_windows = self.sk_windows
         dut = self.dut
         dut.cfg_shadow.value = shadow.cfg
         dut.ant_enable_shadow.value = shadow.enable_mask
@@ -275,6 +281,8 @@ class Tb:
             if read("sk_flag"):
                 self.sk_flags.append(read("sk_flag_ant"))
             self.pending_seen += read("commit_pending")
+            if self.track_closes:
+                self._track_closes()
             if read("m_tok_valid") and read("m_tok_ready"):
                 token = {"stop": read("m_tok_stop")}
                 if not token["stop"]:
@@ -294,6 +302,18 @@ class Tb:
                 self._check_read(read("rd_data"))
             if self.waiters:
                 self.waiters.wake()
+
+    def _track_closes(self):
+        read = self.read
+        if read("verdict_debug"):
+            self.verdicts.append((self.cycle, read("verdict_ant_debug"),
+                                  read("verdict_slot_debug")))
+        closing = read("close_debug")
+        if closing:
+            slots = read("close_slots_debug")
+            for entry in range(2):
+                if closing >> entry & 1:
+                    self.closes.append((self.cycle, slots >> (entry * SLOT_W) & SLOT_MASK))
 
     @property
     def tok_ready_high(self):
@@ -498,6 +518,14 @@ class Tb:
         assert value(self.dut.sub_intervals_active) == self.model.active.intervals_word, \
             f"intervals in force {value(self.dut.sub_intervals_active):#x}, " \
             f"model {self.model.active.intervals_word:#x}"
+        assert value(self.dut.sk_enable_active) == self.model.active.sk_enable, \
+            f"SK enables in force {value(self.dut.sk_enable_active):#x}, " \
+            f"model {self.model.active.sk_enable:#x}"
+        assert value(self.dut.sk_windows_active) == self.model.active.sk_windows, \
+            f"SK windows in force {value(self.dut.sk_windows_active):#x}, " \
+            f"model {self.model.active.sk_windows:#x}"
+        assert self.sk_flags == self.model.sk_flags, \
+            f"SK flags on antennas {self.sk_flags}, model {self.model.sk_flags}"
         if expect_reads:
             assert self.read_checks > 0, "no slot word was compared"
 
@@ -1380,28 +1408,6 @@ def sk_window(lower, upper):
     return int(round(upper * SK_UNIT)) << 16 | int(round(lower * SK_UNIT))
 
 
-def sk_fails(payload, wide, window):
-    """True when the packet fails the window, by the integer rule of the specification."""
-    lower, upper = window & 0xFFFF, window >> 16
-    raw = np.frombuffer(payload, dtype=np.uint8)
-    if wide:
-        fields = raw.view(np.int8).astype(np.int64).reshape(4, 256, 2, 2)
-        real, imag = fields[..., 0], fields[..., 1]
-    else:
-        fields = raw.astype(np.int64).reshape(4, 256, 2)
-        real = ((fields >> 4) ^ 8) - 8
-        imag = ((fields & 15) ^ 8) - 8
-    power = real * real + imag * imag
-    s1 = power.sum(axis=1)
-    s2 = (power * power).sum(axis=1)
-    for channel in range(4):
-        for pol in range(2):
-            sum1, sum2 = int(s1[channel, pol]), int(s2[channel, pol])
-            if sum1 == 0 or not lower * sum1 * sum1 <= sum2 << 20 <= upper * sum1 * sum1:
-                return True
-    return False
-
-
 def pack_samples(real, imag, wide):
     """Payload bytes from sample arrays shaped (channel, time, polarization)."""
     if wide:
@@ -1608,3 +1614,161 @@ async def test_sk_verdict_after_close(dut):
     bench.check()
     assert bench.flagged == [2, 3]
     assert [t["t"] for t in tb.tokens if not t["stop"]] == [30, 31, 32, 33]
+
+
+# ----------------------------------------------------------------------------
+# Verdict in the cycle of its frame's close
+# ----------------------------------------------------------------------------
+# Each close cause is run with the verdict one cycle before, in and one cycle
+# after the close, for a passing and for a failing packet. A lost write of a
+# passing verdict drops the antenna from the token, and a failing one checks
+# the flag on the same path.
+SK_CLOSE_ROUNDS = [(delta, fail) for delta in (-1, 0, 1) for fail in (False, True)]
+SK_CLOSE_WINDOW = sk_window(1.25, 4.0)
+SK_CLOSE_ANT = 1
+
+
+async def sk_close_setup(dut, **kw):
+    tb = await setup(dut, use_source=False, quorum=1, **kw)
+    tb.sk_enable = 0b0001
+    tb.sk_windows = SK_WINDOWS_RESET & ~0xFFFFFFFF | SK_CLOSE_WINDOW
+    tb.drive_shadow(tb.model.shadow)
+    tb.track_closes = True
+    return tb, SkPayloads(tb)
+
+
+async def compute_idle(tb, settle=40):
+    await ClockCycles(tb.dut.clk, settle)
+    event = tb.waiters.add(lambda: not tb.compute_queue and not tb.compute_busy and not tb.reads)
+    await event.wait()
+    await RisingEdge(tb.dut.clk)
+
+
+def sk_close_check(tb):
+    """Model checks, then the verdict of every round placed on its frame's close."""
+    tb.check()
+    assert tb.model.sk_flags == [SK_CLOSE_ANT] * 3, f"model flags {tb.model.sk_flags}"
+    offsets = []
+    for cycle, ant, slot in tb.verdicts:
+        if ant != SK_CLOSE_ANT:
+            continue
+        near = [cycle - close for close, close_slot in tb.closes
+                if close_slot == slot and abs(cycle - close) <= 2]
+        offsets.append(near[0] if len(near) == 1 else None)
+    expected = [delta for delta, _ in SK_CLOSE_ROUNDS]
+    assert offsets == expected, f"verdicts at {offsets} cycles from the close, expected {expected}"
+
+
+@cocotb.test()
+async def test_sk_verdict_at_third_frame_close(dut):
+    """Verdicts one cycle before, in and one cycle after a third frame forces their frame out."""
+    tb, payloads = await sk_close_setup(dut, ahead_limit=8)
+    await tb.start()
+    base = 40
+    for t in (base, base + 1):
+        assert await tb.send(Packet.build(0, 0, t, payloads.noise())) == "PKT_ACCEPTED"
+    for index, (delta, fail) in enumerate(SK_CLOSE_ROUNDS):
+        payload = payloads.tone() if fail else payloads.noise()
+        assert await tb.send(Packet.build(SK_CLOSE_ANT, 0, base + index, payload)) == \
+            "PKT_ACCEPTED"
+        # Header and last beat meet the window at the same stage, so the
+        # header taken 24 - delta cycles after the last beat closes the
+        # frame delta cycles before the verdict
+        await ClockCycles(dut.clk, 23 - delta)
+        assert await tb.send(Packet.build(0, 0, base + index + 2, payloads.noise())) == \
+            "PKT_ACCEPTED"
+        await compute_idle(tb)
+    await tb.stop()
+    await tb.drain()
+    sk_close_check(tb)
+    assert [t["t"] for t in tb.tokens if not t["stop"]] == list(range(base, base + 8))
+
+
+@cocotb.test()
+async def test_sk_verdict_at_timeout_close(dut):
+    """Verdicts one cycle before, in and one cycle after their frame's timeout."""
+    tb, payloads = await sk_close_setup(dut)
+    await tb.start()
+    for index, (delta, fail) in enumerate(SK_CLOSE_ROUNDS):
+        # The frame opens at its header and closes CLOSE_TIMEOUT + 1 cycles
+        # later, and the verdict is written 32 + 24 cycles after the header
+        timeout = 55 - delta
+        dut.close_timeout.value = timeout
+        tb.model.close_timeout = timeout
+        payload = payloads.tone() if fail else payloads.noise()
+        assert await tb.send(Packet.build(SK_CLOSE_ANT, 0, 60 + index, payload)) == \
+            "PKT_ACCEPTED"
+        await tb.idle(60)
+        await compute_idle(tb)
+    await tb.stop()
+    await tb.drain()
+    sk_close_check(tb)
+    assert tb.model.events["FRAME_TIMEOUT"] == len(SK_CLOSE_ROUNDS)
+
+
+@cocotb.test()
+async def test_sk_verdict_at_stop_close(dut):
+    """Verdicts one cycle before, in and one cycle after a stop closes their frame."""
+    tb, payloads = await sk_close_setup(dut)
+    for index, (delta, fail) in enumerate(SK_CLOSE_ROUNDS):
+        await tb.start()
+        payload = payloads.tone() if fail else payloads.noise()
+        assert await tb.send(Packet.build(SK_CLOSE_ANT, 0, 80 + index, payload)) == \
+            "PKT_ACCEPTED"
+        # The window closes its open frames at the edge after the one that
+        # takes run_stop
+        await ClockCycles(dut.clk, 24 - delta)
+        dut.run_stop.value = 1
+        await RisingEdge(dut.clk)
+        dut.run_stop.value = 0
+        tb.model.stop(tb.cycle)
+        await compute_idle(tb)
+    await tb.drain()
+    sk_close_check(tb)
+    assert int(dut.running.value) == 0
+    assert sum(t["stop"] for t in tb.tokens) == len(SK_CLOSE_ROUNDS)
+
+
+# ----------------------------------------------------------------------------
+# SK values in force
+# ----------------------------------------------------------------------------
+def check_sk_active(tb, config, where):
+    enable, windows = value(tb.dut.sk_enable_active), value(tb.dut.sk_windows_active)
+    assert (enable, windows) == (config.sk_enable, config.sk_windows), \
+        f"{where}: SK values in force {enable:#x}/{windows:#x}, " \
+        f"model {config.sk_enable:#x}/{config.sk_windows:#x}"
+
+
+@cocotb.test()
+async def test_sk_active_values(dut):
+    """SK values in force after a commit before any frame, and on either side of t_c."""
+    tb = await setup(dut, quorum=1, ant_enable=0xF)
+    await tb.start()
+    tb.sk_enable = 0b0001
+    tb.sk_windows = SK_WINDOWS_RESET & ~0xFFFFFFFF | sk_window(1.5, 3.0)
+    assert await tb.commit(subs=0b0001, ant_enable=0xF) is None
+    check_sk_active(tb, tb.model.active, "commit before any frame")
+
+    await tb.frame(5, ants=[0, 1])
+    tb.sk_enable = 0b0011
+    tb.sk_windows = SK_WINDOWS_RESET & ~((1 << 64) - 1) | sk_window(2.0, 2.25) << 32 | \
+        sk_window(1.25, 4.0)
+    commit_t = await tb.commit(subs=0b0011, ant_enable=0xF)
+    assert commit_t == 6
+    old, new = tb.model.config_of(5)[0], tb.model.config_of(6)[0]
+    assert (old.sk_enable, old.sk_windows) != (new.sk_enable, new.sk_windows)
+    check_sk_active(tb, old, "commit pending")
+
+    # t = 5 leaves first, then t = 6 at t_c
+    await tb.frame(6, ants=[0, 1])
+    await tb.frame(5, ants=[2, 3])
+    await tb.idle(60)
+    assert [t["t"] for t in tb.tokens] == [5]
+    check_sk_active(tb, old, "token before t_c")
+    await tb.frame(6, ants=[2, 3])
+    await tb.idle(60)
+    check_sk_active(tb, new, "token at t_c")
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.commit_done == 2
