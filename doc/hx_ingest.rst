@@ -275,7 +275,10 @@ values. A token that leaves belongs either to the low or to the high
 configuration, and it belongs to the high one exactly when its epochs equal
 those of the high side. A commit is taken only after the first token at or
 after the previous t_c has left, and a later frame before that t_c would be
-``LATE``, so no token of an older configuration is still queued.
+``LATE``, so no token of an older configuration is still queued. Tokens of an
+earlier run still queued after a start are the exception (Known Issues), and
+``hx_ingest_checker`` checks the values in force against its own record of
+both epochs of every subarray (Verification, section 5.3).
 
 8 Spectral-Kurtosis Pipeline
 ============================
@@ -534,8 +537,8 @@ runner of ``make test``.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  39     Complete frames, every header and payload rejection,
-``ingest_small``  39     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  43     Complete frames, every header and payload rejection,
+``ingest_small``  43     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
@@ -552,7 +555,9 @@ Suite             Tests  Covers
                          (m = 0), epochs at a start and at a commit before any
                          frame, SK flags at both widths, SK values by subarray and
                          an SK-only commit, failing verdicts at third-frame,
-                         timeout and stop closes
+                         timeout and stop closes, verdicts one cycle before, in
+                         and one cycle after each of these closes, SK values in
+                         force across a commit
 ``ftbuf_large``   7      Ownership errors, READY order, release and request in one
 ``ftbuf_small``   7      cycle, writes and reads every cycle on two slots, reset
                          under reads and writes, paired ownership, random requests

@@ -176,7 +176,17 @@ reasoning, and have no failing test.
    * - Tokens of an earlier run
      - If tokens of a previous run are still queued after a start, their
        leaving sets ``ACTIVE_CONFIG`` to their configuration. The commit
-       countdown is immune to them.
+       countdown is immune to them. ``ACTIVE_SK_ENABLE`` and
+       ``ACTIVE_SK_WINDOW`` keep the start's values instead, because both SK
+       sides of hx_ingest hold them after a start. ``a_sk_active_enable`` of
+       ``hx_ingest_checker`` expects the values of the token's own run and
+       fails on it. This was shown by a probe on the small unit bench that is
+       not kept as a test (SK enable 0b0001 in the first run and 0 in the
+       second, a held token of the first run released after the second
+       START, seen 0b0000 where 0b0001 is expected). Only a unit test can hold
+       tokens across a stop and a start, because a START is accepted only
+       once the block is stopped, after the stop marker has left hx_ingest
+       (Interface 5.2).
    * - Weight storage boundaries
      - ``test_weight_macro_boundary`` and ``test_weight_boundary_walk`` give
        every group one frame at n = 0, so every count is 0 or 1,024 and a
@@ -355,18 +365,6 @@ reasoning, and have no failing test.
        run only at the reduced size. The readout order, the conditions of
        CLOSING to READOUT, the counts and flags, stop completion and the
        release of every held token are not proved (Verification, section 9).
-   * - Verdict in the cycle of its frame's close
-     - Interface 7.2 says a verdict written in the cycle in which its frame
-       closes is applied to the frame in the token queue. No test drives
-       that cycle and no cover point marks it. The close causes with a
-       verdict pending a few cycles longer are tested
-       (``sk_*::test_sk_pending_*``, ``ingest_*::test_sk_verdict_after_close``).
-   * - SK values in force
-     - hx_ingest does not carry the SK values in its tokens. ``ACTIVE_SK_ENABLE``
-       and ``ACTIVE_SK_WINDOW`` take the old or the new configuration's values
-       by comparing the leaving token's epochs with the new side's, which
-       saves about 1,000 queue flops. No assertion checks the choice. The SK
-       commit tests read the registers before and after t_c.
    * - Channel spacing in hx_ingest_sk
      - The channel hold and the threshold capture of ``hx_ingest_sk`` need
        channel ends at least 8 cycles apart, with no margin. The payload

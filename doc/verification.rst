@@ -608,10 +608,15 @@ Cover property                         Hit when
                                        by a third frame
 ``c_sk_pending_at_close_timeout``      A frame with a pending verdict times out
 ``c_sk_pending_at_close_stop``         A frame with a pending verdict is closed by STOP
+``c_sk_verdict_at_close``              An SK verdict is written in the cycle in which its frame
+                                       closes (by timeout, a third frame or STOP)
 ``c_sk_verdict_failed``                An SK verdict fails
 ``c_sk_commit_sk_only``                A commit is taken whose named subarrays change their SK
                                        enable or window and nothing else, with the global fields
                                        and antenna enables unchanged
+``c_sk_active_keeps_old``              A token leaves with the older SK values of a subarray whose
+                                       newer values differ
+``c_sk_active_takes_new``              A leaving token changes the SK values in force
 =====================================  ============================================================
 
 Every point of ``hx_xeng_cover_checker`` waits for the first reset, because
@@ -964,6 +969,59 @@ Test                            Stimulus
 The suite checks 358 verdicts in 19,780 cycles and took 17 s (14 s
 CPU) with ``dv/run_tests.py --suite ingest_sk -j 2 --make-jobs 2``. The
 top-level tests of spectral kurtosis use the model of section 2.3.
+
+The ingest bench (``dv/tests/test_hx_ingest.py``, suites ``ingest_small`` and
+``ingest_large``) judges every accepted packet in its reference model
+``dv/tests/ingest_ref.py`` with the SK values of the packet's frame, by the
+integer rule on NumPy sums of the packet's bytes. Every test compares the
+tokens and their valid bitmaps, the events and the ``sk_flag`` antennas with
+the model, and at its end ``sk_enable_active`` and ``sk_windows_active`` with
+the model's values in force. The tests below place a verdict on its frame's
+close and check the values in force across a commit.
+
+==========================================  =====================================================================
+Test                                        Stimulus
+==========================================  =====================================================================
+``test_sk_verdict_at_third_frame_close``    A packet of antenna 1 ends in the older of two open frames, and the
+                                            header of a third frame follows its last beat after 22, 23 or 24
+                                            idle cycles, so that the third frame closes the older one one cycle
+                                            before, in or one cycle after the verdict's cycle
+``test_sk_verdict_at_timeout_close``        A packet of antenna 1 opens its frame alone with ``CLOSE_TIMEOUT``
+                                            of 54, 55 or 56, so that the frame times out one cycle before, in
+                                            or one cycle after the verdict's cycle
+``test_sk_verdict_at_stop_close``           A packet of antenna 1 opens its frame alone, and ``run_stop`` is
+                                            taken 24, 25 or 26 cycles after its last beat. The window closes
+                                            at the next edge, one cycle before, in or one cycle after the
+                                            verdict's cycle
+``test_sk_active_values``                   A COMMIT before any frame enables SK for subarray 0 with a new
+                                            window, which must be in force at once. With frame t = 5 open, a
+                                            second COMMIT gives subarrays 0 and 1 new windows and enables
+                                            subarray 1 (t_c = 6). The old values must stay in force while t = 5
+                                            leaves after t = 6 has opened, and the new ones follow t = 6
+==========================================  =====================================================================
+
+Each close test runs each of the three offsets once with a passing packet
+(noise) and once with a failing one (a tone), at LOWER 0x1400 and UPPER
+0x4000. A lost write of a passing verdict leaves the antenna out of its
+token, and a failing verdict checks ``sk_flag`` on the same path. The model
+must flag the three tones and nothing else, and the offset of every verdict
+of antenna 1 from its frame's close is read at the harness's debug outputs,
+so a stimulus that misses its cycle fails the test. The three tests hit
+``c_sk_verdict_at_close`` twice each. They take 4,652, 3,752 and 3,546
+cycles on the small build and 8,748, 6,824 and 6,618 on the large build, and
+``test_sk_active_values`` takes 2,586 on the large build.
+
+``hx_ingest_checker`` checks the SK values in force in every cycle of every
+simulation that binds it (``a_sk_active_enable`` and
+``a_sk_active_windows``). It keeps the SK enable and window of each subarray
+under both values of the subarray's epoch bit. A START writes every
+subarray's values under its new epoch, and an accepted commit those of the
+subarrays it names, when it resolves (one cycle later when it falls in a
+frame decision, as the hx_ingest datasheet gives in section 5). The values in
+force are those of the epochs of the newest token that left, of the START,
+or of a commit taken before any frame opened since the START. hx_ingest
+instead compares all four epochs of the leaving token with its high side and
+takes one side's values for every subarray.
 
 The top-level tests of spectral-kurtosis flagging are in
 ``dv/tests/test_top_sk.py``. The small build runs them all in ``sk_small``, and
