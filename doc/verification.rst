@@ -463,7 +463,35 @@ judges each packet at its header with them                                      
                                                                                                        ``SK_FLAGGED`` reads 45 for 48
 The bug of finding 24                         ``sk_commit_large_window_commit``                        Fails: the same pattern, with ``SK_FLAGGED``
                                               (``test_sk_window_commit``)                              90 for 106
+hx_ingest drops the valid bit of a passing    ``ingest_small::test_sk_verdict_at_*`` (all three) and   All three fail on both builds. The token of t =
+verdict when its frame's token enters the     the same tests of ``ingest_large``                       42 (verdict in the cycle of the third frame's
+queue in the same cycle                                                                                close) carries mask 0x1 where the model gives
+                                                                                                       0x3, and the tokens of t = 64 and 84 (verdict
+                                                                                                       one cycle after a timeout or stop close) carry
+                                                                                                       0x0 for 0x2. The other 40 tests of
+                                                                                                       ``ingest_small`` pass
+hx_ingest drops the valid bit of a passing    ``ingest_small::test_sk_verdict_at_timeout_close``       Fails: the token of t = 62 (verdict in the cycle
+verdict in a cycle in which a frame times                                                              of the timeout) carries mask 0x0 for 0x2. The
+out                                                                                                    other 42 tests pass
+hx_ingest_config takes the SK values in       ``ingest_small::test_sk_subarrays_and_commit``,          ``a_sk_active_enable`` fails in both ingest
+force from the high side for every token      ``ingest_large::test_sk_active_values`` and              tests, with enables 0b0011 in force where 0b0001
+                                              ``sk_commit_small::test_sk_window_commit``               is expected, and ``a_sk_active_windows`` in the
+                                                                                                       third at 6,023 ns, with subarray 0's new window
+                                                                                                       (0x1C00_0C00) where the old one (0x2800_1800) is
+                                                                                                       expected
+hx_ingest_config takes the SK values in       ``ingest_small::test_sk_subarrays_and_commit``           ``a_sk_active_enable`` fails, with enables
+force from the low side for every token                                                                0b0001 in force where 0b0011 is expected
 ============================================  =======================================================  ================================================
+
+The four bugs of the verdict-at-close tests and of the SK values in force
+were run with the whole ``ingest_small`` suite. The first was also run with
+the three close tests of ``ingest_large``, and the third with
+``sk_commit_small`` and with ``ingest_large::test_sk_active_values`` alone.
+Both SK values bugs stop the simulation at the assertion, so every later
+test of the same run is reported as failed too. With the first two bugs
+every other test of ``ingest_small`` passed. The third was not run without
+the assertion, so it is not known whether the earlier tests fail on their
+own with it.
 
 The three hx_wgt bugs of the table were applied to the release 1.0 weight
 storage of 2048x39 and 256x34 macros and run against the earlier forms of
@@ -1009,7 +1037,7 @@ of antenna 1 from its frame's close is read at the harness's debug outputs,
 so a stimulus that misses its cycle fails the test. The three tests hit
 ``c_sk_verdict_at_close`` twice each. They take 4,652, 3,752 and 3,546
 cycles on the small build and 8,748, 6,824 and 6,618 on the large build, and
-``test_sk_active_values`` takes 2,586 on the large build.
+``test_sk_active_values`` takes 1,562 and 2,586.
 
 ``hx_ingest_checker`` checks the SK values in force in every cycle of every
 simulation that binds it (``a_sk_active_enable`` and
