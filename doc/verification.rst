@@ -1237,7 +1237,8 @@ The items below are not covered by these tests.
   records in a half (section 2).
 * An SK verdict written in the cycle of its frame's close, and a W1C of
   ``SK_STATUS`` or ``IRQ_STATUS`` bit 8 in the cycle of a new flag, are not
-  driven, because the verdict's cycle is not seen at a port.
+  driven at the top level, because the verdict's cycle is not seen at a port.
+  The ingest unit bench drives the first (section 5.3).
 * A memory error and a W1C of ``IRQ_STATUS`` bit 7 in one cycle, and reset
   falling in the cycle in which an error response is taken, are not driven.
   ``irq`` is checked four cycles after each change of the cause or enable,
