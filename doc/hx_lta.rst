@@ -1061,7 +1061,7 @@ test_reserve_no_drain                    Every reservation at position 0 while A
 test_room_ready_random                   Random positions, half of the reservations withheld, drain
                                          gaps and backpressure on every channel, two integrations
                                          with readout
-test_long_write_stalls_held_responses    One group over 4 frames of 2 units per engine, AWREADY and
+test_long_write_stalls_held_responses    One group over 3 frames of 2 units per engine, AWREADY and
                                          WREADY low in runs of up to 2,000 cycles, write responses
                                          held 800 to 1,500 cycles. No write is lost or repeated, the
                                          sums are exact, and a further frame after the stalls

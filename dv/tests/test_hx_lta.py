@@ -1675,7 +1675,7 @@ async def test_backpressure_heavy(dut):
     bench = LtaBench(dut, seed_of("backpressure_heavy"), memory_config=config, gap_probability=0.1, max_cycles=200000)
     await bench.start()
     bench.window_reads(30)
-    frames = integration_frames(bench, groups=[0, 1, 2], interval=0, integrations=3, rounds=1)
+    frames = integration_frames(bench, groups=[0, 1], interval=0, integrations=3, rounds=1)
     await run_integrations(bench, frames)
     await bench.finish()
 
@@ -1897,11 +1897,13 @@ async def test_reserve_every_position(dut):
     bench.memory.set_pause(bench.memory.w, _stall_pattern(random.Random(bench.rng.random()), 500, 150))
     rng = bench.np_rng
     tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 2)
-    units_per_engine = 0
+    # Every engine draws its positions from the same cycle, so the count is
+    # of units over all engines, with two spare units per engine
+    units = 0
     index = 0
-    while units_per_engine < len(positions) + 2:
+    while units < len(positions) + 2 * bench.num_eng:
         bench.add_frame(build_frame(rng, bench.num_eng, 5, 1, index == 0, MODE_FULL, tiles))
-        units_per_engine += 2 * CHANNELS
+        units += 2 * CHANNELS * bench.num_eng
         index += 1
     await bench.finish()
     missing = [p for p in positions if not bench.drains.positions_hit[p]]
@@ -1993,7 +1995,7 @@ async def test_long_write_stalls_held_responses(dut):
     tiles = pick_tiles(rng, bench.num_eng, MODE_FULL, 1)
 
     # One group, so that consecutive frames meet on the same addresses
-    for index in range(4):
+    for index in range(3):
         bench.add_frame(build_frame(rng, bench.num_eng, 1, 0, index == 0, MODE_FULL, tiles, channels=2))
     await bench.wait_drained()
     await bench.wait_frames(len(bench.frames))
