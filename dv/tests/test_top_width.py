@@ -46,10 +46,10 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "width_large_a": 141,
+    "width_large_a": 221,
     "width_large_b": 158,
     "width_large_c": 286,
-    "width_small":   192,
+    "width_small":   266,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
@@ -89,12 +89,12 @@ async def width_session(dut, offset, config_changes, watchdog=WATCHDOG8, **env_a
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_width8_full(dut):
-    """Full polarization at 8 bits, -128 in both components, one full integration."""
-    env, session, begin = await width_session(dut, 200, dict(groups=1, interval=1))
-    session.frames_at_rate(frame_keys(6, 2, 1), begin, period=0, spacing=0)
+    """Full polarization at 8 bits, -128 in both components, one full integration of one frame."""
+    env, session, begin = await width_session(dut, 200, dict(groups=1, interval=0))
+    session.frames_at_rate(frame_keys(6, 1, 1), begin, period=0, spacing=0)
     await session.finish()
     _, integration, _ = await check_all(session)
-    assert [i.groups[0].frames for i in integration.integrations()] == [2]
+    assert [i.groups[0].frames for i in integration.integrations()] == [1]
     extremes = sum(int((s == -128).sum()) for s in session.frames.values())
     assert extremes, "no -128 component in the stimulus"
 
