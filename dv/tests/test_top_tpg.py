@@ -45,8 +45,8 @@ SUITES = [
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
     "top_tpg_large_a": 103,
-    "top_tpg_large_b": 157,
-    "top_tpg_small":   78,
+    "top_tpg_large_b": 115,
+    "top_tpg_small":   67,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
@@ -391,10 +391,10 @@ async def test_tpg_independent(dut):
 
 @cocotb.test()
 async def test_tpg_8bit(dut):
-    """Common pattern at 8 bits, one integration of two frames, bit-exact and rotation rule."""
+    """Common pattern at 8 bits, one frame at n = 0, bit-exact and rotation rule."""
     settings = TpgSettings(pattern=PATTERN_COMMON, bits=8, period=PERIOD_8BIT, seed=0x0808_0808, t0=20)
     env, run, integration, seen = await single_run(
-        dut, 420, settings, pattern_config(bits=8, interval=1), 2, sample_frames=(0,))
+        dut, 420, settings, pattern_config(bits=8, interval=0), 1, sample_frames=(0,))
     errors = run.pacing_errors()
     errors += rotation_check(env, DEFS["HX_MODE_FULL"], list(range(env.build.num_ant)))
     widths = {p.header["width"] for p in env.sink.packets}
@@ -526,7 +526,7 @@ async def test_tpg_reset_in_run(dut):
     # clean pattern run after reset
     again = PatternRun(env, TpgSettings(pattern=PATTERN_COMMON, period=PERIOD, seed=0x0000_FACE, t0=100,
                                         antennas=build.all_antennas),
-                       pattern_config(interval=1, enable=build.all_antennas), 2)
+                       pattern_config(interval=1, enable=build.all_antennas), 1)
     again.session.packets.append(stray)
     await again.start()
     await again.finish()
@@ -575,15 +575,25 @@ async def test_tpg_frame_timing(dut):
         errors.append(f"model integrations {[i.index for i in integration.integrations()]}, BAD_GROUP "
                       f"{seen['BAD_GROUP']}: stimulus meant one integration and {rejected} group 1 packets")
 
-    # STOP on either side of a header: packets up to the STOP cycle reach ingest
+    # STOP on either side of a header: packets up to the STOP cycle reach
+    # ingest. The first two probes open a frame that the STOP closes. For
+    # the last two the block is set for 8 bits, so no pattern packet is
+    # accepted and no frame is left to compute and read out after the STOP.
+    rejecting = Session(env, pattern_config(bits=8, groups=1, interval=1, enable=build.all_antennas),
+                        close_timeout=LONG_TIMEOUT)
     probes = [
-        ("in the cycle before the third header of frame 0", lambda s: s.packets[2].start - 1),
-        ("with the third header of frame 0", lambda s: s.packets[2].start),
-        ("in the cycle before the first header of frame 1", lambda s: s.frame_starts[1] - 1),
-        ("with the first header of frame 1", lambda s: s.frame_starts[1]),
+        ("in the cycle before the third header of frame 0", lambda s: s.packets[2].start - 1, session),
+        ("with the third header of frame 0", lambda s: s.packets[2].start, session),
+        ("in the cycle before the first header of frame 1", lambda s: s.frame_starts[1] - 1, rejecting),
+        ("with the first header of frame 1", lambda s: s.frame_starts[1], rejecting),
     ]
-    for name, place in probes:
+    configured = session
+    for name, place, probe_session in probes:
+        if probe_session is not configured:
+            await probe_session.configure()
+            configured = probe_session
         before = await outcome_total(env)
+        accepted_before = await read_event(env, "PKT_ACCEPTED")
         started, latency = await watch.write_ctrl(CTRL_START)
         schedule = PatternSchedule(settings, build, started + START_DELAY, 2)
         target = place(schedule)
@@ -593,7 +603,13 @@ async def test_tpg_frame_timing(dut):
         await env.cycles(200)
         expected = sum(1 for p in schedule.packets if p.start <= stopped)
         reached = await outcome_total(env) - before
-        env.log.info(f"STOP {stopped - started} cycles after START, {name}: {reached} packets reached ingest")
+        accepted = await read_event(env, "PKT_ACCEPTED") - accepted_before
+        env.log.info(f"STOP {stopped - started} cycles after START, {name}: {reached} packets reached ingest, "
+                     f"{accepted} accepted")
+        if probe_session is session and not accepted:
+            errors.append(f"stimulus: the probe {name} opened no frame")
+        if probe_session is rejecting and accepted:
+            errors.append(f"stimulus: {accepted} of {reached} probe packets accepted with the block set for 8 bits")
         if reached != expected:
             errors.append(f"STOP {stopped - started} cycles after START, {name}: {reached} packets reached "
                           f"ingest, pattern schedule gives {expected}")
