@@ -739,7 +739,13 @@ after the START plus two packets, and for the first header of frame 1, which
 must follow the last beat of frame 0 because the period is 100 cycles. The
 pattern sends two groups to a block configured for one, so every frame ends
 in packets rejected as ``BAD_GROUP``, and a first run stopped inside them is
-compared bit-exact with the model.
+compared bit-exact with the model. Of the four STOP probes that follow, the
+two at the third header of frame 0 open a frame, which the STOP closes. For
+the two at the first header of frame 1 the block is configured for 8 bits,
+so their 4-bit pattern packets are rejected as ``BAD_WIDTH`` (a header in the
+cycle of the STOP as ``STOPPED_PKT``) and no frame is left to compute and
+read out after the STOP. The test requires an accepted packet in each of the
+first two probes and none in the last two.
 
 The pattern packets reach no port of the block, so the first three tests of
 the table below read the stream from hx_tpg to hx_ingest through the checkers
@@ -1633,6 +1639,73 @@ little CPU until the tests end. ``make formal`` was not run here. Both now
 run side by side in the side stage, so that what is left of them when the
 test stage ends runs on both cores. This was checked only for the start and
 the status files of the side stage, not timed in a ``make ci`` run.
+
+8.6 Cycle cuts of the 8-bit, pattern and hx_lta suites
+------------------------------------------------------
+
+The tests in the following table were cut in simulated cycles. No test or
+check was removed, and each test still reaches the case that it is named for.
+Cycles are the simulated time over the 2 ns clock, from the cocotb summary in
+each suite's ``sim.log``. The figures before are those of the eight-core
+``.ci/run`` of 5c8e353, whose RTL and tests are those that the cuts started
+from. The figures after were measured with ``dv/run_tests.py --coverage -j 1``
+(the runner of ``make test``) on the shared machine at a load average of about
+20 on 8 cores.
+
+=========================================  ==========================================  ===================  ===================
+Test                                       Cut                                         Large cycles         Small cycles
+=========================================  ==========================================  ===================  ===================
+``test_width8_full``                       2 frames at n = 1 to 1 frame at n = 0       84,600 to 47,995     87,128 to 45,876
+``test_tpg_8bit``                          2 frames at n = 1 to 1 frame at n = 0       84,568 to 48,054     87,119 to 45,970
+``test_tpg_reset_in_run``                  Run after the reset 2 frames to 1           33,026 to 23,780     29,367 to 19,091
+``test_tpg_frame_timing``                  Block set for 8 bits in the two STOP        95,431 to 69,754     77,712 to 56,148
+                                           probes of frame 1
+``test_reserve_every_position``            Frames until 33 units over all engines,     77,314 to 38,753     22,621 (unchanged)
+                                           not 27 per engine
+``test_long_write_stalls_held_responses``  4 frames under the stalls to 3              98,658 to 74,531     32,314 to 22,126
+``test_backpressure_heavy``                3 groups to 2, 9 frames to 6                28,568 to 20,140     14,722 to 10,523
+=========================================  ==========================================  ===================  ===================
+
+Over the eleven suites of ``test_top_width.py``, ``test_top_tpg.py``,
+``test_hx_compute.py`` and ``test_hx_lta.py`` the simulated cycles went from
+4,402,588 to 4,094,802 (7.0% less), with the figures of the suites that
+were not changed carried over from the 5c8e353 run. Most of what is left is
+compute that the tests need, because an 8-bit frame keeps the engines busy
+for 36,864 cycles on the large build and 40,960 on the small one. The
+following tests were not cut, for the reasons given.
+
+* ``test_width8_target1`` keeps its 5 frames and its window of 4 frame
+  periods (section 5 and the README). Its frames after the first close all
+  lie in the window, and the rest is the last frame's compute and readout.
+* ``test_width8_target2`` needs its 3 frames for one group whose words are
+  read before they are written and one group with a single frame.
+* ``test_width8_saturation`` needs 3 frames, as the test describes, and
+  ``test_width8_worst_case`` 2, because no single frame reaches both
+  extremes.
+* ``test_width8_parallel`` keeps 2 frames, so that an 8-bit parallel-hand
+  integration still accumulates.
+* ``test_tpg_antenna_enable`` needs its third frame to force the first one
+  closed (``c_close_forced_by_third_frame``, lost with 2 frames). With
+  ``test_tpg_external_discarded`` cut to 1 frame and all four STOP probes of
+  ``test_tpg_frame_timing`` at 8 bits, ``top_tpg_large_b`` no longer hit
+  ``c_region_1``, ``c_integration_full``, ``c_close_stop``,
+  ``c_event_frame_incomplete``, ``c_event_late`` and
+  ``c_sk_pending_at_close_stop``. The cut of ``test_tpg_external_discarded``
+  was undone, and the two probes of frame 0 keep their frame.
+* The hx_compute tests run the frames that their names need (more frames than
+  slots, four changes of width and mode, every drain position), so
+  ``hx_compute_large`` and ``hx_compute_small`` were not changed.
+* ``test_random_rmw`` and ``test_memory_errors_random`` are named by
+  deliberate test bugs of the hx_lta datasheet, which were not applied again,
+  so they were not cut.
+
+The coverage data of every changed suite was compared point by point with
+that of the 5c8e353 run. Every line, branch and cover point that a suite hit
+before is still hit by it. Both deliberate test bugs of hx_tpg in section 3.2
+were applied again to copies of ``rtl/`` and run with ``--rtl-root`` against
+``top_tpg_small::test_tpg_frame_timing``. It fails on both as the table there
+gives (3 packets with the STOP a cycle before the third header, and 64
+packets with the STOP at frame 1's first header).
 
 9 Formal Proofs
 ===============
