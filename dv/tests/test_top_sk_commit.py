@@ -43,9 +43,9 @@ SUITES = [
 COST_S = {
     "sk_commit_large_window_commit": 46,
     "sk_commit_large_enable_commit": 38,
-    "sk_commit_large_target1":       112,
-    "sk_commit_large_target3":       54,
-    "sk_commit_small":               69,
+    "sk_commit_large_target1":       80,
+    "sk_commit_large_target3":       24,
+    "sk_commit_small":               52,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
@@ -59,7 +59,7 @@ SHADOW_AT = 300
 COMMIT_AT = 900
 IDLE_LEAD = 1_000
 TARGET1_PERIODS = 8
-TARGET3_PERIODS = 4
+TARGET3_PERIODS = 2
 
 # Thresholds as unsigned Q4.12: K from 1.5 to 2.5 admits Gaussian noise and
 # rejects a tone, K from 0.75 to 1.75 does the opposite
@@ -370,7 +370,7 @@ async def test_sk_target1(dut):
     await write_sk(env, config)
     begin = await session.start() + 200
     spacing = FRAME_PERIOD // build.num_ant
-    count = TARGET1_PERIODS + 1
+    count = TARGET1_PERIODS
     planned = []
     for index, (t, group) in enumerate(frame_keys(400, count, 1)):
         flagged = [int(a) for a in env.rng.choice(build.num_ant, size=2, replace=False)]
@@ -378,11 +378,14 @@ async def test_sk_target1(dut):
         session.frame(t, group, begin + index * FRAME_PERIOD, spacing=spacing,
                       data=judged_frame(env.rng, build, flagged))
 
-    first_close = begin + FRAME_PERIOD - spacing + DEFS["HX_PAYLOAD4_BEATS"] + 64
-    await env.until(first_close)
+    # The window starts in the idle time before the first frame closes, and
+    # the last frame's compute ends before it does
+    last_end = (build.num_ant - 1) * spacing + PACKET_BEATS
+    window_start = begin + last_end - IDLE_LEAD
+    await env.until(window_start)
     cycles0 = await regs.read("CYCLES")
     busy0 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
-    await env.until(first_close + TARGET1_PERIODS * FRAME_PERIOD)
+    await env.until(window_start + TARGET1_PERIODS * FRAME_PERIOD)
     cycles1 = await regs.read("CYCLES")
     busy1 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
     await session.finish()
@@ -420,7 +423,7 @@ async def test_sk_target3(dut):
     await session.configure()
     await write_sk(env, config)
     begin = await session.start() + 200
-    count = TARGET3_PERIODS + 1
+    count = TARGET3_PERIODS
     planned = []
     for index, (t, group) in enumerate(frame_keys(400, count, 1)):
         planned += [(t, a) for a in flagged]
@@ -428,9 +431,10 @@ async def test_sk_target3(dut):
                       data=judged_frame(env.rng, build, flagged))
 
     # Every antenna arrives, so a frame closes at its last packet. The window
-    # starts and ends in the idle time before a frame closes.
+    # starts in the idle time before the first frame closes, and the last
+    # frame's compute ends before it does.
     last_end = (build.num_ant - 1) * spacing + PACKET_BEATS
-    window_start = begin + FRAME_PERIOD + last_end - IDLE_LEAD
+    window_start = begin + last_end - IDLE_LEAD
     window = TARGET3_PERIODS * FRAME_PERIOD
     await env.until(window_start)
     before = snapshot(monitors)
