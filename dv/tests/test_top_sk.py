@@ -14,7 +14,7 @@ for folder in ("model", "tb", "tests"):
     if str(DV / folder) not in sys.path:
         sys.path.insert(0, str(DV / folder))
 
-from hx_model import SK_WINDOW_RESET, SUBARRAYS, Config, InPacket, run_model, sk_verdict  # noqa: E402
+from hx_model import ANT_PER_BLOCK, SK_WINDOW_RESET, SUBARRAYS, Config, InPacket, run_model, sk_verdict  # noqa: E402
 from hx_packets import DEFS  # noqa: E402
 from hx_regs import CTRL_START, CTRL_STOP, IRQ_BITS, RESP_OKAY  # noqa: E402
 from hx_tpg_model import PATTERN_INDEPENDENT, TpgSettings  # noqa: E402
@@ -41,17 +41,17 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "sk_large_flagged_completes":   39,
-    "sk_large_noise_4bit":          29,
-    "sk_large_noise_8bit":          54,
-    "sk_large_pending_stop":        47,
-    "sk_large_pending_third_frame": 70,
-    "sk_large_pending_timeout":     39,
-    "sk_large_reset_pending":       25,
-    "sk_large_tone_burst_4bit":     31,
-    "sk_large_tone_burst_8bit":     118,
-    "sk_large_tpg":                 47,
-    "sk_small":                     115,
+    "sk_large_flagged_completes":   8,
+    "sk_large_noise_4bit":          6,
+    "sk_large_noise_8bit":          34,
+    "sk_large_pending_stop":        10,
+    "sk_large_pending_third_frame": 15,
+    "sk_large_pending_timeout":     9,
+    "sk_large_reset_pending":       7,
+    "sk_large_tone_burst_4bit":     7,
+    "sk_large_tone_burst_8bit":     19,
+    "sk_large_tpg":                 8,
+    "sk_small":                     34,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
@@ -71,9 +71,10 @@ NOISE_WINDOW = (0x1400, 0x3000)
 PENDING_GAP = 10
 STOP_GAP_RANGE = (4, SK_LATENCY - 6)
 TIMEOUT_SHORT = 3_000
+CLOSE_SETTLE = 200
 
 # The pattern's K lies between about 1.28 and 1.47, so the reset window fails
-# every packet and a LOWER of 1.3125 fails about a quarter of them
+# every packet and a LOWER of 1.3125 fails some of them
 TPG_SEED = 0x5C0F_0014
 TPG_LOWER = 0x1500
 TPG_TIMEOUT = 100_000
@@ -141,9 +142,27 @@ class SkSession(Session):
         return sent
 
 
-def sk_env_config(env, bits=4, groups=1, interval=0, enable=0b1, window=NOISE_WINDOW):
+def sk_env_config(env, bits=4, groups=1, interval=0, enable=0b1, window=NOISE_WINDOW, pair_blocks=False):
     config = env.full_config(groups=groups, interval=interval)
-    return config.copy(bits=bits, sk_enable=enable, sk_windows=(window,) * SUBARRAYS)
+    config = config.copy(bits=bits, sk_enable=enable, sk_windows=(window,) * SUBARRAYS)
+    return on_pair_blocks(env.build, config) if pair_blocks else config
+
+
+def on_pair_blocks(build, config):
+    """config with subarray 0 and the enabled antennas cut down to the blocks of antenna_pair.
+
+    A frame then computes three tiles rather than the whole array, which
+    shortens a test of the ingest side by most of its cycles.
+    """
+    blocks = sorted({antenna // ANT_PER_BLOCK for antenna in antenna_pair(build)})
+    mask = sum(1 << block for block in blocks)
+    enable = sum(1 << antenna for block in blocks
+                 for antenna in range(ANT_PER_BLOCK * block, ANT_PER_BLOCK * (block + 1)))
+    return config.copy(enable=enable, blocks=(mask, 0, 0, 0))
+
+
+def enabled_antennas(build, config):
+    return [antenna for antenna in range(build.num_ant) if (config.enable >> antenna) & 1]
 
 
 def fails(samples, window):
@@ -238,9 +257,9 @@ def weight_of(integration, antenna, group=0):
 # ----------------------------------------------------------------------------
 # Noise, tone and burst
 # ----------------------------------------------------------------------------
-async def noise_run(dut, offset, bits, frames):
+async def noise_run(dut, offset, bits, frames, pair_blocks=False):
     env = await new_env(dut, offset)
-    session = SkSession(env, sk_env_config(env, bits=bits, interval=frames - 1))
+    session = SkSession(env, sk_env_config(env, bits=bits, interval=frames - 1, pair_blocks=pair_blocks))
     await session.configure()
     begin = await session.start() + 200
     for index in range(frames):
@@ -261,7 +280,7 @@ async def noise_run(dut, offset, bits, frames):
 @cocotb.test()
 async def test_sk_noise_4bit(dut):
     """Gaussian noise at 4 bits with a window that passes it: no flag, every word exact."""
-    await noise_run(dut, 700, 4, 2)
+    await noise_run(dut, 700, 4, 1, pair_blocks=True)
 
 
 @cocotb.test()
@@ -274,10 +293,10 @@ async def tone_burst_run(dut, offset, bits):
     """Tone on antenna A in t0 and a burst on antenna B in t0 + 1, the rest noise."""
     env = await new_env(dut, offset)
     build = env.build
-    session = SkSession(env, sk_env_config(env, bits=bits, interval=1))
+    tone_antenna, burst_antenna = antenna_pair(build)
+    session = SkSession(env, sk_env_config(env, bits=bits, interval=1, pair_blocks=True))
     await session.configure()
     begin = await session.start() + 200
-    tone_antenna, burst_antenna = antenna_pair(build)
     first = noise_frame(env.rng, build, bits)
     first[tone_antenna] = tone_packet(env.rng, bits, channel=2, pol=1, base=first[tone_antenna])
     second = noise_frame(env.rng, build, bits)
@@ -321,11 +340,11 @@ async def test_sk_flagged_completes(dut):
     """A flagged packet completes its frame, and a second packet of its antenna is DUPLICATE."""
     env = await new_env(dut, 740)
     build = env.build
-    session = SkSession(env, sk_env_config(env, interval=1), close_timeout=TIMEOUT_SHORT * 4)
+    session = SkSession(env, sk_env_config(env, interval=1, pair_blocks=True), close_timeout=TIMEOUT_SHORT * 4)
     await session.configure()
     begin = await session.start() + 200
     flagged, _ = antenna_pair(build)
-    others = [a for a in range(build.num_ant) if a != flagged]
+    others = [a for a in enabled_antennas(build, session.config) if a != flagged]
 
     # t = 90: the flagged packet comes first and a clean copy of it follows as a duplicate
     first = noise_frame(env.rng, build, 4)
@@ -359,7 +378,8 @@ async def test_sk_flagged_completes(dut):
 
 async def pending_session(dut, offset, close_timeout, margin=64):
     env = await new_env(dut, offset)
-    session = SkSession(env, sk_env_config(env, interval=0), close_timeout=close_timeout, margin=margin)
+    session = SkSession(env, sk_env_config(env, interval=0, pair_blocks=True), close_timeout=close_timeout,
+                        margin=margin)
     await session.configure()
     return env, session
 
@@ -398,7 +418,7 @@ async def test_sk_pending_third_frame(dut):
     build = env.build
     passing, failing = antenna_pair(build)
     begin = await session.start() + 200
-    everyone = list(range(build.num_ant))
+    everyone = enabled_antennas(build, session.config)
 
     # t = 100 and then 102 wait for one antenna while the next frame completes behind them, and that
     # antenna's packet is followed at once by the first packet of the frame after next
@@ -432,7 +452,7 @@ async def test_sk_pending_timeout(dut):
     build = env.build
     passing, failing = antenna_pair(build)
     begin = await session.start() + 200
-    everyone = list(range(build.num_ant))
+    everyone = enabled_antennas(build, session.config)
 
     # The last packet ends PENDING_GAP cycles before the frame's timeout
     for t0, late_antenna, tone in ((110, passing, False), (112, failing, True)):
@@ -448,7 +468,7 @@ async def test_sk_pending_timeout(dut):
         before = opened + TIMEOUT_SHORT - last.end
         assert PENDING_GAP - 1 <= before <= PENDING_GAP + 1, (
             f"stimulus: last beat {before} cycles before the timeout, meant {PENDING_GAP}")
-        begin = env.cycle + TIMEOUT_SHORT
+        begin = opened + TIMEOUT_SHORT + CLOSE_SETTLE
     _, integration, seen = await pending_finish(env, session, [(112, 0, failing)])
     assert seen["FRAME_TIMEOUT"] == 2 and seen["FRAME_INCOMPLETE"] == 2, seen
     index = {item.index: item for item in integration.integrations()}
@@ -464,7 +484,7 @@ async def test_sk_pending_stop(dut):
     build = env.build
     passing, failing = antenna_pair(build)
     watch = WriteWatch(env)
-    everyone = list(range(build.num_ant))
+    everyone = enabled_antennas(build, session.config)
     per_frame = DEFS["HX_WEIGHT_PER_FRAME"]
     try:
         for t0, late_antenna, tone in ((120, passing, False), (130, failing, True)):
@@ -540,13 +560,13 @@ async def test_sk_reset_pending(dut):
     report(env, errors)
 
     # SK is off after reset: the tone passes with the SK registers left at reset
-    config = env.full_config(groups=1, interval=0)
+    config = on_pair_blocks(build, env.full_config(groups=1, interval=0))
     session = Session(env, config)
     await session.configure()
     begin = await session.start() + 200
     frame = noise_frame(env.rng, build, 4)
     frame[flagged] = tone_packet(env.rng, 4, channel=0, pol=1, base=frame[flagged])
-    for antenna in range(build.num_ant):
+    for antenna in enabled_antennas(build, config):
         session.send(InPacket(antenna, 0, 150, frame[antenna]), begin)
     session.frames[(150, 0)] = frame
     await session.finish()
@@ -567,28 +587,29 @@ async def test_sk_tpg(dut):
     """Independent pattern, one frame at the reset window and one at a lower bound inside its K spread."""
     env = await powered_env(dut, 790)
     build = env.build
-    config = env.full_config(groups=1, interval=0)
+    config = on_pair_blocks(build, env.full_config(groups=1, interval=0))
+    senders = len(enabled_antennas(build, config))
     session = SkSession(env, config, close_timeout=TPG_TIMEOUT)
     accepted = 0
     for t0, lower in ((30, SK_WINDOW_RESET[0]), (40, TPG_LOWER)):
         settings = TpgSettings(pattern=PATTERN_INDEPENDENT, period=4_096, seed=TPG_SEED, t0=t0,
-                               antennas=build.all_antennas)
+                               antennas=config.enable)
         session.config = config.with_sk(0, True, lower=lower)
         run = PatternRun(env, settings, session.config, 1)
         run.session = session
         await run.start()
         await run.finish()
-        accepted += build.num_ant
+        accepted += senders
     flags = model_flags(session)
     seen_accepted = sum(1 for p in session.packets if p.outcome == "PKT_ACCEPTED")
     assert seen_accepted == accepted, f"stimulus: {seen_accepted} of {accepted} pattern packets accepted"
     by_frame = [sum(1 for t, _, _ in flags if t == t0) for t0 in (30, 40)]
-    assert by_frame[0] == build.num_ant and 0 < by_frame[1] < build.num_ant, (
+    assert by_frame[0] == senders and 0 < by_frame[1] < senders, (
         f"stimulus: the model flags {by_frame} packets of the two frames")
     _, _, seen = await check_all(session, loose=TPG_LOOSE)
     errors = await check_sk_registers(env, flags)
     if seen["SK_FLAGGED"] != len(flags):
         errors.append(f"SK_FLAGGED {seen['SK_FLAGGED']}, the model flags {len(flags)}")
     env.log.info(f"pattern packets flagged: {by_frame[0]} at the reset window, {by_frame[1]} at LOWER "
-                 f"0x{TPG_LOWER:x}, of {build.num_ant} each")
+                 f"0x{TPG_LOWER:x}, of {senders} each")
     report(env, errors)
