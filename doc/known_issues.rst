@@ -384,9 +384,10 @@ reasoning, and have no failing test.
        and the output would still be exact. No test checks that flagged cells
        never load.
    * - SK on one subarray in the functional tests
-     - ``test_top_sk.py`` judges subarray 0 only. Per-subarray enables and
-       windows, a block in no subarray and commits of SK values are tested
-       by ``sk_commit_*`` and ``ingest_*::test_sk_subarrays_and_commit``.
+     - ``test_top_sk.py`` judges subarray 0 only, which holds two blocks in
+       most of its tests and every block in the 8-bit noise test. Per-subarray
+       enables and windows and commits of SK values are tested by
+       ``sk_commit_*`` and ``ingest_*::test_sk_subarrays_and_commit``.
    * - Mutant baseline taken from the test stage
      - ``make mutants`` takes the baseline pass of a test from the results of
        ``make test`` of the same sources and seed (Build and Test, section

@@ -980,6 +980,15 @@ Unless a test says otherwise, SK is enabled for subarray 0 with LOWER = 0x1400
 and UPPER = 0x3000 (K = 1.25 to 3.0). Over 20 seeds this noise gave K between
 1.62 and 2.57 per pair, so the default window would flag some of it.
 
+The 8-bit noise test, and the reset test up to its reset, run on the whole
+array. The other tests place subarray 0 on the two blocks of antennas 5 and
+41 (5 and 21 small) and enable only the 16 antennas of those blocks, the
+pattern source included. The other blocks are in no subarray, so a frame
+computes 3 tiles in place of 36 (10 small), while every close and every
+verdict happens at the ingest side as on the whole array. SK on every antenna
+of the whole array at 4 bits is run by ``sk_commit_*::test_sk_target1``,
+described below.
+
 Every test first asserts that the model flags exactly the packets that the
 stimulus means to flag, so a stimulus that goes wrong fails the test. Every
 output packet (products and weights), the event counters other than
@@ -990,7 +999,7 @@ are computed from the samples with NumPy. The tests are listed below.
 ===============================  =============================================================================
 Test                             Stimulus and check
 ===============================  =============================================================================
-``test_sk_noise_4bit``,          Two frames of noise at n = 1 (one frame at n = 0 at 8 bits). No packet is
+``test_sk_noise_4bit``,          One frame of noise at n = 0. No packet is
 ``test_sk_noise_8bit``           flagged, every product and weight is exact, ``SK_FLAGGED`` and
                                  ``SK_STATUS`` are zero and ``ACTIVE_SK_ENABLE`` reads 1
 ``test_sk_tone_burst_4bit``,     Two frames at n = 1, a tone on channel 2, polarization Y of antenna 5 in the
@@ -1010,7 +1019,8 @@ Test                             Stimulus and check
                                  passing packet (its antenna must be in the frame's products) and once with
                                  a failing one
 ``test_sk_pending_timeout``      ``CLOSE_TIMEOUT`` = 3,000. The last packet of an incomplete frame ends 10
-                                 cycles before the frame's timeout, once passing and once failing. The model
+                                 cycles before the frame's timeout, once passing and once failing, and the
+                                 second frame starts 200 cycles after the first one's timeout. The model
                                  runs with a margin of 8 cycles here (section 2.2)
 ``test_sk_pending_stop``         The STOP takes effect 10 cycles after the last beat of a packet of an
                                  incomplete frame, placed at the ``s_axil`` port as in
@@ -1023,7 +1033,7 @@ Test                             Stimulus and check
                                  registers and must pass unflagged
 ``test_sk_tpg``                  The independent pattern, one frame at the reset window, which fails every
                                  packet because the pattern's K lies between about 1.28 and 1.47, and one at
-                                 LOWER = 0x1500 (K = 1.3125), which fails 8 of 32 (14 of 64) packets
+                                 LOWER = 0x1500 (K = 1.3125), which fails 6 of 16 (8 of 16 large) packets
 ===============================  =============================================================================
 
 In each pending case the verdict is written about 24 cycles after the last
@@ -1032,26 +1042,27 @@ packet tells a verdict that is applied apart from one that is lost, because a
 lost verdict leaves the antenna out of the products, and a failing packet
 checks ``SK_FLAGGED`` and ``SK_STATUS`` on the same path.
 
-The results below were measured with ``dv/run_tests.py --suite sk_small
---suite 'sk_large_*' -j 2 --make-jobs 2``, with default seeds and bound
-checkers included, on a shared machine. Every test passed. The CPU times are
-the suites' ``cost_s``.
+The results below were measured with ``dv/run_tests.py --coverage --suite
+'sk_*' -j 2 --make-jobs 2``, with default seeds and bound checkers included,
+on a machine shared with other runs. Every test passed. The simulated cycles
+are those of cocotb's summary (SIM TIME over 2 ns), which do not depend on
+the load. The CPU times are the suites' ``cost_s``.
 
-==================================  =====  ==============  ========
-Suite                               Tests  Wall-clock (s)  CPU (s)
-==================================  =====  ==============  ========
-``sk_small``                        10     125             115
-``sk_large_noise_4bit``             1      47              29
-``sk_large_noise_8bit``             1      83              54
-``sk_large_tone_burst_4bit``        1      43              31
-``sk_large_tone_burst_8bit``        1      131             118
-``sk_large_flagged_completes``      1      46              39
-``sk_large_pending_third_frame``    1      77              70
-``sk_large_pending_timeout``        1      42              39
-``sk_large_pending_stop``           1      54              47
-``sk_large_reset_pending``          1      30              25
-``sk_large_tpg``                    1      49              47
-==================================  =====  ==============  ========
+==================================  =====  ==============  ========  ================
+Suite                               Tests  Wall-clock (s)  CPU (s)   Simulated cycles
+==================================  =====  ==============  ========  ================
+``sk_small``                        10     37              34        156,205
+``sk_large_noise_4bit``             1      7               6         5,794
+``sk_large_noise_8bit``             1      76              34        48,040
+``sk_large_tone_burst_4bit``        1      11              7         8,924
+``sk_large_tone_burst_8bit``        1      46              19        27,974
+``sk_large_flagged_completes``      1      14              8         8,942
+``sk_large_pending_third_frame``    1      33              15        18,630
+``sk_large_pending_timeout``        1      14              9         11,416
+``sk_large_pending_stop``           1      20              10        11,186
+``sk_large_reset_pending``          1      10              7         6,650
+``sk_large_tpg``                    1      10              8         10,888
+==================================  =====  ==============  ========  ================
 
 The commits of SK values and the targets with SK on are tested in
 ``dv/tests/test_top_sk_commit.py``. The small build runs its four tests in
@@ -1095,20 +1106,23 @@ Test                        Finding  Large      Small      Stimulus and checks
                                                            interval). Subarray 0 must be unjudged in its
                                                            record of t = 4 and 5 and judged from its new
                                                            record at t_c, and subarray 1 undisturbed
-``test_sk_target1``         none     127,110    123,811    Target 1 as in ``test_target1_throughput`` with SK on
+``test_sk_target1``         none     116,776    112,448    Target 1 as in ``test_target1_throughput`` with SK on
                                                            for every antenna and two antennas flagged by a tone
-                                                           in each of the 9 frames: engine busy over 8 frame
-                                                           periods within 3 points of the computed load (75.0%
-                                                           large, 83.3% small), no frame dropped, late or timed
-                                                           out, ``s_axis_tready`` never low, and
-                                                           ``SK_FLAGGED``, ``SK_STATUS`` and cause 8 as planned
-``test_sk_target3``         none     76,724     74,464     Target 3 as in ``test_target3_parallel_hand`` with
+                                                           in each of 8 frames. The window of 8 frame periods
+                                                           starts 1,000 cycles before the first frame closes
+                                                           and ends after the last frame's compute. Engine busy
+                                                           within 3 points of the computed load (75.0% large,
+                                                           83.3% small), no frame dropped, late or timed out,
+                                                           ``s_axis_tready`` never low, and ``SK_FLAGGED``,
+                                                           ``SK_STATUS`` and cause 8 as planned
+``test_sk_target3``         none     39,860     37,600     Target 3 as in ``test_target3_parallel_hand`` with
                                                            antennas 5 and ``NUM_ANT`` - 3 flagged by a tone in
-                                                           every frame in place of missing. Every frame
-                                                           completes, so the window starts 1,000 cycles before
-                                                           the second frame closes. Every stage enable low in
-                                                           at least 50% of cycles and high once per sample,
-                                                           and zero operand toggles in idle or flagged cycles
+                                                           each of 2 frames in place of missing. Every frame
+                                                           completes, so the window of 2 frame periods starts
+                                                           1,000 cycles before the first frame closes. Every
+                                                           stage enable low in at least 50% of cycles and high
+                                                           once per sample, and zero operand toggles in idle
+                                                           or flagged cycles
 ==========================  =======  =========  =========  ====================================================
 
 The operand toggles of target 3 are counted by ``hx_tile_power_monitor`` in
@@ -1117,9 +1131,9 @@ the flagged samples and had its product discarded later would therefore not
 be counted, and the output would still be exact. No test checks separately
 that the cells of a flagged antenna never load.
 
-The results below were measured with ``dv/run_tests.py --suite NAME -j 1
---make-jobs 2``, the runner of ``make test``, with default seeds and bound
-checkers included, on a shared machine. Every test passed. The target figures
+The results below were measured with ``dv/run_tests.py --coverage --suite
+'sk_*' -j 2 --make-jobs 2``, with default seeds and bound checkers included,
+on a machine shared with other runs. Every test passed. The target figures
 are those of ``make test`` (``sk_commit_*::test_sk_target1`` and
 ``sk_commit_*::test_sk_target3``). They equal the SK-off figures of
 ``top_*::test_target1_throughput`` and ``top_flow_*::test_target3_parallel_hand``
@@ -1128,12 +1142,12 @@ in the README's measured results, which were not rerun for this table.
 =================================  =====  ==============  ========  ==============================================
 Suite                              Tests  Wall-clock (s)  CPU (s)   Target figures
 =================================  =====  ==============  ========  ==============================================
-``sk_commit_small``                4      70              69        Engine busy 83.33%, lowest stage enable low
+``sk_commit_small``                4      115             52        Engine busy 83.33%, lowest stage enable low
                                                                     50.00%, 0 operand toggles
-``sk_commit_large_window_commit``  1      46              46
-``sk_commit_large_enable_commit``  1      39              38
-``sk_commit_large_target1``        1      113             112       Engine busy 75.00% on each engine
-``sk_commit_large_target3``        1      55              54        Lowest stage enable low 58.33%, 0 operand
+``sk_commit_large_window_commit``  1      60              31
+``sk_commit_large_enable_commit``  1      42              29
+``sk_commit_large_target1``        1      170             80        Engine busy 75.00% on each engine
+``sk_commit_large_target3``        1      53              24        Lowest stage enable low 58.33%, 0 operand
                                                                     toggles
 =================================  =====  ==============  ========  ==============================================
 

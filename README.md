@@ -99,7 +99,7 @@ Every figure below names the make target and the test that measured it.
 | Engine busy at full rate, large build | 75.0% within 3 points | 75.00% on each engine; also 75.00% at a fixed 256-cycle read latency at n = 0 and n = 2 | `make test` (`top_large_target1_throughput`, `top_flow_large_b`) |
 | Engine busy at full rate, small build | 83.3% within 3 points | 83.33%; also 83.33% at a 256-cycle read latency at n = 0 and n = 2 | `make test` (`top_small::test_target1_throughput`, `top_flow_small`) |
 | Engine busy at the 8-bit full rate | 75.0% / 83.3% within 3 points | 74.99% on each engine (large), 83.33% (small), over 4 frame periods | `make test` (`width_*::test_width8_target1`) |
-| Engine busy at full rate with SK enabled on every antenna | 75.0% / 83.3% within 3 points | 75.00% on each engine (large), 83.33% (small), 18 packets flagged, no backpressure, drop or late frame over 8 frames | `make test` (`sk_commit_*::test_sk_target1`) |
+| Engine busy at full rate with SK enabled on every antenna | 75.0% / 83.3% within 3 points | 75.00% on each engine (large), 83.33% (small), 16 packets flagged, no backpressure, drop or late frame over 8 frames | `make test` (`sk_commit_*::test_sk_target1`) |
 | Input backpressure, dropped or late frames over 8 frames | none | none over 8 frames at 4 bits, and none over the 5 frames of the 8-bit test | `make test` (target 1 tests above) |
 | Memory traffic per cell, channel and frame | 8 bytes read, 8 written | exact at 4 and 8 bits, and across a mode commit | `make test` (`top_*::test_target2_traffic`, `width_*::test_width8_target2`, `commit_*::test_commit_target2_mode`) |
 | Clock enables low in parallel hand at full rate | at least 50% of cycles | lowest stage 50.00% (small), 58.33% (large) | `make test` (`top_flow_*::test_target3_parallel_hand`) |
