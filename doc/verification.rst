@@ -180,6 +180,10 @@ are built so that none of them matters, and the model refuses to guess.
 * A run of at most six frames is sent back to back, because the six frame
   buffer slots hold all of them and none can be dropped. Longer runs, and runs
   with timeouts, send one frame per 12,288 cycles, the full rate of target 1.
+  ``test_missing_late_duplicate`` sends its two frames of one t back to back
+  and the next t one frame period later. ``test_output_held_frames`` sends the
+  frames that arrive behind its held token back to back, because none of them
+  is computed before the release.
   ``test_weight_boundary_walk`` sends one 4-bit parallel-hand frame per
   compute time of such a frame plus 1,024 cycles (6,144 large, 7,168 small),
   and its ``FRAME_DROPPED`` count must be zero.
@@ -253,25 +257,30 @@ Test                             Stimulus and checks                            
                                  after the timeout (LATE), duplicates in an open frame and    weights per group
                                  in a complete frame waiting behind an open one, a late
                                  packet for a timed-out open frame
-``test_third_frame_forces``      An open frame with a missing antenna is closed by the        Section 3.4 step 3
-                                 first packet of a third frame, well before its timeout;
-                                 the straggler after that is LATE
+``test_third_frame_forces``      Three frames back to back: an open frame with a missing     Section 3.4 step 3
+                                 antenna is closed by the first packet of the third, well
+                                 before its timeout; the straggler after that is LATE
 ``test_bad_packets``             Every header reason, payload BAD_KEEP, TRUNCATED and         Section 3.3
                                  OVERLONG followed by a good packet of the same antenna,
                                  a truncated payload with no retry, a packet while stopped
 ``test_one_frame_stop``          One frame then STOP: full readout, STOPPED and               Review 1, section 5.2
                                  INTEGRATION_SENT causes, ``irq`` level and W1C; then
                                  START with STOP while stopped, and CLEAR_COUNTERS
-``test_output_held``             ``m_axis_tready`` held for 9 frame periods at n = 0:          Corner case 4, review 7
-                                 drops counted, accepted frames exact, input never stalled
+``test_output_held``             ``m_axis_tready`` held at n = 0 until the last of 9         Corner case 4, review 7
+                                 frames, one per 12,288 cycles, has arrived: drops
+                                 counted, accepted frames exact, input never stalled
 ``test_output_held_interval1``   ``m_axis_tready`` held over six frames, one group,          Review 4
-                                 n = 1: before the release no packet has left, region 0
-                                 is not FREE and the token of t = 4 was held; then every
-                                 packet exact and no frame dropped
-``test_output_held_frames``      ``m_axis_tready`` held for 14 frame periods at n = 2,       Review 7
-                                 18 frames from t = 202: the first frame without a slot
-                                 is the third of an integration, which is sent with
-                                 FRAMES 2; drops counted, accepted frames exact
+                                 n = 1, until frames 0 to 3 are written and the token of
+                                 t = 4 is held: before the release no packet has left
+                                 and region 0 is not FREE; then every packet exact and
+                                 no frame dropped
+``test_output_held_frames``      ``m_axis_tready`` held at n = 2 over 17 frames from         Review 7
+                                 t = 203: t = 203 to 207 are computed, t = 208 to 216
+                                 arrive back to back while the token of t = 208 is held,
+                                 and t = 217 to 219 follow the release one frame period
+                                 apart. The first frame without a slot, t = 214, is the
+                                 third of an integration, which is sent with FRAMES 2;
+                                 drops counted, accepted frames exact
 ``test_reset_in_traffic``        Reset in mid-packet with RMW traffic; a packet beat and a    Reset under traffic
                                  register read address taken at the 4th edge after
                                  ``rst_n`` rises, a fresh memory model; then a clean

@@ -22,8 +22,8 @@ for folder in ("model", "tb", "tests"):
 import test_model  # noqa: E402
 from hx_env import MEMORY_BYTES, HxEnv  # noqa: E402
 from hx_model import (  # noqa: E402
-    CELLS, CHANNELS, LTA_MAX, LTA_MIN, Build, InPacket, error_kind, frame_products, is_memory_error,
-    later, pair_weights, run_model, square_weights,
+    CELLS, CHANNELS, EVENTS, LTA_MAX, LTA_MIN, Build, InPacket, error_kind, frame_products,
+    is_memory_error, later, pair_weights, run_model, square_weights,
 )
 from hx_packets import DEFS, KEEP_ALL  # noqa: E402
 from hx_regs import (  # noqa: E402
@@ -67,12 +67,12 @@ SUITES = [
 COST_S = {
     "top_large_anchor_far_ahead":       32,
     "top_large_bad_packets":            33,
-    "top_large_missing_late_duplicate": 34,
+    "top_large_missing_late_duplicate": 35,
     "top_large_model_selfcheck":        13,
     "top_large_one_frame_stop":         11,
-    "top_large_output_held":            108,
-    "top_large_output_held_frames":     183,
-    "top_large_output_held_interval1":  66,
+    "top_large_output_held":            111,
+    "top_large_output_held_frames":     105,
+    "top_large_output_held_interval1":  59,
     "top_large_parallel_hand":          19,
     "top_large_random_g1_n0":           22,
     "top_large_random_g2_n1":           42,
@@ -84,7 +84,7 @@ COST_S = {
     "top_large_saturation":             29,
     "top_large_target1_throughput":     97,
     "top_large_target2_traffic":        75,
-    "top_large_third_frame_forces":     31,
+    "top_large_third_frame_forces":     29,
     "top_large_time_wrap":              31,
     "top_large_weight_boundary_walk":   455,
     "top_large_weight_macro_boundary":  38,
@@ -328,6 +328,17 @@ async def wait_for(env, condition, limit, what, poll=8):
     return env.cycle
 
 
+async def wait_count(env, name, at_least, limit, what, poll=512):
+    """Wait until event counter name reads at least at_least, failing after limit cycles."""
+    register = f"COUNT[{EVENTS.index(name)}]"
+    begin = env.cycle
+    while (value := await env.regs.read(register)) < at_least:
+        if env.cycle - begin > limit:
+            raise AssertionError(f"{what}: {name} reads {value} after {limit} cycles, expected {at_least}")
+        await env.cycles(poll)
+    return value
+
+
 # ----------------------------------------------------------------------------
 # Model and registers
 # ----------------------------------------------------------------------------
@@ -479,7 +490,7 @@ async def test_missing_late_duplicate(dut):
     absent_b = 11
     repeat = 3
     frame_cycles = build.num_ant * (DEFS["HX_PAYLOAD4_BEATS"] + 1)
-    period = 2 * FRAME_PERIOD
+    period = FRAME_PERIOD
 
     # t0: group 1 misses one antenna, its packet comes after the timeout
     t0 = 40
@@ -514,11 +525,15 @@ async def test_third_frame_forces(dut):
     await session.configure()
     begin = await session.start() + 200
     missing = 13
+    # Three frames fit the slots, so they are sent back to back. t = 62 waits
+    # out the SK latency, so the verdict of the last packet of t = 61 still
+    # finds that frame closed behind the open t = 60.
+    frame_cycles = build.num_ant * (DEFS["HX_PAYLOAD4_BEATS"] + 1)
     data = session.frame(60, 0, begin, [a for a in range(build.num_ant) if a != missing])
-    session.frame(61, 0, begin + FRAME_PERIOD)
-    session.frame(62, 0, begin + 2 * FRAME_PERIOD)
+    session.frame(61, 0, begin)
+    session.frame(62, 0, begin + 2 * frame_cycles + DEFS["HX_SK_LATENCY"])
     straggler = InPacket(missing, 0, 60, data[missing])
-    session.send(straggler, begin + 2 * FRAME_PERIOD + 100)
+    session.send(straggler, begin)
     await session.finish()
     ingest, _, seen = await check_all(session)
     assert ingest.closes["forced"] == 1 and seen["FRAME_TIMEOUT"] == 0
@@ -633,7 +648,7 @@ async def test_output_held(dut):
     count = 9
     keys = frame_keys(200, count, 1)
     await run_keys(session, keys, begin)
-    await env.until(begin + count * FRAME_PERIOD)
+    await env.wait_source()
     env.sink.hold(False)
     await session.finish()
 
@@ -656,13 +671,14 @@ async def test_output_held_interval1(dut):
     begin = await session.start() + 200
     await run_keys(session, frame_keys(0, 6, 1), begin, BACK_TO_BACK)
 
-    # Frames 0 to 3 are computed well before the release, so region 0 waits
-    # on the held port with its weight packet unsent
-    await env.until(begin + 5 * FRAME_PERIOD)
-    held = (await env.read_counts())["TOKEN_HELD"]
+    # Release once frames 0 to 3 are written and the token of t = 4 is held,
+    # so region 0 waits on the held port with its weight packet unsent
+    written = 4 * env.build.group_bytes(session.config.mode)
+    await wait_for(env, lambda: env.memory.traffic.total("write", 0) >= written, 5 * FRAME_PERIOD,
+                   "writes of frames 0 to 3")
+    await wait_count(env, "TOKEN_HELD", 1, 5 * FRAME_PERIOD, "the token of t = 4 at the region handover")
     status = await env.regs.status()
     assert not env.sink.packets, "a packet left while the output was held"
-    assert held >= 1, "the token of t = 4 was not held at the region handover"
     assert status.regions[0] != DEFS["HX_REGION_FREE"], "region 0 free before its weight packet"
     env.sink.hold(False)
     await session.finish()
@@ -699,13 +715,24 @@ async def test_output_held_frames(dut):
     env.sink.hold(True)
     begin = await session.start() + 200
 
-    # The held token starts an integration, so the first frame without a slot
-    # is six frames later, the third frame of the next integration. The first
-    # integration gets only its last two frames (t = 202 and 203).
-    keys = frame_keys(202, 18, 1)
-    await run_keys(session, keys, begin)
-    await env.until(begin + 14 * FRAME_PERIOD)
+    # The first integration gets only its last frame (t = 203) and the second
+    # all four, five frames that the slots hold at once
+    keys = frame_keys(203, 17, 1)
+    computed, held, after = keys[:5], keys[5:14], keys[14:]
+    await run_keys(session, computed, begin, BACK_TO_BACK)
+    written = len(computed) * env.build.group_bytes(session.config.mode)
+    await wait_for(env, lambda: env.memory.traffic.total("write", 0) >= written, 8 * FRAME_PERIOD,
+                   "writes of the first five frames")
+
+    # The held token of t = 208 starts an integration, so t = 208 to 213
+    # take the six slots and the first frame without one is t = 214, the
+    # third of its integration. The frames queue for no compute, so they are
+    # sent back to back. The drops run into the next integration (t = 216),
+    # which ties the run to one place.
+    await run_keys(session, held, env.cycle, BACK_TO_BACK)
+    await env.wait_source()
     env.sink.hold(False)
+    await run_keys(session, after, env.cycle + FRAME_PERIOD)
     await session.finish(limit=500_000)
 
     frames_by_index = {p.header["index"]: p.header["frames"] for p in env.sink.packets if p.is_data}
@@ -715,6 +742,7 @@ async def test_output_held_frames(dut):
     shown = [i.index for i in integration.integrations()
              if 0 < i.groups[0].frames < 1 << interval and any(k[0] >> interval == i.index for k in dropped)]
     assert shown, "no integration sent with part of its frames dropped"
+    assert min(k[0] for k in dropped) == 214, "a frame dropped before the six slots were taken"
     assert seen["FRAME_DROPPED"] == len(dropped)
 
 
