@@ -89,7 +89,7 @@ COST_S = {
     "top_large_weight_boundary_walk":   455,
     "top_large_weight_macro_boundary":  38,
     "top_large_write_responses_held":   32,
-    "top_small":                        338,
+    "top_small":                        318,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
