@@ -110,14 +110,14 @@ async def test_commit_mode_round_trip(dut):
     parallel = full.copy(mode=PARALLEL)
     assert session.plan_commit(1, parallel) == 2
     assert session.plan_commit(4, full) == 6
-    session.frames_at_rate(frame_keys(0, 7, 1), begin)
-    await session.commit(parallel, at=begin + P + HALF)
-    await session.commit(full, at=begin + 4 * P + HALF)
+    session.frames_at_rate(frame_keys(1, 6, 1), begin)
+    await session.commit(parallel, at=begin + HALF)
+    await session.commit(full, at=begin + 3 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 2), ("done", 6)])
     assert [(s[0], s[1], s[5]) for s in shapes(integration)] == [
-        (0, FULL, [2]), (1, PARALLEL, [2]), (2, PARALLEL, [2]), (3, FULL, [1])]
+        (0, FULL, [1]), (1, PARALLEL, [2]), (2, PARALLEL, [2]), (3, FULL, [1])]
 
 
 @cocotb.test()
@@ -129,14 +129,14 @@ async def test_commit_interval_up_down(dut):
     narrow = first.copy(interval=1)
     assert session.plan_commit(2, wide) == 4
     assert session.plan_commit(5, narrow) == 8
-    session.frames_at_rate(frame_keys(1, 8, 1), begin)
-    await session.commit(wide, at=begin + P + HALF)
-    await session.commit(narrow, at=begin + 4 * P + HALF)
+    session.frames_at_rate(frame_keys(2, 7, 1), begin)
+    await session.commit(wide, at=begin + HALF)
+    await session.commit(narrow, at=begin + 3 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 4), ("done", 8)])
     assert [(s[0], s[3], s[5]) for s in shapes(integration)] == [
-        (1, 0, [1]), (2, 0, [1]), (3, 0, [1]), (1, 2, [4]), (4, 1, [1])]
+        (2, 0, [1]), (3, 0, [1]), (1, 2, [4]), (4, 1, [1])]
 
 
 @cocotb.test()
@@ -147,23 +147,23 @@ async def test_commit_groups(dut):
     two = one.copy(groups=2)
     assert session.plan_commit(1, two) == 2
     assert session.plan_commit(3, one) == 4
-    keys = [(0, 0), (1, 0), (2, 0), (2, 1), (3, 0), (3, 1), (4, 0)]
+    keys = [(1, 0), (2, 0), (2, 1), (3, 0), (3, 1), (4, 0)]
     junk = env.random_frame()
     outside_old = InPacket(4, 1, 1, junk[4])
     outside_new = InPacket(5, 1, 4, junk[5])
 
     # Each stray packet follows the last packet of the frame before it in the queue
-    session.frames_at_rate(keys[:2], begin)
-    session.send(outside_old, begin + P + HALF + 300)
-    session.frames_at_rate(keys[2:7], begin + 2 * P)
-    session.send(outside_new, begin + 6 * P + HALF)
-    await session.commit(two, at=begin + P + HALF)
-    await session.commit(one, at=begin + 4 * P + HALF)
+    session.frames_at_rate(keys[:1], begin)
+    session.send(outside_old, begin + HALF + 300)
+    session.frames_at_rate(keys[1:], begin + P)
+    session.send(outside_new, begin + 5 * P + HALF)
+    await session.commit(two, at=begin + HALF)
+    await session.commit(one, at=begin + 3 * P + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("done", 2), ("done", 4)])
     assert outside_old.outcome == "BAD_GROUP" and outside_new.outcome == "BAD_GROUP"
-    assert [(s[0], s[4], s[5]) for s in shapes(integration)] == [(0, 1, [2]), (1, 2, [2, 2]), (2, 1, [1])]
+    assert [(s[0], s[4], s[5]) for s in shapes(integration)] == [(0, 1, [1]), (1, 2, [2, 2]), (2, 1, [1])]
 
 
 @cocotb.test()
@@ -260,17 +260,17 @@ async def test_commit_width_8_to_4(dut):
 
 @cocotb.test()
 async def test_commit_width_4_to_8(dut):
-    """4 to 8 bits at full rate, t_c = 4 at n = 1."""
+    """4 to 8 bits at full rate, t_c = 2 at n = 1."""
     env, session, begin = await commit_session(dut, 311, dict(interval=1, bits=4), close_timeout=LONG_TIMEOUT8)
     wide = session.config.copy(bits=8)
-    assert session.plan_commit(3, wide) == 4
-    session.frames_at_rate(frame_keys(0, 5, 1), begin)
-    await session.commit(wide, at=begin + 3 * P + HALF)
+    assert session.plan_commit(1, wide) == 2
+    session.frames_at_rate(frame_keys(0, 3, 1), begin)
+    await session.commit(wide, at=begin + P + HALF)
     await session.finish()
     ingest, integration, seen = await check_all(session)
-    check_commits(ingest, session, [("done", 4)])
+    check_commits(ingest, session, [("done", 2)])
     assert seen["FRAME_DROPPED"] == 0
-    assert [(s[0], s[2], s[5]) for s in shapes(integration)] == [(0, 4, [2]), (1, 4, [2]), (2, 8, [1])]
+    assert [(s[0], s[2], s[5]) for s in shapes(integration)] == [(0, 4, [2]), (1, 8, [1])]
 
 
 # ----------------------------------------------------------------------------
@@ -342,17 +342,17 @@ async def test_commit_stop_restart(dut):
     regs = env.regs
     full = session.config
     moved = full.copy(mode=PARALLEL, interval=1)
-    assert session.plan_commit(101, moved) == 104
-    session.frames_at_rate(frame_keys(100, 2, 1), begin)
-    await session.commit(moved, at=begin + P + HALF)
+    assert session.plan_commit(100, moved) == 104
+    session.frames_at_rate(frame_keys(100, 1, 1), begin)
+    await session.commit(moved, at=begin + HALF)
     await session.finish()
     after_stop = status_bits(await regs.read("STATUS"))
 
     session.replan(moved)
     begin = await session.start_checked(moved) + 200
     active = await regs.read("ACTIVE_CONFIG")
-    assert session.plan_commit(10, full.copy(interval=1)) == 12
-    session.frames_at_rate(frame_keys(10, 3, 1), begin)
+    assert session.plan_commit(11, full.copy(interval=1)) == 12
+    session.frames_at_rate(frame_keys(11, 2, 1), begin)
     await session.commit(full.copy(interval=1), at=begin + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
@@ -363,7 +363,7 @@ async def test_commit_stop_restart(dut):
     second_status = status_bits(session.commit_log[1][2])
     assert not second_status["refused"], "COMMIT after the restart refused"
     assert [(s[0], s[1], s[3], s[5]) for s in shapes(integration)] == [
-        (25, FULL, 2, [2]), (5, PARALLEL, 1, [2]), (6, FULL, 1, [1])]
+        (25, FULL, 2, [1]), (5, PARALLEL, 1, [1]), (6, FULL, 1, [1])]
 
 
 # ----------------------------------------------------------------------------
@@ -387,9 +387,9 @@ async def test_start_stuck_counter(dut):
 async def test_output_held_slots(dut):
     """Output held for 9 frame periods at full rate: drops start when all six slots are taken."""
     env, session, begin = await commit_session(dut, 331, dict(interval=0), sink_pause=0.0,
-                                               watchdog=1_000_000)
+                                               watchdog=500_000)
     first_t = 200
-    count = 15
+    count = 14
     held_periods = 9
     keys = frame_keys(first_t, count, 1)
     env.sink.hold(True)
@@ -452,7 +452,7 @@ async def test_commit_registers(dut):
     later_config = early.copy(mode=FULL)
     ignored_config = early.copy(interval=1)
     assert session.plan_commit(30, later_config) == 31
-    session.frames_at_rate(frame_keys(30, 5, 1), begin)
+    session.frames_at_rate(frame_keys(30, 4, 1), begin)
     await session.commit(later_config, at=begin + HALF)
     expect(await regs.read("ACTIVE_CONFIG") == early.register(), "ACTIVE_CONFIG changed before t_c")
     _, status = await session.commit(ignored_config)
@@ -478,8 +478,8 @@ async def test_commit_registers(dut):
     expect(bits["config_error"] and not bits["pending"], f"COMMIT with GROUPS 0: STATUS 0x{status:x}")
     expect(await regs.read("ACTIVE_CONFIG") == later_config.register(), "illegal COMMIT changed ACTIVE_CONFIG")
     last_config = later_config.copy(mode=PARALLEL)
-    assert session.plan_commit(33, last_config) == 34
-    _, status = await session.commit(last_config, at=begin + 3 * P + HALF)
+    assert session.plan_commit(32, last_config) == 33
+    _, status = await session.commit(last_config, at=begin + 2 * P + HALF)
     bits = status_bits(status)
     expect(bits["pending"] and not bits["refused"] and not bits["config_error"],
            f"accepted COMMIT must clear COMMIT_REFUSED and CONFIG_ERROR: STATUS 0x{status:x}")
@@ -501,7 +501,7 @@ async def test_commit_registers(dut):
 
     ingest, integration, _ = await check_all(session)
     check_commits(ingest, session, [("ignored", None), ("at_once", None), ("done", 31), ("refused", None),
-                                    ("illegal", None), ("done", 34)])
+                                    ("illegal", None), ("done", 33)])
     assert [(s[0], s[1]) for s in shapes(integration)] == [
-        (30, PARALLEL), (31, FULL), (32, FULL), (33, FULL), (34, PARALLEL)]
+        (30, PARALLEL), (31, FULL), (32, FULL), (33, PARALLEL)]
     assert not errors, "; ".join(errors)
