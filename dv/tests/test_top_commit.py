@@ -351,8 +351,8 @@ async def test_commit_stop_restart(dut):
     session.replan(moved)
     begin = await session.start_checked(moved) + 200
     active = await regs.read("ACTIVE_CONFIG")
-    assert session.plan_commit(11, full.copy(interval=1)) == 12
-    session.frames_at_rate(frame_keys(11, 2, 1), begin)
+    assert session.plan_commit(10, full.copy(interval=1)) == 12
+    session.frames_at_rate(frame_keys(10, 3, 1), begin)
     await session.commit(full.copy(interval=1), at=begin + HALF)
     await session.finish()
     ingest, integration, _ = await check_all(session)
@@ -363,7 +363,7 @@ async def test_commit_stop_restart(dut):
     second_status = status_bits(session.commit_log[1][2])
     assert not second_status["refused"], "COMMIT after the restart refused"
     assert [(s[0], s[1], s[3], s[5]) for s in shapes(integration)] == [
-        (25, FULL, 2, [1]), (5, PARALLEL, 1, [1]), (6, FULL, 1, [1])]
+        (25, FULL, 2, [1]), (5, PARALLEL, 1, [2]), (6, FULL, 1, [1])]
 
 
 # ----------------------------------------------------------------------------
