@@ -22,7 +22,7 @@ from hx_top_config import (  # noqa: E402
 from test_top import check_traffic, frame_keys  # noqa: E402
 
 # Every test runs at the full input rate, one frame per 12,288 cycles (49,152
-# at 8 bits). The large build is split five ways and the small build two ways
+# at 8 bits). The large build is split six ways and the small build three ways
 # to keep each suite under about a quarter of an hour of simulation.
 LARGE_SHARES = [
     ["test_commit_mode_round_trip", "test_commit_interval_up_down"],
@@ -47,14 +47,14 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "commit_large_a": 162,
-    "commit_large_b": 152,
-    "commit_large_c": 183,
-    "commit_large_d": 176,
-    "commit_large_e": 171,
+    "commit_large_a": 144,
+    "commit_large_b": 136,
+    "commit_large_c": 167,
+    "commit_large_d": 168,
+    "commit_large_e": 165,
     "commit_large_f": 129,
-    "commit_small_a": 143,
-    "commit_small_b": 114,
+    "commit_small_a": 128,
+    "commit_small_b": 109,
     "commit_small_c": 41,
 }
 for suite in SUITES:
