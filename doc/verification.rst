@@ -1634,6 +1634,85 @@ run side by side in the side stage, so that what is left of them when the
 test stage ends runs on both cores. This was checked only for the start and
 the status files of the side stage, not timed in a ``make ci`` run.
 
+8.6 Frames of the commit tests
+------------------------------
+
+The commit tests send every frame at the full input rate, so each test takes
+one frame period (12,288 cycles, 49,152 at 8 bits) per frame, and one to two
+periods more for the reset, the sweep and the readout after the STOP. The
+cuts in the following table take out frames that no commit case needs. Three
+tests made their first commit in the second frame of the run, and no check
+used the frame before it. They now commit in the first frame, as
+``test_commit_interval_boundary`` already did. Every commit keeps its t_new
+and t_c unless the table gives new ones, and no test or check was removed.
+Cycles are the simulated time over the 2 ns clock, read from each suite's
+``results.xml``.
+
+=================================  ===========================================  ===================  ===================
+Test                               Cut                                          Large cycles         Small cycles
+=================================  ===========================================  ===================  ===================
+``test_commit_mode_round_trip``    t = 1 to 6 in place of 0 to 6                101,862 to 89,574    99,088 to 86,800
+``test_commit_interval_up_down``   t = 2 to 8 in place of 1 to 8                114,150 to 101,862   111,376 to 99,088
+``test_commit_groups``             t = 1 to 4 in place of 0 to 4                102,892 to 90,604    99,088 to 86,800
+``test_commit_width_4_to_8``       Commit at t_new = 1 (t_c = 2) in place of 3  141,384 to 116,808   140,609 to 116,033
+                                   (4), 3 frames in place of 5
+``test_commit_stop_restart``       1 frame before the STOP in place of 2, with  92,714 to 80,426     87,173 to 74,885
+                                   t_new = 100 in place of 101 (t_c = 104)
+``test_commit_registers``          Last commit at t_new = 32 (t_c = 33) in      71,744 to 59,456     70,503 to 58,215
+                                   place of 33 (34), 4 frames in place of 5
+``test_output_held_slots``         14 frames in place of 15, held 9 periods     215,094 to 205,896   228,285 to 218,057
+Total                                                                           839,840 to 744,626   836,122 to 739,878
+=================================  ===========================================  ===================  ===================
+
+``test_output_held_slots`` dropped t = 208 to 210 on the large build and 208
+and 209 on the small build, as before the cut, and the three frames after the
+last drop were accepted, which its checks require. Its watchdog was lowered
+from 1,000,000 to 500,000 cycles, more than twice the cycles that it took on
+either build.
+
+The suites ``commit_small_a`` and ``commit_small_b`` were run in full before
+and after the cuts with ``dv/run_tests.py --coverage`` (the runner of ``make
+test``), and on the large build the seven tests of the table were run alone
+in their suites, before and after, on the same model and with the seeds of
+``make test``. Every test passed. The shared machine ran at a load average of
+20 to 24 on 8 cores. The small suites were run once more, before and after
+side by side at a load average of 7 to 10, for the CPU times in the following
+table. The cycles of both runs were the same, and the unchanged tests took the
+same cycles before and after.
+
+=================================  ===================  ==================
+Suite                              Cycles               CPU (s)
+=================================  ===================  ==================
+``commit_small_a``                 712,242 to 638,514   134 to 121
+``commit_small_b``                 552,900 to 530,384   102 to 98
+=================================  ===================  ==================
+
+No SVA cover point that a run hit before the cut went unhit after it. A few
+line and branch points of the readout, whose hits depend on the random output
+backpressure, moved between tests. In ``commit_small_a`` one branch
+(``hx_fifo.v`` line 180) went unhit, which ``memerr_small`` also hits. On the
+large build one line (``hx_fifo.v`` line 166) and one branch
+(``hx_readout.v`` line 649) went unhit in the tests of ``commit_large_b``
+and ``commit_large_c``, and other tests of the table still hit both. The
+second run of ``test_commit_stop_restart`` keeps t = 10 to 12, because with
+t = 11 and 12 alone no integration after the START made a read-modify-write.
+
+The commit tests that were not cut need their frames for the case that they
+are named for. ``test_commit_width_8_to_4`` sends one 8-bit frame and the
+four 4-bit frames that must wait behind it in compute,
+``test_commit_interval_step`` needs tokens 2 and 3 in both of its runs,
+``test_commit_interval_boundary`` needs t = 4 to 12 for its three commits,
+and ``test_commit_target2_mode`` must place both layouts in region 0 over
+whole integrations. The memory error tests were not changed. They send their
+frames back to back, so their cycles are already those of compute, and their
+integrations carry the errors, the EXOKAY response that must not flag its
+packets and the clean run after the rules are removed. The cuts take 11% of
+the cycles of the changed tests and 7.6% of the two small suites. Sending
+frames faster than the full rate would take out up to a quarter of each frame
+period on the large build, where a frame computes for 9,216 cycles, but it
+would change the stimulus that the tests are described with, so it was not
+done.
+
 9 Formal Proofs
 ===============
 
