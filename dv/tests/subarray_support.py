@@ -15,7 +15,7 @@ from hx_packets import DEFS  # noqa: E402
 from hx_regs import RESP_OKAY, record_states as decode_record_states  # noqa: E402
 from hx_top_config import STATUS_COMMIT_REFUSED, STATUS_CONFIG_ERROR, ConfigSession  # noqa: E402
 from test_top import Session, build_name, check_all  # noqa: E402
-from top_flow_support import powered_env  # noqa: E402
+from top_flow_support import powered_env, read_event  # noqa: E402
 
 SUBARRAYS    = DEFS["HX_NUM_SUB"]
 READOUT      = DEFS["HX_REGION_READOUT"]
@@ -62,6 +62,15 @@ async def record_states(env):
 
 async def active_subs(env):
     return [await env.regs.read(f"ACTIVE_SUB[{sub}]") for sub in range(SUBARRAYS)]
+
+
+async def wait_event(env, name, count, limit, poll=128):
+    """Wait until an event counter reaches count, failing after limit cycles."""
+    begin = env.cycle
+    while await read_event(env, name) < count:
+        assert env.cycle - begin <= limit, f"{name} below {count} after {limit} cycles"
+        await env.cycles(poll)
+    return env.cycle
 
 
 # ----------------------------------------------------------------------------

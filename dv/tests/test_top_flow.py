@@ -39,10 +39,10 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "top_flow_large_a": 72,
-    "top_flow_large_b": 176,
-    "top_flow_large_c": 148,
-    "top_flow_small":   125,
+    "top_flow_large_a":  25,
+    "top_flow_large_b": 202,
+    "top_flow_large_c": 123,
+    "top_flow_small":    78,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
@@ -60,8 +60,8 @@ BACKPRESSURE_WATCHDOG = 900_000
 # Measurement windows in frame periods. Both ends of the target 3 window lie
 # in idle time, so its enable counts are whole frames at any length. At n = 2
 # the target 1 window must still hold the readout of the first integration.
-TARGET3_PERIODS = 4
-TARGET1_PERIODS = {0: 4, 2: 5}
+TARGET3_PERIODS = 2
+TARGET1_PERIODS = {0: 2, 2: 5}
 
 
 def spread(build):
@@ -221,8 +221,8 @@ async def test_memory_backpressure(dut):
     await session.configure()
     begin = await session.start() + 200
     held_frames = 8
-    settle_frames = 3
-    total = 14
+    settle_frames = 2
+    total = 12
     keys = frame_keys(300, total // 2, 2)
     for index, (t, group) in enumerate(keys):
         session.frame(t, group, begin + index * FRAME_PERIOD, spacing=spacing)

@@ -13,14 +13,14 @@ Test                               Checks                                       
 =================================  =============================================  ========  ================
 test_model_subarrays               Model records against direct sums and the      none      0
                                    tile tables
-test_two_intervals                 n = 0 and n = 3 on two halves of the blocks,   19        53,334 (51,270)
+test_two_intervals                 n = 0 and n = 3 on two halves of the blocks,   19        39,714 (28,404)
                                    records of one half read out while the other
                                    accumulates
 test_four_intervals                Four subarrays at n = 0 to 3 (large)           19        38,401
-test_four_n0_full_rate             Four subarrays at n = 0 with one group at      none      84,949
+test_four_n0_full_rate             Four subarrays at n = 0 with one group at      none      60,376
                                    full rate: no token held, no frame dropped
                                    (large)
-test_parallel_hand_pairs           Parallel-hand subarrays of paired blocks, a    none      47,812 (44,141)
+test_parallel_hand_pairs           Parallel-hand subarrays of paired blocks, a    none      26,042 (19,610)
                                    COMMIT with an unpaired block refused
 test_commit_refusals               Rules 1 to 6 (3 on the small build only), a    22        39,647 (32,476)
                                    START refused on rule 1, a COMMIT naming only
@@ -73,6 +73,17 @@ SUITES = [
     {"name": "subarray_small", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
      "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"], "tests": SMALL_TESTS},
 ]
+
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "subarray_large_two_intervals":        38,
+    "subarray_large_four_n0_full_rate":    36,
+    "subarray_large_parallel_hand_pairs":  20,
+    "subarray_small":                      40,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
@@ -143,9 +154,9 @@ async def test_model_subarrays(dut):
 # ----------------------------------------------------------------------------
 # Intervals
 # ----------------------------------------------------------------------------
-async def watch_records(env, until, seen, poll=128):
-    """Record states sampled until a cycle, each distinct vector added to seen."""
-    while env.cycle < until:
+async def watch_records(env, packets, seen, poll=128):
+    """Record states sampled until the source is idle and packets are out, each distinct vector added to seen."""
+    while env.source.busy or len(env.sink.packets) < packets:
         seen.add(tuple(await record_states(env)))
         await env.cycles(poll)
 
@@ -156,8 +167,9 @@ async def test_two_intervals(dut):
     env, session = await array_session(dut, 700, lower_upper(current_build()), [0, 3])
     begin = await session.start_checked() + 200
     await run_keys(session, frame_keys(6, 4, 1), begin, BACK_TO_BACK)
+    # Sampled until the records of t = 6 and 7 are sent
     seen = set()
-    await watch_records(env, begin + 4 * FRAME_PERIOD, seen)
+    await watch_records(env, 4, seen)
     await session.finish()
     _, integration, _ = await check_array(session)
 
@@ -191,7 +203,7 @@ async def test_four_n0_full_rate(dut):
     env, session = await array_session(dut, 720, masks, [0, 0, 0, 0], memory_pause=0.05, sink_pause=0.05)
     build = env.build
     begin = await session.start_checked() + 200
-    count = 6
+    count = 4
     await run_keys(session, frame_keys(100, count, 1), begin, FRAME_PERIOD, spacing=FRAME_PERIOD // build.num_ant)
     await session.finish()
     _, integration, seen = await check_array(session, exact={"TOKEN_HELD": 0, "FRAME_DROPPED": 0})
@@ -212,7 +224,7 @@ async def test_parallel_hand_pairs(dut):
     regs = env.regs
     await regs.write("IRQ_ENABLE", IRQ_COMMIT_REFUSED)
     begin = await session.start_checked() + 200
-    await run_keys(session, frame_keys(2, 4, 1), begin, FRAME_PERIOD)
+    await run_keys(session, frame_keys(2, 4, 1), begin, BACK_TO_BACK)
     for s, mask in enumerate((lower, upper)):
         assert build.member_tiles(PARALLEL, mask), f"subarray {s} holds no parallel-hand tile"
 

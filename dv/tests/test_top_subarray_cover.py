@@ -25,7 +25,7 @@ for folder in ("model", "tb", "tests"):
 
 from hx_packets import DEFS  # noqa: E402
 from subarray_support import (  # noqa: E402
-    READOUT, array_session, check_array, current_build, expect, lower_upper, record_states,
+    READOUT, array_session, check_array, current_build, expect, lower_upper, record_states, wait_event,
 )
 from test_top import frame_keys, run_keys  # noqa: E402
 
@@ -40,10 +40,20 @@ SUITES = [
      "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"]},
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "subarray_large_cover":  40,
+    "subarray_small_cover":  21,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 FRAME_SPACING = 6_144
 COMMIT_AT = FRAME_SPACING + FRAME_SPACING // 2
+HOLD_MARGIN = 2_048
 
 
 @cocotb.test()
@@ -63,7 +73,8 @@ async def test_split_held_both_halves(dut):
     # Token of t = 4 waits: subarray 0 for its own record in half 0, and
     # subarray 1 for the records of every block in both halves.
     # The record of t = 3 may still be CLOSING.
-    await env.until(begin + 5 * FRAME_SPACING)
+    await wait_event(env, "TOKEN_HELD", 1, 5 * FRAME_SPACING)
+    await env.cycles(HOLD_MARGIN)
     states = await record_states(env)
     waiting = await env.read_counts()
     env.sink.hold(False)

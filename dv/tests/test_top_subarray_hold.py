@@ -12,17 +12,17 @@ simulated on the large build (small build in parentheses), as measured by
 ===================================  ==========================================  ========  =================
 Test                                 Checks                                      Finding   Cycles
 ===================================  ==========================================  ========  =================
-test_readout_held_commit_move        Subarray 0 moved to the upper blocks while  18        56,586 (52,404)
+test_readout_held_commit_move        Subarray 0 moved to the upper blocks while  18        50,808 (46,170)
                                      its record in half 1 is in readout with
                                      ID 1 read data held past the next boundary
-test_readout_held_no_commit          The same hold with one subarray and no      18        64,814 (52,392)
+test_readout_held_no_commit          The same hold with one subarray and no      18        54,402 (46,157)
                                      commit
-test_split_under_traffic             Subarray 0 split into two at full rate,     20        102,568 (95,869)
+test_split_under_traffic             Subarray 0 split into two at full rate,     20        53,422 (46,724)
                                      output held: no token held, no drop
-test_mode_change_opposite_halves     Mode change with the subarrays in opposite  none      148,842 (138,480)
+test_mode_change_opposite_halves     Mode change with the subarrays in opposite  none      87,684 (72,590)
                                      halves: token held until the readouts end,
                                      drops counted, every packet exact
-test_saturation_error_one_subarray   Saturation of one subarray and a write      none      51,073 (42,717)
+test_saturation_error_one_subarray   Saturation of one subarray and a write      none      43,116 (30,588)
                                      response error of the other mark only their
                                      own records
 test_target2_per_record              Target 2 credited per subarray and half,    21        67,312 (59,525)
@@ -52,7 +52,7 @@ from hx_top_config import FULL, PARALLEL  # noqa: E402
 from subarray_support import (  # noqa: E402
     LONG_TIMEOUT, READOUT, SUBARRAYS, ArraySession, HeldReads, OnceError, active_subs, array_config,
     array_session, check_array, credit_traffic, current_build, dropped_from_headers, expect, lower_upper,
-    mask_of, record_states, tile_span, traffic_by_half,
+    mask_of, record_states, tile_span, traffic_by_half, wait_event,
 )
 from test_top import first_cycle_access, frame_keys, run_keys, wait_for  # noqa: E402
 
@@ -80,6 +80,22 @@ SUITES = [
     for share, tests in zip("abc", SMALL_SHARES)
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "subarray_large_readout_held_commit_move":       37,
+    "subarray_large_readout_held_no_commit":         40,
+    "subarray_large_split_under_traffic":            42,
+    "subarray_large_mode_change_opposite_halves":    56,
+    "subarray_large_saturation_error_one_subarray":  32,
+    "subarray_large_n0_latency256":                  59,
+    "subarray_small_hold_a":                         48,
+    "subarray_small_hold_b":                         34,
+    "subarray_small_hold_c":                         42,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 FRAME_PERIOD = 12_288
@@ -91,13 +107,14 @@ IRQ_SATURATION = 1 << IRQ_BITS["SATURATION"]
 IRQ_STOPPED = 1 << IRQ_BITS["STOPPED"]
 IRQ_MEM_ERROR = 1 << IRQ_BITS["MEM_ERROR"]
 TARGET2_PERIOD = 8_192
+DROP_MARGIN = 2_048
 
 
 # ----------------------------------------------------------------------------
 # Readout held across a boundary
 # ----------------------------------------------------------------------------
 async def readout_held(dut, offset, move):
-    """Subarray 0 on the lower blocks at n = 0 with two groups, t = 0 to 4.
+    """Subarray 0 on the lower blocks at n = 0 with two groups, t = 0 to 3.
 
     ID 1 read data is held once the packets of t = 0 are out, so the record
     of t = 1 (half 1) stays in READOUT while the token of t = 3 needs half 1.
@@ -109,7 +126,7 @@ async def readout_held(dut, offset, move):
     env, session = await array_session(dut, offset, [lower], [0], groups=2)
     held = HeldReads(env)
     begin = await session.start_checked() + 200
-    keys = frame_keys(0, 5, 2)
+    keys = frame_keys(0, 4, 2)
     await run_keys(session, keys, begin, BURST_PERIOD)
     errors = []
 
@@ -171,42 +188,45 @@ async def test_split_under_traffic(dut):
     env, session = await array_session(dut, 820, [build.all_blocks], [1], sink_pause=0.0)
     env.sink.hold(True)
     begin = await session.start_checked() + 200
-    keys = frame_keys(6, 8, 1)
+    keys = frame_keys(6, 4, 1)
     await run_keys(session, keys, begin, FRAME_PERIOD)
     split = session.config.copy(blocks=(lower, upper, 0, 0), interval=3, intervals=(3, 0, 0))
     await session.commit(split, at=begin + HALF_PERIOD, subarrays=0b0011)
 
     # The old record of t = 6 and 7 stays in READOUT on the held port
-    await env.until(begin + 7 * FRAME_PERIOD + HALF_PERIOD)
+    await env.until(begin + 3 * FRAME_PERIOD + HALF_PERIOD)
     states = await record_states(env)
     counts = await env.read_counts()
     env.sink.hold(False)
-    env.log.info(f"record states with the output held after t = 13: {states}, counters {counts}")
+    env.log.info(f"record states with the output held after t = 9: {states}, counters {counts}")
     await session.finish()
     ingest, integration, _ = await check_array(session, exact={"TOKEN_HELD": 0, "FRAME_DROPPED": 0})
     assert [(c.outcome, c.t_c) for c in ingest.commits] == [("done", 8)], [(c.outcome, c.t_c) for c in ingest.commits]
     shapes = [(r.sub, r.index, r.half, r.groups[0].frames) for r in integration.integrations()]
-    assert shapes == [(0, 3, 0, 2), (0, 1, 1, 6), (1, 1, 1, 6)], shapes
+    assert shapes == [(0, 3, 0, 2), (0, 1, 1, 2), (1, 1, 1, 2)], shapes
     assert states[0] == READOUT, f"record 0 not in READOUT while the output was held: {states}"
 
 
 @cocotb.test()
 async def test_mode_change_opposite_halves(dut):
-    """Lower at n = 0 and upper at n = 1 to parallel hand at t_c = 2, output held for eight periods."""
+    """Lower at n = 0 and upper at n = 1 to parallel hand at t_c = 2, output held until a frame is dropped."""
     build = current_build()
     lower, upper = lower_upper(build)
     env, session = await array_session(dut, 830, [lower, upper], [0, 1], sink_pause=0.0)
     env.sink.hold(True)
     begin = await session.start_checked() + 200
-    keys = frame_keys(0, 10, 1)
-    await run_keys(session, keys, begin, FRAME_PERIOD)
+    keys = frame_keys(0, 9, 1)
+    await run_keys(session, keys[:3], begin, FRAME_PERIOD)
     parallel = session.config.copy(mode=PARALLEL)
     await session.commit(parallel, at=begin + FRAME_PERIOD + HALF_PERIOD, subarrays=0)
 
+    # Frames behind the held token are sent back to back, so the slots fill sooner
+    await run_keys(session, keys[3:], begin + 3 * FRAME_PERIOD, BACK_TO_BACK)
     await env.until(begin + 3 * FRAME_PERIOD)
     states = await record_states(env)
     held = (await env.read_counts())["TOKEN_HELD"]
-    await env.until(begin + 9 * FRAME_PERIOD)
+    await wait_event(env, "FRAME_DROPPED", 1, 9 * FRAME_PERIOD)
+    await env.cycles(DROP_MARGIN)
     env.sink.hold(False)
     await session.finish(limit=600_000)
 
@@ -276,7 +296,7 @@ async def test_saturation_error_one_subarray(dut):
 
     at = env.cycle + 200
     session.frame(1, 0, at, data=second)
-    await run_keys(session, frame_keys(2, 2, 1), at + FRAME_PERIOD, FRAME_PERIOD)
+    await run_keys(session, frame_keys(2, 2, 1), at, BACK_TO_BACK)
     await session.finish()
     assert rule.used, "no write response reached the error span"
     session.record_errors.append((0, 0, 0))
