@@ -419,10 +419,10 @@ to be FREE (finding 18)                       ``test_reopen_in_readout_moved``, 
                                               leaves ``hx_dump_checker`` out                           command sent while the token must wait for
                                                                                                        record_done
 The same bug                                  ``subarray_small_hold_a::test_readout_held_no_commit``   Fails: ``a_open_free`` of ``hx_dump_checker``
-                                              and ``test_readout_held_commit_move``                    stops both tests at 52,381 ns, where record 1
+                                              and ``test_readout_held_commit_move``                    stops both tests at 52,425 ns, where record 1
                                                                                                        opens in READOUT
 hx_readout reads every tile of the record's   ``subarray_small::test_two_intervals``                   Fails: the readout monitor stops the test at
-half, not only the tiles of the record's                                                               edge 11,264, on an RMW read of burst 0xe000
+half, not only the tiles of the record's                                                               edge 11,289, on an RMW read of burst 0xe000
 blocks (finding 19)                                                                                    after its readout read, where a first-frame
                                                                                                        write must come first
 hx_dump opens a subarray without a current    ``hx_dump_small::test_split_opens_at_once``              Fails: the frame command of t = 3 has halves
@@ -430,7 +430,7 @@ record in half 0 only (finding 20)                                              
 The same bug                                  ``subarray_small_hold_b::test_split_under_traffic``      Fails: 21 bursts of half 0 from 0xe000 on belong
                                                                                                        to no record of the model, and record 3
                                                                                                        (subarray 1, index 1) has no traffic. The
-                                                                                                       counters read after t = 13 show TOKEN_HELD 1
+                                                                                                       counters read after t = 9 show TOKEN_HELD 1
 hx_dump marks a frame as first from the       ``subarray_small_hold_a::test_target2_per_record``       Fails: the readout monitor stops the test at
 count of subarray 0's record in the half,                                                              edge 46,032, on an RMW read of burst 0xe000
 not from the count of the frame's own record                                                           after its readout read, where a first-frame
@@ -662,9 +662,10 @@ Each compares every packet, counter and burst with the transaction model.
   commits a split into the lower and upper blocks between the first packets
   of t = 3 and t = 4, so t_c = 4. The token of t = 4 then waits, subarray 0
   for its own record of t = 2 and the new subarray 1 for the records of
-  t = 2 and 3, which hold every block in both halves. The test checks that
-  record 0 is in READOUT and record 1 is not FREE, with TOKEN_HELD at 1,
-  before it releases the port. The model opens subarray 1 in half 0, the
+  t = 2 and 3, which hold every block in both halves. 2,048 cycles after
+  TOKEN_HELD reaches 1, the test checks that record 0 is in READOUT and
+  record 1 is not FREE, with TOKEN_HELD still at 1, and then releases the
+  port. The model opens subarray 1 in half 0, the
   half that frees first.
 * ``test_block_moved_held`` runs the lower blocks at n = 0 and the upper
   blocks at n = 1, sends t = 2 to 4 at the same spacing, and moves the lowest
@@ -716,7 +717,7 @@ Module                  Suites                                 Checks
                                                                being sent, and a header in the cycle of a STOP
 ``test_top_flow.py``    ``top_flow_small``,                    Target 3 in parallel hand with two antennas
                         ``top_flow_large_a`` to ``_c``         missing, target 1 at a fixed 256-cycle read
-                                                               latency at n = 0 and n = 2 (over 4 and 5
+                                                               latency at n = 0 and n = 2 (over 2 and 5
                                                                frame periods), and memory backpressure with
                                                                frames dropped and recovery
 ``test_top_memerr.py``  ``memerr_small``, ``memerr_large_a``   SLVERR and DECERR on RMW read beats, write
@@ -778,7 +779,7 @@ Target 3 reads the counters of ``hx_tile_power_monitor``, which is bound into
 every engine and counts, per stage, the cycles with the stage clock enable
 high, and the bit changes at the multiplier operand inputs of every cell in
 cycles where that cell's product is not taken. The test takes their
-differences over the 4 frame periods after the first frame closes. Both ends
+differences over the 2 frame periods after the first frame closes. Both ends
 of the window lie in idle time, so the enable counts hold whole frames and
 give the same fraction as a longer window.
 
@@ -867,20 +868,20 @@ and counter from the transaction model and NumPy, checks every burst against
 the model's records with the readout monitor, and compares all 28 event
 counters, ``SUB_SENT`` and ``RECORD_STATE`` after the stop. The tests are
 listed below with the design review finding that each covers and their
-simulated cycles, measured with ``dv/run_tests.py --suite 'subarray_*' -j 3``
-on a shared machine.
+simulated cycles in ``make test`` (``dv/run_tests.py --coverage``), which do
+not depend on the load of the machine.
 
 =======================================  =======  ==========  ==========  ===================================================
 Test                                     Finding  Large       Small       Checks
 =======================================  =======  ==========  ==========  ===================================================
 ``test_model_subarrays``                 none     none        0           Model against direct sums and the tile tables
-``test_two_intervals``                   19       53,334      51,270      n = 0 and n = 3, records of one half read out while
+``test_two_intervals``                   19       39,714      28,404      n = 0 and n = 3, records of one half read out while
                                                                           the other subarray accumulates there
 ``test_four_intervals``                  19       38,401      none        Four subarrays at n = 0 to 3
-``test_four_n0_full_rate``               none     84,949      none        Four subarrays at n = 0, one group, full rate, no
+``test_four_n0_full_rate``               none     60,376      none        Four subarrays at n = 0, one group, full rate, no
                                                                           token held and no frame dropped (the worst
                                                                           case of Architecture, section 11.7)
-``test_parallel_hand_pairs``             none     47,812      44,141      Subarrays of paired blocks, and a commit that splits
+``test_parallel_hand_pairs``             none     26,042      19,610      Subarrays of paired blocks, and a commit that splits
                                                                           a pair is refused
 ``test_commit_refusals``                 22       39,647      32,476      Rules 1 to 6, a START refused on a mask rule, and a
                                                                           commit naming only an empty subarray
@@ -890,11 +891,11 @@ Test                                     Finding  Large       Small       Checks
 ``test_readout_held_commit_move``        18       56,586      52,404      Readout reads held past the next boundary while a
                                                                           commit moves the subarray
 ``test_readout_held_no_commit``          18       64,814      52,392      The same hold with one subarray and no commit
-``test_split_under_traffic``             20       102,568     95,869      The default subarray split in two, no token held and
+``test_split_under_traffic``             20       53,422      46,724      The default subarray split in two, no token held and
                                                                           no frame dropped
-``test_mode_change_opposite_halves``     none     148,842     138,480     Token held until the readouts end, drops counted,
+``test_mode_change_opposite_halves``     none     87,684      72,590      Token held until the readouts end, drops counted,
                                                                           every packet exact
-``test_saturation_error_one_subarray``   none     51,073      42,717      Saturation in one subarray and a write response
+``test_saturation_error_one_subarray``   none     43,116      30,588      Saturation in one subarray and a write response
                                                                           error in the other mark only their own headers
 ``test_target2_per_record``              21       67,312      59,525      Target 2 per record with n = 0 and n = 1, no traffic
                                                                           to skipped tiles
@@ -904,7 +905,7 @@ Test                                     Finding  Large       Small       Checks
 ``test_stop_reset_mid_readout``          none     66,753      40,362      Stop and reset in mid-readout with several
                                                                           subarrays, and an access in the first cycle after
                                                                           the reset
-``test_split_held_both_halves``          none     48,338      40,609      The array split while both halves are held in
+``test_split_held_both_halves``          none     34,138      30,512      The array split while both halves are held in
                                                                           READOUT, so the new subarray can open in neither
                                                                           half at once
 ``test_block_moved_held``                none     36,061      24,733      One block moved between two running subarrays, so
@@ -1553,7 +1554,8 @@ frame period (6,144 cycles, about 4%), which was not tried. In
 ``test_n0_latency256`` the two halves alternate, so the token of t = 42 needs
 the half that the readout of t = 40 holds, and the token of t = 43 the half
 of t = 41. Three integrations would leave one such handover, and the design
-review asks for several integrations.
+review asks for several integrations. The mode change test was cut later
+in another way (section 8.6).
 
 Rows m42 and m44 of the mutant table were applied to copies of the RTL and
 the whole ``hx_output_small`` suite was run against each copy
@@ -1633,6 +1635,95 @@ little CPU until the tests end. ``make formal`` was not run here. Both now
 run side by side in the side stage, so that what is left of them when the
 test stage ends runs on both cores. This was checked only for the start and
 the status files of the side stage, not timed in a ``make ci`` run.
+
+8.6 Cycle cuts of the subarray and flow suites
+----------------------------------------------
+
+The subarray suites and the suites of ``test_top_flow.py`` were cut in
+simulated cycles for the two-core CI time. No test, check, comparison or
+cover point was removed. Fixed waits were replaced by waits for the
+condition, frames were sent back to back where a test is not about the
+input rate, and frames that only repeated a stimulus were taken out. The
+cuts are given in the following table, with the cycles of ``make test``
+(``dv/run_tests.py --coverage``) before and after, read from each suite's
+``results.xml``. The small-build figures before are from a run of the
+commit before the cuts, and the large-build figures before are those of
+section 5.2 and, for ``test_top_flow.py``, of section 8.4.
+
+=======================================  ============================================  ===================  ===================
+Test                                     Cut                                           Large cycles         Small cycles
+=======================================  ============================================  ===================  ===================
+``test_two_intervals``                   Record states sampled until the records of    53,334 to 39,714     51,274 to 28,404
+                                         t = 6 and 7 are sent, in place of a fixed
+                                         wait of 4 frame periods
+``test_four_n0_full_rate``               6 frames to 4                                 84,949 to 60,376     not run
+``test_parallel_hand_pairs``             4 frames back to back in place of one per     47,812 to 26,042     44,145 to 19,610
+                                         frame period
+``test_split_under_traffic``             8 frames to 4, output held 3.5 frame          102,568 to 53,422    95,876 to 46,724
+                                         periods in place of 7.5
+``test_mode_change_opposite_halves``     10 frames to 9, t = 3 to 8 sent back to       148,842 to 87,684    138,484 to 72,590
+                                         back behind the held token, output released
+                                         2,048 cycles after the first dropped frame
+                                         in place of after 9 frame periods
+``test_saturation_error_one_subarray``   t = 2 and 3 back to back after t = 1          51,073 to 43,116     42,752 to 30,588
+``test_split_held_both_halves``          States read 2,048 cycles after TOKEN_HELD     48,338 to 34,138     40,616 to 30,512
+                                         reaches 1, in place of at 5 frame spacings
+``test_target3_parallel_hand``           5 frames to 3, window of 4 periods to 2       76,576 to 52,002     74,224 to 49,648
+``test_target1_latency256_n0``           5 frames to 3, window of 4 periods to 2       78,434 to 53,864     75,142 to 50,566
+``test_memory_backpressure``             14 frames to 12, 2 periods to settle in       215,140 to 196,746   212,884 to 192,428
+                                         place of 3
+=======================================  ============================================  ===================  ===================
+
+Over all 20 tests of these suites, the unchanged ones included, the cycles
+went from 1,506,897 to 1,230,754 on the large build (18%) and from
+1,249,450 to 982,648 on the small build (21%), 20% in all. That is short
+of the 40% that was aimed at, because most of what is left is needed by
+the tests' purposes:
+
+* ``test_memory_backpressure`` drops frames only once the six slots of the
+  frame buffer are full, which takes six frame periods at the full rate,
+  and after the release about five frames are still waiting to be computed
+  at 75% (large) or 83% (small) load. With the write channels released
+  after 7 periods only both groups of t = 303 were dropped, no group was
+  left without frames, and ``c_group_without_frames``, three branches of
+  hx_readout and one of ``hx_fifo`` were no longer hit in
+  ``top_flow_small``. The release stays
+  at 8 periods, so (303, 0), (303, 1) and (304, 0) are dropped on both
+  builds, as before.
+* ``test_n0_latency256`` keeps four integrations (section 8.5).
+* ``test_target1_latency256_n2`` keeps its window of 5 periods, which must
+  hold the readout of the first integration.
+* ``test_target2_per_record`` keeps its keys and their spacing. Section
+  3.2 gives its deliberate test bug of finding 21 as caught at edge 46,032
+  of 59,528, so a cut would have to be run against that bug again, which
+  was not done.
+* ``test_commit_refusals`` is the gate-level test and was not changed.
+  ``test_four_intervals``, ``test_skipped_tiles``,
+  ``test_stop_reset_mid_readout`` and ``test_block_moved_held`` were not
+  changed.
+
+The figures of the targets are unchanged: the lowest stage enable low
+58.33% (large) and 50.00% (small) with no operand toggle over 24,576
+cycles, and engine busy 75.00% on each engine (large) and 83.33% (small) at
+n = 0 over 24,576 cycles. ``test_mode_change_opposite_halves`` now drops
+(8, 0) on both builds, where it dropped (8, 0) and (9, 0). The deliberate
+test bugs of findings 18 to 20 were applied with ``dv/findings/apply.py``
+and the changed tests run on the small build with ``dv/run_tests.py
+--rtl-root``, each on its own. Each still fails, with the results of
+section 3.2.
+
+The coverage data of the changed suites was compared, point by point, with
+that of the run before the cuts on the small build (``subarray_small``,
+``subarray_small_cover``, ``subarray_small_hold_a`` and ``_b`` and
+``top_flow_small``), before the last two changes of this section (the start
+of ``test_target3_parallel_hand`` moved to t = 402, and five frames in
+``readout_held``), whose own effect on the coverage was not compared. No
+cover point lost its hit in that comparison. One branch of
+``hx_fifo`` in hx_readout's data buffer is no longer hit in
+``subarray_small_hold_b`` and is hit in ``subarray_small``,
+``subarray_small_cover`` and ``subarray_small_hold_a`` and ``_c``. The
+large build's suites were not compared point by point. The merged coverage
+of both builds after all cuts is that of section 11.
 
 9 Formal Proofs
 ===============

@@ -95,8 +95,9 @@ async def test_target3_parallel_hand(dut):
     session = Session(env, config, close_timeout=close_timeout)
     await session.configure()
     begin = await session.start() + 200
+    # From t = 402 the frames close a partial integration in region 0 and open region 1
     count = TARGET3_PERIODS + 1
-    for index, (t, group) in enumerate(frame_keys(400, count, 1)):
+    for index, (t, group) in enumerate(frame_keys(402, count, 1)):
         session.frame(t, group, begin + index * FRAME_PERIOD, antennas=present, spacing=spacing)
 
     # Window of whole frame periods, both ends in the idle time before a frame closes

@@ -12,10 +12,10 @@ simulated on the large build (small build in parentheses), as measured by
 ===================================  ==========================================  ========  =================
 Test                                 Checks                                      Finding   Cycles
 ===================================  ==========================================  ========  =================
-test_readout_held_commit_move        Subarray 0 moved to the upper blocks while  18        50,808 (46,170)
+test_readout_held_commit_move        Subarray 0 moved to the upper blocks while  18        56,586 (52,404)
                                      its record in half 1 is in readout with
                                      ID 1 read data held past the next boundary
-test_readout_held_no_commit          The same hold with one subarray and no      18        54,402 (46,157)
+test_readout_held_no_commit          The same hold with one subarray and no      18        64,814 (52,392)
                                      commit
 test_split_under_traffic             Subarray 0 split into two at full rate,     20        53,422 (46,724)
                                      output held: no token held, no drop
@@ -114,7 +114,7 @@ DROP_MARGIN = 2_048
 # Readout held across a boundary
 # ----------------------------------------------------------------------------
 async def readout_held(dut, offset, move):
-    """Subarray 0 on the lower blocks at n = 0 with two groups, t = 0 to 3.
+    """Subarray 0 on the lower blocks at n = 0 with two groups, t = 0 to 4.
 
     ID 1 read data is held once the packets of t = 0 are out, so the record
     of t = 1 (half 1) stays in READOUT while the token of t = 3 needs half 1.
@@ -126,7 +126,7 @@ async def readout_held(dut, offset, move):
     env, session = await array_session(dut, offset, [lower], [0], groups=2)
     held = HeldReads(env)
     begin = await session.start_checked() + 200
-    keys = frame_keys(0, 4, 2)
+    keys = frame_keys(0, 5, 2)
     await run_keys(session, keys, begin, BURST_PERIOD)
     errors = []
 
