@@ -36,6 +36,7 @@ CHECKER_DIR = ROOT / "dv" / "checkers"
 CHECKER_LIST = ROOT / "dv" / "checkers.f"
 PUBLIC_RULES = ROOT / "dv" / "hx_public.vlt"
 COVERAGE_RULES = ROOT / "dv" / "coverage.vlt"
+ASSERT_CTL_HEADER = ROOT / "dv" / "hx_assert_ctl.h"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
 RUNTIME_CACHE = ROOT / "build" / "verilator_runtime"
@@ -61,6 +62,8 @@ COVERAGE_ARGS = ("--coverage-line", "--coverage-user")
 COVERAGE_DATA = "coverage.dat"
 COVERAGE_STAMP = "coverage.json"
 KILL_GRACE_S = 10
+ASSERT_CTL_CALL = re.compile(r"([\w>-]+)->assertCtlGet\((VerilatedAssertCtlQuery::\w+), (\d+), (\d+)\)")
+ASSERTION_SOURCE = re.compile(r"\b(?:assert|assume|cover)\s+property\b|\b(?:assert|assume|cover)\s*(?:#0|final)?\s*\(")
 
 
 # ----------------------------------------------------------------------------
@@ -370,6 +373,51 @@ def runtime(action, build_dir):
         shutil.rmtree(staging, ignore_errors=True)
 
 
+def inline_assert_ctl(spec_path):
+    """Route the model's assertion-control queries through dv/hx_assert_ctl.h.
+
+    Every assertion of a Verilator 5.052 model calls the out-of-line
+    VerilatedContext::assertCtlGet twice per evaluation. The header answers
+    the same from the same live state, inline. A call of a form the pattern
+    does not take, or a model with assertions and no call at all, stops the
+    build, so a Verilator that writes these calls differently is noticed.
+    """
+    spec = json.loads(Path(spec_path).read_text())
+    build_dir = Path(spec["build_dir"])
+    asserting = []
+    for source in spec["sources"]:
+        if Path(source).suffix in (".v", ".sv", ".svh", ".vh"):
+            text = re.sub(r"//[^\n]*|/\*.*?\*/", "", Path(source).read_text(), flags=re.S)
+            if ASSERTION_SOURCE.search(text):
+                asserting.append(Path(source).name)
+
+    shutil.copyfile(ASSERT_CTL_HEADER, build_dir / ASSERT_CTL_HEADER.name)
+    include = f'#include "{ASSERT_CTL_HEADER.name}"\n'
+    sites = 0
+    for path in sorted(build_dir.glob("Vtop*.cpp")):
+        text = path.read_text()
+        if "assertCtlGet" not in text:
+            continue
+        text, count = ASSERT_CTL_CALL.subn(r"HxAssertCtl::get<\2, \3, \4>(\1)", text)
+        if "assertCtlGet" in text:
+            line = next(line for line in text.splitlines() if "assertCtlGet" in line)
+            raise SystemExit(f"{path.name}: assertCtlGet in a form the runner cannot inline: {line.strip()}")
+
+        # After the precompiled header, which must come first
+        lines = text.splitlines(keepends=True)
+        place = next(index for index, line in enumerate(lines) if line.startswith("#include"))
+        while place < len(lines) and lines[place].startswith("#include"):
+            place += 1
+        path.write_text("".join(lines[:place] + [include] + lines[place:]))
+        sites += count
+
+    if asserting and not sites:
+        raise SystemExit(f"no assertCtlGet call in the Verilator output, though {', '.join(asserting[:3])} "
+                         f"hold assertions; see how this Verilator tests assertion control and update "
+                         f"{ASSERT_CTL_HEADER.name} and run_tests.py")
+    print(f"{sites} assertion-control queries inlined")
+
+
 def build_worker(spec_path):
     from cocotb_tools.runner import Verilator
 
@@ -396,7 +444,8 @@ def build_worker(spec_path):
             if shutil.which("ccache"):
                 make.append("OBJCACHE=ccache")
             helper = [sys.executable, str(Path(__file__).resolve()), "--runtime"]
-            return [verilate, helper + ["seed", str(build_dir)], make,
+            inline = [sys.executable, str(Path(__file__).resolve()), "--inline-assert-ctl", spec_path]
+            return [verilate, inline, helper + ["seed", str(build_dir)], make,
                     helper + ["store", str(build_dir)]]
 
     runner = ModelVerilator()
@@ -797,10 +846,14 @@ def main():
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     parser.add_argument("--build-worker", help=argparse.SUPPRESS)
     parser.add_argument("--runtime", nargs=2, help=argparse.SUPPRESS)
+    parser.add_argument("--inline-assert-ctl", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
     if args.runtime:
         runtime(*args.runtime)
+        return 0
+    if args.inline_assert_ctl:
+        inline_assert_ctl(args.inline_assert_ctl)
         return 0
     if args.worker:
         run_worker(args.worker)
