@@ -13,6 +13,7 @@ merged into one report.
 
 import argparse
 import ast
+import fcntl
 import fnmatch
 import hashlib
 import heapq
@@ -346,16 +347,26 @@ def runtime_folder(build_dir):
     return RUNTIME_CACHE / hashlib.sha1(text.encode()).hexdigest()[:12]
 
 
-def runtime(action, build_dir):
+def runtime(action, build_dir, make=None):
     """Seed a fresh model folder with cached runtime objects, or store its own.
 
     Every model compiles the same runtime, which costs more than a small model
-    itself. The copies are touched after Vtop.mk, so make keeps them.
+    itself. The first build that misses the cache compiles the runtime alone
+    under a lock and stores it, and builds that start meanwhile wait for it
+    instead of compiling copies of their own. The copies are touched after
+    Vtop.mk, so make keeps them.
     """
     build_dir = Path(build_dir)
     cache = runtime_folder(build_dir)
     names = [name + suffix for name in runtime_objects(build_dir) for suffix in (".o", ".d")]
     if action == "seed":
+        RUNTIME_CACHE.mkdir(parents=True, exist_ok=True)
+        with open(cache.with_name(f"{cache.name}.lock"), "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            if make and not (cache.is_dir() and all((cache / name).exists() for name in names)):
+                targets = [name + ".o" for name in runtime_objects(build_dir)]
+                subprocess.run(json.loads(make) + targets, check=True)
+                runtime("store", build_dir)
         if cache.is_dir() and all((cache / name).exists() for name in names):
             for name in names:
                 shutil.copyfile(cache / name, build_dir / name)
@@ -445,7 +456,7 @@ def build_worker(spec_path):
                 make.append("OBJCACHE=ccache")
             helper = [sys.executable, str(Path(__file__).resolve()), "--runtime"]
             inline = [sys.executable, str(Path(__file__).resolve()), "--inline-assert-ctl", spec_path]
-            return [verilate, inline, helper + ["seed", str(build_dir)], make,
+            return [verilate, inline, helper + ["seed", str(build_dir), json.dumps(make)], make,
                     helper + ["store", str(build_dir)]]
 
     runner = ModelVerilator()
@@ -845,7 +856,7 @@ def main():
                         "suite's coverage data")
     parser.add_argument("--worker", help=argparse.SUPPRESS)
     parser.add_argument("--build-worker", help=argparse.SUPPRESS)
-    parser.add_argument("--runtime", nargs=2, help=argparse.SUPPRESS)
+    parser.add_argument("--runtime", nargs="+", help=argparse.SUPPRESS)
     parser.add_argument("--inline-assert-ctl", help=argparse.SUPPRESS)
     args = parser.parse_args()
 
