@@ -407,7 +407,10 @@ def inline_assert_ctl(spec_path):
     sites = 0
     for path in sorted(build_dir.glob("Vtop*.cpp")):
         text = path.read_text()
+
+        # Verilator leaves the files of an unchanged model as they are
         if "assertCtlGet" not in text:
+            sites += text.count("HxAssertCtl::get<")
             continue
         text, count = ASSERT_CTL_CALL.subn(r"HxAssertCtl::get<\2, \3, \4>(\1)", text)
         if "assertCtlGet" in text:
@@ -426,7 +429,7 @@ def inline_assert_ctl(spec_path):
         raise SystemExit(f"no assertCtlGet call in the Verilator output, though {', '.join(asserting[:3])} "
                          f"hold assertions; see how this Verilator tests assertion control and update "
                          f"{ASSERT_CTL_HEADER.name} and run_tests.py")
-    print(f"{sites} assertion-control queries inlined")
+    print(f"{sites} assertion-control queries inline")
 
 
 def build_worker(spec_path):
