@@ -182,7 +182,46 @@ later builds, including those of the mutant runs, copy them in. When
 ``ccache`` is on ``PATH`` (``.ci/run`` installs it), every compile goes
 through it with its cache in ``build/ccache/``. This saves little within
 ``make test``, where no two models are alike, but a mutant copy compiles only
-the files that its changed line alters.
+the files that its changed line alters. The first build that finds no
+runtime objects for its flags compiles them alone while it holds a lock on
+the cache, and builds that start meanwhile wait and copy them, because
+otherwise every build that starts before the first one has finished
+compiles a copy of its own.
+
+Verilator 5.052 checks the enables of every assertion with two calls into
+its runtime (``VerilatedContext::assertCtlGet``) on each evaluation, and
+each call builds its bit mask in a loop. The small ``hx_xeng`` model holds
+744 of these calls. Between Verilator and the C++ compile the runner
+rewrites each of them into a call of the inline template in
+``dv/hx_assert_ctl.h``, which reads the same state of the simulation
+context with the mask as a constant. ``$assertoff``, ``$assertkill`` and
+``+verilator+noassert`` therefore act as before, and every assertion is
+still evaluated and stops the simulation on a failure. The header stops
+the compile under any other Verilator release, because it copies the state
+layout of 5.052. The build stops when a call is left in a form the rewrite
+does not take, or when the sources of a model hold assertions and its C++
+has no call, so that a Verilator that writes these checks differently is
+noticed.
+
+The CPU time of the ``sk_small`` suite of ``make test`` with and without
+the rewrite is given in the following table. The suite's process was run
+from the models of ``dv/run_tests.py --coverage``, one run after the other
+on the shared 8-core machine at a load average of about 7. The testbench
+column tells whether ``dv/tb`` had its per-cycle changes (new) or not (old).
+
+=====================  ==========  ============  =========================
+Small ``hx_xeng``      Testbench   CPU time (s)  Change
+=====================  ==========  ============  =========================
+without the rewrite    old         77.5          reference
+without the rewrite    new         77.5          none
+with the rewrite       old         66.3          -14%
+with the rewrite       new         66.9, 64.7    -14% and -17%
+=====================  ==========  ============  =========================
+
+The rewrite saves about 14% of the suite's CPU time. The changes of the
+per-cycle testbench code save no measurable time, because cocotb's
+scheduling of the two tasks resumed every cycle costs more than the port
+models themselves.
 
 Builds and runs share one pool of workers, one per core as long as 1.5 GB of
 memory is available per worker. The cores are those the process may run on
