@@ -196,9 +196,10 @@ rewrites each of them into a call of the inline template in
 ``dv/hx_assert_ctl.h``, which reads the same state of the simulation
 context with the mask as a constant. ``$assertoff``, ``$assertkill`` and
 ``+verilator+noassert`` therefore act as before, and every assertion is
-still evaluated and stops the simulation on a failure. The header stops
-the compile under any other Verilator release, because it copies the state
-layout of 5.052. The build stops when a call is left in a form the rewrite
+still evaluated and stops the simulation on a failure. The header copies the
+state layout of 5.052, so under any other Verilator release the runner
+leaves the calls as Verilator wrote them and says so in the build log, and
+the header stops a compile that includes it under another release. The build stops when a call is left in a form the rewrite
 does not take, or when the sources of a model hold assertions and its C++
 has no call, so that a Verilator that writes these checks differently is
 noticed.
@@ -219,9 +220,9 @@ with the rewrite       new         66.9, 64.7    -14% and -17%
 =====================  ==========  ============  =========================
 
 The rewrite saves about 14% of the suite's CPU time. The changes of the
-per-cycle testbench code save no measurable time, because cocotb's
+per-cycle testbench code saved no measurable time, because cocotb's
 scheduling of the two tasks resumed every cycle costs more than the port
-models themselves.
+models themselves, so they were not kept and ``dv/tb`` is the old one.
 
 Builds and runs share one pool of workers, one per core as long as 1.5 GB of
 memory is available per worker. The cores are those the process may run on

@@ -38,6 +38,7 @@ CHECKER_LIST = ROOT / "dv" / "checkers.f"
 PUBLIC_RULES = ROOT / "dv" / "hx_public.vlt"
 COVERAGE_RULES = ROOT / "dv" / "coverage.vlt"
 ASSERT_CTL_HEADER = ROOT / "dv" / "hx_assert_ctl.h"
+ASSERT_CTL_RELEASE = 5052000
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 DEFAULT_BUILD_ROOT = ROOT / "build" / "test"
 RUNTIME_CACHE = ROOT / "build" / "verilator_runtime"
@@ -384,6 +385,18 @@ def runtime(action, build_dir, make=None):
         shutil.rmtree(staging, ignore_errors=True)
 
 
+def verilator_release():
+    """VERILATOR_VERSION_INTEGER of the Verilator on PATH, or None."""
+    try:
+        root = subprocess.run(["verilator", "--getenv", "VERILATOR_ROOT"], capture_output=True,
+                              text=True, check=True).stdout.strip()
+        text = (Path(root) / "include" / "verilated_config.h").read_text()
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    match = re.search(r"#define\s+VERILATOR_VERSION_INTEGER\s+(\d+)", text)
+    return int(match.group(1)) if match else None
+
+
 def inline_assert_ctl(spec_path):
     """Route the model's assertion-control queries through dv/hx_assert_ctl.h.
 
@@ -393,6 +406,11 @@ def inline_assert_ctl(spec_path):
     does not take, or a model with assertions and no call at all, stops the
     build, so a Verilator that writes these calls differently is noticed.
     """
+    release = verilator_release()
+    if release != ASSERT_CTL_RELEASE:
+        print(f"Verilator release {release}: dv/{ASSERT_CTL_HEADER.name} follows {ASSERT_CTL_RELEASE}, "
+              f"so the assertion-control queries are left as Verilator wrote them")
+        return
     spec = json.loads(Path(spec_path).read_text())
     build_dir = Path(spec["build_dir"])
     asserting = []
