@@ -922,8 +922,8 @@ simulator is missing. The macros are simulated by the project's models in
 ==================  ===============================================  =========
 Target              Check                                            Simulator
 ==================  ===============================================  =========
-``gate-test``       two top-level tests on the netlist (9.1), every  Verilator
-                    output packet bit-exact against the model
+``gate-test``       three top-level tests on the netlist (9.1),      Verilator
+                    every output packet bit-exact against the model
 ``gate-reset``      reset from X, every control output known         Icarus
 ==================  ===============================================  =========
 
@@ -931,10 +931,10 @@ Target              Check                                            Simulator
 ------------------
 
 ``dv/gate/run_gate.py`` builds the netlist with the PDK models of the
-combinational cells into one Verilator model and runs the two tests in the
-following table on it, one after the other. Each run uses the cocotb
+combinational cells into one Verilator model and runs the three tests in
+the following table on it, one after the other. Each run uses the cocotb
 top-level testbench and the seed of the RTL suite named in the table, so the
-RTL and the netlist see the same stimulus. The target fails unless both
+RTL and the netlist see the same stimulus. The target fails unless all three
 tests pass.
 
 ==========================================  ==================  ===========================================
@@ -947,6 +947,10 @@ Test                                        Seed of suite       Stimulus
                                                                 refused COMMIT for each of rules 1 to 6,
                                                                 then three frames and an accepted COMMIT
                                                                 that names only the empty subarray 3
+``test_top_sk.test_sk_tone_burst_4bit``     ``sk_small``        spectral kurtosis on, two frames of 4-bit
+                                                                noise in one integration, with a tone on
+                                                                antenna 5 in the first and a burst on
+                                                                antenna 21 in the second
 ==========================================  ==================  ===========================================
 
 The subarray test was chosen because it is the shortest of the small
@@ -954,6 +958,16 @@ build's subarray tests that carries traffic in two subarrays at different
 intervals. It closes five records (three of subarray 0 and two of subarray
 1), and every output packet, event counter, ``SUB_SENT`` and the burst
 traffic of every record are checked against the model, as in the RTL suite.
+
+The SK test is the shortest of the ``sk_small`` tests in which the SK
+verdict flags packets and the unflagged packets of the same integration are
+compared bit-exact. The model flags two of its 64 input packets (the tone
+and the burst), which must be left out of the integration, and
+``SK_STATUS``, the ``SK_FLAGGED`` cause, ``irq`` and their W1C are checked
+against the model. On the RTL, ``test_sk_flagged_completes`` took 24,866
+cycles against the 24,906 of this test. It was not chosen, because
+the 40 cycles are less than 0.2% of the run and it checks neither a burst
+nor the W1C of ``SK_STATUS``.
 
 Verilator turns the UDP tables of the PDK flop and clock gate
 models into several kilobytes of C++ per instance, so the sequential cells
