@@ -268,6 +268,7 @@ pnr:
 # ----------------------------------------------------------------------------
 GATE_DIR     := $(BUILD_DIR)/gate
 GATE_NETLIST ?= $(SYN_DIR)/results/asap7/hx_xeng_small/base/1_2_yosys.v
+GATE_JOBS    ?= 2
 CELL_MODELS   = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 MACRO_MODELS  = $(sort $(wildcard syn/macros/*.v))
 
@@ -283,7 +284,7 @@ gate-test:
 	$(call require,verilator)
 	$(call require_netlist)
 	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --flow-home $(FLOW_HOME) \
-	  --build-dir $(GATE_DIR)
+	  --build-dir $(GATE_DIR) --make-jobs $(GATE_JOBS)
 
 # Icarus starts every flop and macro word at X, which is the point of the check
 gate-reset:
