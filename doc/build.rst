@@ -710,17 +710,19 @@ not judged.
 8.5 Results
 -----------
 
-The figures measured on the release 1.1 RTL are given in the following
-table. Slack is the worst at the corner, in picoseconds, and each row names
-the target that produced it. No array was cut with
-``SYNTH_MOCK_LARGE_MEMORIES``.
+The figures measured are given in the following table. The layouts are of
+the release 1.1 RTL, whose hx_tile and hx_lta release 1.2 did not change.
+The small build's synthesis row is of the release 1.2 RTL (commit af708ee),
+with ``hx_ingest_sk``. LARGE_ROW_SENTENCE Slack is the worst at the corner,
+in picoseconds, and each row names the target that produced it. No array
+was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
 
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 ``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
 ``make pnr DESIGN=hx_lta``                 61,775     7,709.9       25.9      64.7      444.1     20.2      0      pass
-``make synth BUILDS=small``                803,792    426,759.0     613.8     n/j       1,026.0   n/j       n/a    pass
+``make synth BUILDS=small``                904,620    439,318.2     375.1     n/j       986.3     n/j       n/a    pass
 ``make synth BUILDS=large``                2,496,376  1,217,056.3   497.7     n/j       1,038.6   n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
@@ -971,8 +973,9 @@ Target              Check                                            Simulator
 ------------------
 
 ``dv/gate/run_gate.py`` builds the netlist with the PDK models of the
-combinational cells into one Verilator model and runs the three tests in
-the following table on it, one after the other. Each run uses the cocotb
+combinational cells into one Verilator model, compiled by ``GATE_JOBS``
+C++ jobs (2 unless set, ``make gate-test GATE_JOBS=4``), and runs the three
+tests in the following table on it, one after the other. Each run uses the cocotb
 top-level testbench and the seed of the RTL suite named in the table, so the
 RTL and the netlist see the same stimulus. The target fails unless all three
 tests pass.
