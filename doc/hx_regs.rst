@@ -358,7 +358,7 @@ Test                                Checks
 ==================================  ==================================================================
 ``reset_values``                    Every register after reset, a read in the first cycle after reset
 ``read_write_masks``                Field masks, byte enables, bases, unmapped addresses
-``id_fields``                       ``ID`` fields by name against release 1.1, writes on every byte
+``id_fields``                       ``ID`` fields by name against release 1.2, writes on every byte
                                     lane ignored with OKAY
 ``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
                                     running, START with STOP, stop on ``stop_done``, ``running``

@@ -8,54 +8,22 @@ Known Issues
 
 This list holds every failing test, every missed or unmeasured target and
 every feature of the requirements that the block does not have, for release
-1.1 (release 1.0 with the subarrays) and the spectral-kurtosis flagging built
-on it, which is not yet closed as a release. None of the entries is a data
-corruption or a hang. Each line gives the reason. A test listed here that
-fails is also listed in ``dv/known_failures.txt`` so that it does not fail
-CI.
+1.2 (release 1.1 with the spectral-kurtosis flagging at ingest). None of the
+entries is a data corruption or a hang. Each line gives the reason. A test
+listed here that fails is also listed in ``dv/known_failures.txt`` so that it
+does not fail CI.
 
 1 Features Not Built
 ====================
 
 Every feature of the requirements is in release 1.0 and is tested at the top
 level of both builds. Of the requirements' later work, the independent
-subarrays and the spectral-kurtosis flagging at ingest are built and tested at
-the top level of both builds. Walsh demodulation, the beamformer tap and the
-2x16-bit output are not built. The tile is laid out only at ``DIM`` = 4, and hx_lta
-has no layout at the large build's size.
-
-Spectral-kurtosis flagging is not yet closed as release 1.2, so ``ID`` still
-reads 1.1. The items below are open. The layouts of hx_tile and hx_lta on the
-release 1.1 RTL passed (Build and Test, section 8.5), and neither unit has
-changed since.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - State
-   * - Synthesis with spectral kurtosis
-     - ``make synth`` of both builds has not been run on the RTL with
-       ``hx_ingest_sk``. Its stages were sized from the figures of a 32-bit
-       add (1.1 ns) and a 16x16 multiply (1.5 ns) at the slow corner, and the
-       widest beat stage (an 8x8 square, a 16-bit add and two multiplexers)
-       and the SK pick after the t_c adder of the header stage are untimed.
-       The token mask is now a six-way multiplexer from the valid bitmaps
-       into hx_dump, also untimed.
-   * - Gate-level test with spectral kurtosis
-     - ``make gate-test`` has no SK test yet, and the small-build netlist has
-       not been made from the RTL with ``hx_ingest_sk``.
-   * - Release 1.2
-     - ``ID`` reads 0x4858_0101 and the documents say 1.1. The coverage and
-       cover point figures of the SK RTL are those of the eight-core
-       ``.ci/run`` of 5c8e353 (README).
-   * - Two-core CI time of the SK RTL
-     - ``.ci/run`` under ``taskset -c 0,1`` with the other cores idle has not
-       been run on the RTL with spectral kurtosis, because the hx_lta layout
-       held the machine (22.5 GB in routing) until too late in the round for
-       a run of about 90 minutes. The eight-core run of 5c8e353 took 38.1
-       minutes (README, CI time).
+subarrays (release 1.1) and the spectral-kurtosis flagging at ingest (release
+1.2) are built and tested at the top level of both builds. Walsh
+demodulation, the beamformer tap and the 2x16-bit output are not built. The
+tile is laid out only at ``DIM`` = 4, and hx_lta has no layout at the large
+build's size. The layouts of hx_tile and hx_lta are of the release 1.1 RTL,
+which neither unit has changed since (Build and Test, section 8.5).
 
 2 Failing Tests
 ===============
@@ -72,27 +40,25 @@ No test in ``dv/known_failures.txt`` fails at present.
    * - Figure
      - State
    * - Mutant run time
-     - The 49 rows of the mutant table took 1,476 s of CPU time (13.4 minutes
-       of wall time on two shared cores, in two parts) outside ``.ci/run``
-       (Build and Test, section 6.1), about twice the 33-row table of
-       release 1.0. Rows m42 and m44 are killed only by the cycle watchdog
-       of their ``hx_output_small`` tests, now 50,000 and 20,000 cycles in
-       place of 200,000 (Verification, section 8.5). The table now holds 61
-       rows, with m55 to m66 on the SK lines of hx_ingest_sk, hx_ingest and
-       hx_csr, all 12 killed in their first run.
+     - The 61 rows of the mutant table took 14.7 minutes of the two-core
+       ``.ci/run`` of 88ff095, against 3.8 minutes on eight cores (README,
+       CI time), because every row builds its own model. Rows m42 and m44
+       are killed only by the cycle watchdog of their ``hx_output_small``
+       tests, now 50,000 and 20,000 cycles in place of 200,000
+       (Verification, section 8.5). Rows m55 to m66 are on the SK lines of
+       hx_ingest_sk, hx_ingest and hx_csr, and all 12 were killed in their
+       first run and again in this one.
    * - Two-core CI time
-     - ``.ci/run`` under ``taskset -c 0,1`` took 100.8 minutes on commit
-       69e3899 and passed, against the 90-minute limit (README, CI time).
-       This is the only measurement on the release 1.1 RTL, and the synthesis
-       of both builds, the gate-level model build and the hx_lta layout ran
-       on the other six cores during it. Its tests took 85.3 minutes (7,232 s
-       of CPU time in suites and 2,812 s in model builds) and its mutants
-       11.4. Since then the mutant baseline reuses the passes of
-       ``make test``, elab and formal run side by side, and the
-       hx_compute_large model is built at ``-O1`` (391 CPU-s less in one
-       measurement), while the spectral-kurtosis suites add about 16 CPU
-       minutes by the cost of their suites (Verification, sections 5.3 and
-       8.5).
+     - ``.ci/run`` under ``taskset -c 0,1`` with the other six cores idle took
+       85.8 minutes on commit 88ff095 (release 1.2) and passed, within the
+       90-minute limit by 4.2 minutes (README, CI time). Its test stage is
+       bound by CPU time (6,690 s in 111 suites and 1,499 s in 29 model
+       builds on the two cores, 68.2 minutes), ``make formal`` ended 149 s
+       after the tests, and the 61 mutant rows took 14.7 minutes. The margin
+       is small: a two-core machine about 5% slower, or pip and apt installs
+       of more than about 4 minutes, would miss the limit. The release 1.1
+       figure of 100.8 minutes (commit 69e3899) was taken with a synthesis,
+       a layout and a model build on the other cores.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
@@ -259,8 +225,10 @@ reasoning, and have no failing test.
    * - Commit rules in one cycle
      - hx_csr checks the six refusal rules in the cycle of the COMMIT write,
        without a pipeline stage. The small build's synthesis meets 480 MHz
-       with it (the worst register path of hx_csr has +734.7 ps at WC), and
-       hx_csr has no bound checker of its own.
+       with it (the worst register path of hx_csr had +734.7 ps at WC on the
+       release 1.1 RTL, and on the release 1.2 RTL no hx_csr group is among
+       the ten worst, whose slacks are all +375.1 ps or more), and hx_csr
+       has no bound checker of its own.
    * - Held token evaluation
      - hx_dump evaluates a held token again every third cycle or later,
        after any information request, where Interface 6.1 says the choice is

@@ -2310,18 +2310,19 @@ missing engine (``?:``               register
 ------------
 
 The figures below are those of ``make coverage`` in the two-core
-``.ci/run`` of commit 69e3899 (README, CI time), from the data of its
-``make test`` (496 tests). The line and branch figures of each unit and of
-the whole block are given in the following table, after the exclusions of
-section 11.4.
+``.ci/run`` of commit 88ff095, the release 1.2 RTL (README, CI time), from
+the data of its ``make test`` (566 tests). The line and branch figures of each
+unit and of the whole block are given in the following table, after the
+exclusions of section 11.4. The lines of ``hx_ingest_sk`` and the other
+``hx_ingest_*`` files are counted under ``hx_ingest``.
 
 ==============  =======================  =======================  =======================  =======================
 Unit            Lines, large             Branches, large          Lines, small             Branches, small
 ==============  =======================  =======================  =======================  =======================
-``hx_csr``      224 of 224 (100.0%)      126 of 126 (100.0%)      224 of 224 (100.0%)      127 of 127 (100.0%)
+``hx_csr``      256 of 256 (100.0%)      145 of 145 (100.0%)      256 of 256 (100.0%)      146 of 146 (100.0%)
 ``hx_dump``     261 of 261 (100.0%)      133 of 133 (100.0%)      261 of 261 (100.0%)      133 of 133 (100.0%)
 ``hx_ftbuf``    70 of 70 (100.0%)        26 of 26 (100.0%)        70 of 70 (100.0%)        26 of 26 (100.0%)
-``hx_ingest``   362 of 362 (100.0%)      161 of 161 (100.0%)      362 of 362 (100.0%)      161 of 161 (100.0%)
+``hx_ingest``   573 of 573 (100.0%)      228 of 228 (100.0%)      573 of 573 (100.0%)      228 of 228 (100.0%)
 ``hx_lta``      449 of 449 (100.0%)      200 of 200 (100.0%)      447 of 447 (100.0%)      197 of 197 (100.0%)
 ``hx_opnet``    174 of 174 (100.0%)      57 of 57 (100.0%)        174 of 174 (100.0%)      57 of 57 (100.0%)
 ``hx_readout``  276 of 277 (99.6%)       142 of 148 (95.9%)       272 of 277 (98.2%)       138 of 148 (93.2%)
@@ -2330,7 +2331,7 @@ Unit            Lines, large             Branches, large          Lines, small  
 ``hx_tsched``   158 of 158 (100.0%)      64 of 64 (100.0%)        158 of 158 (100.0%)      64 of 64 (100.0%)
 ``hx_wgt``      131 of 131 (100.0%)      51 of 51 (100.0%)        131 of 131 (100.0%)      51 of 51 (100.0%)
 Common cells    155 of 155 (100.0%)      74 of 74 (100.0%)        155 of 155 (100.0%)      74 of 74 (100.0%)
-Whole block     2,520 of 2,521 (99.96%)  1,139 of 1,145 (99.5%)   2,514 of 2,519 (99.8%)   1,133 of 1,143 (99.1%)
+Whole block     2,763 of 2,764 (99.96%)  1,225 of 1,231 (99.5%)   2,757 of 2,762 (99.8%)   1,219 of 1,229 (99.2%)
 ==============  =======================  =======================  =======================  =======================
 
 ``hx_xeng.v`` holds only instances and continuous assignments, so it has no
@@ -2348,105 +2349,129 @@ the ingest suites now drives it. No dead code was found.
 The hits of each cover point in each build are given in the following
 table, from the same run. A point of ``hx_xeng_cover_checker`` is hit only
 by the top-level suites, and ``c_hazard_hold`` only by the ``hx_lta`` unit
-suites. The cover properties that ``hx_ftbuf_checker`` and
+suites. ``c_lower_equal`` and ``c_upper_equal`` of ``hx_ingest_sk_checker``
+are reached only by the ``ingest_sk`` bench, which is built for the small
+build only. The cover properties that ``hx_ftbuf_checker`` and
 ``hx_ingest_checker`` held before this release are not part of the plan, and
 are listed and judged in the same way. Every point of
 ``hx_xeng_cover_checker`` waits for the first reset, so no hit comes from
 the random state before it.
 
-===================================  =========================  =======  =======
-Cover property                       Checker                    Large    Small
-===================================  =========================  =======  =======
-``c_acquire``                        ``hx_ftbuf_checker``       1,073    1,046
-``c_acquire_pair``                   ``hx_ftbuf_checker``       371      366
-``c_refused``                        ``hx_ftbuf_checker``       3,050    3,081
-``c_release``                        ``hx_ftbuf_checker``       1,037    1,036
-``c_release_pair``                   ``hx_ftbuf_checker``       370      365
-``c_epoch_change``                   ``hx_ingest_checker``      40       40
-``c_partial_epoch_change``           ``hx_ingest_checker``      8        8
-``c_window_full``                    ``hx_ingest_checker``      381,857  331,929
-``c_hazard_hold``                    ``hx_lta_issue_checker``   23,863   26,241
-``c_close_complete``                 ``hx_xeng_cover_checker``  359      351
-``c_close_forced_by_third_frame``    ``hx_xeng_cover_checker``  32       30
-``c_close_stop``                     ``hx_xeng_cover_checker``  9        10
-``c_close_timeout_missing_antenna``  ``hx_xeng_cover_checker``  8        8
-``c_commit_refused_rule_1``          ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_2``          ``hx_xeng_cover_checker``  2        2
-``c_commit_refused_rule_3``          ``hx_xeng_cover_checker``  0        1
-``c_commit_refused_rule_4``          ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_5``          ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_6``          ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_while_pending``   ``hx_xeng_cover_checker``  1        1
-``c_diagonal_tile``                  ``hx_xeng_cover_checker``  171,862  100,730
-``c_event_bad_antenna``              ``hx_xeng_cover_checker``  25       25
-``c_event_bad_group``                ``hx_xeng_cover_checker``  231      119
-``c_event_bad_keep``                 ``hx_xeng_cover_checker``  5        5
-``c_event_bad_length``               ``hx_xeng_cover_checker``  4        4
-``c_event_bad_magic``                ``hx_xeng_cover_checker``  4        4
-``c_event_bad_version``              ``hx_xeng_cover_checker``  4        4
-``c_event_bad_width``                ``hx_xeng_cover_checker``  4        13
-``c_event_commit_refused``           ``hx_xeng_cover_checker``  8        9
-``c_event_dropped_pkt``              ``hx_xeng_cover_checker``  832      352
-``c_event_duplicate``                ``hx_xeng_cover_checker``  3        3
-``c_event_ext_discarded``            ``hx_xeng_cover_checker``  6        6
-``c_event_frame_accepted``           ``hx_xeng_cover_checker``  399      392
-``c_event_frame_dropped``            ``hx_xeng_cover_checker``  13       11
-``c_event_frame_incomplete``         ``hx_xeng_cover_checker``  40       41
-``c_event_frame_timeout``            ``hx_xeng_cover_checker``  8        8
-``c_event_integration_sent``         ``hx_xeng_cover_checker``  285      253
-``c_event_late``                     ``hx_xeng_cover_checker``  4        4
-``c_event_mem_read_error``           ``hx_xeng_cover_checker``  3        3
-``c_event_mem_rmw_error``            ``hx_xeng_cover_checker``  16       10
-``c_event_mem_write_error``          ``hx_xeng_cover_checker``  579      163
-``c_event_overlong``                 ``hx_xeng_cover_checker``  1        1
-``c_event_pkt_accepted``             ``hx_xeng_cover_checker``  24,834   12,143
-``c_event_saturation``               ``hx_xeng_cover_checker``  7        7
-``c_event_stopped_pkt``              ``hx_xeng_cover_checker``  7        10
-``c_event_token_held``               ``hx_xeng_cover_checker``  50       48
-``c_event_truncated``                ``hx_xeng_cover_checker``  6        6
-``c_event_unanchored``               ``hx_xeng_cover_checker``  4        4
-``c_frame_in_two_slots``             ``hx_xeng_cover_checker``  21       21
-``c_group_saturated``                ``hx_xeng_cover_checker``  6        6
-``c_group_without_frames``           ``hx_xeng_cover_checker``  488      488
-``c_groups_1``                       ``hx_xeng_cover_checker``  230      198
-``c_groups_2``                       ``hx_xeng_cover_checker``  51       51
-``c_groups_3``                       ``hx_xeng_cover_checker``  4        4
-``c_index_wrap``                     ``hx_xeng_cover_checker``  32       26
-``c_integration_full``               ``hx_xeng_cover_checker``  339      402
-``c_integration_partial``            ``hx_xeng_cover_checker``  294      123
-``c_interval_0``                     ``hx_xeng_cover_checker``  172      146
-``c_interval_1``                     ``hx_xeng_cover_checker``  83       81
-``c_interval_2``                     ``hx_xeng_cover_checker``  25       23
-``c_interval_change_at_boundary``    ``hx_xeng_cover_checker``  23       23
-``c_late_after_timeout``             ``hx_xeng_cover_checker``  2        2
-``c_memory_held_frame_dropped``      ``hx_xeng_cover_checker``  3        3
-``c_memory_held_frames_arrive``      ``hx_xeng_cover_checker``  8        14
-``c_mode_change_at_boundary``        ``hx_xeng_cover_checker``  10       10
-``c_new_subarray_half_0``            ``hx_xeng_cover_checker``  94       93
-``c_new_subarray_half_1``            ``hx_xeng_cover_checker``  1        1
-``c_real_autocorrelation``           ``hx_xeng_cover_checker``  159,828  92,006
-``c_record_accum_to_closing``        ``hx_xeng_cover_checker``  236      228
-``c_record_closing_to_readout``      ``hx_xeng_cover_checker``  235      227
-``c_record_free_to_accum``           ``hx_xeng_cover_checker``  239      231
-``c_record_readout_to_free``         ``hx_xeng_cover_checker``  285      253
-``c_region_0``                       ``hx_xeng_cover_checker``  174      159
-``c_region_1``                       ``hx_xeng_cover_checker``  113      96
-``c_reset_in_packet``                ``hx_xeng_cover_checker``  1        1
-``c_reset_in_readout``               ``hx_xeng_cover_checker``  2        2
-``c_saturation_8bit_long``           ``hx_xeng_cover_checker``  3        3
-``c_skip_engine_idle_in_round``      ``hx_xeng_cover_checker``  1,553    0
-``c_skip_engine_whole_frame``        ``hx_xeng_cover_checker``  6        0
-``c_skip_last_units_of_frame``       ``hx_xeng_cover_checker``  90       22
-``c_skip_round_left_out``            ``hx_xeng_cover_checker``  110      256
-``c_skip_tiles_between_subarrays``   ``hx_xeng_cover_checker``  57       47
-``c_skip_tiles_of_no_subarray``      ``hx_xeng_cover_checker``  29       29
-``c_start_refused_masks``            ``hx_xeng_cover_checker``  1        1
-``c_token_held_blocks_meet``         ``hx_xeng_cover_checker``  9,583    6,709
-``c_token_held_new_subarray``        ``hx_xeng_cover_checker``  7,047    6,255
-``c_token_held_other_mode``          ``hx_xeng_cover_checker``  29,282   28,710
-``c_token_held_record_not_free``     ``hx_xeng_cover_checker``  258,200  220,900
-``c_write_responses_held``           ``hx_xeng_cover_checker``  15       15
-===================================  =========================  =======  =======
+=======================================  =========================  =======  =======
+Cover property                           Checker                    Large    Small
+=======================================  =========================  =======  =======
+``c_acquire``                            ``hx_ftbuf_checker``       1,118    1,093
+``c_acquire_pair``                       ``hx_ftbuf_checker``       374      369
+``c_refused``                            ``hx_ftbuf_checker``       2,997    3,028
+``c_release``                            ``hx_ftbuf_checker``       1,083    1,084
+``c_release_pair``                       ``hx_ftbuf_checker``       373      368
+``c_epoch_change``                       ``hx_ingest_checker``      44       44
+``c_partial_epoch_change``               ``hx_ingest_checker``      12       12
+``c_sk_active_keeps_old``                ``hx_ingest_checker``      5        5
+``c_sk_active_takes_new``                ``hx_ingest_checker``      4        4
+``c_sk_commit_sk_only``                  ``hx_ingest_checker``      5        5
+``c_sk_pending_at_close_complete``       ``hx_ingest_checker``      457      451
+``c_sk_pending_at_close_stop``           ``hx_ingest_checker``      10       10
+``c_sk_pending_at_close_third_frame``    ``hx_ingest_checker``      8        8
+``c_sk_pending_at_close_timeout``        ``hx_ingest_checker``      7        7
+``c_sk_token_held_for_verdict``          ``hx_ingest_checker``      9,000    8,780
+``c_sk_verdict_at_close``                ``hx_ingest_checker``      6        6
+``c_sk_verdict_failed``                  ``hx_ingest_checker``      246      157
+``c_sk_verdict_in_closed_frame``         ``hx_ingest_checker``      18       19
+``c_sk_verdict_in_open_frame``           ``hx_ingest_checker``      30,441   15,027
+``c_sk_verdict_in_token_queue``          ``hx_ingest_checker``      457      450
+``c_window_full``                        ``hx_ingest_checker``      372,261  317,149
+``c_hazard_hold``                        ``hx_lta_issue_checker``   23,863   22,549
+``c_back_to_back``                       ``hx_ingest_sk_checker``   22,023   11,356
+``c_lower_equal``                        ``hx_ingest_sk_checker``   0        56
+``c_pair_high``                          ``hx_ingest_sk_checker``   12,993   5,664
+``c_pair_low``                           ``hx_ingest_sk_checker``   217,522  109,862
+``c_pair_zero``                          ``hx_ingest_sk_checker``   4        405
+``c_upper_equal``                        ``hx_ingest_sk_checker``   0        56
+``c_verdict_fail``                       ``hx_ingest_sk_checker``   246      379
+``c_wide_packet``                        ``hx_ingest_sk_checker``   2,016    1,211
+``c_close_complete``                     ``hx_xeng_cover_checker``  367      361
+``c_close_forced_by_third_frame``        ``hx_xeng_cover_checker``  34       32
+``c_close_stop``                         ``hx_xeng_cover_checker``  11       12
+``c_close_timeout_missing_antenna``      ``hx_xeng_cover_checker``  8        8
+``c_commit_refused_rule_1``              ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_2``              ``hx_xeng_cover_checker``  2        2
+``c_commit_refused_rule_3``              ``hx_xeng_cover_checker``  0        1
+``c_commit_refused_rule_4``              ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_5``              ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_6``              ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_while_pending``       ``hx_xeng_cover_checker``  1        1
+``c_diagonal_tile``                      ``hx_xeng_cover_checker``  170,965  101,883
+``c_event_bad_antenna``                  ``hx_xeng_cover_checker``  25       25
+``c_event_bad_group``                    ``hx_xeng_cover_checker``  103      55
+``c_event_bad_keep``                     ``hx_xeng_cover_checker``  5        5
+``c_event_bad_length``                   ``hx_xeng_cover_checker``  4        4
+``c_event_bad_magic``                    ``hx_xeng_cover_checker``  4        4
+``c_event_bad_version``                  ``hx_xeng_cover_checker``  4        4
+``c_event_bad_width``                    ``hx_xeng_cover_checker``  260      141
+``c_event_commit_refused``               ``hx_xeng_cover_checker``  8        9
+``c_event_dropped_pkt``                  ``hx_xeng_cover_checker``  768      320
+``c_event_duplicate``                    ``hx_xeng_cover_checker``  4        4
+``c_event_ext_discarded``                ``hx_xeng_cover_checker``  6        6
+``c_event_frame_accepted``               ``hx_xeng_cover_checker``  411      406
+``c_event_frame_dropped``                ``hx_xeng_cover_checker``  12       10
+``c_event_frame_incomplete``             ``hx_xeng_cover_checker``  44       45
+``c_event_frame_timeout``                ``hx_xeng_cover_checker``  8        8
+``c_event_integration_sent``             ``hx_xeng_cover_checker``  296      272
+``c_event_late``                         ``hx_xeng_cover_checker``  4        4
+``c_event_mem_read_error``               ``hx_xeng_cover_checker``  3        3
+``c_event_mem_rmw_error``                ``hx_xeng_cover_checker``  23       10
+``c_event_mem_write_error``              ``hx_xeng_cover_checker``  579      163
+``c_event_overlong``                     ``hx_xeng_cover_checker``  1        1
+``c_event_pkt_accepted``                 ``hx_xeng_cover_checker``  24,690   12,287
+``c_event_saturation``                   ``hx_xeng_cover_checker``  7        7
+``c_event_sk_flagged``                   ``hx_xeng_cover_checker``  207      119
+``c_event_stopped_pkt``                  ``hx_xeng_cover_checker``  8        11
+``c_event_token_held``                   ``hx_xeng_cover_checker``  55       53
+``c_event_truncated``                    ``hx_xeng_cover_checker``  6        6
+``c_event_unanchored``                   ``hx_xeng_cover_checker``  4        4
+``c_frame_in_two_slots``                 ``hx_xeng_cover_checker``  22       22
+``c_group_saturated``                    ``hx_xeng_cover_checker``  6        6
+``c_group_without_frames``               ``hx_xeng_cover_checker``  488      488
+``c_groups_1``                           ``hx_xeng_cover_checker``  242      218
+``c_groups_2``                           ``hx_xeng_cover_checker``  50       50
+``c_groups_3``                           ``hx_xeng_cover_checker``  4        4
+``c_index_wrap``                         ``hx_xeng_cover_checker``  34       28
+``c_integration_full``                   ``hx_xeng_cover_checker``  340      428
+``c_integration_partial``                ``hx_xeng_cover_checker``  303      144
+``c_interval_0``                         ``hx_xeng_cover_checker``  178      160
+``c_interval_1``                         ``hx_xeng_cover_checker``  83       81
+``c_interval_2``                         ``hx_xeng_cover_checker``  30       28
+``c_interval_change_at_boundary``        ``hx_xeng_cover_checker``  25       25
+``c_late_after_timeout``                 ``hx_xeng_cover_checker``  2        2
+``c_memory_held_frame_dropped``          ``hx_xeng_cover_checker``  3        3
+``c_memory_held_frames_arrive``          ``hx_xeng_cover_checker``  9        14
+``c_mode_change_at_boundary``            ``hx_xeng_cover_checker``  10       10
+``c_new_subarray_half_0``                ``hx_xeng_cover_checker``  108      107
+``c_new_subarray_half_1``                ``hx_xeng_cover_checker``  1        1
+``c_real_autocorrelation``               ``hx_xeng_cover_checker``  157,708  92,191
+``c_record_accum_to_closing``            ``hx_xeng_cover_checker``  251      245
+``c_record_closing_to_readout``          ``hx_xeng_cover_checker``  250      244
+``c_record_free_to_accum``               ``hx_xeng_cover_checker``  254      248
+``c_record_readout_to_free``             ``hx_xeng_cover_checker``  296      272
+``c_region_0``                           ``hx_xeng_cover_checker``  185      173
+``c_region_1``                           ``hx_xeng_cover_checker``  113      101
+``c_reset_in_packet``                    ``hx_xeng_cover_checker``  1        1
+``c_reset_in_readout``                   ``hx_xeng_cover_checker``  2        2
+``c_saturation_8bit_long``               ``hx_xeng_cover_checker``  3        3
+``c_skip_engine_idle_in_round``          ``hx_xeng_cover_checker``  1,797    0
+``c_skip_engine_whole_frame``            ``hx_xeng_cover_checker``  25       0
+``c_skip_last_units_of_frame``           ``hx_xeng_cover_checker``  145      41
+``c_skip_round_left_out``                ``hx_xeng_cover_checker``  207      367
+``c_skip_tiles_between_subarrays``       ``hx_xeng_cover_checker``  59       51
+``c_skip_tiles_of_no_subarray``          ``hx_xeng_cover_checker``  48       48
+``c_start_refused_masks``                ``hx_xeng_cover_checker``  1        1
+``c_token_held_blocks_meet``             ``hx_xeng_cover_checker``  4,868    1,631
+``c_token_held_new_subarray``            ``hx_xeng_cover_checker``  2,339    1,166
+``c_token_held_other_mode``              ``hx_xeng_cover_checker``  8,904    6,586
+``c_token_held_record_not_free``         ``hx_xeng_cover_checker``  199,501  158,387
+``c_write_responses_held``               ``hx_xeng_cover_checker``  15       15
+=======================================  =========================  =======  =======
 
 ``c_reset_in_packet`` was first never hit: ``test_reset_in_traffic`` sent
 its frames one per frame period and reset at a fixed cycle, and with paced
@@ -2458,7 +2483,8 @@ memory port, and hits the point once in each build.
 A record step counts cycles, not records. Records closed by one token are
 often handed over in one cycle but are freed one at a time, so
 ``c_record_readout_to_free`` exceeds ``c_record_closing_to_readout``. The
-three zeros are the cases that the build cannot reach (section 4).
+five zeros are the cases that the build cannot reach (section 4) and the two
+threshold-equality points, whose bench is of the small build only.
 Before the full run, the subarray and commit suites were run alone with
 coverage, and there ``c_token_held_new_subarray`` was hit only by
 ``test_split_held_both_halves`` and ``c_token_held_blocks_meet`` by that

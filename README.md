@@ -111,7 +111,7 @@ Every figure below names the make target and the test that measured it.
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
 | Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.96% (2,763 of 2,764), branches 99.5% (1,225 of 1,231), after 12 exclusions; the holes are in hx_readout (99.6% and 95.9%) | `make coverage` |
 | Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 99.8% (2,757 of 2,762), branches 99.2% (1,219 of 1,229), after 12 exclusions; the holes are in hx_readout (98.2% and 93.2%) | `make coverage` |
-| Cover points of the test plan | every one hit | every one of 108 hit, 103 of them on both builds; rule 3 applies only to the small build, the two idle-engine points need the large build's four engines, and the two SK threshold-equality points are reached by the `ingest_sk` bench, which is built for the small build only | `make coverage` |
+| Cover points of the test plan | every one hit | every one of 111 hit, 106 of them on both builds; rule 3 applies only to the small build, the two idle-engine points need the large build's four engines, and the two SK threshold-equality points are reached by the `ingest_sk` bench, which is built for the small build only | `make coverage` |
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
@@ -178,31 +178,27 @@ suites, each in order of measured cost (Build and Test, section 4.2).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
-24 GB machine. The spectral-kurtosis run is of commit 5c8e353, whose RTL,
-tests and scripts are those of main now, on all 8 cores. The hx_lta layout
-was in its last 10 minutes (fill and reports) when it started, and the
-machine was idle apart from that. Its test stage ran 111 suites on 29
-models, and its mutant stage took all 27 baseline passes from the results
-of `make test`. The two-core time of this RTL has not been measured
-(Known Issues). The release 1.1 run is of commit 69e3899, whose tests,
-RTL and scripts are those of the release, restricted with `taskset -c 0,1`.
-The synthesis of both builds, the gate-level model build and, in its last
-35 minutes, the hx_lta layout ran on cores 2 to 7 beside it. It passed but
-took 100.8 minutes, above the 90-minute limit (Known Issues). Its suites took
-7,232 s and its 28 model builds 2,812 s of CPU time, against 6,911 s and
-2,760 s in the eight-core run of ef1a774, although the cycle cuts took out
-about 366 s. The eight-core subarray run is of
-commit ef1a774 on an otherwise idle machine, before the cycle cuts of
-Verification, section 8.4. The release 1.0 runs are of commit f151675
-(2 cores, with a layout on cores 2 to 7) and 6fd7484 (8 cores, idle).
+24 GB machine. The release 1.2 run is of commit 88ff095, whose RTL, tests
+and scripts are those of the release, restricted with `taskset -c 0,1`
+while the other six cores were idle. It passed, and `.ci/run` took 85.8
+minutes in all (16:09:21 to 17:35:11), of which `make ci` took 5,144 s, within
+the 90-minute limit by 4.2 minutes (Known Issues). The apt and pip steps
+took 6 s, because the packages were already installed on the machine. Its
+111 suites took 6,690 s and its 29 model builds 1,499 s on the two cores, so the test stage is bound by CPU time, and its
+mutant stage took all 27 baseline passes from the results of `make test`.
+The spectral-kurtosis run is of commit 5c8e353 on all 8 cores, with the
+hx_lta layout in its last 10 minutes beside it. The release 1.1 run is of
+commit 69e3899 on two cores, with the synthesis of both builds, the
+gate-level model build and the hx_lta layout on cores 2 to 7 beside it. The release 1.0 run is of commit f151675
+on two cores, with a layout on cores 2 to 7.
 
-| Stage | Spectral kurtosis (5c8e353), 8 cores | Release 1.1, 2 cores | Subarrays (ef1a774), 8 cores | Release 1.0, 2 cores | Release 1.0, 8 cores |
-|---|---|---|---|---|---|
-| `make lint` | 21 s, passed | 34 s, passed | 27 s, passed | 24 s, passed | 24 s, passed |
-| `make test` | 32.0 min, 558 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 23.3 min, 492 passed, 0 failed | 79.7 min, 397 passed, 0 failed | 25.0 min, 397 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 1,906 s, passed | 4,816 s, passed | 612 s, passed | 3,419 s, passed | 1,093 s, passed |
-| `make formal` (beside the tests, nice 19) | 2,030 s, passed | 497 s, passed | 259 s, passed | 1,483 s, passed | 169 s, passed |
-| `make coverage` | 7 s, passed | 7 s, passed | 5 s, passed | 5 s, passed | 4 s, passed |
-| `make mutants` | 3.8 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 2.7 min, 26 killed, 2 equivalent, 1 waived (29 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived | 3.0 min, same rows |
-| `.ci/run` in all | **38.1 min** (`make ci`), passed | **100.8 min**, passed, limit missed | **26.5 min** (`make ci`), passed | **89.3 min**, passed | **28.7 min**, passed |
+| Stage | Release 1.2 (88ff095), 2 cores, idle | Spectral kurtosis (5c8e353), 8 cores | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
+|---|---|---|---|---|
+| `make lint` | 17 s, passed | 21 s, passed | 34 s, passed | 24 s, passed |
+| `make test` | 68.2 min, 566 passed, 0 failed | 32.0 min, 558 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 4,089 s, passed | 1,906 s, passed | 4,816 s, passed | 3,419 s, passed |
+| `make formal` (beside the tests, nice 19) | 4,238 s, passed | 2,030 s, passed | 497 s, passed | 1,483 s, passed |
+| `make coverage` | 8 s, passed | 7 s, passed | 7 s, passed | 5 s, passed |
+| `make mutants` | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.8 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
+| `.ci/run` in all | **85.8 min** (`make ci` 85.7), passed | **38.1 min** (`make ci`), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
 
