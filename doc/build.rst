@@ -712,8 +712,8 @@ not judged.
 
 The figures measured are given in the following table. The layouts are of
 the release 1.1 RTL, whose hx_tile and hx_lta release 1.2 did not change.
-The small build's synthesis row is of the release 1.2 RTL (commit af708ee),
-with ``hx_ingest_sk``. LARGE_ROW_SENTENCE Slack is the worst at the corner,
+Both synthesis rows are of the release 1.2 RTL (commit 88ff095), with
+``hx_ingest_sk``. Slack is the worst at the corner,
 in picoseconds, and each row names the target that produced it. No array
 was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
 
@@ -723,11 +723,11 @@ Target                                     Cells      Area (um²)    WC setup  W
 ``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
 ``make pnr DESIGN=hx_lta``                 61,775     7,709.9       25.9      64.7      444.1     20.2      0      pass
 ``make synth BUILDS=small``                904,620    439,318.2     375.1     n/j       986.3     n/j       n/a    pass
-``make synth BUILDS=large``                2,496,376  1,217,056.3   497.7     n/j       1,038.6   n/j       n/a    pass
+``make synth BUILDS=large``                2,599,828  1,229,762.1   378.7     n/j       995.6     n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged (the worst is -7.5 ps in the small build and -8.1 ps in the
+judged (the worst is -8.6 ps in the small build and -8.4 ps in the
 large build at WC, and -46.2 ps at BC in both). Every row is of the
 constraints of section 8.2, with the port delays referred to a register
 clock pin, and every port had both delays (1,175 data inputs and 1,311
@@ -738,9 +738,10 @@ The ``hx_tile`` layout is at ``DIM`` = 4, with the per-row reset copies of
 with no DRC violation, at 49.2% utilization, and checked 121 data inputs and
 93 outputs for both port delays. The run took 1 hour 52 minutes with 6
 threads on a machine shared with other builds, of which detailed routing
-took 63 minutes and peaked at 10.9 GB. The small build's synthesis took
-about 21 minutes and the large build's about 50 minutes, both with 6
-threads on the shared machine. Every ``hx_xeng`` build holds its tiles at
+took 63 minutes and peaked at 10.9 GB. The small build's synthesis of the release 1.2 RTL
+took about 33 minutes with 6 threads on an otherwise idle machine, and the
+large build's about 51 minutes with 4 threads, beside the build of the
+gate-level model. Every ``hx_xeng`` build holds its tiles at
 ``DIM`` = 16.
 
 The ``hx_lta`` layout (``make pnr DESIGN=hx_lta``, small build, one engine)
@@ -783,45 +784,55 @@ The ten worst setup path groups of each build at WC are given in the two
 tables below. A group holds the paths between one start register (or port)
 and one end register, with bit and array indices merged. The groups are
 formed by ``syn/report.py`` from the 20,000 worst endpoints. The small build
-comes first.
+comes first. In both builds the SK pipeline of ``hx_ingest_sk`` leads the
+list, with its power stage, its beat and channel sums and its threshold
+products, and the worst group of each build is above +375 ps, so no path
+needed a fix in the RTL. The hx_lta groups (ranks 6, 8 and 10 of the
+small build, rank 7 of the large) were not among the ten worst of the release 1.1
+netlist, whose tenth had +837.8 ps, although hx_lta has not changed; the
+cause was not looked into.
 
-=====  ==================================  ====================================  ==========  =====
-Rank   Start                               End                                   Slack (ps)  Paths
-=====  ==================================  ====================================  ==========  =====
-1      ``m_axi_arready``                   ``readout.burst_addr_reg``            613.8       23
-2      ``lta.u_datapath.l1_valid_reg``     ``lta.u_datapath.u_rdb`` macros       704.7       192
-3      ``s_axil_araddr``                   ``csr.rdata_reg``                     758.4       32
-4      ``tpg.wait_reg``                    ``tpg.t_reg``                         773.9       32
-5      ``tpg.wait_reg``                    ``tpg.lanes_reg``                     803.0       512
-6      ``tpg.wait_reg``                    ``tpg.out_header_reg``                806.3       1
-7      ``tpg.wait_reg``                    ``tpg.out_data_reg``                  823.7       512
-8      ``tpg.wait_reg``                    ``tpg.frame_active_reg``              836.3       1
-9      ``ingest.beat_ant_reg``             ``ingest.u_token_queue`` flops        837.1       1,392
-10     ``tpg.wait_reg``                    ``tpg.group_reg``                     837.8       9
-=====  ==================================  ====================================  ==========  =====
+=====  ========================================  ====================================  ==========  =====
+Rank   Start                                     End                                   Slack (ps)  Paths
+=====  ========================================  ====================================  ==========  =====
+1      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``            375.1       798
+2      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                401.0       57
+3      ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``        418.3       50
+4      ``ingest.u_sk.square_reg``                ``ingest.u_sk.upper_part_reg``        425.6       26
+5      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``        429.4       42
+6      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops      454.1       1,152
+7      ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``        456.7       24
+8      ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.u_wfifo`` flops      477.8       896
+9      ``ingest.u_sk.level1_s1_reg``             ``ingest.u_sk.level2_s2_reg``         482.3       135
+10     ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.sat_event_reg``      482.9       1
+=====  ========================================  ====================================  ==========  =====
 
-In the large build the weight banks lead the list. Rank 1 is the registered write enable of each hx_wgt bank into its read select register, and ranks 4 to 8 are the read-and-clear counter of hx_wgt into the registered port controls of each half.
+In the large build rank 1 runs from the write stage's data register of
+hx_ingest (the beat as it goes to the frame buffer) into the power stage of
+``hx_ingest_sk``, and rank 8 is the subtraction of the window anchor from the packet's t in the
+frame window's lookup stage. The weight bank groups that led the
+release 1.1 list (+497.7 ps) are no longer among the ten worst.
 
-=====  ==================================  ====================================  ==========  =====
-Rank   Start                               End                                   Slack (ps)  Paths
-=====  ==================================  ====================================  ==========  =====
-1      ``wgt`` bank ``we_reg``             ``wgt`` bank ``read_select_reg``      497.7       72
-2      ``m_axi_arready``                   ``readout.burst_addr_reg``            635.5       23
-3      ``lta.u_datapath.l1_valid_reg``     ``lta.u_datapath.u_rdb`` macros       678.9       184
-4      ``wgt.read_remaining_reg``          ``wgt`` half ``we_reg``               710.7       2
-5      ``wgt.read_remaining_reg``          ``wgt`` half ``select_reg``           711.8       72
-6      ``wgt.read_remaining_reg``          ``wgt`` half ``addr_reg``             714.8       16
-7      ``wgt.read_remaining_reg``          ``wgt`` half ``sum_reg``              728.4       2
-8      ``wgt.read_remaining_reg``          ``wgt.read_remaining_reg``            733.0       36
-9      ``wgt.read_remaining_reg``          ``wgt.clear_select_reg``              744.9       36
-10     ``s_axil_araddr``                   ``csr.rdata_reg``                     760.6       32
-=====  ==================================  ====================================  ==========  =====
+=====  ========================================  ============================================  ==========  =====
+Rank   Start                                     End                                           Slack (ps)  Paths
+=====  ========================================  ============================================  ==========  =====
+1      ``ingest.write_data_reg``                 ``ingest.u_sk.power_reg``                     378.7       267
+2      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    433.7       736
+3      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                        439.1       46
+4      ``ingest.u_sk.square_reg``                ``ingest.u_sk.upper_part_reg``                468.5       38
+5      ``ingest.u_sk.level1_s1_reg``             ``ingest.u_sk.level2_s2_reg``                 471.1       115
+6      ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``                474.7       22
+7      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              474.9       1,280
+8      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    478.7       16
+9      ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``                481.7       44
+10     ``ingest.u_sk.level3_s1_reg``             ``ingest.u_sk.beat_s2_reg``                   488.3       31
+=====  ========================================  ============================================  ==========  =====
 
 OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
 -multiple_clock -loops -generated_clocks``, run by hand on the small build's
 netlist of the release 1.0 RTL and on both builds' netlists of earlier RTL,
 reported nothing, so the gated stage clocks of the tiles are timed and every
-endpoint is constrained. It was not run on the release 1.1 netlists.
+endpoint is constrained. It was not run on the release 1.1 or 1.2 netlists.
 
 The release 1.0 RTL gave WC setup slacks of +626.6 ps (small, 762,686 cells)
 and +560.6 ps (large, 2,438,102 cells), and its hx_tile layout +797.7 ps
@@ -1004,13 +1015,14 @@ traffic of every record are checked against the model, as in the RTL suite.
 
 The SK test is the shortest of the ``sk_small`` tests in which the SK
 verdict flags packets and the unflagged packets of the same integration are
-compared bit-exact. The model flags two of its 64 input packets (the tone
-and the burst), which must be left out of the integration, and
-``SK_STATUS``, the ``SK_FLAGGED`` cause, ``irq`` and their W1C are checked
-against the model. On the RTL, ``test_sk_flagged_completes`` took 24,866
-cycles against the 24,906 of this test. It was not chosen, because
-the 40 cycles are less than 0.2% of the run and it checks neither a burst
-nor the W1C of ``SK_STATUS``.
+compared bit-exact. Subarray 0 holds blocks 0 and 2 (antennas 0 to 7 and 16
+to 23), so each of its two frames has 16 input packets and computes three
+tiles. The model flags two of the 32 packets (the tone and the burst), which
+must be left out of the integration, and ``SK_STATUS``, the ``SK_FLAGGED``
+cause, ``irq`` and their W1C are checked against the model. In the
+``sk_small`` suite of the two-core CI run of 88ff095 it took 17,823 ns of
+simulated time, against 17,871 ns for ``test_sk_flagged_completes``, which
+checks neither a burst nor the W1C of ``SK_STATUS``.
 
 Verilator turns the UDP tables of the PDK flop and clock gate
 models into several kilobytes of C++ per instance, so the sequential cells
@@ -1056,27 +1068,37 @@ Outputs                                     Rule
 9.3 Results
 -----------
 
-The results on the small build's netlist of the release 1.1 RTL (803,792
-cells, 147 macros, from ``make synth BUILDS=small``) are given in the
-following table.
+The results on the small build's netlist of the release 1.2 RTL (904,620
+cells, 147 macros, from ``make synth BUILDS=small`` on a clone of commit
+88ff095, run from the same clone) are given in the following table.
 
 ==================  ========================================================
 Target              Result
 ==================  ========================================================
 ``gate-test``       pass. ``test_top.test_random_g1_n0`` (three
-                    integrations, six packets exact, 35,113 cycles) ran in
-                    59 s, and ``test_top_subarray.test_commit_refusals``
-                    (two subarrays at n = 0 and n = 1, five records and ten
-                    packets exact, the refused START and COMMIT, 32,476
-                    cycles) in 33 s. The model took 41 minutes to build
-                    with 2 compile jobs, beside the large build's synthesis
-                    and a two-core CI run.
+                    integrations, six packets exact, 35,116 cycles) ran in
+                    62 s, ``test_top_subarray.test_commit_refusals`` (two
+                    subarrays at n = 0 and n = 1, five records and ten
+                    packets exact, the refused START and COMMIT, 32,479
+                    cycles) in 54 s, and
+                    ``test_top_sk.test_sk_tone_burst_4bit`` (the tone and
+                    the burst flagged, ``SK_STATUS``, the cause, ``irq``
+                    and their W1C against the model, one integration
+                    exact, 8,911 cycles) in 17 s. The whole target took
+                    54 minutes, nearly all of it the model build with 3
+                    compile jobs (``GATE_JOBS=3``), beside the large
+                    build's synthesis.
 ``gate-reset``      pass. Every valid and ready was 0 from the first
                     sample in reset, ``irq`` was 0 from the first sample,
                     and all 13 outputs stayed known for the 256 cycles
-                    after release. Icarus compiled the netlist in about two
-                    minutes and ran it in about two.
+                    after release. The target took 3 minutes 25 s,
+                    compile and run.
 ==================  ========================================================
+
+The SK test ran for 17,823 ns of simulated time on the netlist, as it did
+in the ``sk_small`` suite of the RTL. On the release 1.1 netlist (803,792
+cells) the first two tests passed with 35,113 and 32,476 cycles, and
+``gate-reset`` passed in the same way.
 
 On the release 1.0 netlist (762,686 cells) ``gate-test`` ran
 ``test_top.test_random_g1_n0`` alone, with four integrations in about

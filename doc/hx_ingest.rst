@@ -122,7 +122,9 @@ and t_c - 1 is the anchor with the interval bits set. In the cycle in which a
 commit resolves, the interval bits come from eight interval decodes (old and
 new of each subarray), each gated by its name and mask bits and ORed together,
 so no interval is compared with another. This adds about six gate levels ahead
-of the add. The stage has not been timed by ``make synth``.
+of the add. In ``make synth`` of the release 1.2 RTL no path group that ends
+in this stage is among the ten worst of either build at WC, which are all
++375.1 ps or more (Build and Test, section 8.5).
 
 4 Frame Window
 ==============
@@ -371,8 +373,12 @@ L * S1^2, U * S1^2  below 2^46           below 2^62           64
 
 The flops of the pipeline are listed below. They were counted from the
 register declarations of ``rtl/hx_ingest_sk.v`` and are the same in both
-builds. They are not measured by a make target, and the stage timing has not
-been checked by ``make synth``. The largest flop array is ``entry2_reg`` with
+builds. They are not measured by a make target. In ``make synth`` of the
+release 1.2 RTL the pipeline holds the worst setup path group of both builds
+at WC: +375.1 ps in the small build (the power stage into ``entry2_reg``) and
++378.7 ps in the large build (from the data register of hx_ingest's write
+stage into the power stage), with no negative slack (Build and Test, section
+8.5). The largest flop array is ``entry2_reg`` with
 992 bits.
 
 ==========================================  =====
@@ -503,7 +509,8 @@ The specification leaves the following open, and the unit behaves as stated.
 ============
 
 The storage of the input path is listed below. The figures follow from the
-design. Flop counts and stage timing are not yet measured by a make target.
+design. Flop counts are not measured by a make target. Stage timing is
+measured by ``make synth`` (Build and Test, section 8.5).
 
 ===================================  =========  =========
 Item                                 Large      Small

@@ -82,8 +82,7 @@ Working on both builds (the `ID` register reads 0x4858_0102, release 1.2):
   absent one is, but still completes its frame. The thresholds and enable of
   each subarray are shadowed and applied with its commit at t_c. Flags are
   counted (`SK_FLAGGED`), kept per antenna in a sticky status register and
-  raise an interrupt cause. SK is off after reset. This feature is not yet
-  closed as a release (Known Issues).
+  raise an interrupt cause. SK is off after reset.
 - AXI4-Lite registers with run control, shadowed configuration, 28 event
   counters, per-subarray integration counters, engine busy counters and an
   interrupt. The C header
@@ -115,18 +114,18 @@ Every figure below names the make target and the test that measured it.
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
-| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +613.8 ps, 803,792 cells, 147 macros | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +497.7 ps, 2,496,376 cells, 375 macros | `make synth BUILDS=large` |
+| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +375.1 ps, 904,620 cells, 147 macros | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +378.7 ps, 2,599,828 cells, 375 macros | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
-| Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets) and the two-subarray `test_commit_refusals` (ten packets) passed | `make gate-test` |
+| Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets) and the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) passed | `make gate-test` |
 | Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
-The layout and the gate-level checks run outside CI. The synthesis, layout
-and gate-level figures are of the release 1.1 RTL. Since then only hx_ingest,
-hx_csr, the include files and the top level have changed (spectral
-kurtosis), and neither laid-out unit has, while synthesis and the gate-level
-checks have not been run on the new RTL (Known Issues). `hx_tile` is
+The layout and the gate-level checks run outside CI. The synthesis and
+gate-level figures are of the release 1.2 RTL (commit 88ff095), and in both
+builds the worst setup groups are in the SK pipeline of `hx_ingest_sk`. The
+layouts are of the release 1.1 RTL, which neither laid-out unit has changed
+since. `hx_tile` is
 laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
 cell maps to 1,873 cells and `DIM` = 8 is already 128,597 cells. `hx_lta` is
 laid out whole at the small build's size (one engine, 44,845 cells after
@@ -152,7 +151,7 @@ small-build netlist (Build and Test, section 9).
 | `make model` | The Murphi protocol models in `dv/protocol` (outside CI) |
 | `make formal` | The SymbiYosys proofs in `dv/formal` |
 | `make synth`, `make pnr` | Synthesis and layout with the OpenROAD flow (outside CI) |
-| `make gate-test`, `make gate-reset` | A release test and a two-subarray test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
+| `make gate-test`, `make gate-reset` | A release test, a two-subarray test and an SK test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
 
 The test command, which `.ci/run` calls after installing its tools, is:
 
