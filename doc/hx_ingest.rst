@@ -123,8 +123,10 @@ commit resolves, the interval bits come from eight interval decodes (old and
 new of each subarray), each gated by its name and mask bits and ORed together,
 so no interval is compared with another. This adds about six gate levels ahead
 of the add. In ``make synth`` of the release 1.2 RTL no path group that ends
-in this stage is among the ten worst of either build at WC, which are all
-+375.1 ps or more (Build and Test, section 8.5).
+in the t_c comparison is among the ten worst of either build at WC, which
+are all +375.1 ps or more. The one group of the header stages among them is
+the window's anchor subtraction for the lookup (``lookup_anchor_diff_reg``,
++478.7 ps, large build) (Build and Test, section 8.5).
 
 4 Frame Window
 ==============

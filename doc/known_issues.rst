@@ -59,6 +59,16 @@ No test in ``dv/known_failures.txt`` fails at present.
        of more than about 4 minutes, would miss the limit. The release 1.1
        figure of 100.8 minutes (commit 69e3899) was taken with a synthesis,
        a layout and a model build on the other cores.
+   * - Unconstrained endpoints on the release 1.2 netlists
+     - OpenSTA ``check_setup`` for unconstrained endpoints, missing clocks and
+       loops was run by hand on the release 1.0 netlist and earlier ones,
+       not on the release 1.1 or 1.2 netlists (Build and Test, section 8.5).
+       ``syn/report.py`` still checks both port delays of every port.
+   * - hx_lta slack in the release 1.2 synthesis
+     - hx_lta has not changed since release 1.1, but its write FIFO groups
+       fell from above +837.8 ps to +454.1 ps (small build) and +474.9 ps
+       (large build) at WC in the release 1.2 synthesis. The slack is still
+       positive, and the cause was not looked into.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
