@@ -65,9 +65,10 @@ No test in ``dv/known_failures.txt`` fails at present.
        not on the release 1.1 or 1.2 netlists (Build and Test, section 8.5).
        ``syn/report.py`` still checks both port delays of every port.
    * - hx_lta slack in the release 1.2 synthesis
-     - hx_lta has not changed since release 1.1, but its write FIFO groups
-       fell from above +837.8 ps to +454.1 ps (small build) and +474.9 ps
-       (large build) at WC in the release 1.2 synthesis. The slack is still
+     - hx_lta has not changed since release 1.1, but its write FIFO groups,
+       outside the ten worst of the release 1.1 netlists (whose tenth had
+       +837.8 ps small and +760.6 ps large), had +454.1 ps (small build) and
+       +474.9 ps (large build) at WC in the release 1.2 synthesis. The slack is still
        positive, and the cause was not looked into.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
