@@ -41,7 +41,7 @@ No test in ``dv/known_failures.txt`` fails at present.
      - State
    * - Mutant run time
      - The 61 rows of the mutant table took 14.7 minutes of the two-core
-       ``.ci/run`` of 88ff095, against 3.8 minutes on eight cores (README,
+       ``.ci/run`` of 88ff095, against 3.4 minutes on eight cores (README,
        CI time), because every row builds its own model. Rows m42 and m44
        are killed only by the cycle watchdog of their ``hx_output_small``
        tests, now 50,000 and 20,000 cycles in place of 200,000

@@ -183,21 +183,23 @@ while the other six cores were idle. It passed, and `.ci/run` took 85.8
 minutes in all (16:09:21 to 17:35:11), of which `make ci` took 5,144 s, within
 the 90-minute limit by 4.2 minutes (Known Issues). The apt and pip steps
 took 6 s, because the packages were already installed on the machine. Its
-111 suites took 6,690 s and its 29 model builds 1,499 s on the two cores, so the test stage is bound by CPU time, and its
-mutant stage took all 27 baseline passes from the results of `make test`.
-The spectral-kurtosis run is of commit 5c8e353 on all 8 cores, with the
-hx_lta layout in its last 10 minutes beside it. The release 1.1 run is of
-commit 69e3899 on two cores, with the synthesis of both builds, the
-gate-level model build and the hx_lta layout on cores 2 to 7 beside it. The release 1.0 run is of commit f151675
+111 suites took 6,690 s and its 29 model builds 1,499 s on the two cores, so
+the test stage is bound by CPU time, and its mutant stage took all 27
+baseline passes from the results of `make test`. The eight-core release 1.2
+run is of commit afa3c57, whose RTL, tests and scripts are those of 88ff095
+(only documents changed), on all 8 cores of the idle machine, and took 23.9
+minutes in all. The release 1.1 run is of commit 69e3899 on two cores, with
+the synthesis of both builds, the gate-level model build and the hx_lta
+layout on cores 2 to 7 beside it. The release 1.0 run is of commit f151675
 on two cores, with a layout on cores 2 to 7.
 
-| Stage | Release 1.2 (88ff095), 2 cores, idle | Spectral kurtosis (5c8e353), 8 cores | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
+| Stage | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
 |---|---|---|---|---|
-| `make lint` | 17 s, passed | 21 s, passed | 34 s, passed | 24 s, passed |
-| `make test` | 68.2 min, 566 passed, 0 failed | 32.0 min, 558 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 4,089 s, passed | 1,906 s, passed | 4,816 s, passed | 3,419 s, passed |
-| `make formal` (beside the tests, nice 19) | 4,238 s, passed | 2,030 s, passed | 497 s, passed | 1,483 s, passed |
-| `make coverage` | 8 s, passed | 7 s, passed | 7 s, passed | 5 s, passed |
-| `make mutants` | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.8 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
-| `.ci/run` in all | **85.8 min** (`make ci` 85.7), passed | **38.1 min** (`make ci`), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
+| `make lint` | 17 s, passed | 23 s, passed | 34 s, passed | 24 s, passed |
+| `make test` | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
+| `make formal` (beside the tests, nice 19) | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
+| `make coverage` | 8 s, passed | 4 s, passed | 7 s, passed | 5 s, passed |
+| `make mutants` | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
+| `.ci/run` in all | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
 
