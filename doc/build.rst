@@ -713,9 +713,9 @@ not judged.
 The figures measured are given in the following table. The layouts are of
 the release 1.1 RTL, whose hx_tile and hx_lta release 1.2 did not change.
 Both synthesis rows are of the release 1.2 RTL (commit 88ff095), with
-``hx_ingest_sk``. Slack is the worst at the corner,
-in picoseconds, and each row names the target that produced it. No array
-was cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
+``hx_ingest_sk``. Slack is the worst at the corner, in picoseconds, and each
+row names the target that produced it. No array was cut with
+``SYNTH_MOCK_LARGE_MEMORIES``.
 
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
@@ -738,8 +738,8 @@ The ``hx_tile`` layout is at ``DIM`` = 4, with the per-row reset copies of
 with no DRC violation, at 49.2% utilization, and checked 121 data inputs and
 93 outputs for both port delays. The run took 1 hour 52 minutes with 6
 threads on a machine shared with other builds, of which detailed routing
-took 63 minutes and peaked at 10.9 GB. The small build's synthesis of the release 1.2 RTL
-took about 33 minutes with 6 threads on an otherwise idle machine, and the
+took 63 minutes and peaked at 10.9 GB. The small build's synthesis of the
+release 1.2 RTL took about 33 minutes with 6 threads on an otherwise idle machine, and the
 large build's about 51 minutes with 4 threads, beside the build of the
 gate-level model. Every ``hx_xeng`` build holds its tiles at
 ``DIM`` = 16.
@@ -788,9 +788,10 @@ comes first. In both builds the SK pipeline of ``hx_ingest_sk`` leads the
 list, with its power stage, its beat and channel sums and its threshold
 products, and the worst group of each build is above +375 ps, so no path
 needed a fix in the RTL. The hx_lta groups (ranks 6, 8 and 10 of the
-small build, rank 7 of the large) were not among the ten worst of the release 1.1
-netlist, whose tenth had +837.8 ps, although hx_lta has not changed; the
-cause was not looked into.
+small build, rank 7 of the large) were not among the ten worst of the
+release 1.1 netlists, whose tenth groups had +837.8 ps (small) and
++760.6 ps (large), although hx_lta has not changed; the cause was not
+looked into.
 
 =====  ========================================  ====================================  ==========  =====
 Rank   Start                                     End                                   Slack (ps)  Paths
@@ -809,9 +810,9 @@ Rank   Start                                     End                            
 
 In the large build rank 1 runs from the write stage's data register of
 hx_ingest (the beat as it goes to the frame buffer) into the power stage of
-``hx_ingest_sk``, and rank 8 is the subtraction of the window anchor from the packet's t in the
-frame window's lookup stage. The weight bank groups that led the
-release 1.1 list (+497.7 ps) are no longer among the ten worst.
+``hx_ingest_sk``, and rank 8 is the subtraction of the window anchor from
+the packet's t in the frame window's lookup stage. The weight bank groups
+that led the release 1.1 list (+497.7 ps) are no longer among the ten worst.
 
 =====  ========================================  ============================================  ==========  =====
 Rank   Start                                     End                                           Slack (ps)  Paths

@@ -2483,8 +2483,9 @@ memory port, and hits the point once in each build.
 A record step counts cycles, not records. Records closed by one token are
 often handed over in one cycle but are freed one at a time, so
 ``c_record_readout_to_free`` exceeds ``c_record_closing_to_readout``. The
-five zeros are the cases that the build cannot reach (section 4) and the two
-threshold-equality points, whose bench is of the small build only.
+five zeros are the three cases that the build cannot reach (section 4) and
+the two threshold-equality points on the large build, whose bench is of the
+small build only.
 Before the full run, the subarray and commit suites were run alone with
 coverage, and there ``c_token_held_new_subarray`` was hit only by
 ``test_split_held_both_halves`` and ``c_token_held_blocks_meet`` by that
