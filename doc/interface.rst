@@ -20,7 +20,9 @@ one in each half of the memory area. Finished integrations leave on a 512-bit
 AXI4-Stream port as data packets followed by weight packets. Software controls
 the block through an AXI4-Lite slave. Ingest judges every packet by the
 spectral kurtosis of its channels, and an antenna whose packet fails is left
-out of that frame as an absent antenna is.
+out of that frame as an absent antenna is. The samples of each antenna can be
+demodulated by a Walsh phase-switch function of its own before they are
+correlated (6.3).
 
 The whole block runs on one clock (``clk``, 480 MHz) with one reset
 (``rst_n``). This document gives everything that is visible at the ports and
@@ -472,7 +474,7 @@ an integration is written without a read, which is how a region is cleared.
 For every record read out, the readout sends, for each group g from 0 to G-1,
 one data packet and then one weight packet. Every packet is a header beat
 followed by its payload beats, with ``tlast`` on the last beat. The output
-format version is 2. The header fields are listed below, where s is the
+format version is 3. The header fields are listed below, where s is the
 record's subarray, n = n_s its interval, T_s the number of tiles of the mode's
 table that belong to s and P_s the number of block pairs (bi <= bj) with both
 blocks in M_s. Bits not listed are zero.
@@ -481,13 +483,14 @@ blocks in M_s. Bits not listed are zero.
 Field           Bits      Value
 ==============  ========  ==================================================================
 MAGIC           31:0      ``HX_OUT_MAGIC`` = 0x4858_4F55
-VERSION         39:32     2
+VERSION         39:32     3
 TYPE            47:40     0 data, 1 weights
 MODE            48        0 full polarization, 1 parallel hand
 WIDTH           49        0 4-bit, 1 8-bit
 SATURATED       50        A component of this group saturated in this integration
 PARTIAL         51        FRAMES is less than 2^n
 ERROR           52        A memory error response belongs to this record's integration (7.3)
+WALSH           53        Walsh demodulation was enabled for this integration (6.3)
 INTERVAL        59:56     n
 GROUP           79:64     g
 GROUPS          95:80     G
@@ -499,6 +502,8 @@ BEATS           223:192   Payload beats that follow: T_s * 128 (data), 4 * P_s (
 ANTENNAS        231:224   ``NUM_ANT``
 SUBARRAY        233:232   s
 BLOCKS          247:240   M_s, the record's block mask
+STEP            259:256   Walsh step exponent p of the integration, as configured
+BLANK           271:264   Blanked spectra per step B of the integration, as configured
 ==============  ========  ==================================================================
 
 A data packet's payload is, for each tile k of the mode's table that belongs
@@ -513,9 +518,12 @@ A weight packet's payload holds one 8 by 8 square of counts for each block pair
 (row-major over bi <= bj, whatever the mode). Each square takes four beats.
 Count (i, j) of a square, for antenna 8bi+i and antenna 8bj+j, is entry m = 8i
 + j of the square and sits in beat m / 16 of the square, bits 32(m mod 16)+31:
-32(m mod 16). A count is 1,024 times the number of frames of group g in this
-integration in which both antennas were present (4 channels of 256 samples
-each), so the weights of one group match that group's visibilities exactly. A
+32(m mod 16). A count is K times the number of frames of group g in this
+integration in which both antennas were present, where K is the number of
+samples of a frame that are not blanked (4 channels of 256 samples, less the
+blanked spectra of 6.3), so the weights of one group match that group's
+visibilities exactly. K is 1,024 when WALSH is clear and 1024 - (BLANK << (10
+- STEP)) when it is set. A
 diagonal square (bi = bj) holds every (i, j), so it is symmetric. A
 cross-polarization or same-antenna product uses the count of its antenna pair.
 With one subarray holding every block, a weight packet holds 2,304 counts (144
@@ -536,57 +544,69 @@ ignored and answered SLVERR unless the block is stopped). Shadow registers are
 RW and take effect through a start or a commit (5.3). Addresses not listed read
 zero and answer SLVERR. Writes to RO registers are ignored and answered OKAY.
 
-==========  ====================  ======  ==================  ===============================================
-Address     Name                  Access  Reset               Fields
-==========  ====================  ======  ==================  ===============================================
-0x000       ``ID``                RO      0x4858_0102         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
-0x004       ``BUILD``             RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
-                                                              23:16 tiles full, 31:24 tiles parallel
-0x008       ``CTRL``              WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
-                                                              7:4 SUBARRAYS (named by a COMMIT, 5.3)
-0x00C       ``STATUS``            RO      0                   1:0 run state (0 stopped, 1 running,
-                                                              2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
-                                                              5:4 record 0 state, 7:6 record 1 state,
-                                                              8 CONFIG_ERROR, 9 COMMIT_REFUSED
-0x010       ``CONFIG``            RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
-0x014       ``ANT_ENABLE_LO``     RW      all ones            Enables of antennas 31:0
-0x018       ``ANT_ENABLE_HI``     RW      all ones (large)    Enables of antennas 63:32 (zero, small)
-0x020       ``ACTIVE_CONFIG``     RO      0x0001_0000         Configuration in force, fields as ``CONFIG``
-0x024       ``ACTIVE_ANT_LO``     RO      all ones            Antenna enables in force
-0x028       ``ACTIVE_ANT_HI``     RO      as ANT_ENABLE_HI    Antenna enables in force
-0x030       ``REGION0_BASE``      RWS     0                   Region 0 byte address, bits 11:0 read zero
-0x034       ``REGION1_BASE``      RWS     0x0800_0000         Region 1 byte address, bits 11:0 read zero
-0x038       ``CLOSE_TIMEOUT``     RWS     24,576              Frame close timeout in cycles
-0x03C       ``WINDOW``            RWS     0x0000_0204         7:0 AHEAD_LIMIT, 14:8 QUORUM
-0x040       ``IRQ_STATUS``        RW1C    0                   Interrupt causes (5.5)
-0x044       ``IRQ_ENABLE``        RW      0                   Enables, bits as ``IRQ_STATUS``
-0x050       ``TPG_CTRL``          RWS     0x0001_0000         0 ENABLE, 1 PATTERN (0 common, 1 independent),
-                                                              2 WIDTH, 24:16 GROUPS (5.6)
-0x054       ``TPG_PERIOD``        RWS     12,288              Cycles from one pattern frame to the next
-0x058       ``TPG_SEED``          RWS     0x1234_5678         Pattern seed
-0x05C       ``TPG_T0``            RWS     0                   t of the first pattern frame after a start
-0x060       ``TPG_ANT_LO``        RWS     all ones            Pattern antennas 31:0 that send
-0x064       ``TPG_ANT_HI``        RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
-0x070+4s    ``SUB_CONFIG[s]``     RW      see below           7:0 BLOCKS, 11:8 INTERVAL of subarray s,
-                                                              s = 0 to 3 (shadow)
-0x080+4s    ``ACTIVE_SUB[s]``     RO      as ``SUB_CONFIG``   Subarray configuration in force, fields as
-                                                              ``SUB_CONFIG``
-0x090+4s    ``SUB_SENT[s]``       RO      0                   Integrations of subarray s whose last weight
-                                                              packet was sent
-0x0A0       ``RECORD_STATE``      RO      0                   Bits 2r+1:2r hold the state of record r
-0x0A4       ``SK_ENABLE``         RW      0                   3:0 ENABLE, bit s for subarray s (shadow)
-0x0A8       ``ACTIVE_SK_ENABLE``  RO      0                   SK enables in force, fields as ``SK_ENABLE``
-0x0B0+4s    ``SK_WINDOW[s]``      RW      0x2800_1800         15:0 LOWER, 31:16 UPPER of subarray s, unsigned
-                                                              Q4.12 (shadow)
-0x0C0+4s    ``ACTIVE_SK_WIN[s]``  RO      0x2800_1800         Thresholds of subarray s in force
-0x0D0       ``SK_STATUS_LO``      RW1C    0                   Antennas 31:0 flagged by SK since cleared
-0x0D4       ``SK_STATUS_HI``      RW1C    0                   Antennas 63:32 flagged by SK since cleared (zero,
-                                                              small)
-0x100+4e    ``COUNT[e]``          RO      0                   Event counter e, e = 0 to 27 (5.4)
-0x180       ``CYCLES``            RO      0                   Cycles spent running or stopping
-0x184+4k    ``ENGINE_BUSY[k]``    RO      0                   Cycles in which engine k takes a sample,
-                                                              k = 0 to 3 (zero beyond ``NUM_ENG``)
-==========  ====================  ======  ==================  ===============================================
+==========  =========================  ======  ==================  ===============================================
+Address     Name                       Access  Reset               Fields
+==========  =========================  ======  ==================  ===============================================
+0x000       ``ID``                     RO      0x4858_0103         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
+0x004       ``BUILD``                  RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
+                                                                   23:16 tiles full, 31:24 tiles parallel
+0x008       ``CTRL``                   WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
+                                                                   7:4 SUBARRAYS (named by a COMMIT, 5.3),
+                                                                   8 TIMED (the COMMIT is timed, 5.3)
+0x00C       ``STATUS``                 RO      0                   1:0 run state (0 stopped, 1 running,
+                                                                   2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
+                                                                   5:4 record 0 state, 7:6 record 1 state,
+                                                                   8 CONFIG_ERROR, 9 COMMIT_REFUSED
+0x010       ``CONFIG``                 RW      0x0001_0000         0 MODE, 1 WIDTH, 7:4 INTERVAL, 24:16 GROUPS
+0x014       ``ANT_ENABLE_LO``          RW      all ones            Enables of antennas 31:0
+0x018       ``ANT_ENABLE_HI``          RW      all ones (large)    Enables of antennas 63:32 (zero, small)
+0x020       ``ACTIVE_CONFIG``          RO      0x0001_0000         Configuration in force, fields as ``CONFIG``
+0x024       ``ACTIVE_ANT_LO``          RO      all ones            Antenna enables in force
+0x028       ``ACTIVE_ANT_HI``          RO      as ANT_ENABLE_HI    Antenna enables in force
+0x030       ``REGION0_BASE``           RWS     0                   Region 0 byte address, bits 11:0 read zero
+0x034       ``REGION1_BASE``           RWS     0x0800_0000         Region 1 byte address, bits 11:0 read zero
+0x038       ``CLOSE_TIMEOUT``          RWS     24,576              Frame close timeout in cycles
+0x03C       ``WINDOW``                 RWS     0x0000_0204         7:0 AHEAD_LIMIT, 14:8 QUORUM
+0x040       ``IRQ_STATUS``             RW1C    0                   Interrupt causes (5.5)
+0x044       ``IRQ_ENABLE``             RW      0                   Enables, bits as ``IRQ_STATUS``
+0x050       ``TPG_CTRL``               RWS     0x0001_0000         0 ENABLE, 1 PATTERN (0 common, 1 independent),
+                                                                   2 WIDTH, 24:16 GROUPS (5.6)
+0x054       ``TPG_PERIOD``             RWS     12,288              Cycles from one pattern frame to the next
+0x058       ``TPG_SEED``               RWS     0x1234_5678         Pattern seed
+0x05C       ``TPG_T0``                 RWS     0                   t of the first pattern frame after a start
+0x060       ``TPG_ANT_LO``             RWS     all ones            Pattern antennas 31:0 that send
+0x064       ``TPG_ANT_HI``             RWS     all ones (large)    Pattern antennas 63:32 that send (zero, small)
+0x070+4s    ``SUB_CONFIG[s]``          RW      see below           7:0 BLOCKS, 11:8 INTERVAL of subarray s,
+                                                                   s = 0 to 3 (shadow)
+0x080+4s    ``ACTIVE_SUB[s]``          RO      as ``SUB_CONFIG``   Subarray configuration in force, fields as
+                                                                   ``SUB_CONFIG``
+0x090+4s    ``SUB_SENT[s]``            RO      0                   Integrations of subarray s whose last weight
+                                                                   packet was sent
+0x0A0       ``RECORD_STATE``           RO      0                   Bits 2r+1:2r hold the state of record r
+0x0A4       ``SK_ENABLE``              RW      0                   3:0 ENABLE, bit s for subarray s (shadow)
+0x0A8       ``ACTIVE_SK_ENABLE``       RO      0                   SK enables in force, fields as ``SK_ENABLE``
+0x0B0+4s    ``SK_WINDOW[s]``           RW      0x2800_1800         15:0 LOWER, 31:16 UPPER of subarray s, unsigned
+                                                                   Q4.12 (shadow)
+0x0C0+4s    ``ACTIVE_SK_WIN[s]``       RO      0x2800_1800         Thresholds of subarray s in force
+0x0D0       ``SK_STATUS_LO``           RW1C    0                   Antennas 31:0 flagged by SK since cleared
+0x0D4       ``SK_STATUS_HI``           RW1C    0                   Antennas 63:32 flagged by SK since cleared (zero,
+                                                                   small)
+0x0E0       ``WALSH_CTRL``             RW      0                   0 ENABLE, 7:4 STEP (p), 15:8 BLANK (B) (shadow)
+0x0E4       ``WALSH_OFFSET``           RW      0                   15:0 OFFSET (shadow)
+0x0E8       ``ACTIVE_WALSH_CTRL``      RO      0                   Walsh settings in force, fields as ``WALSH_CTRL``
+0x0EC       ``ACTIVE_WALSH_OFFSET``    RO      0                   Walsh offset in force, fields as ``WALSH_OFFSET``
+0x0F0       ``COMMIT_TIME``            RW      0                   t_c of the next timed COMMIT (5.3)
+0x0F4       ``COMMIT_TC``              RO      0                   t_c of the pending commit, zero when none is
+                                                                   pending (5.3)
+0x100+4e    ``COUNT[e]``               RO      0                   Event counter e, e = 0 to 27 (5.4)
+0x180       ``CYCLES``                 RO      0                   Cycles spent running or stopping
+0x184+4k    ``ENGINE_BUSY[k]``         RO      0                   Cycles in which engine k takes a sample,
+                                                                   k = 0 to 3 (zero beyond ``NUM_ENG``)
+0x200+4i    ``WALSH_INDEX[i]``         RW      0                   Walsh index of antenna 4i+j in bits 8j+6:8j,
+                                                                   i = 0 to 15 (shadow)
+0x240+4i    ``ACTIVE_WALSH_INDEX[i]``  RO      0                   Walsh indices in force, fields as
+                                                                   ``WALSH_INDEX[i]``
+==========  =========================  ======  ==================  ===============================================
 
 Record states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3. ``STATUS``
 shows records 0 and 1, subarray 0 in halves 0 and 1, which are the regions of
@@ -612,8 +632,23 @@ set when a packet of antenna a fails (3.7) and cleared by writing one. The
 register names in ``sw/hx_xeng_regs.h`` are ``ACTIVE_SK_WINDOW0`` to
 ``ACTIVE_SK_WINDOW3``.
 
+The Walsh registers follow the spectral-kurtosis ones (6.3). ``WALSH_CTRL``,
+``WALSH_OFFSET`` and ``WALSH_INDEX[i]`` are shadow registers. ENABLE, STEP,
+BLANK and OFFSET are global fields, and the indices are per antenna like the
+antenna enables (5.3). In the small build ``WALSH_INDEX[8]`` to
+``WALSH_INDEX[15]`` and their ``ACTIVE`` copies read zero, and writes to them
+are ignored and answered OKAY. The values in force change together with
+``ACTIVE_CONFIG``. Bit 7 of each byte of ``WALSH_INDEX[i]`` is not stored and
+reads zero. The register names in ``sw/hx_xeng_regs.h`` are ``WALSH_INDEX0``
+to ``WALSH_INDEX15`` and ``ACTIVE_WALSH_INDEX0`` to ``ACTIVE_WALSH_INDEX15``.
+
+``COMMIT_TIME`` is read by a COMMIT written with TIMED set, and is neither
+shadowed nor checked when written. ``COMMIT_TC`` holds the commit time t_c of
+the pending commit, timed or resolved by hx_ingest, while
+``STATUS.COMMIT_PENDING`` is set, and reads zero otherwise.
+
 ``ID`` identifies the block and its version. MAJOR and MINOR give the release
-of the block, which is 1.2, and IDENT holds the characters "HX" in ASCII. The
+of the block, which is 1.3, and IDENT holds the characters "HX" in ASCII. The
 fields are constant in both builds. A write leaves them unchanged and is
 answered OKAY, as for every RO register. The fields of ``ID`` are listed below.
 
@@ -622,7 +657,7 @@ Bits   Field      Access  Value   Meaning
 =====  =========  ======  ======  ============================
 31:16  ``IDENT``  RO      0x4858  Block identifier ("HX")
 15:8   ``MAJOR``  RO      1       Major number of the release
-7:0    ``MINOR``  RO      2       Minor number of the release
+7:0    ``MINOR``  RO      3       Minor number of the release
 =====  =========  ======  ======  ============================
 
 5.2 Start and stop
@@ -630,13 +665,13 @@ Bits   Field      Access  Value   Meaning
 
 The block leaves reset stopped. Writing START while stopped, with no sweep in
 progress and a legal shadow configuration, copies ``CONFIG``, the antenna
-enables, every ``SUB_CONFIG``, ``SK_ENABLE`` and every ``SK_WINDOW`` into the
-active configuration, invalidates
+enables, every ``SUB_CONFIG``, ``SK_ENABLE``, every ``SK_WINDOW`` and the Walsh
+registers into the active configuration, invalidates
 the high-water mark, the anchor and the candidate set, and starts the block. A
 START with an illegal shadow configuration (GROUPS 0 or above 256, or the
 INTERVAL of any subarray above 10) is refused and sets CONFIG_ERROR, which the
-next accepted START or COMMIT clears. A START whose shadow masks break rule 1,
-2, 3 or 4 of 5.3 is refused as a refused commit is (COMMIT_REFUSED, the
+next accepted START or COMMIT clears. A START whose shadow values break rule 1,
+2, 3, 4 or 7 of 5.3 is refused as a refused commit is (COMMIT_REFUSED, the
 COMMIT_REFUSED interrupt cause and event 26). When both apply, both are
 signalled. An accepted START also cancels a pending commit and clears
 COMMIT_REFUSED. START while running, stopping or sweeping is ignored.
@@ -651,9 +686,9 @@ stopping is ignored. When START and STOP are written together, STOP wins.
 5.3 Configuration
 -----------------
 
-The global fields (mode, sample width, group count and antenna enables) and
-each subarray's block mask, interval, SK enable and SK thresholds are
-shadowed. A START applies every
+The global fields (mode, sample width, group count, antenna enables, and the
+Walsh ENABLE, STEP, BLANK, OFFSET and antenna indices) and each subarray's
+block mask, interval, SK enable and SK thresholds are shadowed. A START applies every
 shadow value at once. A COMMIT names the subarrays that it applies to in
 ``CTRL.SUBARRAYS`` (bit s names subarray s), and a COMMIT with SUBARRAYS = 0
 names all four. It applies the global fields and the masks, intervals, SK
@@ -695,7 +730,8 @@ epoch of subarray s differs from that of s's current record starts a new
 integration of s (6.1), so a named subarray starts a new integration at t_c
 even when its own values did not change.
 
-The SK values take no part in t_c, in m or in the rules below. A COMMIT that
+The SK values and the Walsh values take no part in t_c or in m. The SK values
+take no part in the rules below either. A COMMIT that
 changes only the SK values of a named subarray is an ordinary commit, and the
 subarray starts a new integration at t_c.
 
@@ -718,15 +754,50 @@ Rule  The COMMIT is refused when
 6     The shadow antenna enable of an antenna differs from its enable in force
       while the antenna's block is in the mask in force of a subarray that is
       not named
+7     ``WALSH_CTRL.ENABLE`` of the shadow is set and its STEP is above 8 or its
+      BLANK is 2^STEP or more
+8     ENABLE, STEP, BLANK or OFFSET of the shadow Walsh registers differs from
+      the value in force while a subarray that is not named has a mask in force
+      that is not empty
+9     The shadow Walsh index of an antenna differs from its index in force while
+      the antenna's block is in the mask in force of a subarray that is not
+      named
+10    Any Walsh field (ENABLE, STEP, BLANK, OFFSET or an index) of the shadow
+      differs from the value in force while ``TPG_CTRL.ENABLE`` is set
+11    The COMMIT is timed and its t_c is not a multiple of 2^m, or a frame has
+      opened since the start and t_c is not later than t_new (decided by
+      hx_ingest, see below)
 ====  ==========================================================================
+
+Rules 7 to 10 compare the register fields as written, whether ENABLE is set or
+not. With ENABLE clear in force, no sample is negated or blanked whatever the
+other fields and the indices hold.
 
 A COMMIT refused by a rule has the outcome of a COMMIT refused while pending:
 COMMIT_REFUSED and its interrupt cause are set, event 26 is counted, and
 nothing else changes. A START is checked against rules 1 to 4 with R_s the
-shadow masks (5.2). A COMMIT that names only subarrays whose masks are empty
+shadow masks, and against rule 7 (5.2). A COMMIT that names only subarrays whose masks are empty
 before and after is legal when the rules hold, and takes effect with m = 0, so
 it changes only antenna enables of blocks in no subarray (and the global
 fields, if no subarray outside it has blocks).
+
+A COMMIT written with ``CTRL.TIMED`` set is timed. Its commit time is not
+resolved but taken from ``COMMIT_TIME`` as written in the cycle of the COMMIT
+write, so that every chip of an array and the receivers can change at the same
+frame. hx_csr checks rules 1 to 10 and the pending commit as for any COMMIT, and
+then hx_ingest checks rule 11 when it takes the commit, between one and three
+cycles after the COMMIT write. t_new and m are those defined above, and t_new
+counts every frame opened up to and including that cycle. A timed COMMIT
+refused by rule 11 has the outcome of any refused COMMIT, set in the cycle in
+which hx_ingest refuses it. An accepted timed COMMIT is pending until the first
+token at or after t_c leaves hx_ingest, whether or not a frame has opened since
+the start, and every frame before t_c keeps the old configuration. CONFIG_ERROR
+and COMMIT_REFUSED are cleared when hx_ingest accepts a COMMIT, which for an
+untimed COMMIT is always the case. A COMMIT written before hx_ingest has
+decided the previous one, up to and including the cycle of that decision, is
+refused as while pending. An untimed COMMIT otherwise follows the rules above
+unchanged. Timed commits serve every configuration field, not only the
+Walsh values.
 
 The cases in which a COMMIT meets another event are listed below.
 
@@ -746,7 +817,10 @@ COMMIT with an illegal shadow configuration     Refused with CONFIG_ERROR only (
 COMMIT while stopped or stopping                Ignored; the next START applies the shadow registers
 COMMIT written with START                       START applies the shadow registers, the COMMIT is ignored
 COMMIT written with STOP                        STOP wins, the COMMIT is ignored
-COMMIT before any frame has opened              Takes effect at once (see above)
+COMMIT before any frame has opened              Takes effect at once (see above); a timed COMMIT is
+                                                pending until the first token at or after its t_c
+Timed COMMIT with t_c at or before t_new        Refused by rule 11 (COMMIT_REFUSED, interrupt cause,
+                                                event 26)
 Token at a boundary in the COMMIT's cycle       t_c is computed from the frames opened up to and including
                                                 that cycle; the token keeps the configuration of its own t
 STOP, START or reset while a commit is pending  The pending commit is cancelled; the frames already open
@@ -795,8 +869,8 @@ e     Name                      Counts
 23    ``MEM_WRITE_ERROR``       Write responses with ``m_axi_bresp`` SLVERR or DECERR
 24    ``MEM_RMW_ERROR``         RMW read beats (ID 0) with ``m_axi_rresp`` SLVERR or DECERR
 25    ``MEM_READ_ERROR``        Readout read beats (ID 1) with ``m_axi_rresp`` SLVERR or DECERR
-26    ``COMMIT_REFUSED``        COMMIT writes refused while pending or by a rule, and START
-                                writes refused by a rule (5.2, 5.3)
+26    ``COMMIT_REFUSED``        COMMIT writes refused while pending or by a rule (rule 11
+                                included), and START writes refused by a rule (5.2, 5.3)
 27    ``SK_FLAGGED``            Accepted packets that failed the spectral-kurtosis window (3.7)
 ====  ========================  ==============================================================
 
@@ -884,6 +958,16 @@ j^(a mod 4): the pair (re, im) becomes (re, im), (-im, re), (-re, -im) or (im,
 then j^((a - b) mod 4) times the common correlation of polarizations p and q,
 exactly. With the independent pattern (P = 1) no rotation is applied.
 
+When the Walsh values that the last accepted START applied have ENABLE set,
+the source then multiplies every sample of antenna a at time k of a packet of
+frame t by w_a(s), the sign of 6.3 for the phase of (t, k) with that START's
+STEP, OFFSET and index of a. Both components of both polarizations are negated
+on a negative step. Blanking does not change the source, and every component
+still lies in -7 to 7 (or -127 to 127). Because a COMMIT that changes a Walsh
+value is refused while the source is selected (rule 10 of 5.3), the
+demodulation removes exactly this modulation, and the products are those of the
+pattern without modulation less the blanked spectra.
+
 6 Integration and Readout
 =========================
 
@@ -965,6 +1049,66 @@ weight packets, groups and records, so that only the read data buffer of
 hx_lta paces them. hx_lta gives the readout a share of that buffer that
 sustains 0.40 beats per cycle at a read latency of 256 cycles. A readout read
 is issued only for a record in READOUT.
+
+6.3 Walsh demodulation
+----------------------
+
+The receivers switch the phase of each antenna by 0 or 180 degrees in a Walsh
+pattern of its own. When ``WALSH_CTRL.ENABLE`` is set in a frame's
+configuration, every sample of antenna a in that frame is multiplied by a sign
+w_a = +1 or -1 before it is correlated, so the products are
+
+``V_ij = sum of w_i x_i conj(w_j x_j)``
+
+over the samples that are not blanked and whose antennas are present. The two
+polarizations of an antenna share its sign, so autocorrelations and the
+cross-polarization products of one antenna do not change.
+
+The sign is taken from the 128 Walsh functions of order 128 in natural
+(Hadamard) order. Function m at step s (both 0 to 127) is -1 when the number of
+ones in m AND s is odd and +1 otherwise, so function 0 is +1 at every step.
+Antenna a uses function ``WALSH_INDEX`` a of its frame's configuration. The
+sample at time k (0 to 255) of every channel of frame t has the phase
+
+``phi = (256 t + k + OFFSET) mod 2^16``
+
+its step is s = (phi >> p) mod 128 with p = STEP, and it is blanked when
+phi mod 2^p is less than B = BLANK. A blanked sample is left out of every
+product of every antenna. Legal values are p = 0 to 8 and B = 0 to 2^p - 1
+(rule 7 of 5.3), so a step divides a frame, and every frame has exactly (256 /
+2^p) * B blanked samples per channel whatever t and OFFSET are. The weight
+factor of 4.2 follows:
+
+``K = 4 * (256 - (256 / 2^p) * B) = 1024 - (B << (10 - p))``
+
+The table below gives the values that the tests use.
+
+====  =============  =====  ====================================
+p     B              K      Step length at 1,024 channels
+====  =============  =====  ====================================
+0     0              1024   25.6 us
+1     1              512    51.2 us
+3     0, 1, 7        1024,  205 us
+                     896,
+                     128
+8     0, 1, 255      1024,  6.55 ms
+                     1020,
+                     4
+====  =============  =====  ====================================
+
+The negation is exact at both widths, because it is applied to the 5-bit
+multiplier operands: a 4-bit component of -8 becomes +8, and an 8-bit
+component x = 16h + l (h the signed high nibble, l the unsigned low nibble)
+becomes 16(-h) + (-l), with -h in -7 to 8 and -l in -15 to 0. A component of
+-128 therefore becomes +128. The accumulator widths of release 1.0 still hold
+(4.1).
+
+ENABLE, STEP, BLANK, OFFSET and the indices of a frame are those of its own
+configuration (old before t_c, new from t_c), and a frame's integration
+carries ENABLE, STEP and BLANK in its headers (4.2). A flagged or absent
+antenna contributes nothing, as without demodulation. With ENABLE clear no
+sample is negated or blanked, K is 1,024, and the products and weights are
+those of release 1.2.
 
 7 Reset, Ordering and Contention
 ================================
@@ -1118,6 +1262,8 @@ Signal                     Width          Meaning
 ``tok_blocks``             32             Block mask of subarray s in bits 8s+7:8s
 ``tok_intervals``          16             Interval of subarray s in bits 4s+3:4s
 ``tok_epochs``             4              Configuration epoch of subarray s in bit s (5.3)
+``tok_walsh``              ``HX_WALSH_W`` Walsh fields of the frame's configuration
+                                          {offset, blank, step, enable} (6.3)
 =========================  =============  ====================================================
 
 The subarray fields of a stop marker are don't care.
@@ -1125,8 +1271,8 @@ The subarray fields of a stop marker are don't care.
 8.2 Frame command (hx_dump to hx_tsched)
 ----------------------------------------
 
-The frame token fields ``slot``, ``slot2``, ``group``, ``mask``, ``cfg`` and
-``blocks``, renamed ``frm_*``, plus ``frm_halves`` (4 bits, bit s the half of
+The frame token fields ``slot``, ``slot2``, ``t``, ``group``, ``mask``,
+``cfg``, ``blocks`` and ``walsh``, renamed ``frm_*``, plus ``frm_halves`` (4 bits, bit s the half of
 subarray s's current record) and ``frm_firsts`` (4 bits, bit s set when the
 frame is the first of its group in subarray s's record), with handshake
 ``frm_valid/frm_ready``. Bits of subarrays without blocks are zero. hx_tsched
@@ -1141,6 +1287,10 @@ of a subarray has its diagonal tile, pairs stay whole in parallel hand and
 a commit that leaves every mask empty is refused (rules 2 and 4 of 5.3).
 hx_tsched and hx_lta still complete such a frame through ``frame_skip``
 (section 8.6).
+
+hx_tsched passes ``frm_t`` and ``frm_walsh`` with the frame's chunks to
+hx_opnet, which forms the phase, step, blank and signs of 6.3 from them and
+from the entry of the frame's first slot in the Walsh index table (8.4).
 
 8.3 Frame buffer ownership and fill port (hx_ingest to hx_ftbuf)
 ----------------------------------------------------------------
@@ -1162,7 +1312,19 @@ Signal                                                     Width       Meaning
 ``wr_data``                                                512         Word 2 * ``wr_pair`` in bits 255:0, word
                                                                        2 * ``wr_pair`` + 1 in bits 511:256
 ``slot_free``                                              6           Slots in FREE
+``index_wr_valid``, ``index_wr_slot``                      1, 3        Write the Walsh index entry of a FILL slot
+``index_wr_data``                                          7N          Index of antenna a in bits 7a+6:7a (N is
+                                                                       ``NUM_ANT``)
 =========================================================  ==========  ==============================================
+
+hx_ftbuf keeps one Walsh index entry per slot (6 x 448 bits in the large
+build, 6 x 224 in the small one) in flops. hx_ingest writes the entry of a
+frame's slot, of its first slot for an 8-bit frame, in the cycle after the
+``fill_start`` that opens the frame, with the indices of the configuration of
+the frame's t. The slot is then in FILL, and a write to a slot in any other
+state is an access error. A frame opened as dropped has no slot and writes no
+entry. The entry is owned with the slot's data, so it is written only by the
+FILL owner and read only by the COMPUTE owner.
 
 A 256-bit frame buffer word holds one antenna, one channel and one chunk. At 4
 bits a chunk is 16 times, and byte 2m+p holds time m, polarization p. At 8 bits
@@ -1193,10 +1355,21 @@ Signal                                               Width  Meaning
 ``rd_data_valid``                                    1      ``rd_valid`` delayed by the latency
 ``release_valid``, ``release_slot``                  1, 3   COMPUTE to FREE
 ``release_pair``, ``release_slot2``                  1, 3   Second slot, released together
+``index_rd_valid``, ``index_rd_slot``                1, 3   Read the Walsh index entry of a COMPUTE slot
+``index_rd_data``                                    7N     The entry, ``HX_FTBUF_RD_LATENCY`` cycles after
+                                                            ``index_rd_valid``, antenna a in bits 7a+6:7a
 ===================================================  =====  ======================================================
 
-hx_ftbuf flags an access error (a checker fails) when an event names a slot that
-is not in the expected state, when only one slot of an 8-bit frame is named, or
+hx_opnet reads the index entry of a frame's first slot once, with the first
+chunk read of the frame, and keeps a copy with each of its two chunk buffers,
+so that every chunk carries the indices of its own frame. hx_tsched releases a
+slot after its last chunk read, while the last chunk is still being consumed,
+and the slot can then be reopened and its entry rewritten before the frame's
+last sample is formed. A read of the entry of a slot that is not in COMPUTE is
+an access error.
+
+hx_ftbuf flags an access error (a checker fails) when an event, a data access
+or an index table access names a slot that is not in the expected state, when only one slot of an 8-bit frame is named, or
 when an acquire does not name the oldest READY frame.
 
 8.5 Engine inputs and flow control (hx_tsched and hx_opnet to hx_tile)
@@ -1216,6 +1389,14 @@ and low by low, with shifts ``HX_SHIFT_8``, ``HX_SHIFT_4``, ``HX_SHIFT_4`` and
 ``HX_SHIFT_0``. A high part is the signed upper nibble of the 8-bit component,
 sign-extended to 5 bits. A low part is the unsigned lower nibble, zero-extended
 to 5 bits (0 to 15). A unit then takes 1,024 cycles.
+
+With demodulation enabled, hx_opnet negates both components of both
+polarizations of every antenna whose sign is -1 in every pass of the sample,
+and drives zero operands on every lane that is not held in every pass of a
+blanked sample (6.3). The operand ranges are then -8 to 8 at 4 bits, -8 to 8
+for a high part and -15 to 15 for a low part. A lane that is held (flagged
+antenna or idle engine) keeps its operand register unchanged, blanked or not,
+so the operands of held lanes still never toggle.
 
 Flow control acts only at the head (hx_tsched), from registered state. hx_tile
 returns ``drain_tail`` per engine, a registered flag that is high when the
@@ -1308,6 +1489,8 @@ Signal                          Width  Meaning
 ``record_cfg``                  15     Its configuration, interval field n_s
 ``record_blocks``               8      Its block mask
 ``record_error``                1      Its ID 0 memory error flag, final when offered
+``record_walsh``                29     Its Walsh fields {offset, blank, step, enable}, as
+                                       ``tok_walsh`` of its frames
 ``record_done``                 1      Pulse: the oldest taken record not yet freed is done
                                        and returns FREE
 ``info_valid/info_ready``       1      Group information request
@@ -1387,7 +1570,27 @@ Signal                         Width             From, to                     Me
 ``sk_windows_active``          128                                            with ``sub_blocks_active``
 ``sk_flag``                    1                 hx_ingest to hx_csr          Pulse, registered: a verdict failed (event 27)
 ``sk_flag_ant``                ``HX_ANT_W``      hx_ingest to hx_csr          Antenna of that verdict, valid with ``sk_flag``
+``walsh_shadow``               ``HX_WALSH_W``    hx_csr to hx_ingest, hx_tpg  Walsh fields and indices that a start or commit
+``walsh_index_shadow``         7 x ``NUM_ANT``                                applies, held as ``cfg_shadow``
+``walsh_active``               ``HX_WALSH_W``    hx_ingest to hx_csr          Walsh fields and indices in force, changing
+``walsh_index_active``         7 x ``NUM_ANT``                                with ``cfg_active``
+``commit_timed``               1                 hx_csr to hx_ingest          The COMMIT is timed, valid with ``commit``
+``commit_time``                32                hx_csr to hx_ingest          Its t_c, ``COMMIT_TIME`` at the write, valid with
+                                                                              ``commit``
+``commit_ack``                 1                 hx_ingest to hx_csr          Pulse, registered: hx_ingest took or refused the
+                                                                              commit, one to three cycles after ``commit``
+``commit_late``                1                 hx_ingest to hx_csr          Valid with ``commit_ack``: refused by rule 11
+``commit_tc``                  32                hx_ingest to hx_csr          t_c of the pending commit, valid while
+                                                                              ``commit_pending``
 =============================  ================  ===========================  ================================================
+
+hx_csr pulses ``commit`` once per COMMIT that it accepts, and gets exactly one
+``commit_ack`` for it, unless a STOP or START is accepted before the ack, in
+which case the commit is cancelled and no ack follows. hx_csr refuses every
+COMMIT from its own acceptance up to and including the ack cycle as it refuses
+one while pending,
+and updates its copy of the values in force at the ack when ``commit_late`` is
+low. The Walsh buses are ordered as in 8.1 and 8.3.
 
 hx_csr refuses a COMMIT while ``commit_pending`` is high, and checks the rules
 of 5.3 against its own copy of the values that the last accepted START or
@@ -1440,8 +1643,9 @@ hx_tpg sits between ``s_axis`` and hx_ingest. It passes ``s_axis`` through when
 ``tpg_enable`` is low and drives its own packets otherwise (5.6). hx_csr gives
 it ``tpg_enable``, ``tpg_pattern``, ``tpg_width``, ``tpg_groups``,
 ``tpg_period``, ``tpg_seed``, ``tpg_t0`` and ``tpg_ant`` from the static
-registers, and ``running`` (high from an accepted START until a STOP). hx_tpg
-returns the ``EXT_DISCARDED`` event pulse.
+registers, ``walsh_shadow`` and ``walsh_index_shadow`` (8.8), and ``running``
+(high from an accepted START until a STOP). hx_tpg returns the
+``EXT_DISCARDED`` event pulse.
 
 The interface between hx_tsched and hx_opnet is internal to that unit pair and
 is described in its own section.

@@ -118,7 +118,7 @@
 
 // Output packet header (beat 0 of data and weight packets)
 `define HX_OUT_MAGIC           32'h4858_4F55
-`define HX_OUT_VERSION         8'h02
+`define HX_OUT_VERSION         8'h03
 `define HX_OUT_TYPE_DATA       8'h00
 `define HX_OUT_TYPE_WEIGHT     8'h01
 `define HX_OUT_MAGIC_LSB       0
@@ -132,6 +132,7 @@
 `define HX_OUT_SAT_LSB         50
 `define HX_OUT_PARTIAL_LSB     51
 `define HX_OUT_ERROR_LSB       52
+`define HX_OUT_WALSH_LSB       53
 `define HX_OUT_INTERVAL_LSB    56
 `define HX_OUT_INTERVAL_W      4
 `define HX_OUT_GROUP_LSB       64
@@ -154,6 +155,10 @@
 `define HX_OUT_SUB_W           2
 `define HX_OUT_BLOCKS_LSB      240
 `define HX_OUT_BLOCKS_W        8
+`define HX_OUT_STEP_LSB        256
+`define HX_OUT_STEP_W          4
+`define HX_OUT_BLANK_LSB       264
+`define HX_OUT_BLANK_W         8
 
 // Weight payload: 32-bit count per antenna pair, 16 per beat, one 8 x 8
 // square of antennas per block pair in four beats
@@ -335,5 +340,30 @@
 // Edges from the arrival bit write of a packet to the valid bit write of
 // its verdict
 `define HX_SK_LATENCY          24
+
+// ----------------------------------------------------------------------------
+// Walsh phase-switch demodulation
+// ----------------------------------------------------------------------------
+// Function m at step s is -1 when m & s has odd parity. Spectrum k of frame t
+// has phase (256 t + k + offset) mod 2^16, step (phase >> p) mod 128, and is
+// blanked when phase mod 2^p < B.
+`define HX_WALSH_INDEX_W       7
+`define HX_WALSH_STEPS         128
+`define HX_WALSH_STEP_W        4
+`define HX_WALSH_MAX_STEP      8
+`define HX_WALSH_BLANK_W       8
+`define HX_WALSH_OFFSET_W      16
+`define HX_WALSH_PHASE_W       16
+
+// Global fields {offset[15:0], blank[7:0], step[3:0], enable}, carried by
+// tokens, frame commands and records
+`define HX_WALSH_ENABLE_LSB    0
+`define HX_WALSH_STEP_LSB      1
+`define HX_WALSH_BLANK_LSB     5
+`define HX_WALSH_OFFSET_LSB    13
+`define HX_WALSH_W             29
+
+// Weight factor K = 1024 - (B << (10 - p)), 4 to 1024
+`define HX_WALSH_K_W           11
 
 `endif
