@@ -13,18 +13,22 @@ Input Path (hx_ingest, hx_ftbuf)
 packet header, finds or opens the packet's frame and writes the payload into
 that frame's slots of ``hx_ftbuf`` as it arrives. Every accepted packet is
 also judged by the spectral kurtosis of its channels in ``hx_ingest_sk``. When
-a frame closes, a token with its key, slots, global configuration and the
-block mask, interval and epoch of each of the four subarrays enters a token
-queue towards hx_dump, and it takes the frame's valid bitmap as its antenna
-mask when it leaves the queue. ``hx_ftbuf`` holds six slots, tracks the owner of every
-slot and serves the compute port. A 4-bit frame fills one slot and an 8-bit
-frame fills two, which always change owner together.
+a frame closes, a token with its key, slots, global configuration, Walsh
+fields and the block mask, interval and epoch of each of the four subarrays
+enters a token queue towards hx_dump, and it takes the frame's valid bitmap as
+its antenna mask when it leaves the queue. ``hx_ftbuf`` holds six slots, tracks
+the owner of every slot and serves the compute port. A 4-bit frame fills one
+slot and an 8-bit frame fills two, which always change owner together. Each
+slot also has an entry in the Walsh index table, which hx_ingest writes when
+the frame opens and hx_opnet reads while the frame computes.
 
 ``hx_ingest`` also keeps the configuration in force, including the SK enable
-and thresholds of each subarray. A start applies the shadow values from hx_csr
-at once, and a commit applies the global fields and the values of the
-subarrays it names from a commit time t_c onwards, so that frames before t_c
-keep the old configuration.
+and thresholds of each subarray and the Walsh fields and indices. A start
+applies the shadow values from hx_csr at once, and a commit applies the global
+fields (the Walsh values among them) and the values of the subarrays it names
+from a commit time t_c onwards, so that frames before t_c keep the old
+configuration. The commit time is resolved by hx_ingest, or taken from
+``commit_time`` for a timed commit and checked against rule 11.
 
 ``s_axis_tready`` is the inverse of reset, so the port never stalls. Packets
 that cannot be used are discarded and counted. The header checks, the window
@@ -44,8 +48,7 @@ at a time).
 =======
 
 The data, window and frame buffer ports follow the specification. The
-configuration ports are listed below. ``commit_time`` is a debug output for
-the unit tests and is left open at the top level.
+configuration ports are listed below.
 
 ==========================  ======================  =========  ==========================================
 Port                        Width                   Direction  Meaning
@@ -62,6 +65,13 @@ Port                        Width                   Direction  Meaning
 ``sk_enable_shadow``        ``HX_NUM_SUB``          in         Shadow SK enables, bit s for subarray s
 ``sk_windows_shadow``       ``HX_SK_WINDOWS_W``     in         Shadow SK windows, 32 bits per subarray
                                                                (LOWER low half, UPPER high half)
+``walsh_shadow``            ``HX_WALSH_W``          in         Shadow Walsh fields {offset, blank, step,
+                                                               enable}
+``walsh_index_shadow``      7 x ``NUM_ANT``         in         Shadow Walsh indices, antenna a in bits
+                                                               7a+6:7a
+``commit_timed``            1                       in         The commit is timed, valid with ``commit``
+``commit_time``             32                      in         t_c of a timed commit, valid with
+                                                               ``commit``
 ``commit_pending``          1                       out        A commit waits for its first token
 ``commit_done``             1                       out        Pulse, a commit took effect
 ``cfg_active``              ``HX_CFG_W``            out        Configuration of the newest token
@@ -70,15 +80,21 @@ Port                        Width                   Direction  Meaning
 ``sub_intervals_active``    ``HX_SUB_INTERVALS_W``  out        Intervals of the newest token
 ``sk_enable_active``        ``HX_NUM_SUB``          out        SK enables of the newest token
 ``sk_windows_active``       ``HX_SK_WINDOWS_W``     out        SK windows of the newest token
+``walsh_active``            ``HX_WALSH_W``          out        Walsh fields of the newest token
+``walsh_index_active``      7 x ``NUM_ANT``         out        Walsh indices of the newest token
+``commit_ack``              1                       out        Pulse, registered: the commit was taken
+``commit_late``             1                       out        With ``commit_ack``: refused by rule 11
+``commit_tc``               32                      out        t_c of the pending commit, valid while
+                                                               ``commit_pending``
 ``sk_flag``                 1                       out        Pulse, registered: a verdict failed
 ``sk_flag_ant``             ``HX_ANT_W``            out        Antenna of that verdict
-``commit_time``             32                      out        t_c of the newest commit (debug)
 ``m_tok_slot2``             ``HX_SLOT_W``           out        Second slot, equal to ``m_tok_slot`` at
                                                                4 bits
 ``m_tok_mask``              ``NUM_ANT``             out        Valid bitmap of the head token's slot
 ``m_tok_blocks``            ``HX_SUB_MASKS_W``      out        Block masks of the frame
 ``m_tok_intervals``         ``HX_SUB_INTERVALS_W``  out        Intervals of the frame
 ``m_tok_epochs``            ``HX_NUM_SUB``          out        Configuration epoch of each subarray
+``m_tok_walsh``             ``HX_WALSH_W``          out        Walsh fields of the frame
 ==========================  ======================  =========  ==========================================
 
 3 Pipeline
@@ -92,7 +108,8 @@ Stage  Register                  Work
 =====  ========================  ============================================================
 0      ``in_*_reg``              Input beat, header framing (first beat after reset or tlast)
 1      ``beat_*_reg``            t against t_c, header checks against both configurations
-                                 and the pick of one, SK enable and window of the antenna's
+                                 and the pick of one, with its Walsh fields, SK enable and
+                                 window of the antenna's
                                  subarray on both sides and the pick of one, serial
                                  differences of t against both window entries, the
                                  high-water mark and the anchor, equality with the
@@ -127,6 +144,11 @@ in the t_c comparison is among the ten worst of either build at WC, which
 are all +375.1 ps or more. The one group of the header stages among them is
 the window's anchor subtraction for the lookup (``lookup_anchor_diff_reg``,
 +478.7 ps, large build) (Build and Test, section 8.5).
+Release 1.3 adds one 2:1 select ahead of the add, which takes the registered
+t_c - 1 of a timed commit. The rule 11 compares of a timed commit are two
+32-bit subtractions from registers into ``timed_late_reg``, with the frame
+decision only selecting between their results. ``make synth`` was not run on
+the release 1.3 RTL.
 
 4 Frame Window
 ==============
@@ -157,8 +179,9 @@ lowest FREE slots and is opened as dropped when fewer than two are FREE.
 ==========================
 
 ``hx_ingest_config`` holds a low and a high configuration and the commit
-time. Each holds the global fields (mode, width, groups), the antenna enables,
-and the block mask, interval and epoch of each subarray. The interval field of
+time. Each holds the global fields (mode, width, groups and the Walsh fields),
+the antenna enables, the Walsh indices, and the block mask, interval, epoch
+and SK values of each subarray. The interval field of
 the global configuration is always a copy of subarray 0's interval. A packet
 whose t is at or after t_c, in serial order, takes the high configuration,
 and every other packet the low one. Without a commit time both are the same.
@@ -167,7 +190,7 @@ slot count and the completeness of a frame all follow that pick. Masks and
 intervals do not change how a packet is checked. They are carried to hx_dump.
 
 A commit builds the new high configuration from the old one. The global
-fields and the antenna enables come from the shadow, each named subarray takes
+fields, the antenna enables and the Walsh indices come from the shadow, each named subarray takes
 its shadow mask and interval and toggles its epoch, and every other subarray
 keeps its values and epoch. The interval field of ``cfg_shadow`` is therefore
 used only when subarray 0 is named. A start takes every shadow value and
@@ -191,10 +214,14 @@ Commit, no frame opened      Low and high become the new configuration, the name
                              toggle, and ``commit_done`` pulses without ``commit_pending``
 Commit, frames opened        Low becomes the old high, high becomes the new configuration,
                              t_c is set as above, ``commit_pending`` rises
+Timed commit accepted        As a commit with frames opened, with t_c from ``commit_time``,
+                             also when no frame has opened
+Timed commit refused         Nothing changes, ``commit_late`` is high with the ack
 First token at or after t_c  ``commit_pending`` falls and ``commit_done`` pulses in the cycle
 leaves                       after the handshake
-Token leaves                 The values in force take its configuration, enables, masks and
-                             intervals
+Token leaves                 The values in force take its configuration, enables, masks,
+                             intervals and Walsh fields, and the SK values and Walsh
+                             indices of the side that its epochs name
 Stop                         Pending commit cancelled, open frames keep their configuration
 Commit while pending         Ignored
 ===========================  ==================================================================
@@ -205,6 +232,36 @@ is found by its epochs when it enters the queue and is then counted down to
 the queue head, so a token left in the queue from an earlier run cannot end a
 commit. Because a commit names at least one subarray, its epochs differ from
 those of every frame before t_c.
+
+A timed commit is taken in the cycle after the ``commit`` pulse. Rule 11
+refuses it when ``commit_time`` is not a multiple of 2^m, with m as above,
+or when a frame has opened since the start and ``commit_time`` is not later
+than t_new, in serial order. t_new counts every frame opened up to and
+including the cycle in which the commit is taken. Both compares are
+registered in the cycle of the pulse, and again in the next cycle when that
+cycle holds a frame decision, so that a frame opened there counts. The commit
+then resolves in the following cycle, which never holds a decision, and a
+header in stage 1 of that cycle already sees the new t_c. The accepted commit
+is pending until the first token at or after t_c leaves, as any commit is.
+Its t_c - 1 is registered when the commit is taken, so the header compare
+uses the same single add as for a resolved commit.
+
+``commit_ack`` pulses once for every commit that hx_ingest takes. The table
+below gives the cycle of the ack, counted from the cycle of the ``commit``
+pulse.
+
+===================================================  ===========
+Commit                                               Ack
+===================================================  ===========
+Untimed, no frame decision in the pulse cycle        1
+Untimed, in a frame decision cycle                   2
+Timed, no frame decision in the next cycle           2
+Timed, a frame decision in the next cycle            3
+===================================================  ===========
+
+A start or stop before the commit resolves cancels it, and no ack follows.
+``commit_tc`` is t_c of the newest commit and is valid while
+``commit_pending`` is high.
 
 6 Ingest to Frame Buffer Interface
 ==================================
@@ -232,6 +289,9 @@ Signal                   Width                   Meaning
                                                  at 8 bits
 ``wr_data``              ``HX_AXIS_W``           Beat, low half the even word, high half the odd one
 ``slot_free``            ``HX_NUM_SLOTS``        Slot is FREE
+``index_wr_valid``       1                       Write the Walsh index entry of a frame's first slot
+``index_wr_slot``        ``HX_SLOT_W``           That slot (FILL)
+``index_wr_data``        7 x ``NUM_ANT``         Walsh indices of the frame's configuration
 =======================  ======================  ===================================================
 
 At 8 bits, payload beat b goes to the first slot when b mod 16 is below 8 and
@@ -240,6 +300,13 @@ cycle, so a release in the same cycle is seen one cycle later. A payload beat
 reaches its macro at the fourth clock edge after the port takes it. A write is
 issued only while the packet's frame is open, and only for beats with
 ``tkeep`` all ones.
+
+The index entry is written in the cycle after the ``fill_start`` that opens
+the frame, when the slot is in FILL. Its indices are those of the low or high
+configuration, chosen by the frame's epochs in the cycle of the
+``fill_start``. No commit resolves between the frame decision and that
+cycle, so the pick is the one that the header was checked with. A frame
+opened as dropped has no ``fill_start`` and writes no entry.
 
 7 Spectral-Kurtosis Verdicts
 ============================
@@ -464,6 +531,16 @@ outside COMPUTE, and every event that names one slot of an 8-bit frame alone
 or a wrong partner. Slot numbers from ``HX_NUM_SLOTS`` up are refused the
 same way. ``slot_state`` gives the state of slot s in bits 2s+1:2s.
 
+The Walsh index table holds one entry of 7 x ``NUM_ANT`` bits per slot, each
+its own register. An entry is written only while its slot is in FILL and read
+only while it is in COMPUTE, and every other index access is refused and
+raises ``access_error``. A read registers the slot, selects the entry in the
+next cycle and registers it again, so ``index_rd_data`` follows
+``index_rd_valid`` by ``HX_FTBUF_RD_LATENCY`` cycles and holds until the next
+accepted read. The entry of a slot read in COMPUTE can be rewritten no sooner
+than three cycles later (release, ``fill_start``, index write), so the second
+cycle still selects the entry of the read.
+
 10 Stop and Reset
 =================
 
@@ -503,6 +580,14 @@ The specification leaves the following open, and the unit behaves as stated.
 * A commit is ignored unless the unit is running, and while another commit is
   pending. Packets before the first start are checked against the reset
   configuration and are ``STOPPED_PKT`` in any case.
+* A timed commit is taken in the cycle after its pulse, so a frame opened in
+  that cycle counts in t_new (section 5).
+* The Walsh indices in force and the index entry of a frame are picked by
+  epochs, like the SK values in force. A token of an earlier run still queued
+  after a start would pick the start's indices. hx_csr starts only when every
+  record is FREE, so no such token remains.
+* ``commit_tc`` keeps the last t_c when no commit is pending. hx_csr reads it
+  only while ``commit_pending`` is high.
 * ``commit_subs`` is used as given. hx_csr never sends an empty set, because
   SUBARRAYS of 0 names all four, and the bound checker fails a commit that
   names none.
@@ -520,20 +605,32 @@ Item                                 Large      Small
 Frame buffer macros (256 x 256)      96         48
 Frame buffer capacity                768 KB     384 KB
 Token queue entries                  8          8
-Token queue width (bits)             178        146
+Token queue width (bits)             207        175
 Window entries                       2          2
 Valid bitmap flops (6 slots)         384        192
 SK value flops (four copies)         528        528
+Walsh field flops                    435        435
+Walsh index flops, hx_ingest         2,240      1,120
+Walsh index table flops, hx_ftbuf    3,136      1,568
 ===================================  =========  =========
+
+The Walsh field flops are the low, high, held and active copies in
+``hx_ingest_config`` (116), the stage 1 register (29), the two window entries
+(58) and the eight token queue entries (232). The Walsh index flops of
+``hx_ingest`` are the low, high, held and active copies and the registered
+index write, five copies of 7 x ``NUM_ANT`` bits. The table is six entries and
+the registered read output, and its largest register is one entry of 448 bits
+(large). The largest flop array of the input path is the token queue, 8 x 207
+bits in the large build.
 
 13 Verification
 ===============
 
 The unit tests drive ``hx_input_harness`` (both units, with a compute-side read
 port) with cocotbext-axi ``AxiStreamSource`` and compare tokens, event pulses,
-commit completions, the configuration in force and every slot word of every
-token with ``dv/tests/ingest_ref.py``, a model of the ingest and commit rules
-of the specification. The compute side acquires and releases both slots of an
+commit completions and acks, the configuration in force and every slot word
+and Walsh index entry of every token with ``dv/tests/ingest_ref.py``, a model
+of the ingest and commit rules of the specification. The compute side acquires and releases both slots of an
 8-bit frame and reads both. ``hx_ftbuf`` is also tested alone, including a
 random sequence of single and paired requests against an ownership model.
 Every test has a cycle watchdog, and the monitor fails a test if
@@ -546,8 +643,8 @@ runner of ``make test``.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  43     Complete frames, every header and payload rejection,
-``ingest_small``  43     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  51     Complete frames, every header and payload rejection,
+``ingest_small``  51     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
@@ -566,11 +663,51 @@ Suite             Tests  Covers
                          an SK-only commit, failing verdicts at third-frame,
                          timeout and stop closes, verdicts one cycle before, in
                          and one cycle after each of these closes, SK values in
-                         force across a commit
-``ftbuf_large``   7      Ownership errors, READY order, release and request in one
-``ftbuf_small``   7      cycle, writes and reads every cycle on two slots, reset
-                         under reads and writes, paired ownership, random requests
+                         force across a commit, a timed commit accepted and its
+                         token boundary, timed commits refused at, before and
+                         2^31 after t_new, a timed t_c across 2^32, refusals of a
+                         t_c that is not a multiple of 2^m, pending with no frame
+                         opened, a frame opened in the cycle of a timed commit and
+                         in the next one, a timed commit cancelled by a stop,
+                         Walsh values through a start, an at-once and a resolved
+                         commit with 8-bit frames
+``ftbuf_large``   9      Ownership errors, READY order, release and request in one
+``ftbuf_small``   9      cycle, writes and reads every cycle on two slots, reset
+                         under reads and writes, paired ownership, random requests,
+                         index table writes and reads with their latency, index
+                         accesses against the wrong owner
 ================  =====  ===========================================================
+
+Every ingest test also checks the Walsh values. The bench drives random Walsh
+fields and indices unless a test sets them, so every index write carries
+data. Each token's Walsh fields must equal the model's, the newest index
+write to the token's first slot must hold the indices of the frame's
+configuration, the compute side reads each frame's entry with its first chunk
+read and compares it ``HX_FTBUF_RD_LATENCY`` cycles later, and every index
+write must fall in the cycle after a ``fill_start`` of its slot. The number of
+``commit_ack`` pulses must equal the commits that the model takes, each one to
+three cycles after a ``commit`` pulse, with ``commit_late`` high exactly for
+the model's rule 11 refusals. ``walsh_active`` and ``walsh_index_active`` are
+compared with the model at the end of every test.
+
+For release 1.3, ``ingest_large`` and ``ingest_small`` passed 51 of 51 each and
+``ftbuf_large`` and ``ftbuf_small`` 9 of 9 each, run with ``dv/run_tests.py
+--suite 'ingest_*' --suite 'ftbuf_*' -j 4 --make-jobs 4``. Verilator
+``-Wall``, slang and ``verible-verilog-format --verify`` passed on the four
+RTL files of the input path in both builds, each run on those files alone.
+``make lint`` of the top level was not passed at the time, because other
+units had not yet taken their new ports. The ingest checker gained
+assertions that every ``commit_ack`` answers a commit taken, that an ack
+follows within three cycles unless a start or stop intervenes, that
+``commit_late`` comes only with the ack of a timed commit, that a pending
+commit time is a multiple of 2^m of its commit, that a pending timed commit
+keeps the programmed t_c, and that an index write follows every
+``fill_start`` in the next cycle, to the same slot, and never comes without
+one. Its SK model applies a timed commit at the ack. It also has cover points
+for a timed commit accepted (``c_timed_accepted``), refused as late
+(``c_timed_refused_late``), refused as not a multiple of 2^m
+(``c_timed_refused_multiple``) and accepted with no frame opened since the
+start (``c_timed_pending_no_frame``).
 
 After the subarray fields were added, ``ingest_large`` and ``ingest_small``
 passed 35 of 35 each with the bound checkers (``hx_ftbuf_checker``,
@@ -611,15 +748,20 @@ arrival bitmap. ``s_axis_tready`` is checked by ``a_tready`` as before.
 
 ``dv/formal/hx_ftbuf_own.sby`` proves the ownership properties of
 ``hx_ftbuf_checker`` by k-induction (depth 3, bitwuzla) on the small build
-with one-bit words. They state that a write needs FILL and a read COMPUTE,
+with one-bit words and two-bit index entries. They state that a write needs FILL and a read COMPUTE,
 that every slot step is legal and caused by a request naming its whole frame,
 that COMPUTE is entered only from the READY head, that both slots of an 8-bit
 frame are always in the same state, that the design's pairs agree with the
 pairs the checker records from the fill starts, that a refused request raises
 ``access_error``, and that the READY queue holds exactly the READY frames,
-each once by its first slot. The checker records the pairs itself, so an event
-that names one slot of a pair is a refused request. ``sby`` with the command
-line of ``make formal`` proves it in 28 s. The same properties run as
+each once by its first slot. For the Walsh index table they state that an
+entry is written only in FILL and read only in COMPUTE, that an entry does
+not change while its slot is READY or COMPUTE, that a refused index access
+raises ``access_error``, and that the read data is the entry of the read
+cycle ``HX_FTBUF_RD_LATENCY`` cycles later. The checker records the pairs
+itself, so an event that names one slot of a pair is a refused request.
+``sby`` with the command line of ``make formal`` and a prefix of its own
+proved it in 5 s for release 1.3. The same properties run as
 concurrent assertions in every simulation.
 
 The deliberate test bugs below were each applied to a copy of ``rtl/`` outside
@@ -646,6 +788,15 @@ B10   ``hx_ingest.v``       Valid bit set by a failing verdict         Every ``i
 B11   ``hx_ingest.v``       Head token never held                      Every ``ingest_small::test_sk_*`` test
                                                                        (checker ``a_sk_token_after_verdict``)
 B12   ``hx_ingest.v``       SK values always from the low side         ``ingest_small::test_sk_subarrays_and_commit``
+B13   ``hx_ftbuf.v``        Index read data after one cycle            ``ftbuf_small::test_index_table`` (checker
+                                                                       ``a_index_data``)
+B14   ``hx_ftbuf.v``        Index write not gated by FILL              ``ftbuf_small::test_index_wrong_owner``
+                                                                       (checker ``a_index_owned``)
+B15   ``hx_ingest_config``  Index entry always from the low side       ``ingest_small::test_timed_commit_accepted``,
+                                                                       ``test_timed_pending_no_frame``,
+                                                                       ``test_walsh_untimed_commits``
+B16   ``hx_ingest.v``       Timed commit resolved as an untimed one    ``ingest_small::test_timed_commit_accepted``
+                            (``finding26_timed_commit_resolved``)      (checker ``a_timed_tc``)
 ====  ====================  =========================================  ==============================================
 
 B1 is caught in simulation by the bound assertion ``a_pair_together``, which
@@ -655,4 +806,11 @@ of a pair goes FREE alone. B8 is caught by the bound assertion
 ``a_interval_alias``. The other bugs fail the named test on its own expected
 values. B6 to B9 were run on the revision that added the subarray fields, and
 B10 to B12 on the revision that added the valid bitmaps, with the four
-``test_sk_*`` tests only.
+``test_sk_*`` tests only. B13 to B16 were run on the release 1.3 RTL, B13 and
+B14 with ``ftbuf_small`` and B15 and B16 with ``ingest_small``, B16 with the
+``test_timed_*`` tests only. B16 is the deliberate test bug of
+``dv/findings/finding26_timed_commit_resolved.patch``, applied with
+``dv/findings/apply.py``. The bound assertion ends each of these runs at its
+first failure, so the tests after it fail as well. On the copy of B14,
+``hx_ftbuf_own.sby`` fails both the base case and induction at
+``f_index_owned``.

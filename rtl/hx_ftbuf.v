@@ -5,7 +5,8 @@
 
 module hx_ftbuf #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT,
-    parameter WORD_W  = `HX_FTBUF_WORD_W
+    parameter WORD_W  = `HX_FTBUF_WORD_W,
+    parameter INDEX_W = `HX_WALSH_INDEX_W * NUM_ANT
 ) (
     input  wire                                      clk,
     input  wire                                      rst,
@@ -46,6 +47,13 @@ module hx_ftbuf #(
     input  wire [                    `HX_SLOT_W-1:0] release_slot,
     input  wire                                      release_pair,
     input  wire [                    `HX_SLOT_W-1:0] release_slot2,
+    // Walsh index table
+    input  wire                                      index_wr_valid,
+    input  wire [                    `HX_SLOT_W-1:0] index_wr_slot,
+    input  wire [                       INDEX_W-1:0] index_wr_data,
+    input  wire                                      index_rd_valid,
+    input  wire [                    `HX_SLOT_W-1:0] index_rd_slot,
+    output wire [                       INDEX_W-1:0] index_rd_data,
     // Status
     output wire [`HX_NUM_SLOTS*`HX_SLOT_STATE_W-1:0] slot_state,
     output wire                                      ready_valid,
@@ -98,6 +106,8 @@ module hx_ftbuf #(
   wire                        release_ok;
   wire                        write_ok;
   wire                        read_ok;
+  wire                        index_write_ok;
+  wire                        index_read_ok;
   wire [       NUM_SLOTS-1:0] slot_write;
   wire [       NUM_SLOTS-1:0] slot_read;
   wire [NUM_SLOTS*SLOT_W-1:0] partner_flat;
@@ -138,6 +148,10 @@ module hx_ftbuf #(
   );
   assign write_ok = wr_valid && (wr_slot < SLOT_LIMIT) && (state_reg[wr_slot] == `HX_SLOT_FILL);
   assign read_ok = rd_valid && (rd_slot < SLOT_LIMIT) && (state_reg[rd_slot] == `HX_SLOT_COMPUTE);
+  assign index_write_ok = index_wr_valid && (index_wr_slot < SLOT_LIMIT) &&
+      (state_reg[index_wr_slot] == `HX_SLOT_FILL);
+  assign index_read_ok = index_rd_valid && (index_rd_slot < SLOT_LIMIT) &&
+      (state_reg[index_rd_slot] == `HX_SLOT_COMPUTE);
 
   // Transitions, both slots of a pair together
   integer slot;
@@ -206,7 +220,8 @@ module hx_ftbuf #(
       queue_count_reg <= queue_count_next;
       error_reg <= (fill_start && !start_ok) || (fill_done && !done_ok) ||
           (acquire && !acquire_ok) || (release_valid && !release_ok) ||
-          (wr_valid && !write_ok) || (rd_valid && !read_ok);
+          (wr_valid && !write_ok) || (rd_valid && !read_ok) ||
+          (index_wr_valid && !index_write_ok) || (index_rd_valid && !index_read_ok);
     end
   end
 
@@ -347,5 +362,70 @@ module hx_ftbuf #(
 
   assign rd_data       = rd_data_reg;
   assign rd_data_valid = rd_data_valid_reg;
+
+  // --------------------------------------------------------------------------
+  // Walsh index table
+  // --------------------------------------------------------------------------
+  wire [        NUM_SLOTS-1:0] index_write;
+  // Read requests per entry, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [        NUM_SLOTS-1:0] index_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_SLOTS*INDEX_W-1:0] index_entries;
+  reg  [          INDEX_W-1:0] index_read_word;
+  reg  [           SLOT_W-1:0] index_read_slot_reg;
+  reg                          index_read_valid_reg;
+  reg  [          INDEX_W-1:0] index_rd_data_reg;
+
+  genvar entry_index;
+  generate
+    for (entry_index = 0; entry_index < NUM_SLOTS; entry_index = entry_index + 1) begin : g_index
+      reg [INDEX_W-1:0] entry_reg;
+
+      assign index_write[entry_index] = index_write_ok && (index_wr_slot == entry_index);
+      assign index_read[entry_index]  = index_read_ok && (index_rd_slot == entry_index);
+
+      always @(posedge clk) begin
+        if (index_write[entry_index]) begin
+          entry_reg <= index_wr_data;
+        end
+      end
+
+      assign index_entries[entry_index*INDEX_W+:INDEX_W] = entry_reg;
+    end
+  endgenerate
+
+  // The slot is registered first and the entry selected in the second
+  // cycle. A slot read in COMPUTE is rewritten at the earliest three cycles
+  // later (release, fill_start, index write), so the entry is still the one
+  // of the read. A refused read leaves the output unchanged.
+  integer entry_slot;
+  always @(*) begin
+    index_read_word = {INDEX_W{1'b0}};
+    for (entry_slot = 0; entry_slot < NUM_SLOTS; entry_slot = entry_slot + 1) begin
+      if (index_read_slot_reg == entry_slot[SLOT_W-1:0]) begin
+        index_read_word = index_entries[entry_slot*INDEX_W+:INDEX_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      index_read_valid_reg <= 1'b0;
+    end else begin
+      index_read_valid_reg <= index_read_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (index_read_ok) begin
+      index_read_slot_reg <= index_rd_slot;
+    end
+    if (index_read_valid_reg) begin
+      index_rd_data_reg <= index_read_word;
+    end
+  end
+
+  assign index_rd_data = index_rd_data_reg;
 
 endmodule

@@ -4,7 +4,8 @@
 `include "hx_defs.vh"
 
 module hx_ingest #(
-    parameter NUM_ANT = `HX_BUILD_NUM_ANT
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter INDEX_W = `HX_WALSH_INDEX_W * NUM_ANT
 ) (
     input  wire                             clk,
     input  wire                             rst,
@@ -24,6 +25,10 @@ module hx_ingest #(
     input  wire [          `HX_NUM_SUB-1:0] commit_subs,
     input  wire [          `HX_NUM_SUB-1:0] sk_enable_shadow,
     input  wire [     `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
+    input  wire [          `HX_WALSH_W-1:0] walsh_shadow,
+    input  wire [              INDEX_W-1:0] walsh_index_shadow,
+    input  wire                             commit_timed,
+    input  wire [              `HX_T_W-1:0] commit_time,
     input  wire [                     31:0] close_timeout,
     input  wire [                      7:0] ahead_limit,
     input  wire [                      6:0] quorum,
@@ -36,7 +41,11 @@ module hx_ingest #(
     output wire [  `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
     output wire [          `HX_NUM_SUB-1:0] sk_enable_active,
     output wire [     `HX_SK_WINDOWS_W-1:0] sk_windows_active,
-    output wire [              `HX_T_W-1:0] commit_time,
+    output wire [          `HX_WALSH_W-1:0] walsh_active,
+    output wire [              INDEX_W-1:0] walsh_index_active,
+    output wire                             commit_ack,
+    output wire                             commit_late,
+    output wire [              `HX_T_W-1:0] commit_tc,
     output wire                             sk_flag,
     output wire [            `HX_ANT_W-1:0] sk_flag_ant,
     // Frame buffer
@@ -55,6 +64,9 @@ module hx_ingest #(
     output wire [          `HX_CHUNK_W-2:0] buf_wr_pair,
     output wire [           `HX_AXIS_W-1:0] buf_wr_data,
     input  wire [        `HX_NUM_SLOTS-1:0] buf_slot_free,
+    output wire                             index_wr_valid,
+    output wire [           `HX_SLOT_W-1:0] index_wr_slot,
+    output wire [              INDEX_W-1:0] index_wr_data,
     // Frame tokens
     output wire                             m_tok_valid,
     input  wire                             m_tok_ready,
@@ -68,6 +80,7 @@ module hx_ingest #(
     output wire [      `HX_SUB_MASKS_W-1:0] m_tok_blocks,
     output wire [  `HX_SUB_INTERVALS_W-1:0] m_tok_intervals,
     output wire [          `HX_NUM_SUB-1:0] m_tok_epochs,
+    output wire [          `HX_WALSH_W-1:0] m_tok_walsh,
     // Event pulses
     output wire [`HX_EV_FRAME_INCOMPLETE:0] events
 );
@@ -80,7 +93,9 @@ module hx_ingest #(
   localparam BEAT_W = 6;
   localparam CFG_W = `HX_CFG_W;
   localparam SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB;
-  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + CFG_W + SUB_CFG_W + NUM_ANT;
+  localparam WALSH_W = `HX_WALSH_W;
+  localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + CFG_W + SUB_CFG_W + NUM_ANT +
+      WALSH_W;
   localparam TOKEN_DEPTH = 8;
   localparam NUM_SUB = `HX_NUM_SUB;
   localparam NUM_SLOTS = `HX_NUM_SLOTS;
@@ -167,6 +182,9 @@ module hx_ingest #(
   wire [        SK_CFG_W-1:0] low_sk;
   wire [        SK_CFG_W-1:0] high_sk;
   wire [       SK_PICK_W-1:0] header_sk;
+  wire [         WALSH_W-1:0] low_walsh;
+  wire [         WALSH_W-1:0] high_walsh;
+  wire [         WALSH_W-1:0] header_walsh;
   reg                         reject;
   reg  [         EVENT_W-1:0] reject_event;
 
@@ -207,6 +225,7 @@ module hx_ingest #(
   assign header_cfg       = side ? high_cfg : low_cfg;
   assign header_enable    = side ? high_enable : low_enable;
   assign header_sub       = side ? high_sub : low_sub;
+  assign header_walsh     = side ? high_walsh : low_walsh;
 
   // SK enable and window of the subarray that holds the antenna's block
   function [SK_PICK_W-1:0] sk_pick;
@@ -275,6 +294,7 @@ module hx_ingest #(
   reg [  NUM_ANT-1:0] beat_enable_reg;
   reg [SUB_CFG_W-1:0] beat_sub_reg;
   reg [SK_PICK_W-1:0] beat_sk_reg;
+  reg [  WALSH_W-1:0] beat_walsh_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -297,6 +317,7 @@ module hx_ingest #(
     beat_enable_reg  <= header_enable;
     beat_sub_reg     <= header_sub;
     beat_sk_reg      <= header_sk;
+    beat_walsh_reg   <= header_walsh;
   end
 
   // --------------------------------------------------------------------------
@@ -328,6 +349,9 @@ module hx_ingest #(
   wire [  SUB_CFG_W-1:0] push_sub;
   wire                   anchor_valid;
   wire [    `HX_T_W-1:0] anchor_t;
+  wire                   anchor_update;
+  wire [    `HX_T_W-1:0] anchor_next_t;
+  wire [    WALSH_W-1:0] push_walsh;
   wire                   frame_accepted;
   wire                   frame_dropped;
   wire                   frame_timeout;
@@ -367,6 +391,8 @@ module hx_ingest #(
       .running          (running),
       .anchor_valid     (anchor_valid),
       .anchor_t         (anchor_t),
+      .anchor_update    (anchor_update),
+      .anchor_next_t    (anchor_next_t),
       .lookup_t         (field_t),
       .lookup_group     (field_group[`HX_GROUP_W-1:0]),
       .decide           (decide),
@@ -374,6 +400,7 @@ module hx_ingest #(
       .decide_cfg       (beat_cfg_reg),
       .decide_enable    (beat_enable_reg),
       .decide_sub       (beat_sub_reg),
+      .decide_walsh     (beat_walsh_reg),
       .decide_accept    (decide_accept),
       .decide_late      (decide_late),
       .decide_duplicate (decide_duplicate),
@@ -405,6 +432,7 @@ module hx_ingest #(
       .push_cfg         (push_cfg),
       .push_enable      (push_enable),
       .push_sub         (push_sub),
+      .push_walsh       (push_walsh),
       .frame_accepted   (frame_accepted),
       .frame_dropped    (frame_dropped),
       .frame_timeout    (frame_timeout),
@@ -426,6 +454,7 @@ module hx_ingest #(
   reg [`HX_SLOT_W-1:0] fill_done_slot_reg;
   reg                  fill_done_pair_reg;
   reg [`HX_SLOT_W-1:0] fill_done_slot2_reg;
+  reg [   NUM_SUB-1:0] fill_start_epochs_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -444,6 +473,11 @@ module hx_ingest #(
     fill_done_slot_reg   <= fill_done_slot;
     fill_done_pair_reg   <= fill_done_pair;
     fill_done_slot2_reg  <= fill_done_slot2;
+  end
+
+  // Epochs of the opened frame, which pick its Walsh index entry
+  always @(posedge clk) begin
+    fill_start_epochs_reg <= beat_sub_reg[0+:NUM_SUB];
   end
 
   assign buf_fill_start       = fill_start_reg;
@@ -662,7 +696,15 @@ module hx_ingest #(
   // The arrival bitmap stays behind, since the token takes its slot's valid
   // bitmap at the head
   assign push_token = {
-    push_stop, push_t, push_group, push_slot, push_slot2, push_cfg, push_sub, push_enable
+    push_stop,
+    push_t,
+    push_group,
+    push_slot,
+    push_slot2,
+    push_cfg,
+    push_sub,
+    push_walsh,
+    push_enable
   };
 
   hx_fifo #(
@@ -683,7 +725,7 @@ module hx_ingest #(
   );
 
   assign {head_stop, m_tok_t, m_tok_group, head_slot, m_tok_slot2, m_tok_cfg, m_tok_blocks,
-          m_tok_intervals, m_tok_epochs, head_enable} = head_token;
+          m_tok_intervals, m_tok_epochs, m_tok_walsh, head_enable} = head_token;
 
   // Hold the head while its frame waits for a verdict. Both sides of the
   // compare are registers, so m_tok_ready reaches only the queue's pop.
@@ -713,9 +755,15 @@ module hx_ingest #(
       .commit_subs         (commit_subs),
       .sk_enable_shadow    (sk_enable_shadow),
       .sk_windows_shadow   (sk_windows_shadow),
+      .walsh_shadow        (walsh_shadow),
+      .walsh_index_shadow  (walsh_index_shadow),
+      .commit_timed        (commit_timed),
+      .commit_time         (commit_time),
       .decide              (decide),
       .anchor_valid        (anchor_valid),
       .anchor_t            (anchor_t),
+      .anchor_update       (anchor_update),
+      .anchor_next_t       (anchor_next_t),
       .header_t            (field_t),
       .header_after        (header_after),
       .low_cfg             (low_cfg),
@@ -726,6 +774,14 @@ module hx_ingest #(
       .high_sub            (high_sub),
       .low_sk              (low_sk),
       .high_sk             (high_sk),
+      .low_walsh           (low_walsh),
+      .high_walsh          (high_walsh),
+      .open_valid          (fill_start_reg),
+      .open_slot           (fill_start_slot_reg),
+      .open_epochs         (fill_start_epochs_reg),
+      .index_wr_valid      (index_wr_valid),
+      .index_wr_slot       (index_wr_slot),
+      .index_wr_data       (index_wr_data),
       .push_valid          (push_valid),
       .push_stop           (push_stop),
       .push_epochs         (push_sub[0+:`HX_NUM_SUB]),
@@ -735,6 +791,7 @@ module hx_ingest #(
       .pop_cfg             (m_tok_cfg),
       .pop_enable          (head_enable),
       .pop_sub             ({m_tok_blocks, m_tok_intervals, m_tok_epochs}),
+      .pop_walsh           (m_tok_walsh),
       .commit_pending      (commit_pending),
       .commit_done         (commit_done),
       .cfg_active          (cfg_active),
@@ -743,7 +800,11 @@ module hx_ingest #(
       .sub_intervals_active(sub_intervals_active),
       .sk_enable_active    (sk_enable_active),
       .sk_windows_active   (sk_windows_active),
-      .commit_t            (commit_time)
+      .walsh_active        (walsh_active),
+      .walsh_index_active  (walsh_index_active),
+      .commit_ack          (commit_ack),
+      .commit_late         (commit_late),
+      .commit_tc           (commit_tc)
   );
 
   // --------------------------------------------------------------------------

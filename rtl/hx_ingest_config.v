@@ -6,7 +6,8 @@
 module hx_ingest_config #(
     parameter NUM_ANT   = `HX_BUILD_NUM_ANT,
     parameter SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB,
-    parameter SK_CFG_W  = `HX_SK_WINDOWS_W + `HX_NUM_SUB
+    parameter SK_CFG_W  = `HX_SK_WINDOWS_W + `HX_NUM_SUB,
+    parameter INDEX_W   = `HX_WALSH_INDEX_W * NUM_ANT
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -22,10 +23,16 @@ module hx_ingest_config #(
     input  wire [        `HX_NUM_SUB-1:0] commit_subs,
     input  wire [        `HX_NUM_SUB-1:0] sk_enable_shadow,
     input  wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
+    input  wire [        `HX_WALSH_W-1:0] walsh_shadow,
+    input  wire [            INDEX_W-1:0] walsh_index_shadow,
+    input  wire                           commit_timed,
+    input  wire [            `HX_T_W-1:0] commit_time,
     // Window state
     input  wire                           decide,
     input  wire                           anchor_valid,
     input  wire [            `HX_T_W-1:0] anchor_t,
+    input  wire                           anchor_update,
+    input  wire [            `HX_T_W-1:0] anchor_next_t,
     // Header in stage 0
     input  wire [            `HX_T_W-1:0] header_t,
     output wire                           header_after,
@@ -37,6 +44,15 @@ module hx_ingest_config #(
     output wire [          SUB_CFG_W-1:0] high_sub,
     output wire [           SK_CFG_W-1:0] low_sk,
     output wire [           SK_CFG_W-1:0] high_sk,
+    output wire [        `HX_WALSH_W-1:0] low_walsh,
+    output wire [        `HX_WALSH_W-1:0] high_walsh,
+    // Index entry of an opened frame
+    input  wire                           open_valid,
+    input  wire [         `HX_SLOT_W-1:0] open_slot,
+    input  wire [        `HX_NUM_SUB-1:0] open_epochs,
+    output wire                           index_wr_valid,
+    output wire [         `HX_SLOT_W-1:0] index_wr_slot,
+    output wire [            INDEX_W-1:0] index_wr_data,
     // Token queue
     input  wire                           push_valid,
     input  wire                           push_stop,
@@ -47,6 +63,7 @@ module hx_ingest_config #(
     input  wire [          `HX_CFG_W-1:0] pop_cfg,
     input  wire [            NUM_ANT-1:0] pop_enable,
     input  wire [          SUB_CFG_W-1:0] pop_sub,
+    input  wire [        `HX_WALSH_W-1:0] pop_walsh,
     // Status
     output wire                           commit_pending,
     output wire                           commit_done,
@@ -56,10 +73,15 @@ module hx_ingest_config #(
     output wire [`HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
     output wire [        `HX_NUM_SUB-1:0] sk_enable_active,
     output wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_active,
-    output wire [            `HX_T_W-1:0] commit_t
+    output wire [        `HX_WALSH_W-1:0] walsh_active,
+    output wire [            INDEX_W-1:0] walsh_index_active,
+    output wire                           commit_ack,
+    output wire                           commit_late,
+    output wire [            `HX_T_W-1:0] commit_tc
 );
 
   localparam T_W = `HX_T_W;
+  localparam SLOT_W = `HX_SLOT_W;
   localparam CFG_W = `HX_CFG_W;
   localparam INTERVAL_W = `HX_INTERVAL_W;
   localparam NUM_SUB = `HX_NUM_SUB;
@@ -69,6 +91,7 @@ module hx_ingest_config #(
   localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
   localparam WINDOW_W = `HX_SK_WINDOW_W;
   localparam WINDOWS_W = `HX_SK_WINDOWS_W;
+  localparam WALSH_W = `HX_WALSH_W;
 
   // Reset values of CONFIG, the antenna enables and the subarrays
   localparam [CFG_W-1:0] CFG_RESET = 1 << `HX_CFG_GROUPS_LSB;
@@ -121,6 +144,10 @@ module hx_ingest_config #(
   reg  [  SUB_CFG_W-1:0] high_sub_reg;
   reg  [   SK_CFG_W-1:0] low_sk_reg;
   reg  [   SK_CFG_W-1:0] high_sk_reg;
+  reg  [    WALSH_W-1:0] low_walsh_reg;
+  reg  [    WALSH_W-1:0] high_walsh_reg;
+  reg  [    INDEX_W-1:0] low_index_reg;
+  reg  [    INDEX_W-1:0] high_index_reg;
   reg                    boundary_valid_reg;
   reg  [        T_W-1:0] boundary_last_reg;
 
@@ -132,6 +159,15 @@ module hx_ingest_config #(
   reg  [INTERVALS_W-1:0] shadow_intervals_reg;
   reg  [    NUM_SUB-1:0] shadow_subs_reg;
   reg  [   SK_CFG_W-1:0] shadow_sk_reg;
+  reg  [    WALSH_W-1:0] shadow_walsh_reg;
+  reg  [    INDEX_W-1:0] shadow_index_reg;
+  reg                    check_reg;
+  reg  [        T_W-1:0] timed_t_reg;
+  reg  [        T_W-1:0] timed_last_reg;
+  reg                    timed_late_reg;
+  reg                    timed_misaligned_reg;
+  reg                    ack_reg;
+  reg                    ack_late_reg;
   reg                    armed_reg;
   reg  [            3:0] ahead_reg;
   reg                    done_reg;
@@ -140,6 +176,8 @@ module hx_ingest_config #(
   reg  [    MASKS_W-1:0] active_blocks_reg;
   reg  [INTERVALS_W-1:0] active_intervals_reg;
   reg  [   SK_CFG_W-1:0] active_sk_reg;
+  reg  [    WALSH_W-1:0] active_walsh_reg;
+  reg  [    INDEX_W-1:0] active_index_reg;
 
   wire [    MASKS_W-1:0] high_blocks = high_sub_reg[SUB_CFG_W-1-:MASKS_W];
   wire [INTERVALS_W-1:0] high_intervals = high_sub_reg[NUM_SUB+:INTERVALS_W];
@@ -151,7 +189,17 @@ module hx_ingest_config #(
   // A commit in a decision cycle resolves one cycle later, so that the anchor
   // includes the frame that decision opens. No header sits in stage 0 in a
   // decision cycle, and decisions are never in consecutive cycles.
+  //
+  // A timed commit registers its rule 11 compares in the cycle it is taken and
+  // again in a decision cycle that follows, and resolves in the first cycle
+  // after a check that is not a decision cycle. Each check sees every frame
+  // opened up to and including its own cycle.
   wire                   take;
+  wire                   held;
+  wire                   untimed_resolve;
+  wire                   timed_resolve;
+  wire                   timed_accept;
+  wire                   check;
   wire                   resolve;
   wire                   at_once;
   wire [      CFG_W-1:0] shadow_cfg_now;
@@ -160,20 +208,31 @@ module hx_ingest_config #(
   wire [INTERVALS_W-1:0] shadow_intervals_now;
   wire [    NUM_SUB-1:0] named;
   wire [   SK_CFG_W-1:0] shadow_sk_now;
+  wire [    WALSH_W-1:0] shadow_walsh_now;
+  wire [    INDEX_W-1:0] shadow_index_now;
   wire [        T_W-1:0] boundary_last_now;
   wire                   boundary_valid_now;
   wire [        T_W-1:0] header_diff;
 
-  assign take = commit && accepting && !pending_reg && !wait_reg && !run_start && !run_stop;
-  assign resolve = ((take && !decide) || wait_reg) && !run_start && !run_stop;
-  assign at_once = resolve && !anchor_valid;
+  assign take = commit && accepting && !pending_reg && !wait_reg && !check_reg && !run_start &&
+      !run_stop;
+  assign held = wait_reg || check_reg;
+  assign untimed_resolve = ((take && !commit_timed && !decide) || wait_reg) && !run_start &&
+      !run_stop;
+  assign timed_resolve = check_reg && !decide && !run_start && !run_stop;
+  assign timed_accept = timed_resolve && !timed_late_reg && !timed_misaligned_reg;
+  assign check = ((take && commit_timed) || (check_reg && decide)) && !run_start && !run_stop;
+  assign resolve = untimed_resolve || timed_accept;
+  assign at_once = untimed_resolve && !anchor_valid;
 
-  assign shadow_cfg_now = wait_reg ? shadow_cfg_reg : cfg_shadow;
-  assign shadow_enable_now = wait_reg ? shadow_enable_reg : ant_enable_shadow;
-  assign shadow_blocks_now = wait_reg ? shadow_blocks_reg : sub_blocks_shadow;
-  assign shadow_intervals_now = wait_reg ? shadow_intervals_reg : sub_intervals_shadow;
-  assign named = wait_reg ? shadow_subs_reg : commit_subs;
-  assign shadow_sk_now = wait_reg ? shadow_sk_reg : {sk_windows_shadow, sk_enable_shadow};
+  assign shadow_cfg_now = held ? shadow_cfg_reg : cfg_shadow;
+  assign shadow_enable_now = held ? shadow_enable_reg : ant_enable_shadow;
+  assign shadow_blocks_now = held ? shadow_blocks_reg : sub_blocks_shadow;
+  assign shadow_intervals_now = held ? shadow_intervals_reg : sub_intervals_shadow;
+  assign named = held ? shadow_subs_reg : commit_subs;
+  assign shadow_sk_now = held ? shadow_sk_reg : {sk_windows_shadow, sk_enable_shadow};
+  assign shadow_walsh_now = held ? shadow_walsh_reg : walsh_shadow;
+  assign shadow_index_now = held ? shadow_index_reg : walsh_index_shadow;
 
   // Named subarrays take their shadow values, the others keep theirs
   wire [    MASKS_W-1:0] merged_blocks;
@@ -213,9 +272,38 @@ module hx_ingest_config #(
   // The commit time minus one is the anchor with the low bits of every
   // counted interval set, so the largest interval decides. The masks are
   // ORed rather than compared, which keeps the path ahead of the adder short.
-  assign boundary_last_now = resolve ? (anchor_t | span_old[0] | span_old[1] | span_old[2] |
-      span_old[3] | span_new[0] | span_new[1] | span_new[2] | span_new[3]) : boundary_last_reg;
-  assign boundary_valid_now = resolve ? anchor_valid : boundary_valid_reg;
+  wire [T_W-1:0] span;
+
+  assign span = span_old[0] | span_old[1] | span_old[2] | span_old[3] | span_new[0] |
+      span_new[1] | span_new[2] | span_new[3];
+  assign boundary_last_now = timed_accept ? timed_last_reg :
+      untimed_resolve ? (anchor_t | span) : boundary_last_reg;
+  assign boundary_valid_now = timed_accept || (untimed_resolve ? anchor_valid : boundary_valid_reg);
+
+  // Rule 11 against the newest opened t, which is the decision's own t when
+  // the frame that it opens moves the anchor
+  wire [T_W-1:0] timed_t_now;
+  wire [T_W-1:0] anchor_diff;
+  wire [T_W-1:0] next_diff;
+  wire           after_anchor;
+  wire           after_next;
+
+  assign timed_t_now = check_reg ? timed_t_reg : commit_time;
+  assign anchor_diff = timed_t_now - anchor_t;
+  assign next_diff = timed_t_now - anchor_next_t;
+  assign after_anchor = (anchor_diff != {T_W{1'b0}}) && !anchor_diff[T_W-1];
+  assign after_next = (next_diff != {T_W{1'b0}}) && !next_diff[T_W-1];
+
+  always @(posedge clk) begin
+    if (take) begin
+      timed_t_reg    <= commit_time;
+      timed_last_reg <= commit_time - T_ONE;
+    end
+    if (check) begin
+      timed_late_reg       <= anchor_update ? !after_next : (anchor_valid && !after_anchor);
+      timed_misaligned_reg <= (timed_t_now & span) != {T_W{1'b0}};
+    end
+  end
 
   // t - t_c is t + ~(t_c - 1); a clear sign bit is at or after t_c
   assign header_diff = header_t + ~boundary_last_now;
@@ -229,6 +317,8 @@ module hx_ingest_config #(
   assign high_sub = resolve ? merged_sub : high_sub_reg;
   assign low_sk = resolve ? high_sk_reg : low_sk_reg;
   assign high_sk = resolve ? merged_sk : high_sk_reg;
+  assign low_walsh = resolve ? high_walsh_reg : low_walsh_reg;
+  assign high_walsh = resolve ? shadow_walsh_now : high_walsh_reg;
 
   // Start: every value from the shadow, every epoch toggled
   wire [    CFG_W-1:0] start_cfg = with_interval(cfg_shadow, sub_intervals_shadow[0+:INTERVAL_W]);
@@ -245,10 +335,15 @@ module hx_ingest_config #(
       high_sub_reg       <= SUB_RESET;
       low_sk_reg         <= SK_RESET;
       high_sk_reg        <= SK_RESET;
+      low_walsh_reg      <= {WALSH_W{1'b0}};
+      high_walsh_reg     <= {WALSH_W{1'b0}};
+      low_index_reg      <= {INDEX_W{1'b0}};
+      high_index_reg     <= {INDEX_W{1'b0}};
       boundary_valid_reg <= 1'b0;
       boundary_last_reg  <= {T_W{1'b0}};
       pending_reg        <= 1'b0;
       wait_reg           <= 1'b0;
+      check_reg          <= 1'b0;
     end else if (run_start) begin
       low_cfg_reg        <= start_cfg;
       low_enable_reg     <= ant_enable_shadow;
@@ -258,14 +353,21 @@ module hx_ingest_config #(
       high_sub_reg       <= start_sub;
       low_sk_reg         <= start_sk;
       high_sk_reg        <= start_sk;
+      low_walsh_reg      <= walsh_shadow;
+      high_walsh_reg     <= walsh_shadow;
+      low_index_reg      <= walsh_index_shadow;
+      high_index_reg     <= walsh_index_shadow;
       boundary_valid_reg <= 1'b0;
       pending_reg        <= 1'b0;
       wait_reg           <= 1'b0;
+      check_reg          <= 1'b0;
     end else if (run_stop) begin
       pending_reg <= 1'b0;
       wait_reg    <= 1'b0;
+      check_reg   <= 1'b0;
     end else begin
-      wait_reg <= take && decide;
+      wait_reg  <= take && !commit_timed && decide;
+      check_reg <= check;
 
       // At once: both configurations become the merged one
       if (at_once) begin
@@ -277,6 +379,10 @@ module hx_ingest_config #(
         high_sub_reg       <= merged_sub;
         low_sk_reg         <= merged_sk;
         high_sk_reg        <= merged_sk;
+        low_walsh_reg      <= shadow_walsh_now;
+        high_walsh_reg     <= shadow_walsh_now;
+        low_index_reg      <= shadow_index_now;
+        high_index_reg     <= shadow_index_now;
         boundary_valid_reg <= 1'b0;
       end else if (resolve) begin
         low_cfg_reg        <= high_cfg_reg;
@@ -287,6 +393,10 @@ module hx_ingest_config #(
         high_sub_reg       <= merged_sub;
         low_sk_reg         <= high_sk_reg;
         high_sk_reg        <= merged_sk;
+        low_walsh_reg      <= high_walsh_reg;
+        high_walsh_reg     <= shadow_walsh_now;
+        low_index_reg      <= high_index_reg;
+        high_index_reg     <= shadow_index_now;
         boundary_valid_reg <= 1'b1;
         boundary_last_reg  <= boundary_last_now;
         pending_reg        <= 1'b1;
@@ -306,6 +416,19 @@ module hx_ingest_config #(
       shadow_intervals_reg <= sub_intervals_shadow;
       shadow_subs_reg      <= commit_subs;
       shadow_sk_reg        <= {sk_windows_shadow, sk_enable_shadow};
+      shadow_walsh_reg     <= walsh_shadow;
+      shadow_index_reg     <= walsh_index_shadow;
+    end
+  end
+
+  // One ack per commit taken, late for a rule 11 refusal
+  always @(posedge clk) begin
+    if (rst) begin
+      ack_reg      <= 1'b0;
+      ack_late_reg <= 1'b0;
+    end else begin
+      ack_reg      <= untimed_resolve || timed_resolve;
+      ack_late_reg <= timed_resolve && !timed_accept;
     end
   end
 
@@ -337,6 +460,35 @@ module hx_ingest_config #(
   end
 
   // --------------------------------------------------------------------------
+  // Walsh index entry
+  // --------------------------------------------------------------------------
+  // The entry is chosen by the frame's epochs in the cycle of its fill_start.
+  // No commit resolves between the frame's decision and that cycle, so the
+  // low and high indices are still those that its header was checked with.
+  reg               index_valid_reg;
+  reg [ SLOT_W-1:0] index_slot_reg;
+  reg [INDEX_W-1:0] index_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      index_valid_reg <= 1'b0;
+    end else begin
+      index_valid_reg <= open_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (open_valid) begin
+      index_slot_reg <= open_slot;
+      index_data_reg <= (open_epochs == high_epochs) ? high_index_reg : low_index_reg;
+    end
+  end
+
+  assign index_wr_valid = index_valid_reg;
+  assign index_wr_slot  = index_slot_reg;
+  assign index_wr_data  = index_data_reg;
+
+  // --------------------------------------------------------------------------
   // Configuration in force
   // --------------------------------------------------------------------------
   // Tokens carry no SK values. Every token still queued or in the window
@@ -344,8 +496,10 @@ module hx_ingest_config #(
   // because a commit is taken only after every frame before the last commit
   // time has left.
   wire [SK_CFG_W-1:0] pop_sk;
+  wire [ INDEX_W-1:0] pop_index;
 
   assign pop_sk = (pop_sub[0+:NUM_SUB] == high_epochs) ? high_sk_reg : low_sk_reg;
+  assign pop_index = (pop_sub[0+:NUM_SUB] == high_epochs) ? high_index_reg : low_index_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -355,6 +509,8 @@ module hx_ingest_config #(
       active_blocks_reg    <= BLOCKS_RESET;
       active_intervals_reg <= {INTERVALS_W{1'b0}};
       active_sk_reg        <= SK_RESET;
+      active_walsh_reg     <= {WALSH_W{1'b0}};
+      active_index_reg     <= {INDEX_W{1'b0}};
     end else begin
       done_reg <= (at_once || leaves) && !run_start && !run_stop;
       if (run_start) begin
@@ -363,18 +519,24 @@ module hx_ingest_config #(
         active_blocks_reg    <= sub_blocks_shadow;
         active_intervals_reg <= sub_intervals_shadow;
         active_sk_reg        <= start_sk;
+        active_walsh_reg     <= walsh_shadow;
+        active_index_reg     <= walsh_index_shadow;
       end else if (at_once) begin
         active_cfg_reg       <= merged_cfg;
         active_enable_reg    <= shadow_enable_now;
         active_blocks_reg    <= merged_blocks;
         active_intervals_reg <= merged_intervals;
         active_sk_reg        <= merged_sk;
+        active_walsh_reg     <= shadow_walsh_now;
+        active_index_reg     <= shadow_index_now;
       end else if (pop_valid && !pop_stop) begin
         active_cfg_reg       <= pop_cfg;
         active_enable_reg    <= pop_enable;
         active_blocks_reg    <= pop_sub[SUB_CFG_W-1-:MASKS_W];
         active_intervals_reg <= pop_sub[NUM_SUB+:INTERVALS_W];
         active_sk_reg        <= pop_sk;
+        active_walsh_reg     <= pop_walsh;
+        active_index_reg     <= pop_index;
       end
     end
   end
@@ -387,6 +549,10 @@ module hx_ingest_config #(
   assign sub_intervals_active = active_intervals_reg;
   assign sk_enable_active     = active_sk_reg[0+:NUM_SUB];
   assign sk_windows_active    = active_sk_reg[NUM_SUB+:WINDOWS_W];
-  assign commit_t             = boundary_last_reg + T_ONE;
+  assign walsh_active         = active_walsh_reg;
+  assign walsh_index_active   = active_index_reg;
+  assign commit_ack           = ack_reg;
+  assign commit_late          = ack_late_reg;
+  assign commit_tc            = boundary_last_reg + T_ONE;
 
 endmodule

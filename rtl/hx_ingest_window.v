@@ -19,6 +19,8 @@ module hx_ingest_window #(
     output wire                       running,
     output wire                       anchor_valid,
     output wire [        `HX_T_W-1:0] anchor_t,
+    output wire                       anchor_update,
+    output wire [        `HX_T_W-1:0] anchor_next_t,
     // Lookup, one cycle ahead of the decision
     input  wire [        `HX_T_W-1:0] lookup_t,
     input  wire [    `HX_GROUP_W-1:0] lookup_group,
@@ -28,6 +30,7 @@ module hx_ingest_window #(
     input  wire [      `HX_CFG_W-1:0] decide_cfg,
     input  wire [        NUM_ANT-1:0] decide_enable,
     input  wire [      SUB_CFG_W-1:0] decide_sub,
+    input  wire [    `HX_WALSH_W-1:0] decide_walsh,
     output wire                       decide_accept,
     output wire                       decide_late,
     output wire                       decide_duplicate,
@@ -62,6 +65,7 @@ module hx_ingest_window #(
     output wire [      `HX_CFG_W-1:0] push_cfg,
     output wire [        NUM_ANT-1:0] push_enable,
     output wire [      SUB_CFG_W-1:0] push_sub,
+    output wire [    `HX_WALSH_W-1:0] push_walsh,
     // Frame events
     output wire                       frame_accepted,
     output wire                       frame_dropped,
@@ -74,6 +78,7 @@ module hx_ingest_window #(
   localparam SLOT_W = `HX_SLOT_W;
   localparam NUM_SLOTS = `HX_NUM_SLOTS;
   localparam CFG_W = `HX_CFG_W;
+  localparam WALSH_W = `HX_WALSH_W;
   localparam QUORUM_W = 7;
   localparam LIMIT_W = 8;
 
@@ -104,6 +109,7 @@ module hx_ingest_window #(
   reg     [    CFG_W-1:0] entry_cfg_reg          [0:1];
   reg     [  NUM_ANT-1:0] entry_enable_reg       [0:1];
   reg     [SUB_CFG_W-1:0] entry_sub_reg          [0:1];
+  reg     [  WALSH_W-1:0] entry_walsh_reg        [0:1];
   reg     [         31:0] timer_reg              [0:1];
   reg     [          1:0] timer_done_reg;
   reg                     oldest_reg;
@@ -332,6 +338,7 @@ module hx_ingest_window #(
   assign push_cfg = entry_cfg_reg[retire_entry];
   assign push_enable = entry_enable_reg[retire_entry];
   assign push_sub = entry_sub_reg[retire_entry];
+  assign push_walsh = entry_walsh_reg[retire_entry];
 
   // Both slots of an 8-bit frame are named together
   assign fill_done = retire_token;
@@ -395,6 +402,7 @@ module hx_ingest_window #(
         entry_cfg_reg[new_entry]    <= decide_cfg;
         entry_enable_reg[new_entry] <= decide_enable;
         entry_sub_reg[new_entry]    <= decide_sub;
+        entry_walsh_reg[new_entry]  <= decide_walsh;
         bitmap_reg[new_entry]       <= {NUM_ANT{1'b0}};
         timer_reg[new_entry]        <= close_timeout;
         timer_done_reg[new_entry]   <= (close_timeout == 32'd0);
@@ -423,7 +431,7 @@ module hx_ingest_window #(
         hwm_group_reg <= entry_group_reg[retire_entry];
       end
 
-      if (open_frame && (!anchor_valid_reg || anchor_later)) begin
+      if (anchor_update) begin
         anchor_valid_reg <= 1'b1;
         anchor_t_reg     <= lookup_t_reg;
       end
@@ -479,6 +487,8 @@ module hx_ingest_window #(
 
   assign anchor_valid = anchor_valid_reg;
   assign anchor_t = anchor_t_reg;
+  assign anchor_update = open_frame && (!anchor_valid_reg || anchor_later);
+  assign anchor_next_t = lookup_t_reg;
   // A header in the cycle in which STOP takes effect is already refused
   assign accepting = (run_state_reg == RUN_RUNNING) && !run_stop;
   assign running = (run_state_reg != RUN_STOPPED);

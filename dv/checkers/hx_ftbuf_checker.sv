@@ -4,7 +4,8 @@
 `include "hx_defs.vh"
 
 module hx_ftbuf_checker #(
-    parameter NUM_SLOTS = `HX_NUM_SLOTS
+    parameter NUM_SLOTS = `HX_NUM_SLOTS,
+    parameter INDEX_W   = `HX_WALSH_INDEX_W * `HX_BUILD_NUM_ANT
 ) (
     input logic                                  clk,
     input logic                                  rst,
@@ -36,6 +37,14 @@ module hx_ftbuf_checker #(
     input logic [                  `HX_SLOT_W:0] queue_count,
     input logic [                 NUM_SLOTS-1:0] design_paired,
     input logic [      NUM_SLOTS*`HX_SLOT_W-1:0] design_partner,
+    input logic                                  index_wr_valid,
+    input logic [                `HX_SLOT_W-1:0] index_wr_slot,
+    input logic                                  index_rd_valid,
+    input logic [                `HX_SLOT_W-1:0] index_rd_slot,
+    input logic [                 NUM_SLOTS-1:0] index_write,
+    input logic [                 NUM_SLOTS-1:0] index_read,
+    input logic [         NUM_SLOTS*INDEX_W-1:0] index_entries,
+    input logic [                   INDEX_W-1:0] index_rd_data,
     input logic                                  access_error
 );
 
@@ -135,6 +144,10 @@ module hx_ftbuf_checker #(
       wr_slot, SLOT_FILL
   )) || (rd_valid && !slot_is(
       rd_slot, SLOT_COMPUTE
+  )) || (index_wr_valid && !slot_is(
+      index_wr_slot, SLOT_FILL
+  )) || (index_rd_valid && !slot_is(
+      index_rd_slot, SLOT_COMPUTE
   ));
   assign read_taken = |slot_read;
   assign start_slots = named(fill_start_slot, fill_start_pair, fill_start_slot2);
@@ -269,6 +282,52 @@ module hx_ftbuf_checker #(
     end
   end
 
+  // --------------------------------------------------------------------------
+  // Walsh index table
+  // --------------------------------------------------------------------------
+  // An entry is settled while its slot is READY or COMPUTE, and a read
+  // returns the entry of its own cycle HX_FTBUF_RD_LATENCY cycles later.
+  logic [NUM_SLOTS*INDEX_W-1:0] prev_entries;
+  logic [        NUM_SLOTS-1:0] entry_settled;
+  logic [        NUM_SLOTS-1:0] index_owned;
+  logic                         index_read_good;
+  logic [          INDEX_W-1:0] index_read_entry;
+  logic [     READ_LATENCY-1:0] index_read_pending;
+  logic [          INDEX_W-1:0] index_read_expected[READ_LATENCY];
+  logic                         index_data_good;
+
+  assign index_read_good = index_rd_valid && slot_is(index_rd_slot, SLOT_COMPUTE);
+
+  always_comb begin
+    index_read_entry = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      entry_settled[s] = !(prev_valid && (prev_state[s] == SLOT_READY ||
+          prev_state[s] == SLOT_COMPUTE)) ||
+          index_entries[s*INDEX_W+:INDEX_W] == prev_entries[s*INDEX_W+:INDEX_W];
+      index_owned[s] = (!index_write[s] || state[s] == SLOT_FILL) &&
+          (!index_read[s] || state[s] == SLOT_COMPUTE);
+      if (index_rd_slot == s) begin
+        index_read_entry = index_entries[s*INDEX_W+:INDEX_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prev_entries <= index_entries;
+    if (rst) begin
+      index_read_pending <= '0;
+    end else begin
+      index_read_pending <= {index_read_pending[READ_LATENCY-2:0], index_read_good};
+    end
+    index_read_expected[0] <= index_read_entry;
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      index_read_expected[stage] <= index_read_expected[stage-1];
+    end
+  end
+
+  assign index_data_good = !index_read_pending[READ_LATENCY-1] ||
+      index_rd_data == index_read_expected[READ_LATENCY-1];
+
 `ifdef FORMAL
 
   // --------------------------------------------------------------------------
@@ -280,6 +339,9 @@ module hx_ftbuf_checker #(
         assert (!slot_write[s] || state[s] == SLOT_FILL);
         assert (!slot_read[s] || state[s] == SLOT_COMPUTE);
       end
+      f_index_owned : assert (&index_owned);
+      f_index_settled : assert (&entry_settled);
+      f_index_data : assert (index_data_good);
       f_queue_sound : assert (queue_sound);
       f_pair_together : assert (&pair_together);
       f_pair_agrees : assert (&pair_agrees);
@@ -320,6 +382,18 @@ module hx_ftbuf_checker #(
     assert property (@(posedge clk) disable iff (inactive) prev_valid |-> from_head[s])
     else $error("slot %0d entered COMPUTE out of order", s);
   end
+
+  a_index_owned :
+  assert property (@(posedge clk) disable iff (inactive) &index_owned)
+  else $error("Walsh index entry accessed outside its owner's state");
+
+  a_index_settled :
+  assert property (@(posedge clk) disable iff (inactive) &entry_settled)
+  else $error("Walsh index entry changed while its slot was READY or COMPUTE");
+
+  a_index_data :
+  assert property (@(posedge clk) disable iff (inactive) index_data_good)
+  else $error("Walsh index read data differs from the entry at the read");
 
   a_pair_together :
   assert property (@(posedge clk) disable iff (inactive) &pair_together)
@@ -366,6 +440,13 @@ module hx_ftbuf_checker #(
   cover property (@(posedge clk) disable iff (inactive) acquire_good && acquire_pair);
   c_refused :
   cover property (@(posedge clk) disable iff (inactive) bad_request);
+  c_index_write :
+  cover property (@(posedge clk) disable iff (inactive) |index_write);
+  c_index_read :
+  cover property (@(posedge clk) disable iff (inactive) |index_read);
+  c_index_refused :
+  cover property (@(posedge clk) disable iff (inactive)
+      (index_wr_valid && !(|index_write)) || (index_rd_valid && !(|index_read)));
 
 `endif
 

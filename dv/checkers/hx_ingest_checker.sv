@@ -78,7 +78,20 @@ module hx_ingest_checker #(
     input logic                             run_start,
     input logic                             run_stop,
     input logic [          `HX_NUM_SUB-1:0] sk_enable_active,
-    input logic [     `HX_SK_WINDOWS_W-1:0] sk_windows_active
+    input logic [     `HX_SK_WINDOWS_W-1:0] sk_windows_active,
+    // Timed commits, acks and the index table
+    input logic                             commit_timed,
+    input logic [              `HX_T_W-1:0] commit_time,
+    input logic                             commit_ack,
+    input logic                             commit_late,
+    input logic [              `HX_T_W-1:0] commit_tc,
+    input logic                             timed_resolve,
+    input logic                             timed_accept,
+    input logic                             timed_late,
+    input logic                             timed_misaligned,
+    input logic                             anchor_valid,
+    input logic                             index_wr_valid,
+    input logic [           `HX_SLOT_W-1:0] index_wr_slot
 );
 
   // State is random until a reset has been seen at two edges, because the
@@ -382,6 +395,12 @@ module hx_ingest_checker #(
   logic [     `HX_NUM_SUB-1:0] sk_enable_taken;
   logic [`HX_SK_WINDOWS_W-1:0] sk_windows_taken;
   logic                        sk_resolve;
+  logic                        sk_timed;
+  logic                        sk_timed_apply;
+  logic                        sk_apply;
+  logic [     `HX_NUM_SUB-1:0] sk_apply_named;
+  logic [     `HX_NUM_SUB-1:0] sk_apply_enable;
+  logic [`HX_SK_WINDOWS_W-1:0] sk_apply_windows;
   logic                        sk_at_once;
   logic [     `HX_NUM_SUB-1:0] sk_resolve_named;
   logic [     `HX_NUM_SUB-1:0] sk_resolve_enable;
@@ -391,13 +410,21 @@ module hx_ingest_checker #(
   logic [     `HX_NUM_SUB-1:0] sk_sides_differ;
   logic                        tok_leaves;
 
-  // A commit in a decision cycle resolves one cycle later (hx_ingest
-  // datasheet, section 5), so that the frame this decision opens counts
-  assign sk_resolve = ((commit_take && !decide) || sk_wait) && !run_start && !run_stop;
+  // An untimed commit in a decision cycle resolves one cycle later, so that
+  // the frame this decision opens counts. A timed commit is applied here at
+  // its ack, which is early enough because no frame at or after its t_c has
+  // opened when it is accepted.
+  assign sk_resolve = ((commit_take && !commit_timed && !decide) || sk_wait) && !run_start &&
+      !run_stop;
+  assign sk_timed_apply = commit_ack && !commit_late && sk_timed;
+  assign sk_apply = sk_resolve || sk_timed_apply;
   assign sk_at_once = sk_resolve && !sk_opened && entry_valid == 2'b00;
   assign sk_resolve_named = sk_wait ? sk_named : commit_subs;
   assign sk_resolve_enable = sk_wait ? sk_enable_taken : sk_enable_shadow;
   assign sk_resolve_windows = sk_wait ? sk_windows_taken : sk_windows_shadow;
+  assign sk_apply_named = sk_timed_apply ? sk_named : sk_resolve_named;
+  assign sk_apply_enable = sk_timed_apply ? sk_enable_taken : sk_resolve_enable;
+  assign sk_apply_windows = sk_timed_apply ? sk_windows_taken : sk_resolve_windows;
   assign tok_leaves = tok_valid && tok_ready && !tok_stop;
 
   always_ff @(posedge clk) begin
@@ -410,6 +437,7 @@ module hx_ingest_checker #(
       sk_windows_of[1] <= {`HX_NUM_SUB{WINDOW_RESET}};
       sk_opened        <= 1'b0;
       sk_wait          <= 1'b0;
+      sk_timed         <= 1'b0;
     end else if (run_start) begin
       for (int u = 0; u < `HX_NUM_SUB; u++) begin
         sk_enable_of[!sk_newest[u]][u] <= sk_enable_shadow[u];
@@ -420,25 +448,27 @@ module hx_ingest_checker #(
       sk_in_force <= ~sk_newest;
       sk_opened   <= 1'b0;
       sk_wait     <= 1'b0;
+      sk_timed    <= 1'b0;
     end else begin
       if (entry_valid != 2'b00) sk_opened <= 1'b1;
-      sk_wait <= commit_take && decide;
+      sk_wait <= commit_take && !commit_timed && decide;
       if (commit_take) begin
+        sk_timed         <= commit_timed;
         sk_named         <= commit_subs;
         sk_enable_taken  <= sk_enable_shadow;
         sk_windows_taken <= sk_windows_shadow;
       end
 
       // Named subarrays take their new values under a new epoch
-      if (sk_resolve) begin
+      if (sk_apply) begin
         for (int u = 0; u < `HX_NUM_SUB; u++) begin
-          if (sk_resolve_named[u]) begin
-            sk_enable_of[!sk_newest[u]][u] <= sk_resolve_enable[u];
+          if (sk_apply_named[u]) begin
+            sk_enable_of[!sk_newest[u]][u] <= sk_apply_enable[u];
             sk_windows_of[!sk_newest[u]][WINDOW_W*u+:WINDOW_W] <=
-                sk_resolve_windows[WINDOW_W*u+:WINDOW_W];
+                sk_apply_windows[WINDOW_W*u+:WINDOW_W];
           end
         end
-        sk_newest <= sk_newest ^ sk_resolve_named;
+        sk_newest <= sk_newest ^ sk_apply_named;
       end
 
       if (sk_at_once) begin
@@ -476,6 +506,104 @@ module hx_ingest_checker #(
   c_sk_active_takes_new :
   cover property (@(posedge clk) disable iff (inactive)
       tok_leaves && |(sk_sides_differ & (tok_epochs ^ sk_in_force)));
+
+  // ==========================================================================
+  // Commit acks and timed commits
+  // ==========================================================================
+  // Each commit taken is answered by one ack one to three cycles later,
+  // unless a start or stop cancels it first. The commit time of a pending
+  // commit is a multiple of 2^m, with m taken from the values at the commit.
+  logic                   ack_owed;
+  logic [            1:0] ack_age;
+  logic                   ack_timed;
+  logic [    `HX_T_W-1:0] taken_time;
+  logic [    `HX_T_W-1:0] taken_span;
+  logic [    `HX_T_W-1:0] span_now;
+  logic [`HX_NUM_SUB-1:0] mask_old;
+  logic [`HX_NUM_SUB-1:0] mask_new;
+
+  always_comb begin
+    span_now = '0;
+    for (int u = 0; u < `HX_NUM_SUB; u++) begin
+      mask_old[u] = high_blocks[`HX_MAX_BLOCKS*u+:`HX_MAX_BLOCKS] != '0;
+      mask_new[u] = sub_blocks_shadow[`HX_MAX_BLOCKS*u+:`HX_MAX_BLOCKS] != '0;
+      if (commit_subs[u] && mask_old[u]) begin
+        span_now = span_now | ((`HX_T_W'(1) << high_intervals[`HX_INTERVAL_W*u+:`HX_INTERVAL_W]) - 1);
+      end
+      if (commit_subs[u] && mask_new[u]) begin
+        span_now = span_now |
+            ((`HX_T_W'(1) << sub_intervals_shadow[`HX_INTERVAL_W*u+:`HX_INTERVAL_W]) - 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ack_owed <= 1'b0;
+      ack_age  <= '0;
+    end else if (commit_take) begin
+      ack_owed <= 1'b1;
+      ack_age  <= 2'd1;
+    end else if (commit_ack || run_start || run_stop) begin
+      ack_owed <= 1'b0;
+    end else if (ack_owed) begin
+      ack_age <= ack_age + 2'd1;
+    end
+    if (commit_take) begin
+      ack_timed  <= commit_timed;
+      taken_time <= commit_time;
+      taken_span <= span_now;
+    end
+  end
+
+  a_ack_owed :
+  assert property (@(posedge clk) disable iff (inactive) commit_ack |-> ack_owed)
+  else $error("commit ack without a commit taken");
+
+  a_ack_in_time :
+  assert property (@(posedge clk) disable iff (inactive)
+      ack_owed && ack_age == 2'd3 && !run_start && !run_stop |-> commit_ack)
+  else $error("no commit ack within three cycles of the commit");
+
+  a_late_with_ack :
+  assert property (@(posedge clk) disable iff (inactive) commit_late |-> commit_ack && ack_timed)
+  else $error("commit_late without the ack of a timed commit");
+
+  a_pending_multiple :
+  assert property (@(posedge clk) disable iff (inactive)
+      commit_pending && !ack_owed |-> (commit_tc & taken_span) == '0)
+  else $error("pending commit time %0d is not a multiple of 2^m", commit_tc);
+
+  a_timed_tc :
+  assert property (@(posedge clk) disable iff (inactive)
+      commit_pending && !ack_owed && ack_timed |-> commit_tc == taken_time)
+  else $error("pending timed commit at %0d, programmed %0d", commit_tc, taken_time);
+
+  // The index entry of an opened frame is written in the cycle after its
+  // fill_start, to the frame's first slot
+  a_index_after_start :
+  assert property (@(posedge clk) disable iff (inactive)
+      fill_start |=> index_wr_valid && index_wr_slot == $past(
+      fill_start_slot
+  ))
+  else $error("no Walsh index write after the fill_start of slot %0d", $past(fill_start_slot));
+
+  a_index_from_start :
+  assert property (@(posedge clk) disable iff (inactive) index_wr_valid |-> $past(fill_start))
+  else $error("Walsh index write without a fill_start");
+
+  c_timed_accepted :
+  cover property (@(posedge clk) disable iff (inactive) timed_accept);
+
+  c_timed_refused_late :
+  cover property (@(posedge clk) disable iff (inactive) timed_resolve && timed_late);
+
+  c_timed_refused_multiple :
+  cover property (@(posedge clk) disable iff (inactive)
+      timed_resolve && timed_misaligned && !timed_late);
+
+  c_timed_pending_no_frame :
+  cover property (@(posedge clk) disable iff (inactive) timed_accept && !anchor_valid);
 
   c_epoch_change :
   cover property (@(posedge clk) disable iff (inactive)

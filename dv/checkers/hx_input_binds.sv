@@ -3,7 +3,9 @@
 // ============================================================================
 `include "hx_defs.vh"
 
-bind hx_ftbuf hx_ftbuf_checker u_ftbuf_checker (
+bind hx_ftbuf hx_ftbuf_checker #(
+    .INDEX_W(INDEX_W)
+) u_ftbuf_checker (
     .clk             (clk),
     .rst             (rst),
     .fill_start      (fill_start),
@@ -34,6 +36,14 @@ bind hx_ftbuf hx_ftbuf_checker u_ftbuf_checker (
     .queue_count     (queue_count_reg),
     .design_paired   (paired_reg),
     .design_partner  (partner_flat),
+    .index_wr_valid  (index_wr_valid),
+    .index_wr_slot   (index_wr_slot),
+    .index_rd_valid  (index_rd_valid),
+    .index_rd_slot   (index_rd_slot),
+    .index_write     (index_write),
+    .index_read      (index_read),
+    .index_entries   (index_entries),
+    .index_rd_data   (index_rd_data),
     .access_error    (access_error)
 );
 
@@ -110,12 +120,24 @@ bind hx_ingest hx_ingest_checker #(
     .run_start           (run_start),
     .run_stop            (run_stop),
     .sk_enable_active    (sk_enable_active),
-    .sk_windows_active   (sk_windows_active)
+    .sk_windows_active   (sk_windows_active),
+    .commit_timed        (commit_timed),
+    .commit_time         (commit_time),
+    .commit_ack          (commit_ack),
+    .commit_late         (commit_late),
+    .commit_tc           (commit_tc),
+    .timed_resolve       (u_config.timed_resolve),
+    .timed_accept        (u_config.timed_accept),
+    .timed_late          (u_config.timed_late_reg),
+    .timed_misaligned    (u_config.timed_misaligned_reg),
+    .anchor_valid        (anchor_valid),
+    .index_wr_valid      (index_wr_valid),
+    .index_wr_slot       (index_wr_slot)
 );
 
 bind hx_ingest hx_handshake_checker #(
     .WIDTH(1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W +
-           `HX_SUB_INTERVALS_W + `HX_NUM_SUB)
+           `HX_SUB_INTERVALS_W + `HX_NUM_SUB + `HX_WALSH_W)
 ) u_token_checker (
     .clk(clk),
     .rst(rst),
@@ -131,6 +153,7 @@ bind hx_ingest hx_handshake_checker #(
       m_tok_cfg,
       m_tok_blocks,
       m_tok_intervals,
-      m_tok_epochs
+      m_tok_epochs,
+      m_tok_walsh
     })
 );

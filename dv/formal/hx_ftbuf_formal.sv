@@ -32,7 +32,12 @@ module hx_ftbuf_formal (
     input logic                   release_valid,
     input logic [ `HX_SLOT_W-1:0] release_slot,
     input logic                   release_pair,
-    input logic [ `HX_SLOT_W-1:0] release_slot2
+    input logic [ `HX_SLOT_W-1:0] release_slot2,
+    input logic                   index_wr_valid,
+    input logic [ `HX_SLOT_W-1:0] index_wr_slot,
+    input logic [            1:0] index_wr_data,
+    input logic                   index_rd_valid,
+    input logic [ `HX_SLOT_W-1:0] index_rd_slot
 );
 
   logic [`HX_NUM_SLOTS-1:0] slot_free;
@@ -44,16 +49,19 @@ module hx_ftbuf_formal (
   logic ready_pair;
   logic [`HX_SLOT_W-1:0] ready_head2;
   logic access_error;
+  logic [1:0] index_rd_data;
 
   // Start from reset
   logic initial_reg = 1'b1;
   always @(posedge clk) initial_reg <= 1'b0;
   always @(*) if (initial_reg) assume (rst);
 
-  // One-bit words: the data path plays no part in ownership
+  // One-bit words and two-bit index entries: the data path plays no part in
+  // ownership
   hx_ftbuf #(
       .NUM_ANT(`HX_SMALL_NUM_ANT),
-      .WORD_W (1)
+      .WORD_W (1),
+      .INDEX_W(2)
   ) u_ftbuf (
       .clk             (clk),
       .rst             (rst),
@@ -87,6 +95,12 @@ module hx_ftbuf_formal (
       .release_slot    (release_slot),
       .release_pair    (release_pair),
       .release_slot2   (release_slot2),
+      .index_wr_valid  (index_wr_valid),
+      .index_wr_slot   (index_wr_slot),
+      .index_wr_data   (index_wr_data),
+      .index_rd_valid  (index_rd_valid),
+      .index_rd_slot   (index_rd_slot),
+      .index_rd_data   (index_rd_data),
       .slot_state      (slot_state),
       .ready_valid     (ready_valid),
       .ready_head      (ready_head),
@@ -97,7 +111,9 @@ module hx_ftbuf_formal (
 
 endmodule
 
-bind hx_ftbuf hx_ftbuf_checker u_ftbuf_checker (
+bind hx_ftbuf hx_ftbuf_checker #(
+    .INDEX_W(INDEX_W)
+) u_ftbuf_checker (
     .clk             (clk),
     .rst             (rst),
     .fill_start      (fill_start),
@@ -128,5 +144,13 @@ bind hx_ftbuf hx_ftbuf_checker u_ftbuf_checker (
     .queue_count     (queue_count_reg),
     .design_paired   (paired_reg),
     .design_partner  (partner_flat),
+    .index_wr_valid  (index_wr_valid),
+    .index_wr_slot   (index_wr_slot),
+    .index_rd_valid  (index_rd_valid),
+    .index_rd_slot   (index_rd_slot),
+    .index_write     (index_write),
+    .index_read      (index_read),
+    .index_entries   (index_entries),
+    .index_rd_data   (index_rd_data),
     .access_error    (access_error)
 );

@@ -23,6 +23,10 @@ module hx_input_harness #(
     input  wire [                   `HX_NUM_SUB-1:0] commit_subs,
     input  wire [                   `HX_NUM_SUB-1:0] sk_enable_shadow,
     input  wire [              `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
+    input  wire [                   `HX_WALSH_W-1:0] walsh_shadow,
+    input  wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_shadow,
+    input  wire                                      commit_timed,
+    input  wire [                       `HX_T_W-1:0] commit_time,
     input  wire [                              31:0] close_timeout,
     input  wire [                               7:0] ahead_limit,
     input  wire [                               6:0] quorum,
@@ -33,7 +37,11 @@ module hx_input_harness #(
     output wire [                       NUM_ANT-1:0] ant_enable_active,
     output wire [               `HX_SUB_MASKS_W-1:0] sub_blocks_active,
     output wire [           `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
-    output wire [                       `HX_T_W-1:0] commit_time,
+    output wire [                       `HX_T_W-1:0] commit_tc,
+    output wire [                   `HX_WALSH_W-1:0] walsh_active,
+    output wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_active,
+    output wire                                      commit_ack,
+    output wire                                      commit_late,
     output wire [                   `HX_NUM_SUB-1:0] sk_enable_active,
     output wire [              `HX_SK_WINDOWS_W-1:0] sk_windows_active,
     output wire                                      sk_flag,
@@ -50,6 +58,7 @@ module hx_input_harness #(
     output wire [               `HX_SUB_MASKS_W-1:0] m_tok_blocks,
     output wire [           `HX_SUB_INTERVALS_W-1:0] m_tok_intervals,
     output wire [                   `HX_NUM_SUB-1:0] m_tok_epochs,
+    output wire [                   `HX_WALSH_W-1:0] m_tok_walsh,
     output wire [         `HX_EV_FRAME_INCOMPLETE:0] events,
     input  wire                                      acquire,
     input  wire [                    `HX_SLOT_W-1:0] acquire_slot,
@@ -72,12 +81,20 @@ module hx_input_harness #(
     output wire                                      ready_pair,
     output wire [                    `HX_SLOT_W-1:0] ready_head2,
     output wire                                      access_error,
+    output wire                                      index_wr_valid,
+    output wire [                    `HX_SLOT_W-1:0] index_wr_slot,
+    output wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] index_wr_data,
+    input  wire                                      index_rd_valid,
+    input  wire [                    `HX_SLOT_W-1:0] index_rd_slot,
+    output wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] index_rd_data,
     output wire                                      decide_debug,
     output wire                                      verdict_debug,
     output wire [                     `HX_ANT_W-1:0] verdict_ant_debug,
     output wire [                    `HX_SLOT_W-1:0] verdict_slot_debug,
     output wire [                               1:0] close_debug,
-    output wire [                  2*`HX_SLOT_W-1:0] close_slots_debug
+    output wire [                  2*`HX_SLOT_W-1:0] close_slots_debug,
+    output wire                                      fill_start_debug,
+    output wire [                    `HX_SLOT_W-1:0] fill_start_slot_debug
 );
 
   wire                     fill_start;
@@ -116,6 +133,10 @@ module hx_input_harness #(
       .commit_subs         (commit_subs),
       .sk_enable_shadow    (sk_enable_shadow),
       .sk_windows_shadow   (sk_windows_shadow),
+      .walsh_shadow        (walsh_shadow),
+      .walsh_index_shadow  (walsh_index_shadow),
+      .commit_timed        (commit_timed),
+      .commit_time         (commit_time),
       .close_timeout       (close_timeout),
       .ahead_limit         (ahead_limit),
       .quorum              (quorum),
@@ -126,7 +147,11 @@ module hx_input_harness #(
       .ant_enable_active   (ant_enable_active),
       .sub_blocks_active   (sub_blocks_active),
       .sub_intervals_active(sub_intervals_active),
-      .commit_time         (commit_time),
+      .walsh_active        (walsh_active),
+      .walsh_index_active  (walsh_index_active),
+      .commit_ack          (commit_ack),
+      .commit_late         (commit_late),
+      .commit_tc           (commit_tc),
       .sk_enable_active    (sk_enable_active),
       .sk_windows_active   (sk_windows_active),
       .sk_flag             (sk_flag),
@@ -146,6 +171,9 @@ module hx_input_harness #(
       .buf_wr_pair         (wr_pair),
       .buf_wr_data         (wr_data),
       .buf_slot_free       (slot_free),
+      .index_wr_valid      (index_wr_valid),
+      .index_wr_slot       (index_wr_slot),
+      .index_wr_data       (index_wr_data),
       .m_tok_valid         (m_tok_valid),
       .m_tok_ready         (m_tok_ready),
       .m_tok_stop          (m_tok_stop),
@@ -158,6 +186,7 @@ module hx_input_harness #(
       .m_tok_blocks        (m_tok_blocks),
       .m_tok_intervals     (m_tok_intervals),
       .m_tok_epochs        (m_tok_epochs),
+      .m_tok_walsh         (m_tok_walsh),
       .events              (events)
   );
 
@@ -196,6 +225,12 @@ module hx_input_harness #(
       .release_slot    (release_slot),
       .release_pair    (release_pair),
       .release_slot2   (release_slot2),
+      .index_wr_valid  (index_wr_valid),
+      .index_wr_slot   (index_wr_slot),
+      .index_wr_data   (index_wr_data),
+      .index_rd_valid  (index_rd_valid),
+      .index_rd_slot   (index_rd_slot),
+      .index_rd_data   (index_rd_data),
       .slot_state      (slot_state),
       .ready_valid     (ready_valid),
       .ready_head      (ready_head),
@@ -203,6 +238,10 @@ module hx_input_harness #(
       .ready_head2     (ready_head2),
       .access_error    (access_error)
   );
+
+  // Slot requests that the index writes follow
+  assign fill_start_debug = fill_start;
+  assign fill_start_slot_debug = fill_start_slot;
 
   // Frame decision cycle, for tests that place a commit on it
   assign decide_debug = u_ingest.decide;

@@ -164,14 +164,28 @@ def build_blocks(num_ant):
     return (1 << (num_ant // D["HX_ANT_PER_BLOCK"])) - 1
 
 
+def walsh_fields(enable=0, step=0, blank=0, offset=0):
+    """Global Walsh fields as carried by tokens, {offset, blank, step, enable}."""
+    return (enable << D["HX_WALSH_ENABLE_LSB"] | step << D["HX_WALSH_STEP_LSB"] |
+            blank << D["HX_WALSH_BLANK_LSB"] | offset << D["HX_WALSH_OFFSET_LSB"])
+
+
+def walsh_indices(indices):
+    """Index bus of per-antenna Walsh indices, antenna a in bits 7a+6:7a."""
+    width = D["HX_WALSH_INDEX_W"]
+    return sum((index & ((1 << width) - 1)) << (width * a) for a, index in enumerate(indices))
+
+
 class Config:
-    """One set of shadowed values: mode, width, groups, enables and the masks,
-    intervals, SK enables and SK windows of the subarrays. After reset
-    subarray 0 holds every block and takes the interval, the others are empty
-    and every SK enable is clear (section 5.1)."""
+    """One set of shadowed values: mode, width, groups, enables, the masks,
+    intervals, SK enables and SK windows of the subarrays, and the Walsh
+    fields and indices. After reset subarray 0 holds every block and takes
+    the interval, the others are empty, and every SK enable and Walsh value
+    is clear (section 5.1)."""
 
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
-                 blocks=None, intervals=None, sk_enable=0, sk_windows=SK_WINDOWS_RESET):
+                 blocks=None, intervals=None, sk_enable=0, sk_windows=SK_WINDOWS_RESET,
+                 walsh=0, walsh_index=0):
         self.groups = groups
         self.wide = wide
         self.mode = mode
@@ -180,6 +194,8 @@ class Config:
         self.interval = self.intervals[0]
         self.sk_enable = sk_enable
         self.sk_windows = sk_windows
+        self.walsh = walsh
+        self.walsh_index = walsh_index
         self.enabled = set(range(num_ant)) if ant_enable is None else {
             a for a in range(num_ant) if (ant_enable >> a) & 1}
         self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) |
@@ -196,8 +212,8 @@ class Config:
 
     def merged(self, shadow, named, num_ant):
         """The values after a commit naming the subarrays in bit mask named:
-        global fields from the shadow, named subarrays from the shadow, the
-        others unchanged."""
+        global fields (the Walsh values among them) from the shadow, named
+        subarrays from the shadow, the others unchanged."""
         blocks = [shadow.blocks[s] if named >> s & 1 else self.blocks[s] for s in range(NUM_SUB)]
         intervals = [shadow.intervals[s] if named >> s & 1 else self.intervals[s]
                      for s in range(NUM_SUB)]
@@ -209,7 +225,8 @@ class Config:
             sk_windows |= side.sk_windows & 0xFFFFFFFF << (32 * s)
         return Config(num_ant, shadow.groups, shadow.wide, shadow.mode,
                       ant_enable=shadow.enable_mask, blocks=blocks, intervals=intervals,
-                      sk_enable=sk_enable, sk_windows=sk_windows)
+                      sk_enable=sk_enable, sk_windows=sk_windows, walsh=shadow.walsh,
+                      walsh_index=shadow.walsh_index)
 
     def sk_window(self, ant):
         """SK window that judges antenna ant, or None when its packets pass unjudged."""
@@ -253,9 +270,10 @@ class Entry:
 class IngestRef:
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
                  close_timeout=24576, ahead_limit=4, quorum=2, num_slots=None, blocks=None,
-                 intervals=None):
+                 intervals=None, walsh=0, walsh_index=0):
         self.num_ant = num_ant
-        self.shadow = Config(num_ant, groups, wide, mode, interval, ant_enable, blocks, intervals)
+        self.shadow = Config(num_ant, groups, wide, mode, interval, ant_enable, blocks, intervals,
+                             walsh=walsh, walsh_index=walsh_index)
         self.close_timeout = close_timeout
         self.ahead_limit = ahead_limit
         self.quorum = quorum
@@ -281,6 +299,9 @@ class IngestRef:
         self.commit_t = None
         self.pending = False
         self.commits_done = 0
+        self.acks = 0
+        self.refusals = []
+        self.frame_index = {}
         self.active = reset
 
     # Configuration
@@ -293,6 +314,9 @@ class IngestRef:
         return self.shadow.enable_mask
 
     def set_shadow(self, **kw):
+        """New shadow values; the Walsh registers keep theirs unless given."""
+        kw.setdefault("walsh", self.shadow.walsh)
+        kw.setdefault("walsh_index", self.shadow.walsh_index)
         self.shadow = Config(self.num_ant, **kw)
         return self.shadow
 
@@ -319,6 +343,7 @@ class IngestRef:
         ignored while stopped or pending."""
         if not self.running or self.pending:
             return None
+        self.acks += 1
         new = self.high.merged(self.shadow, named, self.num_ant)
         if self.anchor is None:
             self.low = self.high = new
@@ -335,6 +360,29 @@ class IngestRef:
         self.epoch_high ^= named
         self.pending = True
         return self.commit_t
+
+    def commit_timed(self, time, named=ALL_SUBS):
+        """Timed COMMIT with t_c = time. Returns None when ignored (stopped or
+        pending), "multiple" or "late" for a rule 11 refusal, else "accepted".
+        An accepted one is pending even when no frame has opened."""
+        if not self.running or self.pending:
+            return None
+        self.acks += 1
+        time %= T_MOD
+        m = self.commit_span(named)
+        if time & ((1 << m) - 1):
+            self.refusals.append("multiple")
+            return "multiple"
+        if self.anchor is not None and not t_later(time, self.anchor):
+            self.refusals.append("late")
+            return "late"
+        new = self.high.merged(self.shadow, named, self.num_ant)
+        self.commit_t = time
+        self.low, self.epoch_low = self.high, self.epoch_high
+        self.high = new
+        self.epoch_high ^= named
+        self.pending = True
+        return "accepted"
 
     # Control
     def start(self):
@@ -395,7 +443,8 @@ class IngestRef:
             self.tokens.append({"stop": 0, "t": entry.key[0], "group": entry.key[1],
                                 "mask": mask, "cfg": entry.config.cfg,
                                 "blocks": entry.config.blocks_word,
-                                "intervals": entry.config.intervals_word, "epochs": entry.epoch})
+                                "intervals": entry.config.intervals_word, "epochs": entry.epoch,
+                                "walsh": entry.config.walsh})
             self.events["FRAME_ACCEPTED"] += 1
             if not entry.config.enabled <= entry.bitmap:
                 self.events["FRAME_INCOMPLETE"] += 1
@@ -467,6 +516,8 @@ class IngestRef:
             else:
                 self.free_slots -= config.slots
             entry = Entry(key, dropped, cycle, config, epoch)
+            if not dropped:
+                self.frame_index[key] = config.walsh_index
             position = len([e for e in self.window if key_later(key, e.key)])
             self.window.insert(position, entry)
             if dropped:

@@ -57,6 +57,7 @@ LATENCY = D["HX_FTBUF_RD_LATENCY"]
 READ_ANTS = D["HX_READ_ANTS"]
 CHANNELS = D["HX_CH_PER_FRAME"]
 CHUNKS = D["HX_CHUNKS_PER_CH"]
+INDEX_BITS = D["HX_WALSH_INDEX_W"]
 
 REQUESTS = ("fill_start", "fill_done", "acquire", "release_valid", "wr_valid", "rd_valid")
 
@@ -71,6 +72,8 @@ class Tb:
         self.errors = []
         self.read_log = []
         self.read_issue = []
+        self.index_log = []
+        self.index_issue = []
         # Reset from time zero, before any checker samples the random state
         dut.rst.value = 1
         cocotb.start_soon(self._clock())
@@ -80,7 +83,8 @@ class Tb:
                      "fill_start_pair", "fill_done_pair", "acquire_pair", "release_pair",
                      "fill_start_slot2", "fill_done_slot2", "acquire_slot2", "release_slot2",
                      "wr_slot", "wr_ant", "wr_ch", "wr_pair", "wr_data", "rd_slot", "rd_quad",
-                     "rd_ch", "rd_chunk"):
+                     "rd_ch", "rd_chunk", "index_wr_valid", "index_wr_slot", "index_wr_data",
+                     "index_rd_valid", "index_rd_slot"):
             getattr(dut, name).value = 0
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(watchdog_cycles))
@@ -108,6 +112,10 @@ class Tb:
                 self.errors.append(self.cycle)
             if int(dut.rd_data_valid.value):
                 self.read_log.append((self.cycle, dut.rd_data.value.to_unsigned()))
+            self.index_log.append((self.cycle, dut.index_rd_data.value.to_unsigned()
+                                   if dut.index_rd_data.value.is_resolvable else None))
+            if int(dut.index_rd_valid.value):
+                self.index_issue.append(self.cycle)
 
     async def reset(self):
         self.dut.rst.value = 1
@@ -148,6 +156,33 @@ class Tb:
         assert self.states()[slot] == new_state, f"{name} of slot {slot}: {self.states()}"
         if pair:
             assert self.states()[slot2] == new_state, f"{name} of slot {slot2}: {self.states()}"
+
+    def entry(self, slot, salt=0):
+        """Walsh index entry: one random 7-bit index per antenna."""
+        return random.Random(hash(("index", slot, salt))).getrandbits(INDEX_BITS * self.num_ant)
+
+    async def write_index(self, slot, data):
+        self.dut.index_wr_valid.value = 1
+        self.dut.index_wr_slot.value = slot
+        self.dut.index_wr_data.value = data
+        await RisingEdge(self.dut.clk)
+        self.dut.index_wr_valid.value = 0
+
+    async def read_index(self, slots):
+        """Index reads in consecutive cycles; returns the monitor cycle of the first."""
+        issued = len(self.index_issue)
+        for slot in slots:
+            self.dut.index_rd_valid.value = 1
+            self.dut.index_rd_slot.value = slot
+            await RisingEdge(self.dut.clk)
+        self.dut.index_rd_valid.value = 0
+        await ClockCycles(self.dut.clk, LATENCY + 2)
+        cycles = self.index_issue[issued:]
+        assert cycles == list(range(cycles[0], cycles[0] + len(slots))), cycles
+        return cycles[0]
+
+    def index_at(self, cycle):
+        return dict(self.index_log)[cycle]
 
     def word(self, slot, ant, ch, chunk, salt=0):
         return random.Random(hash((slot, ant, ch, chunk, salt))).getrandbits(WORD_W)
@@ -565,3 +600,86 @@ async def test_random_ownership(dut):
     for name in names:
         getattr(dut, name).value = 0
     assert refusals > 100 and paired_steps > 500, (refusals, paired_steps)
+
+
+# ----------------------------------------------------------------------------
+# Walsh index table
+# ----------------------------------------------------------------------------
+@cocotb.test()
+async def test_index_table(dut):
+    """Every slot's entry is written in FILL and read back in COMPUTE, two cycles after the read."""
+    tb = Tb(dut)
+    await tb.reset()
+    for slot in range(NUM_SLOTS):
+        await tb.expect_ok("fill_start", slot, FILL)
+        await tb.write_index(slot, tb.entry(slot))
+        await tb.expect_ok("fill_done", slot, READY)
+    for slot in range(NUM_SLOTS):
+        await tb.expect_ok("acquire", slot, COMPUTE)
+
+    # Reads of consecutive slots in consecutive cycles: the output shows the
+    # first entry exactly LATENCY cycles after its read and then each next one
+    order = [3, 0, 5, 1, 4, 2]
+    before = tb.index_log[-1][1]
+    first = await tb.read_index(order)
+    assert tb.index_at(first + LATENCY - 1) == before, "index data before the read latency"
+    for offset, slot in enumerate(order):
+        got = tb.index_at(first + LATENCY + offset)
+        assert got == tb.entry(slot), f"entry of slot {slot}: {got:#x}"
+    assert tb.errors == []
+
+    # A slot released and reopened takes a new entry; the others keep theirs
+    await tb.expect_ok("release_valid", 4, FREE)
+    await tb.expect_ok("fill_start", 4, FILL)
+    await tb.write_index(4, tb.entry(4, salt=1))
+    await tb.expect_ok("fill_done", 4, READY)
+    await tb.expect_ok("acquire", 4, COMPUTE)
+    first = await tb.read_index([4, 2])
+    assert tb.index_at(first + LATENCY) == tb.entry(4, salt=1)
+    assert tb.index_at(first + LATENCY + 1) == tb.entry(2)
+    assert tb.errors == []
+
+
+@cocotb.test()
+async def test_index_wrong_owner(dut):
+    """Index writes outside FILL and reads outside COMPUTE are flagged and have no effect."""
+    tb = Tb(dut)
+    await tb.reset()
+    await tb.expect_ok("fill_start", 2, FILL)
+    await tb.write_index(2, tb.entry(2))
+    await ClockCycles(dut.clk, 2)
+    assert tb.errors == []
+
+    async def refused_write(slot, data):
+        before = len(tb.errors)
+        await tb.write_index(slot, data)
+        await ClockCycles(dut.clk, 2)
+        assert len(tb.errors) == before + 1, f"index write to slot {slot} not flagged"
+
+    async def refused_read(slot):
+        before = len(tb.errors)
+        held = tb.index_log[-1][1]
+        first = await tb.read_index([slot])
+        assert len(tb.errors) == before + 1, f"index read of slot {slot} not flagged"
+        for cycle in range(first, first + LATENCY + 2):
+            assert tb.index_at(cycle) == held, f"refused read of slot {slot} changed the output"
+
+    # FREE and FILL slots are not read, FREE slots are not written
+    await refused_read(2)
+    await refused_read(0)
+    await refused_write(0, tb.entry(0))
+    await refused_write(NUM_SLOTS, tb.entry(0))
+
+    # READY and COMPUTE entries cannot be written
+    await tb.expect_ok("fill_done", 2, READY)
+    await refused_read(2)
+    await refused_write(2, tb.entry(2, salt=7))
+    await tb.expect_ok("acquire", 2, COMPUTE)
+    await refused_write(2, tb.entry(2, salt=8))
+    await refused_read(NUM_SLOTS + 1)
+    first = await tb.read_index([2])
+    assert tb.index_at(first + LATENCY) == tb.entry(2), "entry changed by a refused write"
+
+    # Once released, the entry is no longer readable
+    await tb.expect_ok("release_valid", 2, FREE)
+    await refused_read(2)

@@ -15,8 +15,9 @@ from cocotb.triggers import (ClockCycles, FallingEdge, ReadOnly, RisingEdge,
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
-from ingest_ref import (ALL_SUBS, D, EVENT_NAMES, KEEP_ALL, SK_WINDOW_RESET, SK_WINDOWS_RESET,
-                        IngestRef, Packet, build_blocks, sk_fails, t_at_or_after)
+from ingest_ref import (ALL_SUBS, D, Config, EVENT_NAMES, KEEP_ALL, SK_WINDOW_RESET, SK_WINDOWS_RESET,
+                        IngestRef, Packet, build_blocks, sk_fails, t_at_or_after, walsh_fields,
+                        walsh_indices)
 from unit_ports import NamedPorts, Waiters
 
 HARNESS_SOURCES = [
@@ -173,6 +174,14 @@ class Tb:
         self.track_closes = False
         self.verdicts = []
         self.closes = []
+        self.commit_cycles = []
+        self.acks = []
+        self.index_writes = []
+        self.fill_starts = []
+        self.index_entries = {}
+        self.index_reads = []
+        self.index_checks = 0
+        self.decide_cycles = []
 
         # Reset from time zero, before any checker samples the random state
         dut.rst.value = 1
@@ -197,7 +206,11 @@ class Tb:
         dut.run_start.value = 0
         dut.run_stop.value = 0
         dut.commit.value = 0
+        dut.commit_timed.value = 0
+        dut.commit_time.value = 0
         dut.commit_subs.value = ALL_SUBS
+        dut.index_rd_valid.value = 0
+        dut.index_rd_slot.value = 0
         dut.sk_enable_shadow.value = 0
         dut.acquire.value = 0
         dut.acquire_slot.value = 0
@@ -215,7 +228,11 @@ class Tb:
         dut.m_tok_ready.value = 1
 
     def configure(self, **kw):
-        """New model and matching control inputs."""
+        """New model and matching control inputs. Unless a test sets them, the
+        Walsh values are random, so that every index write and read carries
+        data."""
+        kw.setdefault("walsh", self.random_walsh())
+        kw.setdefault("walsh_index", self.random_indices())
         self.model = IngestRef(self.num_ant, **kw)
         dut = self.dut
         self.drive_shadow(self.model.shadow)
@@ -223,6 +240,15 @@ class Tb:
         dut.ahead_limit.value = self.model.ahead_limit
         dut.quorum.value = self.model.quorum
         return self.model
+
+    def random_walsh(self):
+        step = self.rng.randrange(D["HX_WALSH_MAX_STEP"] + 1)
+        return walsh_fields(1, step, self.rng.randrange(1 << step),
+                            self.rng.getrandbits(D["HX_WALSH_OFFSET_W"]))
+
+    def random_indices(self):
+        return walsh_indices([self.rng.randrange(D["HX_WALSH_STEPS"])
+                              for _ in range(self.num_ant)])
 
     def drive_shadow(self, shadow):
         # The model applies the SK values that the bench drives
@@ -235,6 +261,8 @@ class Tb:
         dut.sub_intervals_shadow.value = shadow.intervals_word
         dut.sk_enable_shadow.value = self.sk_enable
         dut.sk_windows_shadow.value = self.sk_windows
+        dut.walsh_shadow.value = shadow.walsh
+        dut.walsh_index_shadow.value = shadow.walsh_index
 
     async def _clock(self):
         # The first edge comes after reset is driven, so no checker samples
@@ -281,6 +309,7 @@ class Tb:
             if read("sk_flag"):
                 self.sk_flags.append(read("sk_flag_ant"))
             self.pending_seen += read("commit_pending")
+            self._track_commits()
             if self.track_closes:
                 self._track_closes()
             if read("m_tok_valid") and read("m_tok_ready"):
@@ -290,8 +319,9 @@ class Tb:
                                  mask=read("m_tok_mask"), cfg=read("m_tok_cfg"),
                                  blocks=read("m_tok_blocks"),
                                  intervals=read("m_tok_intervals"),
-                                 epochs=read("m_tok_epochs"))
+                                 epochs=read("m_tok_epochs"), walsh=read("m_tok_walsh"))
                     slots = (read("m_tok_slot"), read("m_tok_slot2"))
+                    self._check_token_index(token, slots[0])
                     wide = (token["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1
                     if (slots[0] != slots[1]) != bool(wide):
                         self.failures.append(f"cycle {self.cycle}: token slots {slots} "
@@ -302,6 +332,40 @@ class Tb:
                 self._check_read(read("rd_data"))
             if self.waiters:
                 self.waiters.wake()
+
+    def _track_commits(self):
+        read = self.read
+        if read("commit"):
+            self.commit_cycles.append(self.cycle)
+        if read("decide_debug"):
+            self.decide_cycles.append(self.cycle)
+        if read("commit_ack"):
+            self.acks.append((self.cycle, read("commit_late")))
+        if read("fill_start_debug"):
+            self.fill_starts.append((self.cycle, read("fill_start_slot_debug")))
+        if read("index_wr_valid"):
+            slot = read("index_wr_slot")
+            data = read("index_wr_data")
+            self.index_writes.append((self.cycle, slot))
+            self.index_entries[slot] = data
+        if self.index_reads and self.index_reads[0][0] == self.cycle:
+            _, key, want = self.index_reads.pop(0)
+            got = read("index_rd_data")
+            self.index_checks += 1
+            if got != want:
+                self.failures.append(f"cycle {self.cycle}: index entry of frame {key} read "
+                                     f"{got:#x}, expected {want:#x}")
+
+    def _check_token_index(self, token, slot):
+        """The newest index write to the token's first slot holds its frame's indices."""
+        key = (token["t"], token["group"])
+        want = self.model.frame_index.get(key)
+        got = self.index_entries.get(slot)
+        self.index_checks += 1
+        if want is None or got != want:
+            self.failures.append(f"cycle {self.cycle}: index entry of slot {slot} for frame {key} "
+                                 f"is {got if got is None else hex(got)}, expected "
+                                 f"{want if want is None else hex(want)}")
 
     def _track_closes(self):
         read = self.read
@@ -348,6 +412,12 @@ class Tb:
             key = (token["t"], token["group"])
             expected = self.model.frame_data.get(key, {})
             halves = ((slot, 0), (slot2, 1)) if wide else ((slot, 0),)
+            # The frame's index entry is read once, with its first chunk read
+            self.drive_input("index_rd_valid", 1)
+            self.drive_input("index_rd_slot", slot)
+            self.index_reads.append((self.cycle + 1 + D["HX_FTBUF_RD_LATENCY"], key,
+                                     self.model.frame_index.get(key)))
+            first_read = True
             for read_slot, second in halves:
                 for quad in range(self.num_ant // QUADS_PER_ANT):
                     for ch in range(D["HX_CH_PER_FRAME"]):
@@ -359,6 +429,9 @@ class Tb:
                             self.drive_input("rd_chunk", chunk)
                             self.reads.append((token, quad, ch, chunk, expected, wide, second))
                             await RisingEdge(dut.clk)
+                            if first_read:
+                                self.drive_input("index_rd_valid", 0)
+                                first_read = False
             self.drive_input("rd_valid", 0)
             await ClockCycles(dut.clk, D["HX_FTBUF_RD_LATENCY"] + 1)
             dut.release_valid.value = 1
@@ -424,9 +497,45 @@ class Tb:
         await ClockCycles(self.dut.clk, 2)
         if commit_t is not None:
             assert int(self.dut.commit_pending.value) == 1, "commit not pending"
-            assert value(self.dut.commit_time) == commit_t, \
-                f"commit time {value(self.dut.commit_time)} expected {commit_t}"
+            assert value(self.dut.commit_tc) == commit_t, \
+                f"commit time {value(self.dut.commit_tc)} expected {commit_t}"
         return commit_t
+
+    async def commit_timed(self, time, subs=ALL_SUBS, **kw):
+        """New shadow values and a timed COMMIT at t_c = time, with the source idle."""
+        await self.source_idle()
+        await ClockCycles(self.dut.clk, 8)
+        self.model.advance(self.cycle)
+        self.drive_shadow(self.model.set_shadow(**kw))
+        return await self.pulse_timed(time, subs)
+
+    async def pulse_timed(self, time, subs=ALL_SUBS):
+        """Timed COMMIT pulse; checks its ack and, when accepted, the pending t_c."""
+        dut = self.dut
+        acks = len(self.acks)
+        pending = int(dut.commit_pending.value)
+        dut.commit_subs.value = subs
+        dut.commit_timed.value = 1
+        dut.commit_time.value = time % T_MOD
+        dut.commit.value = 1
+        await RisingEdge(dut.clk)
+        dut.commit.value = 0
+        dut.commit_timed.value = 0
+        outcome = self.model.commit_timed(time, subs)
+        await ClockCycles(dut.clk, 4)
+        if outcome is None:
+            assert len(self.acks) == acks, "ack for a commit that was not taken"
+            return outcome
+        assert len(self.acks) == acks + 1, "no ack for the timed commit"
+        assert self.acks[-1][1] == int(outcome != "accepted"), \
+            f"commit_late {self.acks[-1][1]} for an outcome of {outcome}"
+        if outcome == "accepted":
+            assert int(dut.commit_pending.value) == 1, "accepted timed commit not pending"
+            assert value(dut.commit_tc) == time % T_MOD, \
+                f"commit_tc {value(dut.commit_tc)}, expected {time % T_MOD}"
+        else:
+            assert int(dut.commit_pending.value) == pending, "refused commit changed the pending state"
+        return outcome
 
     def payload(self, wide=0):
         size = D["HX_PAYLOAD8_BYTES"] if wide else PAYLOAD_BYTES
@@ -526,8 +635,39 @@ class Tb:
             f"model {self.model.active.sk_windows:#x}"
         assert self.sk_flags == self.model.sk_flags, \
             f"SK flags on antennas {self.sk_flags}, model {self.model.sk_flags}"
+        assert value(self.dut.walsh_active) == self.model.active.walsh, \
+            f"Walsh fields in force {value(self.dut.walsh_active):#x}, " \
+            f"model {self.model.active.walsh:#x}"
+        assert value(self.dut.walsh_index_active) == self.model.active.walsh_index, \
+            f"Walsh indices in force {value(self.dut.walsh_index_active):#x}, " \
+            f"model {self.model.active.walsh_index:#x}"
+        self.check_acks()
+        self.check_index_writes()
         if expect_reads:
             assert self.read_checks > 0, "no slot word was compared"
+
+
+    def check_acks(self):
+        """One ack per commit taken, one to three cycles after its pulse, late
+        exactly for the model's rule 11 refusals."""
+        assert len(self.acks) == self.model.acks, \
+            f"{len(self.acks)} commit acks, model {self.model.acks}"
+        for cycle, _ in self.acks:
+            assert any(1 <= cycle - pulse <= 3 for pulse in self.commit_cycles), \
+                f"ack at cycle {cycle} not 1 to 3 cycles after a commit {self.commit_cycles}"
+        late = sum(late for _, late in self.acks)
+        assert late == len(self.model.refusals), \
+            f"{late} late acks, model refusals {self.model.refusals}"
+
+    def check_index_writes(self):
+        """Every index write in the cycle after a fill_start, to its slot."""
+        starts = set((cycle + 1, slot) for cycle, slot in self.fill_starts)
+        writes = set(self.index_writes)
+        assert writes == starts, \
+            f"index writes {sorted(writes - starts)} without a fill_start, fill_starts " \
+            f"{sorted(starts - writes)} without an index write"
+        assert self.index_checks >= len([t for t in self.tokens if not t["stop"]]), \
+            "an index entry was left unchecked"
 
 
 async def setup(dut, watchdog_cycles=200_000, use_source=True, **kw):
@@ -845,6 +985,8 @@ async def test_reset_mid_packet(dut):
     tb.in_reset = True
     await ClockCycles(dut.clk, 3)
     await tb.drain(200)
+    # Reset returns the values in force to their reset values
+    tb.model.active = Config(tb.num_ant)
     tb.check()
 
     # The first beat after reset is a header, presented with reset release
@@ -1166,7 +1308,7 @@ async def test_commit_token_leaving(dut):
     dut.commit.value = 0
     assert tb.model.commit() == 61
     await ClockCycles(dut.clk, 2)
-    assert int(dut.commit_pending.value) == 1 and value(dut.commit_time) == 61
+    assert int(dut.commit_pending.value) == 1 and value(dut.commit_tc) == 61
     assert len(tb.tokens) == 1
     await tb.frame(61)
     await tb.drain()
@@ -1231,6 +1373,8 @@ async def test_commit_decision_cycle(dut):
                 break
         await FallingEdge(dut.clk)
         dut.commit.value = 1
+        # The monitor samples after the rising edge, so it cannot see this pulse
+        tb.commit_cycles.append(tb.cycle)
         await RisingEdge(dut.clk)
         dut.commit.value = 0
 
@@ -1240,7 +1384,7 @@ async def test_commit_decision_cycle(dut):
     assert tb.model.commit() == 72
     await ClockCycles(dut.clk, 3)
     assert int(dut.commit_pending.value) == 1
-    assert value(dut.commit_time) == 72
+    assert value(dut.commit_tc) == 72
     await tb.frame(71, ants=range(1, tb.num_ant))
     await tb.frame(72)
     await tb.drain()
@@ -1264,6 +1408,270 @@ async def test_commit_before_frame(dut):
     await tb.stop()
     tb.check()
     assert tb.tokens[0]["epochs"] == tb.model.epoch_high
+
+
+# ----------------------------------------------------------------------------
+# Timed commits and Walsh values
+# ----------------------------------------------------------------------------
+def token_walsh(tb):
+    return [(t["t"], t["cfg"] & 1, t["walsh"]) for t in tb.tokens if not t["stop"]]
+
+
+def active_walsh(tb):
+    return value(tb.dut.walsh_active), value(tb.dut.walsh_index_active)
+
+
+@cocotb.test()
+async def test_timed_commit_accepted(dut):
+    """A timed commit: frames before t_c keep the old values, the token at t_c ends it."""
+    tb = await setup(dut, quorum=1, interval=2, close_timeout=400000, watchdog_cycles=400_000)
+    await tb.start()
+    await tb.frame(9)
+    old = tb.model.shadow
+    new_walsh = walsh_fields(1, 3, 7, 0xFFF0)
+    new_index = tb.random_indices()
+    assert await tb.commit_timed(16, interval=2, mode=1, walsh=new_walsh,
+                                 walsh_index=new_index) == "accepted"
+    for t in (11, 15):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 1 and value(dut.commit_tc) == 16
+    assert tb.commit_done == 0
+    assert active_walsh(tb) == (old.walsh, old.walsh_index)
+    for t in (16, 17):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 0
+    await tb.stop()
+    tb.check()
+    assert token_walsh(tb) == [(9, 0, old.walsh), (11, 0, old.walsh), (15, 0, old.walsh),
+                               (16, 1, new_walsh), (17, 1, new_walsh)], token_walsh(tb)
+    assert active_walsh(tb) == (new_walsh, new_index)
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
+async def test_timed_commit_late(dut):
+    """Timed commits at and before t_new, and half the t space ahead, are refused and change nothing."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=400_000)
+    await tb.start()
+    await tb.frame(20)
+    old = tb.model.shadow
+    new_walsh = walsh_fields(1, 1, 1, 3)
+    for t_c in (20, 19, 20 + (1 << 31)):
+        assert await tb.commit_timed(t_c, mode=1, walsh=new_walsh) == "late", t_c
+    assert int(dut.commit_pending.value) == 0
+    await tb.frame(21)
+    assert await tb.commit_timed(21, mode=1, walsh=new_walsh) == "late"
+    assert await tb.commit_timed(22, mode=1, walsh=new_walsh) == "accepted"
+    await tb.frame(22)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.model.refusals == ["late"] * 4
+    assert token_walsh(tb) == [(20, 0, old.walsh), (21, 0, old.walsh), (22, 1, new_walsh)]
+    assert tb.commit_done == 1
+
+
+@cocotb.test()
+async def test_timed_commit_wrap(dut):
+    """A timed t_c of 0 is later than a t_new just below the wrap."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    await tb.start()
+    await tb.frame(T_MOD - 2)
+    assert await tb.commit_timed(0, mode=1) == "accepted"
+    await tb.frame(T_MOD - 1)
+    await tb.frame(0)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [(t, mode) for t, mode, _ in token_walsh(tb)] == [(T_MOD - 2, 0), (T_MOD - 1, 0), (0, 1)]
+
+
+@cocotb.test()
+async def test_timed_commit_not_multiple(dut):
+    """Refusals of a t_c that is not a multiple of 2^m, with m of the named subarrays only."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=400_000,
+                     blocks=[0b0011, 0b1100, 0, 0], intervals=[1, 3, 0, 0])
+    await tb.start()
+    await tb.frame(9)
+    # Naming subarray 0 only: m = max(1 old, 2 new) = 2, subarray 1's 3 does not count
+    shadow = dict(blocks=[0b0011, 0b1100, 0, 0], intervals=[2, 3, 0, 0])
+    for t_c in (13, 14, 10):
+        assert await tb.commit_timed(t_c, subs=0b0001, **shadow) == "multiple", t_c
+    assert await tb.commit_timed(12, subs=0b0001, **shadow) == "accepted"
+    for t in (11, 12):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 0
+
+    # Naming only a subarray that is empty before and after: m = 0
+    assert await tb.commit_timed(13, subs=0b1000, blocks=[0b0011, 0b1100, 0, 0],
+                                 intervals=[2, 3, 0, 4]) == "accepted"
+    await tb.frame(13)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.model.refusals == ["multiple"] * 3
+    tokens = tokens_at(tb)
+    assert tokens[11]["intervals"] == 1 | 3 << 4 and tokens[12]["intervals"] == 2 | 3 << 4
+    assert tokens[13]["intervals"] == 2 | 3 << 4 | 4 << 12
+    assert tb.commit_done == 2
+
+
+@cocotb.test()
+async def test_timed_pending_no_frame(dut):
+    """A timed commit before any frame opens is pending, not applied at once."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    await tb.start()
+    old = tb.model.shadow
+    assert active_walsh(tb) == (old.walsh, old.walsh_index)
+    new_walsh = walsh_fields(1, 8, 255, 0x1234)
+    new_index = tb.random_indices()
+    assert await tb.commit_timed(100, mode=1, walsh=new_walsh, walsh_index=new_index) == "accepted"
+    await ClockCycles(dut.clk, 4)
+    assert int(dut.commit_pending.value) == 1 and value(dut.commit_tc) == 100
+    assert tb.commit_done == 0
+    assert value(dut.cfg_active) == old.cfg
+    assert active_walsh(tb) == (old.walsh, old.walsh_index)
+    for t in (98, 99, 100):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 0
+    await tb.stop()
+    tb.check()
+    assert token_walsh(tb) == [(98, 0, old.walsh), (99, 0, old.walsh), (100, 1, new_walsh)]
+    assert active_walsh(tb) == (new_walsh, new_index)
+    assert tb.commit_done == 1
+
+
+async def drive_with_timed_commit(tb, packet, beat, time):
+    """Drive a packet by hand and a timed COMMIT pulse with the given beat."""
+    dut = tb.dut
+    for index, (data, keep, last) in enumerate(packet.beats):
+        dut.s_axis_tdata.value = int.from_bytes(data, "little")
+        dut.s_axis_tkeep.value = keep
+        dut.s_axis_tlast.value = int(last)
+        dut.s_axis_tvalid.value = 1
+        if index == beat:
+            dut.commit_timed.value = 1
+            dut.commit_time.value = time
+            dut.commit.value = 1
+        await RisingEdge(dut.clk)
+        dut.commit.value = 0
+        dut.commit_timed.value = 0
+    dut.s_axis_tvalid.value = 0
+    dut.s_axis_tlast.value = 0
+
+
+@cocotb.test()
+async def test_timed_commit_decision_cycle(dut):
+    """t_new counts a frame opened in the cycle of the commit or the cycle after it."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=400_000,
+                     use_source=False)
+    await tb.start()
+    await tb.frame(40)
+    await tb.idle(20)
+    tb.drive_shadow(tb.model.set_shadow(mode=1))
+
+    # The header is decided two cycles after it is driven, so a pulse with
+    # beat d comes 2 - d cycles before the decision
+    for t, beat in ((41, 2), (42, 1)):
+        packet = tb.good(0, t)
+        assert tb.model.packet(packet, tb.cycle) == "PKT_ACCEPTED"
+        commits = len(tb.commit_cycles)
+        await drive_with_timed_commit(tb, packet, beat, t)
+        assert tb.model.commit_timed(t) == "late"
+        await ClockCycles(dut.clk, 6)
+        decision = tb.decide_cycles[-1]
+        assert decision - tb.commit_cycles[commits] == 2 - beat
+        assert tb.acks[-1][1] == 1, f"timed commit at {t} not refused"
+        await tb.frame(t, ants=range(1, tb.num_ant))
+        await tb.idle(20)
+
+    packet = tb.good(0, 43, width=0)
+    assert tb.model.commit_timed(43) == "accepted"
+    assert tb.model.packet(packet, tb.cycle) == "PKT_ACCEPTED"
+    commits = len(tb.commit_cycles)
+    await drive_with_timed_commit(tb, packet, 0, 43)
+    await ClockCycles(dut.clk, 6)
+    assert tb.decide_cycles[-1] - tb.commit_cycles[commits] == 2
+    assert tb.acks[-1][1] == 0, "timed commit at 43 refused"
+    await tb.frame(43, ants=range(1, tb.num_ant))
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert [(t, mode) for t, mode, _ in token_walsh(tb)] == [(40, 0), (41, 0), (42, 0), (43, 1)]
+
+
+@cocotb.test()
+async def test_timed_commit_cancelled(dut):
+    """A stop in the cycle after a timed commit cancels it before it is taken, with no ack."""
+    tb = await setup(dut, quorum=1, close_timeout=400000)
+    await tb.start()
+    await tb.frame(50)
+    await tb.drain()
+    old_walsh = tb.model.shadow.walsh
+    new_walsh = walsh_fields(1, 2, 3, 9)
+    tb.drive_shadow(tb.model.set_shadow(mode=1, walsh=new_walsh))
+    acks = len(tb.acks)
+    dut.commit_timed.value = 1
+    dut.commit_time.value = 52
+    dut.commit.value = 1
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+    dut.commit_timed.value = 0
+    dut.run_stop.value = 1
+    await RisingEdge(dut.clk)
+    dut.run_stop.value = 0
+    tb.model.stop()
+    await ClockCycles(dut.clk, 10)
+    assert len(tb.acks) == acks, "ack for a cancelled commit"
+    assert int(dut.commit_pending.value) == 0
+    await tb.drain()
+    tb.check()
+
+    # The next start applies the shadow values at once
+    await tb.start()
+    assert active_walsh(tb) == (new_walsh, tb.model.shadow.walsh_index)
+    await tb.frame(51)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert token_walsh(tb) == [(50, 0, old_walsh), (51, 1, new_walsh)]
+
+
+@cocotb.test()
+async def test_walsh_untimed_commits(dut):
+    """Walsh values in force and on tokens through a start, an at-once and a resolved commit."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=600_000)
+    await tb.start()
+    first = tb.model.shadow
+    assert active_walsh(tb) == (first.walsh, first.walsh_index)
+
+    # Before any frame: at once
+    second_walsh = walsh_fields(1, 0, 0, 0xFFFF)
+    second_index = tb.random_indices()
+    assert await tb.commit(walsh=second_walsh, walsh_index=second_index) is None
+    await ClockCycles(dut.clk, 2)
+    assert active_walsh(tb) == (second_walsh, second_index)
+    await tb.frame(5)
+    await tb.drain()
+
+    # Resolved at t_c = 6, with 8-bit frames from there, so each entry is
+    # written to the first slot of a pair
+    third_walsh = walsh_fields(0, 8, 17, 0x8000)
+    third_index = tb.random_indices()
+    assert await tb.commit(wide=1, walsh=third_walsh, walsh_index=third_index) == 6
+    assert active_walsh(tb) == (second_walsh, second_index)
+    await tb.frame(6)
+    await tb.frame(7)
+    await tb.drain(40000)
+    await tb.stop()
+    tb.check()
+    assert token_walsh(tb) == [(5, 0, second_walsh), (6, 0, third_walsh), (7, 0, third_walsh)]
+    assert active_walsh(tb) == (third_walsh, third_index)
+    assert tb.commit_done == 2
 
 
 # ----------------------------------------------------------------------------
