@@ -11,23 +11,26 @@ Registers and Test Patterns (hx_csr, hx_tpg)
 
 ``hx_csr`` is the AXI4-Lite slave of the block. It holds the shadow and static
 registers of interface section 5.1, including the block mask, interval,
-spectral-kurtosis (SK) enable and SK thresholds of each of the four subarrays,
-runs the start, stop and commit controls, checks the refusal rules of section
-5.3, counts the events of section 5.4 and raises the interrupt of section 5.5.
-The configuration in force is kept by hx_ingest, which resolves commits, so
+spectral-kurtosis (SK) enable and SK thresholds of each of the four subarrays
+and the Walsh settings and indices, runs the start, stop and commit controls,
+checks the refusal rules 1 to 10 of section 5.3, counts the events of section
+5.4 and raises the interrupt of section 5.5. The configuration in force is kept
+by hx_ingest, which resolves commits and decides rule 11 of a timed COMMIT, so
 ``hx_csr`` passes a copy of the shadow registers and the named subarrays to it
 and reads the values in force back for ``ACTIVE_CONFIG``, the ``ACTIVE_ANT``
-registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE`` and ``ACTIVE_SK_WINDOW``. The
-antennas that hx_ingest flags by SK are kept in ``SK_STATUS``. The refusal
-rules and the copy of the values that the last accepted START or COMMIT
-applied are in ``hx_csr_rules``.
-``ID`` is a constant that holds the block identifier and version 1.2 of the
+registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE``, ``ACTIVE_SK_WINDOW`` and the
+``ACTIVE_WALSH`` registers. The antennas that hx_ingest flags by SK are kept in
+``SK_STATUS``. The refusal rules and the copy of the values that the last
+accepted START or COMMIT applied are in ``hx_csr_rules``.
+``ID`` is a constant that holds the block identifier and version 1.3 of the
 block in its fields IDENT, MAJOR and MINOR (interface section 5.1).
 
 ``hx_tpg`` sits between ``s_axis`` and hx_ingest. With ``TPG_CTRL.ENABLE``
 clear it is a wire. With ENABLE set it discards the external stream, counts
 each discarded packet and sends its own packets in the input format, paced at
-``TPG_PERIOD`` (interface section 5.6).
+``TPG_PERIOD`` (interface section 5.6). When the Walsh values of the last
+START enable demodulation, it negates the samples of each antenna on the
+negative steps of its Walsh function (interface section 6.3).
 
 The register addresses and fields come from one table, ``sw/regmap.tsv``.
 ``sw/gen_regs.py`` writes the C header ``sw/hx_xeng_regs.h`` and the Verilog
@@ -72,6 +75,23 @@ Port                       Width              Dir  Meaning
                                                    taken with ``cfg_shadow``
 ``sk_enable_active``       4                  in   From hx_ingest, read as ``ACTIVE_SK_ENABLE``
 ``sk_windows_active``      128                in   From hx_ingest, read as ``ACTIVE_SK_WINDOW``
+``walsh_shadow``           ``HX_WALSH_W``     out  Copy of ``WALSH_CTRL`` and ``WALSH_OFFSET`` as
+                                                   {offset, blank, step, enable}, taken with
+                                                   ``cfg_shadow``
+``walsh_index_shadow``     7 x ``NUM_ANT``    out  Copy of the ``WALSH_INDEX`` registers, antenna
+                                                   a in bits 7a+6:7a, taken with ``cfg_shadow``
+``walsh_active``           ``HX_WALSH_W``     in   From hx_ingest, read as ``ACTIVE_WALSH_CTRL``
+                                                   and ``ACTIVE_WALSH_OFFSET``
+``walsh_index_active``     7 x ``NUM_ANT``    in   From hx_ingest, read as ``ACTIVE_WALSH_INDEX``
+``commit_timed``           1                  out  CTRL.TIMED of the accepted COMMIT, taken with
+                                                   ``cfg_shadow`` (low after a START)
+``commit_time``            32                 out  ``COMMIT_TIME`` in the cycle of the COMMIT
+                                                   write, taken with ``cfg_shadow``
+``commit_ack``             1                  in   Pulse from hx_ingest: the commit was taken
+                                                   or refused
+``commit_late``            1                  in   With ``commit_ack``: refused by rule 11
+``commit_tc``              32                 in   From hx_ingest, read as ``COMMIT_TC`` while
+                                                   ``commit_pending`` is high
 ``sk_flag``                1                  in   Pulse from hx_ingest: a packet failed SK
 ``sk_flag_ant``            ``HX_ANT_W``       in   Antenna of that packet, sets its ``SK_STATUS``
                                                    bit
@@ -114,6 +134,8 @@ Port                           Width   Dir  Meaning
 ``m_axis_tready``              1       in   From hx_ingest
 ``tpg_*`` (eight ports)        as 2.1  in   Static settings from hx_csr (table above)
 ``running``                    1       in   From hx_csr
+``walsh_shadow``,              as 2.1  in   Walsh copies from hx_csr, taken by the source in
+``walsh_index_shadow``                      the first running cycle
 ``ext_discarded``              1       out  Event pulse, one cycle after the ``tlast`` beat
 =============================  ======  ===  ==================================================
 
@@ -154,27 +176,50 @@ CLEAR_COUNTERS.
 --------------------------
 
 A START is accepted when stopped, with no sweep in progress, a legal shadow
-(GROUPS 1 to 256, the INTERVAL of every subarray 0 to 10) and masks that keep
-rules 1 to 4 of interface section 5.3 with every subarray named. Both sample
-widths are legal. A COMMIT is taken into account only while running and only
-when neither START nor STOP is set in the same write. It is accepted when
-``commit_pending`` is low, the shadow is legal and rules 1 to 6 hold. An
-accepted START or COMMIT copies ``CONFIG``, the antenna enables, every
-``SUB_CONFIG``, ``SK_ENABLE`` and every ``SK_WINDOW`` into the shadow outputs
-and the named set into ``commit_subs``, at the same edge that raises
-``run_start`` or ``commit``, and clears CONFIG_ERROR and COMMIT_REFUSED. The
-copy holds until the next accepted START or COMMIT. The SK values are copied
-for all four subarrays, and hx_ingest applies those of the named ones.
+(GROUPS 1 to 256, the INTERVAL of every subarray 0 to 10), masks that keep
+rules 1 to 4 of interface section 5.3 with every subarray named, and Walsh
+settings that keep rule 7. Both sample widths are legal. A COMMIT is taken into
+account only while running and only when neither START nor STOP is set in the
+same write. It is accepted when ``commit_pending`` is low, no earlier commit
+waits for its ack, the shadow is legal and rules 1 to 10 hold. An accepted START
+or COMMIT copies ``CONFIG``, the antenna enables, every ``SUB_CONFIG``,
+``SK_ENABLE``, every ``SK_WINDOW``, ``WALSH_CTRL``, ``WALSH_OFFSET``, the
+``WALSH_INDEX`` registers and ``COMMIT_TIME`` into the shadow outputs, and
+CTRL.TIMED and the named set into ``commit_timed`` and ``commit_subs``, at the
+same edge that raises ``run_start`` or ``commit``. The copy holds until the
+next accepted START or COMMIT. The SK values are copied for all four
+subarrays, and hx_ingest applies those of the named ones. CTRL.TIMED is bit 8
+and is read only when byte lane 1 of the write is enabled.
+
+Every ``commit`` pulse is answered by one ``commit_ack`` from hx_ingest, one to
+three cycles later, unless a STOP is accepted first (interface section 8.8).
+From the cycle after the COMMIT write up to and including the ack cycle,
+``ack_wait_reg`` is set and every COMMIT is refused as while pending. An ack
+with ``commit_late`` low accepts the commit. It clears CONFIG_ERROR and
+COMMIT_REFUSED and makes the held copy the values in force of
+``hx_csr_rules``. An ack with ``commit_late`` high refuses it by rule 11. It
+sets COMMIT_REFUSED, cause 6 and event 26 in the ack cycle, with the same
+timing as a COMMIT refused at its write, and the values in force stay. An
+accepted START clears the flags at its write, as in release 1.2.
 
 The rules are checked in ``hx_csr_rules`` against its own copy of the masks,
-global fields and enables that the last accepted START or COMMIT applied,
-which is updated at the same edge. The masks after the commit are the shadow
+global fields, antenna enables, Walsh settings and Walsh indices that the last
+accepted START or COMMIT applied. The masks after the commit are the shadow
 masks of the named subarrays and the applied masks of the others. With every
-subarray named, rules 5 and 6 cannot fire, so one rule block serves the START
-and the COMMIT. The check is done in the write cycle. Its deepest path is
-rule 6 (the named set, an OR of the kept masks, the 64-bit change mask and a
-64-input OR), about 15 gate levels with no adder, which should fit one
-2.08 ns cycle. It has not been timed by ``make synth``.
+subarray named, rules 5, 6, 8 and 9 cannot fire, so one rule block serves the
+START and the COMMIT, and ``hx_csr`` masks rules 5, 6, 8, 9 and 10 for a START.
+The copy in force is loaded from the held shadow copy, at the ack of a commit
+and in the cycle of ``run_start`` for a START. The next write cannot reach the
+rules before the cycle after that, because the write channel answers each write
+before it takes the next. Rule 10 reads ``TPG_CTRL.ENABLE`` directly, which is
+static while running.
+
+The check is done in the write cycle. Rule 9 is the deepest: an XOR and a
+7-bit OR per antenna, an AND with the kept blocks and an OR over the antennas,
+two gate levels more than rule 6. The compare of all 477 Walsh bits in rule 10
+is a reduction tree of about the same depth. Neither has an adder. The unit
+has not been timed by ``make synth``, which does not take it as a design of
+its own.
 
 The decisions of ``hx_csr`` for a COMMIT are listed below. The cases of
 interface section 5.3 that depend on frames and tokens are decided by
@@ -186,6 +231,8 @@ COMMIT written                              Decision of ``hx_csr``
 Running, not pending, legal, rules kept     ``commit`` pulse with the new copy
 Running, ``commit_pending`` high            Refused: STATUS.COMMIT_REFUSED (sticky), cause 6 and
 (including its last high cycle)             event 26
+Running, after an accepted COMMIT up to     Refused as while pending
+and including its ack cycle
 Running, a rule of 5.3 broken               Refused as while pending
 Running, illegal shadow                     Refused: CONFIG_ERROR set, no cause, copy unchanged
 Running, illegal and pending or a rule      Both refusals are flagged
@@ -194,23 +241,22 @@ With START (CTRL bits 0 and 2)              The START is decided alone
 With STOP (CTRL bits 1 and 2)               The STOP is decided alone
 ==========================================  ===========================================================
 
-A START that breaks rule 1, 2, 3 or 4 is refused with COMMIT_REFUSED, cause 6
-and event 26, and one that is also illegal sets CONFIG_ERROR as well.
+A START that breaks rule 1, 2, 3, 4 or 7 is refused with COMMIT_REFUSED, cause
+6 and event 26, and one that is also illegal sets CONFIG_ERROR as well.
 
 ``STATUS.COMMIT_PENDING`` shows ``commit_pending`` directly. Two writes to
-``CTRL`` take effect at least three cycles apart, so a ``commit_pending`` that
-rises within two cycles of the ``commit`` pulse is always seen by the next
-COMMIT. ``COMMIT_DONE`` (cause 5) is set one cycle after each ``commit_done``
-pulse.
+``CTRL`` take effect at least three cycles apart. ``COMMIT_DONE`` (cause 5) is
+set one cycle after each ``commit_done`` pulse.
 
 3.4 Counters and interrupt
 --------------------------
 
 The event inputs, ``engine_busy``, ``commit_done`` and the refusals are
 registered once before they reach a 32-bit increment or an interrupt bit, so no
-unit output drives an adder directly. ``COUNT[26]`` and cause 6 take the OR of
-the registered own refusal and of event bit 26 from the units, which the top
-level ties low. CLEAR_COUNTERS clears every counter one cycle after its write.
+unit output drives an adder directly. Two own refusals can meet in one cycle, a
+COMMIT written in the ack cycle and a late ack. ``COUNT[26]`` adds both and
+event bit 26 from the units, which the top level ties low, and cause 6 is set
+by any of them. CLEAR_COUNTERS clears every counter one cycle after its write.
 ``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
 
 Events 23 to 25 come from hx_lta's ``mem_errors`` and are counted like every
@@ -238,7 +284,21 @@ same cycle wins. In the small build ``SK_STATUS_HI`` has no storage, reads zero
 and ignores writes with OKAY. Reset returns ``SK_STATUS``, the SK registers and
 their copy on the shadow outputs to their reset values.
 
-3.6 Rules chosen here
+3.6 Walsh registers and the commit time
+---------------------------------------
+
+``WALSH_CTRL`` keeps ENABLE (bit 0), STEP (7:4) and BLANK (15:8), and
+``WALSH_OFFSET`` its 16 OFFSET bits. Each ``WALSH_INDEX[i]`` keeps seven bits
+per byte for antennas 4i to 4i+3, and bit 7 of each byte reads zero. In the
+small build ``WALSH_INDEX[8]`` to ``WALSH_INDEX[15]`` have no storage, read
+zero and take writes with OKAY. ``COMMIT_TIME`` is a plain 32-bit RW register.
+All of them reset to zero. The ``ACTIVE_WALSH`` registers show
+``walsh_active`` and ``walsh_index_active`` in the layout of their shadow
+registers, and ``COMMIT_TC`` shows ``commit_tc`` while ``commit_pending`` is
+high and zero otherwise. The Walsh registers are 477 flops in the large build,
+and the held copy and the copy in force as many again.
+
+3.7 Rules chosen here
 ---------------------
 
 The specification leaves the following open, and the unit behaves as stated.
@@ -257,6 +317,14 @@ The specification leaves the following open, and the unit behaves as stated.
   event bit 27 alone, so the top level must drive both from one pulse.
 * CLEAR_COUNTERS leaves ``SK_STATUS`` and ``IRQ_STATUS``, which are not
   counters.
+* A refusal in the cycle of an accepting ack leaves COMMIT_REFUSED set, and a
+  refusal before that cycle is cleared by the ack. CONFIG_ERROR behaves alike.
+* An ack in a cycle after the one in which a STOP is accepted is ignored. An
+  ack in the STOP's own cycle still takes or refuses the commit.
+* A COMMIT written in the ack cycle and a late ack in the same cycle count
+  twice in ``COUNT[26]``.
+* CTRL.TIMED with START, or without COMMIT, does nothing, and ``commit_timed``
+  is low after a START.
 
 4 Test Pattern Source
 =====================
@@ -321,6 +389,44 @@ In reset ``m_axis_tvalid`` and ``s_axis_tready`` are low. Reset clears
 ``s_axis`` through from the first cycle until software sets ENABLE and starts
 the block.
 
+4.4 Walsh modulation
+--------------------
+
+The source takes ``walsh_shadow`` and ``walsh_index_shadow`` in every cycle in
+which the source was off in the cycle before, which makes the first running
+cycle after a START the last one taken. It then keeps ENABLE, STEP, OFFSET and
+the indices for the whole run, and BLANK is not used. Because hx_csr refuses a
+COMMIT that changes a Walsh value while ``TPG_CTRL.ENABLE`` is set, the copy
+held by hx_csr and the copy in the source are the same while the source runs.
+
+The sign of a packet's beat is formed in two register stages ahead of the
+output stage, so no path is longer than the lane path. The stages are listed
+below.
+
+=====  =================================  =======================================================
+Stage  Registers                          Work
+=====  =================================  =======================================================
+A      ``next_index_reg``,                Index of ``ant_reg`` (0 with ENABLE clear) and the phase
+       ``next_base_reg``                  of time 0 of ``t_reg``, ``256 t + OFFSET`` mod 2^16,
+                                          every cycle
+B      ``packet_index_reg``,              Taken from stage A at a header decision, with the
+       ``packet_base_reg``, ``phase_reg``  phase of the first time of the next beat
+C      ``signs_reg``                      32 signs, one per time of the beat, each the parity of
+                                          the index AND bits 6:0 of (phase + m) >> STEP
+=====  =================================  =======================================================
+
+``ant_reg`` and ``t_reg`` move to the next packet at each header decision and
+then hold for at least 33 cycles, and the first header of a run comes two
+cycles after the copy is taken, so stage A is always valid at the header. In a
+header cycle stage C reads stage A, and in a payload cycle it reads stage B.
+``phase_reg`` steps by 32 (4 bits) or 16 (8 bits) per beat and returns to the
+packet base at each channel. Byte k of a 4-bit beat and the pair in bytes 2k
+and 2k+1 of an 8-bit beat both take sign bit k/2. A
+negative sign adds a half turn to the quarter turn of the sample, so the
+negation is the select of the existing 4:1 turn and adds no level to the lane
+path. With an index of 0 every sign is positive, which is also how ENABLE clear
+is applied.
+
 5 Verification
 ==============
 
@@ -334,22 +440,32 @@ start (``cfg_active``, ``ant_enable_active``, the subarray values and the SK
 values in force take the shadow copy in the cycle after ``run_start``). The
 monitor also records every change of ``sk_enable_shadow`` or
 ``sk_windows_shadow`` in a cycle without ``run_start`` or ``commit``, and the SK
-tests require that record to be empty. The subarray tests
-keep a reference of the refusal rules, written from interface section 5.3, on
-their own copy of the applied values, and check every COMMIT and START against
-it.
+tests require that record to be empty. The subarray and Walsh tests
+keep a reference of the refusal rules 1 to 10, written from interface section
+5.3, on their own copy of the applied values, and check every COMMIT and START
+against it.
 The meeting of a COMMIT with the last pending cycle is placed exactly by
-lowering ``commit_pending`` in or after the write's effect cycle.
+lowering ``commit_pending`` in or after the write's effect cycle. The monitor
+also stands in for hx_ingest's side of interface section 8.8. It answers each
+``commit`` pulse with ``commit_ack`` one to three cycles later, with
+``commit_late`` as the test asks. The timed-commit tests drive the ack
+themselves in a cycle counted from a write's effect cycle, issue two writes at
+once so that the second reaches the ack cycle, and fail when the ack falls
+outside one to three cycles after ``commit`` or when the intended order of
+write and ack was not reached.
 
 ``test_hx_tpg.py`` drives ``hx_tpg_harness`` (``hx_csr`` and ``hx_tpg``), sets
 the source up through the registers and checks every beat on ``m_axis``
-against a reference written from interface sections 3.1, 3.2 and 5.6 in the
-test module. The common pattern is also checked against the visibility rule of
-5.6 with NumPy einsum. Pacing is checked cycle by cycle from the write effect
+against a reference written from interface sections 3.1, 3.2, 5.6 and 6.3 in
+the test module. The Walsh signs of the reference are rows of a Sylvester
+Hadamard matrix built with NumPy kron, not the parity rule of the design. The
+common pattern is also checked against the visibility rule of 5.6 with NumPy
+einsum, after the test removes the modulation. Pacing is checked cycle by cycle from the write effect
 cycle of the START. ``hx_tpg_checker`` is bound to every ``hx_tpg`` instance.
 It requires quiet ports in reset, ``s_axis_tready`` high while selected, every
 pattern beat taken, all ``tkeep`` bits, headers only while running, no gap in a
-packet and the packet length of the width.
+packet, the packet length of the width, and no payload component at -8 or
+-128.
 
 The tests are listed below.
 
@@ -358,7 +474,7 @@ Test                                Checks
 ==================================  ==================================================================
 ``reset_values``                    Every register after reset, a read in the first cycle after reset
 ``read_write_masks``                Field masks, byte enables, bases, unmapped addresses
-``id_fields``                       ``ID`` fields by name against release 1.2, writes on every byte
+``id_fields``                       ``ID`` fields by name against release 1.3, writes on every byte
                                     lane ignored with OKAY
 ``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
                                     running, START with STOP, stop on ``stop_done``, ``running``
@@ -418,6 +534,37 @@ Test                                Checks
 ``reset_mid_run``                   Reset inside an 8-bit packet, quiet ports, external beat and
                                     register read in the first cycle after reset, idle until START
 ``registers``                       TPG reset values, masks, static refusal while running
+``walsh_registers``                 ``WALSH_CTRL``, ``WALSH_OFFSET`` and ``COMMIT_TIME`` masks, every
+                                    ``WALSH_INDEX`` with bit 7 dropped and words past the build
+                                    zero, byte strobes, ``ACTIVE_WALSH_*`` from the inputs,
+                                    ``COMMIT_TC`` only while pending, RO writes, reset
+``walsh_shadow_copy``               Walsh ports at START and COMMIT only, held through writes and a
+                                    refusal, ``commit_timed`` and ``commit_time`` of a timed and an
+                                    untimed COMMIT, TIMED alone and with START
+``walsh_rules``                     Rule 7 at six illegal and four legal settings and not with
+                                    ENABLE clear, rule 8 per field, rule 9 inside and outside the
+                                    unnamed subarray's blocks, rules 8 and 9 together, rule 7 on a
+                                    START, then 40 random COMMITs against the reference
+``walsh_rule_tpg``                  Rule 10 for every field and an index with ENABLE set and clear,
+                                    a START under the pattern source not held to it, a non-Walsh
+                                    COMMIT accepted, the same change accepted without the source
+``timed_commit_late``               Late acks at delays 1 to 3: refusal timed as at a write, values
+                                    in force kept (rule 9 then refuses), CONFIG_ERROR and
+                                    COMMIT_REFUSED kept by a late ack and cleared by an accepting one
+``commit_until_ack``                A second COMMIT before, in and after the ack cycle for untimed,
+                                    timed late and timed pending commits, ``COUNT[26]`` counting a
+                                    refusal and a late ack in one cycle twice, ``COMMIT_TC``
+``commit_ack_after_stop``           An ack after an accepted STOP, late or not, changes no flag and
+                                    no count
+``commit_ack_held_values``          An index written between the COMMIT and its ack does not take
+                                    force at the ack
+``walsh_modulation``                Six cases over both patterns and widths, STEP 0, 1, 3, 5, 7 and
+                                    8, BLANK up to 255, offsets wrapping phi inside a frame and at
+                                    the t that is a multiple of 256, t across 2^32, indices 0 and
+                                    127, the visibility rule after demodulation, and ENABLE clear
+``walsh_start_values``              A Walsh COMMIT under the source refused and a non-Walsh COMMIT
+                                    accepted with the modulation unchanged, then new values and a
+                                    START during the old run's last packet
 ==================================  ==================================================================
 
 5.2 Results
@@ -430,39 +577,37 @@ listed below.
 ================  =====  ======
 Suite             Tests  Passed
 ================  =====  ======
-``hx_csr_large``  25     25
-``hx_csr_small``  25     25
-``tpg_large``     8      8
-``tpg_small``     8      8
+``hx_csr_large``  33     33
+``hx_csr_small``  33     33
+``tpg_large``     10     10
+``tpg_small``     10     10
 ================  =====  ======
 
 All four rows are from one run of
-``dv/run_tests.py --suite 'tpg_*' --suite 'hx_csr_*'`` after the SK registers
-were added. ``tpg_*`` has no bound checker on ``hx_csr``, and ``hx_csr`` has no
-bound checker of its own. ``python3 sw/gen_regs.py --check`` passed.
-``make lint`` was run on this revision merged with the hx_ingest change that
-connects the SK ports and drives event 27, and passed. Without that change it
-fails on the six unconnected SK ports (PINMISSING) and the undriven event bit
-27 (UNDRIVEN). On the merge both ``hx_csr`` suites passed 25 of 25 again, and
-``test_random_initial_state``, ``test_bad_packets`` and ``test_one_frame_stop``
-of ``top_small`` passed. No other top-level test was run.
+``dv/run_tests.py --suite 'hx_csr*' --suite 'tpg*'`` on the revision that added
+the Walsh registers, the timed commits and the modulation. ``tpg_*`` has no
+bound checker on ``hx_csr``, and ``hx_csr`` has no bound checker of its own.
+``python3 sw/gen_regs.py --check`` passed. Verilator ``-Wall`` and slang
+passed on ``hx_csr``, ``hx_csr_rules``, ``hx_tpg`` and ``hx_tpg_harness``
+alone, and every changed RTL and checker file passed
+``verible-verilog-format --verify``. ``make lint`` on the whole block failed on
+ports of hx_tsched and hx_opnet that the top level did not yet connect, and
+reported nothing in these units. No top-level test was run.
 
-The test reference and the transaction model's pattern source
-(``dv/model/hx_tpg_model.py``), written separately from section 5.6, give the
-same samples for both patterns and widths on the packets compared. At the
-revision that added the pattern source, the top level did not yet connect
-its ports, so the top-level suites and ``make lint`` were not run for it.
-Verilator ``-Wall`` and slang passed on ``hx_csr`` and ``hx_tpg`` alone, and
-both files passed ``verible-verilog-format --verify``. The results of the
-released block are given in the README and in Build and Test, section 8.5.
+The test reference of the modulated pattern and the transaction model's
+pattern source (``dv/model/hx_tpg_model.py``), written separately, gave the
+same samples on 24 random packets over both patterns and widths, STEP 0 to 8
+and random offsets, compared once by a script outside the suites. The results
+of the released block are given in the README and in Build and Test, section
+8.5.
 
 5.3 Deliberate test bugs
 ------------------------
 
 Each of the deliberate test bugs below was applied to a copy of ``rtl/`` outside
-the repository (for c18 to c28, an untracked copy under ``build/``) and run
-with ``--rtl-root`` against the named test on the small build, c21 on the
-large build. They are not part of the product.
+the repository (for c18 to c35 and t13 to t17, an untracked copy under
+``build/``) and run with ``--rtl-root`` against the named test on the small
+build, c21 on the large build. They are not part of the product.
 
 =====  ============================================================  ========================================================
 Bug    Change                                                        Caught by
@@ -507,10 +652,27 @@ c25    SK window copy kept through reset                             ``sk_reset`
 c26    ``SK_STATUS`` bit a set by a flag of antenna a + 1            ``sk_status_flags``
 c27    Window 0 copied for every subarray                            ``sk_shadow_copy``
 c28    ``IRQ_ENABLE`` bit 8 not stored                               ``sk_interrupt_and_counter``
+t13    Sign of time k/2 XOR 1 taken for byte k                       ``walsh_modulation``, ``walsh_start_values``
+t14    4-bit phase returns to the packet base one beat late          ``walsh_modulation``
+t15    Packet STEP one higher than the START's                       ``walsh_modulation``, ``walsh_start_values``
+t16    Phase base of a packet one spectrum late                      ``walsh_modulation``, ``walsh_start_values``
+t17    4-bit real part not raised from -8                            ``patterns_bit_exact`` (checker ``a_component_range``)
+c29    Values in force loaded at the ``commit`` pulse, not the ack   ``timed_commit_late``
+c30    Ack taken without a commit waiting for it                     ``commit_ack_after_stop``
+c31    Live ``WALSH_INDEX`` registers loaded at the ack              ``commit_ack_held_values``
+c32    COMMIT in the ack cycle accepted                              ``commit_until_ack``
+c33    A refusal and a late ack in one cycle counted once            ``commit_until_ack``
+c34    Rule 7 compares BLANK with 2^(STEP+1)                         ``walsh_rules``
+c35    A START held to rule 10                                       ``walsh_rule_tpg``
 =====  ============================================================  ========================================================
 
 Every one of them made its test fail with an assertion of the test, not a
 build error. Bugs c12 to c17 were run on the revision that added the subarray
-registers, and c18 to c28 on the revision that added the SK registers. Bug c3 first survived, because with one
-shadow write after the commit the wrong copy still held the committed value.
+registers, c18 to c28 on the revision that added the SK registers, and c29 to
+c35 and t13 to t17 on the revision that added the Walsh registers and timed
+commits. The removal of rule 10 kept in
+``dv/findings/finding27_walsh_commit_under_tpg.patch`` made ``walsh_rule_tpg``
+(``hx_csr_small``) and ``walsh_start_values`` (``tpg_small``) fail. Bug c3
+first survived, because with one shadow write after the commit the wrong copy
+still held the committed value.
 ``commit_accepted`` now writes the shadow registers twice.

@@ -8,74 +8,85 @@ module hx_csr #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT,
     parameter NUM_ENG = `HX_BUILD_NUM_ENG
 ) (
-    input  wire                                clk,
-    input  wire                                rst,
+    input  wire                                 clk,
+    input  wire                                 rst,
     // AXI4-Lite slave
-    input  wire [         `HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input  wire [                         2:0] s_axil_awprot,
-    input  wire                                s_axil_awvalid,
-    output wire                                s_axil_awready,
-    input  wire [         `HX_AXIL_DATA_W-1:0] s_axil_wdata,
-    input  wire [       `HX_AXIL_DATA_W/8-1:0] s_axil_wstrb,
-    input  wire                                s_axil_wvalid,
-    output wire                                s_axil_wready,
-    output wire [                         1:0] s_axil_bresp,
-    output wire                                s_axil_bvalid,
-    input  wire                                s_axil_bready,
-    input  wire [         `HX_AXIL_ADDR_W-1:0] s_axil_araddr,
-    input  wire [                         2:0] s_axil_arprot,
-    input  wire                                s_axil_arvalid,
-    output wire                                s_axil_arready,
-    output wire [         `HX_AXIL_DATA_W-1:0] s_axil_rdata,
-    output wire [                         1:0] s_axil_rresp,
-    output wire                                s_axil_rvalid,
-    input  wire                                s_axil_rready,
-    output wire                                irq,
+    input  wire [          `HX_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire [                          2:0] s_axil_awprot,
+    input  wire                                 s_axil_awvalid,
+    output wire                                 s_axil_awready,
+    input  wire [          `HX_AXIL_DATA_W-1:0] s_axil_wdata,
+    input  wire [        `HX_AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  wire                                 s_axil_wvalid,
+    output wire                                 s_axil_wready,
+    output wire [                          1:0] s_axil_bresp,
+    output wire                                 s_axil_bvalid,
+    input  wire                                 s_axil_bready,
+    input  wire [          `HX_AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  wire [                          2:0] s_axil_arprot,
+    input  wire                                 s_axil_arvalid,
+    output wire                                 s_axil_arready,
+    output wire [          `HX_AXIL_DATA_W-1:0] s_axil_rdata,
+    output wire [                          1:0] s_axil_rresp,
+    output wire                                 s_axil_rvalid,
+    input  wire                                 s_axil_rready,
+    output wire                                 irq,
     // run control and commit
-    output wire                                run_start,
-    output wire                                run_stop,
-    output wire                                running,
-    output wire                                commit,
-    output wire [               `HX_CFG_W-1:0] cfg_shadow,
-    output wire [                 NUM_ANT-1:0] ant_enable_shadow,
-    input  wire                                commit_pending,
-    input  wire                                commit_done,
-    input  wire [               `HX_CFG_W-1:0] cfg_active,
-    input  wire [                 NUM_ANT-1:0] ant_enable_active,
-    output wire [         `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
-    output wire [     `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
-    output wire [             `HX_NUM_SUB-1:0] commit_subs,
-    input  wire [         `HX_SUB_MASKS_W-1:0] sub_blocks_active,
-    input  wire [     `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
-    output wire [             `HX_NUM_SUB-1:0] sk_enable_shadow,
-    output wire [        `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
-    input  wire [             `HX_NUM_SUB-1:0] sk_enable_active,
-    input  wire [        `HX_SK_WINDOWS_W-1:0] sk_windows_active,
+    output wire                                 run_start,
+    output wire                                 run_stop,
+    output wire                                 running,
+    output wire                                 commit,
+    output wire [                `HX_CFG_W-1:0] cfg_shadow,
+    output wire [                  NUM_ANT-1:0] ant_enable_shadow,
+    input  wire                                 commit_pending,
+    input  wire                                 commit_done,
+    input  wire [                `HX_CFG_W-1:0] cfg_active,
+    input  wire [                  NUM_ANT-1:0] ant_enable_active,
+    output wire [          `HX_SUB_MASKS_W-1:0] sub_blocks_shadow,
+    output wire [      `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow,
+    output wire [              `HX_NUM_SUB-1:0] commit_subs,
+    input  wire [          `HX_SUB_MASKS_W-1:0] sub_blocks_active,
+    input  wire [      `HX_SUB_INTERVALS_W-1:0] sub_intervals_active,
+    output wire [              `HX_NUM_SUB-1:0] sk_enable_shadow,
+    output wire [         `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
+    input  wire [              `HX_NUM_SUB-1:0] sk_enable_active,
+    input  wire [         `HX_SK_WINDOWS_W-1:0] sk_windows_active,
+    // Walsh demodulation
+    output wire [              `HX_WALSH_W-1:0] walsh_shadow,
+    output wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_shadow,
+    input  wire [              `HX_WALSH_W-1:0] walsh_active,
+    input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_active,
+    // timed commits
+    output wire                                 commit_timed,
+    output wire [                  `HX_T_W-1:0] commit_time,
+    input  wire                                 commit_ack,
+    input  wire                                 commit_late,
+    input  wire [                  `HX_T_W-1:0] commit_tc,
     // spectral-kurtosis flags
-    input  wire                                sk_flag,
-    input  wire [               `HX_ANT_W-1:0] sk_flag_ant,
+    input  wire                                 sk_flag,
+    input  wire [                `HX_ANT_W-1:0] sk_flag_ant,
     // static configuration
-    output wire [          `HX_AXI_ADDR_W-1:0] region0_base,
-    output wire [          `HX_AXI_ADDR_W-1:0] region1_base,
-    output wire [                        31:0] close_timeout,
-    output wire [`HX_WINDOW_AHEAD_LIMIT_W-1:0] ahead_limit,
-    output wire [     `HX_WINDOW_QUORUM_W-1:0] quorum,
+    output wire [           `HX_AXI_ADDR_W-1:0] region0_base,
+    output wire [           `HX_AXI_ADDR_W-1:0] region1_base,
+    output wire [                         31:0] close_timeout,
+    output wire [ `HX_WINDOW_AHEAD_LIMIT_W-1:0] ahead_limit,
+    output wire [      `HX_WINDOW_QUORUM_W-1:0] quorum,
     // test pattern source
-    output wire                                tpg_enable,
-    output wire                                tpg_pattern,
-    output wire                                tpg_width,
-    output wire [       `HX_GROUP_COUNT_W-1:0] tpg_groups,
-    output wire [                        31:0] tpg_period,
-    output wire [                        31:0] tpg_seed,
-    output wire [                 `HX_T_W-1:0] tpg_t0,
-    output wire [                 NUM_ANT-1:0] tpg_ant,
+    output wire                                 tpg_enable,
+    output wire                                 tpg_pattern,
+    output wire                                 tpg_width,
+    output wire [        `HX_GROUP_COUNT_W-1:0] tpg_groups,
+    output wire [                         31:0] tpg_period,
+    output wire [                         31:0] tpg_seed,
+    output wire [                  `HX_T_W-1:0] tpg_t0,
+    output wire [                  NUM_ANT-1:0] tpg_ant,
     // status from the units
-    input  wire                                stop_done,
-    input  wire                                sweep_busy,
-    input  wire [       2*`HX_NUM_RECORDS-1:0] record_state,
-    input  wire [          `HX_NUM_EVENTS-1:0] events,
-    input  wire [               `HX_SUB_W-1:0] integration_sent_sub,
-    input  wire [                 NUM_ENG-1:0] engine_busy
+    input  wire                                 stop_done,
+    input  wire                                 sweep_busy,
+    input  wire [        2*`HX_NUM_RECORDS-1:0] record_state,
+    input  wire [           `HX_NUM_EVENTS-1:0] events,
+    input  wire [                `HX_SUB_W-1:0] integration_sent_sub,
+    input  wire [                  NUM_ENG-1:0] engine_busy
 );
 
   // --------------------------------------------------------------------------
@@ -126,6 +137,16 @@ module hx_csr #(
   localparam [`HX_AXIL_ADDR_W-1:0] SUB_SENT_BASE = `HX_REG_SUB_SENT0;
   localparam [`HX_AXIL_ADDR_W-1:0] SK_WINDOW_BASE = `HX_REG_SK_WINDOW0;
   localparam [`HX_AXIL_ADDR_W-1:0] ACTIVE_SK_BASE = `HX_REG_ACTIVE_SK_WINDOW0;
+  localparam [`HX_AXIL_ADDR_W-1:0] INDEX_BASE = `HX_REG_WALSH_INDEX0;
+  localparam [`HX_AXIL_ADDR_W-1:0] ACTIVE_INDEX_BASE = `HX_REG_ACTIVE_WALSH_INDEX0;
+
+  // Walsh indices, four antennas to a register word
+  localparam WALSH_W = `HX_WALSH_W;
+  localparam INDEX_W = `HX_WALSH_INDEX_W;
+  localparam INDICES_W = INDEX_W * NUM_ANT;
+  localparam INDEX_WORDS = 16;
+  localparam INDEX_WORDS_BUILT = NUM_ANT / STRB_W;
+  localparam INDEX_SEL_W = 4;
 
   // Subarray 0 holds every block of the build after reset
   localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
@@ -181,6 +202,13 @@ module hx_csr #(
   wire [`HX_SUB_W-1:0] wr_sk_sub = wr_sk_offset[2+:`HX_SUB_W];
   wire wr_sk_status_lo = write_fire && (wr_addr == `HX_REG_SK_STATUS_LO);
   wire wr_sk_status_hi = write_fire && (wr_addr == `HX_REG_SK_STATUS_HI);
+  wire wr_walsh_ctrl = write_fire && (wr_addr == `HX_REG_WALSH_CTRL);
+  wire wr_walsh_offset = write_fire && (wr_addr == `HX_REG_WALSH_OFFSET);
+  wire wr_commit_time = write_fire && (wr_addr == `HX_REG_COMMIT_TIME);
+  wire [`HX_AXIL_ADDR_W-1:0] wr_index_offset = wr_addr - INDEX_BASE;
+  wire wr_index_addr = (wr_addr >= INDEX_BASE) && (wr_addr < INDEX_BASE + 4 * INDEX_WORDS);
+  wire wr_index = write_fire && wr_index_addr;
+  wire [INDEX_SEL_W-1:0] wr_index_word = wr_index_offset[2+:INDEX_SEL_W];
   wire wr_static_addr = (wr_addr == `HX_REG_REGION0_BASE) || (wr_addr == `HX_REG_REGION1_BASE) ||
       (wr_addr == `HX_REG_CLOSE_TIMEOUT) || (wr_addr == `HX_REG_WINDOW) ||
       (wr_addr == `HX_REG_TPG_CTRL) || (wr_addr == `HX_REG_TPG_PERIOD) ||
@@ -192,6 +220,9 @@ module hx_csr #(
       (wr_addr == `HX_REG_CYCLES) || (wr_addr == `HX_REG_RECORD_STATE) ||
       (wr_addr == `HX_REG_ACTIVE_SK_ENABLE) ||
       ((wr_addr >= ACTIVE_SK_BASE) && (wr_addr < ACTIVE_SK_BASE + 4 * NUM_SUB)) ||
+      (wr_addr == `HX_REG_ACTIVE_WALSH_CTRL) || (wr_addr == `HX_REG_ACTIVE_WALSH_OFFSET) ||
+      (wr_addr == `HX_REG_COMMIT_TC) ||
+      ((wr_addr >= ACTIVE_INDEX_BASE) && (wr_addr < ACTIVE_INDEX_BASE + 4 * INDEX_WORDS)) ||
       ((wr_addr >= ACTIVE_SUB_BASE) && (wr_addr < ACTIVE_SUB_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= SUB_SENT_BASE) && (wr_addr < SUB_SENT_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= COUNT_BASE) && (wr_addr < COUNT_BASE + 4 * NUM_COUNTERS)) ||
@@ -200,7 +231,9 @@ module hx_csr #(
       (wr_addr == `HX_REG_ANT_ENABLE_LO) || (wr_addr == `HX_REG_ANT_ENABLE_HI) ||
       (wr_addr == `HX_REG_IRQ_STATUS) || (wr_addr == `HX_REG_IRQ_ENABLE) || wr_sub_addr ||
       (wr_addr == `HX_REG_SK_ENABLE) || wr_sk_window_addr ||
-      (wr_addr == `HX_REG_SK_STATUS_LO) || (wr_addr == `HX_REG_SK_STATUS_HI);
+      (wr_addr == `HX_REG_SK_STATUS_LO) || (wr_addr == `HX_REG_SK_STATUS_HI) ||
+      (wr_addr == `HX_REG_WALSH_CTRL) || (wr_addr == `HX_REG_WALSH_OFFSET) ||
+      (wr_addr == `HX_REG_COMMIT_TIME) || wr_index_addr;
 
   reg [1:0] run_state_reg;
   wire stopped = (run_state_reg == RUN_STOPPED);
@@ -245,6 +278,7 @@ module hx_csr #(
   wire ctrl_stop = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_STOP_LSB];
   wire ctrl_commit = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_COMMIT_LSB];
   wire ctrl_clear = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_CLEAR_COUNTERS_LSB];
+  wire ctrl_timed = wr_ctrl && w_strb_reg[1] && w_data_reg[`HX_CTRL_TIMED_LSB];
 
   // --------------------------------------------------------------------------
   // Shadow and static registers
@@ -410,6 +444,73 @@ module hx_csr #(
   end
 
   // --------------------------------------------------------------------------
+  // Walsh shadow registers and the commit time
+  // --------------------------------------------------------------------------
+  localparam [DATA_W-1:0] WALSH_CTRL_MASK =
+      (((1 << `HX_WALSH_CTRL_BLANK_W) - 1) << `HX_WALSH_CTRL_BLANK_LSB) |
+      (((1 << `HX_WALSH_CTRL_STEP_W) - 1) << `HX_WALSH_CTRL_STEP_LSB) |
+      (1 << `HX_WALSH_CTRL_ENABLE_LSB);
+  localparam [DATA_W-1:0] WALSH_OFFSET_MASK =
+      ((1 << `HX_WALSH_OFFSET_OFFSET_W) - 1) << `HX_WALSH_OFFSET_OFFSET_LSB;
+  localparam [DATA_W-1:0] INDEX_MASK = {STRB_W{{(8 - INDEX_W) {1'b0}}, {INDEX_W{1'b1}}}};
+
+  reg [DATA_W-1:0] walsh_ctrl_reg;
+  reg [DATA_W-1:0] walsh_offset_reg;
+  reg [DATA_W-1:0] commit_time_reg;
+  reg [INDICES_W-1:0] walsh_index_reg;
+  wire [DATA_W-1:0] index_word_value[0:INDEX_WORDS-1];
+  wire [DATA_W-1:0] active_index_value[0:INDEX_WORDS-1];
+
+  wire [WALSH_W-1:0] walsh_value = {
+    walsh_offset_reg[`HX_WALSH_OFFSET_OFFSET_LSB+:`HX_WALSH_OFFSET_W],
+    walsh_ctrl_reg[`HX_WALSH_CTRL_BLANK_LSB+:`HX_WALSH_BLANK_W],
+    walsh_ctrl_reg[`HX_WALSH_CTRL_STEP_LSB+:`HX_WALSH_STEP_W],
+    walsh_ctrl_reg[`HX_WALSH_CTRL_ENABLE_LSB]
+  };
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walsh_ctrl_reg   <= {DATA_W{1'b0}};
+      walsh_offset_reg <= {DATA_W{1'b0}};
+      commit_time_reg  <= {DATA_W{1'b0}};
+    end else begin
+      if (wr_walsh_ctrl) walsh_ctrl_reg <= merge(walsh_ctrl_reg, WALSH_CTRL_MASK);
+      if (wr_walsh_offset) walsh_offset_reg <= merge(walsh_offset_reg, WALSH_OFFSET_MASK);
+      if (wr_commit_time) commit_time_reg <= merge(commit_time_reg, {DATA_W{1'b1}});
+    end
+  end
+
+  // Words past the antennas of the build read zero and ignore writes
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < INDEX_WORDS; i = i + 1) begin : g_index_word
+      if (i < INDEX_WORDS_BUILT) begin : g_built
+        wire [DATA_W-1:0] next_value = merge(index_word_value[i], INDEX_MASK);
+
+        for (j = 0; j < STRB_W; j = j + 1) begin : g_antenna
+          localparam A = STRB_W * i + j;
+          assign index_word_value[i][8*j+:8]   = {1'b0, walsh_index_reg[INDEX_W*A+:INDEX_W]};
+          assign active_index_value[i][8*j+:8] = {1'b0, walsh_index_active[INDEX_W*A+:INDEX_W]};
+
+          always @(posedge clk) begin
+            if (rst) begin
+              walsh_index_reg[INDEX_W*A+:INDEX_W] <= {INDEX_W{1'b0}};
+            end else if (wr_index && (wr_index_word == i)) begin
+              walsh_index_reg[INDEX_W*A+:INDEX_W] <= next_value[8*j+:INDEX_W];
+            end
+          end
+        end
+
+        wire unused_next = ^next_value;
+      end else begin : g_absent
+        assign index_word_value[i]   = {DATA_W{1'b0}};
+        assign active_index_value[i] = {DATA_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Run state
   // --------------------------------------------------------------------------
   wire [`HX_CONFIG_GROUPS_W-1:0] shadow_groups =
@@ -431,24 +532,37 @@ module hx_csr #(
   // Subarrays named by the write, all four for a START or SUBARRAYS of 0
   wire [NUM_SUB-1:0] ctrl_subs = w_data_reg[`HX_CTRL_SUBARRAYS_LSB+:`HX_CTRL_SUBARRAYS_W];
   wire [NUM_SUB-1:0] named = (ctrl_start || (ctrl_subs == 0)) ? {NUM_SUB{1'b1}} : ctrl_subs;
-  wire [5:0] rule_broken;
-  wire rules_broken = |rule_broken;
+  wire [9:0] rule_broken;
 
-  // The rules are about 15 gate levels deep with no operand wider than the
-  // 64 antenna enables, so they are checked in the write cycle.
+  // A START is held to the mask rules 1 to 4 and to rule 7 only. Rules 5, 6,
+  // 8 and 9 cannot break with all four named, but rule 10 can.
+  wire start_broken = (|rule_broken[3:0]) || rule_broken[6];
+  wire commit_broken = |rule_broken;
+
+  // The rules are checked in the write cycle. The deepest, rule 9, is an
+  // XOR and a 7-bit OR per antenna, then an OR tree over the antennas, two
+  // gate levels more than rule 6, and the 477-bit compare of rule 10 is a
+  // tree of about the same depth.
   wire start_try = stopped && ctrl_start && !ctrl_stop && !sweep_busy;
-  wire start_accept = start_try && shadow_legal && !rules_broken;
+  wire start_accept = start_try && shadow_legal && !start_broken;
   wire start_illegal = start_try && !shadow_legal;
-  wire start_refuse = start_try && rules_broken;
+  wire start_refuse = start_try && start_broken;
   wire stop_accept = is_running && ctrl_stop;
   wire stop_finish = (run_state_reg == RUN_STOPPING) && stop_done;
 
   // Commit requests
+  reg ack_wait_reg;
+  wire commit_busy = commit_pending || ack_wait_reg;
   wire commit_try = is_running && ctrl_commit && !ctrl_start && !ctrl_stop;
-  wire commit_accept = commit_try && !commit_pending && shadow_legal && !rules_broken;
-  wire commit_refuse = commit_try && (commit_pending || rules_broken);
+  wire commit_accept = commit_try && !commit_busy && shadow_legal && !commit_broken;
+  wire commit_refuse = commit_try && (commit_busy || commit_broken);
   wire commit_illegal = commit_try && !shadow_legal;
-  wire refusal = commit_refuse || start_refuse;
+  wire write_refusal = commit_refuse || start_refuse;
+
+  // Decision of hx_ingest, ignored once a STOP has cancelled the commit
+  wire ingest_ack = ack_wait_reg && commit_ack;
+  wire ingest_accept = ingest_ack && !commit_late;
+  wire ingest_refuse = ingest_ack && commit_late;
 
   reg run_start_reg;
   reg run_stop_reg;
@@ -462,6 +576,10 @@ module hx_csr #(
   reg [NUM_SUB-1:0] commit_subs_reg;
   reg [NUM_SUB-1:0] sk_enable_shadow_reg;
   reg [SK_WINDOWS_W-1:0] sk_windows_shadow_reg;
+  reg [WALSH_W-1:0] walsh_shadow_reg;
+  reg [INDICES_W-1:0] index_shadow_reg;
+  reg commit_timed_reg;
+  reg [`HX_T_W-1:0] commit_time_held_reg;
   wire [NUM_ANT-1:0] ant_enable_value;
 
   wire [`HX_CFG_W-1:0] config_as_cfg;
@@ -476,6 +594,7 @@ module hx_csr #(
       run_start_reg            <= 1'b0;
       run_stop_reg             <= 1'b0;
       commit_reg               <= 1'b0;
+      ack_wait_reg             <= 1'b0;
       config_error_reg         <= 1'b0;
       commit_refused_reg       <= 1'b0;
       cfg_shadow_reg           <= CFG_RESET;
@@ -485,16 +604,25 @@ module hx_csr #(
       commit_subs_reg          <= {NUM_SUB{1'b0}};
       sk_enable_shadow_reg     <= {NUM_SUB{1'b0}};
       sk_windows_shadow_reg    <= SK_WINDOWS_RESET;
+      walsh_shadow_reg         <= {WALSH_W{1'b0}};
+      index_shadow_reg         <= {INDICES_W{1'b0}};
+      commit_timed_reg         <= 1'b0;
+      commit_time_held_reg     <= {`HX_T_W{1'b0}};
     end else begin
       run_start_reg <= start_accept;
       run_stop_reg  <= stop_accept;
       commit_reg    <= commit_accept;
 
+      // Waiting for hx_ingest to take or refuse the commit
+      if (commit_accept) begin
+        ack_wait_reg <= 1'b1;
+      end else if (ingest_ack || stop_accept || start_accept) begin
+        ack_wait_reg <= 1'b0;
+      end
+
       // The copy is what a start or commit applies, so later shadow writes
       // cannot reach a pending commit.
       if (start_accept || commit_accept) begin
-        config_error_reg         <= 1'b0;
-        commit_refused_reg       <= 1'b0;
         cfg_shadow_reg           <= config_as_cfg;
         ant_shadow_reg           <= ant_enable_value;
         sub_blocks_shadow_reg    <= sub_blocks_reg;
@@ -502,9 +630,20 @@ module hx_csr #(
         commit_subs_reg          <= named;
         sk_enable_shadow_reg     <= sk_enable_reg;
         sk_windows_shadow_reg    <= sk_windows_reg;
+        walsh_shadow_reg         <= walsh_value;
+        index_shadow_reg         <= walsh_index_reg;
+        commit_timed_reg         <= commit_accept && ctrl_timed;
+        commit_time_held_reg     <= commit_time_reg;
+      end
+
+      // A refusal in the cycle of the ingest decision stays flagged
+      if (start_accept) begin
+        config_error_reg   <= 1'b0;
+        commit_refused_reg <= 1'b0;
       end else begin
-        if (start_illegal || commit_illegal) config_error_reg <= 1'b1;
-        if (refusal) commit_refused_reg <= 1'b1;
+        config_error_reg <= (config_error_reg && !ingest_accept) || start_illegal || commit_illegal;
+        commit_refused_reg <= (commit_refused_reg && !ingest_accept) || write_refusal ||
+            ingest_refuse;
       end
 
       if (start_accept) run_state_reg <= RUN_RUNNING;
@@ -524,7 +663,14 @@ module hx_csr #(
   assign commit_subs = commit_subs_reg;
   assign sk_enable_shadow = sk_enable_shadow_reg;
   assign sk_windows_shadow = sk_windows_shadow_reg;
+  assign walsh_shadow = walsh_shadow_reg;
+  assign walsh_index_shadow = index_shadow_reg;
+  assign commit_timed = commit_timed_reg;
+  assign commit_time = commit_time_held_reg;
 
+  // A START takes force from the held copy in the cycle after its write.
+  // The next write cannot reach the rules before the cycle after that,
+  // because the write channel answers every write before taking another.
   hx_csr_rules #(
       .NUM_ANT(NUM_ANT)
   ) u_rules (
@@ -534,7 +680,16 @@ module hx_csr #(
       .shadow_blocks(sub_blocks_reg),
       .shadow_cfg   (config_as_cfg),
       .shadow_enable(ant_enable_value),
-      .apply        (start_accept || commit_accept),
+      .shadow_walsh (walsh_value),
+      .shadow_index (walsh_index_reg),
+      .tpg_enable   (tpg_ctrl_reg[`HX_TPG_CTRL_ENABLE_LSB]),
+      .held_named   (commit_subs_reg),
+      .held_blocks  (sub_blocks_shadow_reg),
+      .held_cfg     (cfg_shadow_reg),
+      .held_enable  (ant_shadow_reg),
+      .held_walsh   (walsh_shadow_reg),
+      .held_index   (index_shadow_reg),
+      .apply        (run_start_reg || ingest_accept),
       .broken       (rule_broken)
   );
 
@@ -585,7 +740,7 @@ module hx_csr #(
   // Events are registered once before counting to keep the unit outputs off
   // the 32-bit increment path.
   reg  [`HX_NUM_EVENTS-1:0] events_reg;
-  reg                       refusal_reg;
+  reg  [               1:0] refusals_reg;
   reg  [     `HX_SUB_W-1:0] sent_sub_reg;
   reg  [       NUM_ENG-1:0] busy_reg;
   reg                       clear_reg;
@@ -598,31 +753,44 @@ module hx_csr #(
   always @(posedge clk) begin
     if (rst) begin
       events_reg   <= {`HX_NUM_EVENTS{1'b0}};
-      refusal_reg  <= 1'b0;
+      refusals_reg <= 2'd0;
       sent_sub_reg <= {`HX_SUB_W{1'b0}};
       busy_reg     <= {NUM_ENG{1'b0}};
       clear_reg    <= 1'b0;
     end else begin
       events_reg   <= events;
-      refusal_reg  <= refusal;
+      refusals_reg <= {1'b0, write_refusal} + {1'b0, ingest_refuse};
       sent_sub_reg <= integration_sent_sub;
       busy_reg     <= engine_busy;
       clear_reg    <= ctrl_clear;
     end
   end
 
-  // Own refusals join the event 26 pulse of the units
-  assign counted = events_reg | ({{(`HX_NUM_EVENTS - 1) {1'b0}}, refusal_reg}
+  // Own refusals join the event 26 pulse of the units. A refused COMMIT
+  // write and a late commit can meet in one cycle and are counted twice.
+  assign counted = events_reg | ({{(`HX_NUM_EVENTS - 1) {1'b0}}, |refusals_reg}
                                  << `HX_EV_COMMIT_REFUSED);
 
   genvar e;
   generate
     for (e = 0; e < NUM_COUNTERS; e = e + 1) begin : g_count
-      always @(posedge clk) begin
-        if (rst || clear_reg) begin
-          count_reg[e] <= {DATA_W{1'b0}};
-        end else if (counted[e]) begin
-          count_reg[e] <= count_reg[e] + 1'b1;
+      if (e == `HX_EV_COMMIT_REFUSED) begin : g_refusals
+        wire [1:0] increment = {1'b0, events_reg[e]} + refusals_reg;
+
+        always @(posedge clk) begin
+          if (rst || clear_reg) begin
+            count_reg[e] <= {DATA_W{1'b0}};
+          end else if (counted[e]) begin
+            count_reg[e] <= count_reg[e] + {{(DATA_W - 2) {1'b0}}, increment};
+          end
+        end
+      end else begin : g_single
+        always @(posedge clk) begin
+          if (rst || clear_reg) begin
+            count_reg[e] <= {DATA_W{1'b0}};
+          end else if (counted[e]) begin
+            count_reg[e] <= count_reg[e] + 1'b1;
+          end
         end
       end
     end
@@ -762,6 +930,8 @@ module hx_csr #(
   wire [`HX_AXIL_ADDR_W-3:0] sub_index = sub_offset[`HX_AXIL_ADDR_W-1:2];
   wire [`HX_AXIL_ADDR_W-1:0] sk_offset = rd_addr - SK_WINDOW_BASE;
   wire [`HX_AXIL_ADDR_W-3:0] sk_index = sk_offset[`HX_AXIL_ADDR_W-1:2];
+  wire [`HX_AXIL_ADDR_W-1:0] index_offset = rd_addr - INDEX_BASE;
+  wire [`HX_AXIL_ADDR_W-3:0] index_index = index_offset[`HX_AXIL_ADDR_W-1:2];
   wire [         DATA_W-1:0] status_value;
 
   assign status_value =
@@ -801,6 +971,24 @@ module hx_csr #(
       sk_windows_active[SK_WINDOW_W*sk_select+:SK_WINDOW_W] :
       sk_windows_reg[SK_WINDOW_W*sk_select+:SK_WINDOW_W];
 
+  // WALSH_INDEX and ACTIVE_WALSH_INDEX as 32 words from WALSH_INDEX0
+  wire index_hit = (index_index < 2 * INDEX_WORDS);
+  wire [INDEX_SEL_W-1:0] index_select = index_index[INDEX_SEL_W-1:0];
+  wire [DATA_W-1:0] index_value = index_index[INDEX_SEL_W] ? active_index_value[index_select] :
+      index_word_value[index_select];
+
+  // Walsh settings in force as WALSH_CTRL and WALSH_OFFSET lay them out
+  wire [DATA_W-1:0] active_walsh_ctrl_value =
+      ({{(DATA_W - `HX_WALSH_BLANK_W) {1'b0}}, walsh_active[`HX_WALSH_BLANK_LSB+:`HX_WALSH_BLANK_W]}
+       << `HX_WALSH_CTRL_BLANK_LSB) |
+      ({{(DATA_W - `HX_WALSH_STEP_W) {1'b0}}, walsh_active[`HX_WALSH_STEP_LSB+:`HX_WALSH_STEP_W]}
+       << `HX_WALSH_CTRL_STEP_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, walsh_active[`HX_WALSH_ENABLE_LSB]} << `HX_WALSH_CTRL_ENABLE_LSB);
+  wire [DATA_W-1:0] active_walsh_offset_value = {
+    {(DATA_W - `HX_WALSH_OFFSET_W) {1'b0}}, walsh_active[`HX_WALSH_OFFSET_LSB+:`HX_WALSH_OFFSET_W]
+  } << `HX_WALSH_OFFSET_OFFSET_LSB;
+  wire [DATA_W-1:0] commit_tc_value = commit_pending ? commit_tc : {DATA_W{1'b0}};
+
   wire count_hit = (count_index < NUM_COUNTERS);
   wire busy_hit = (busy_index < MAX_ENG);
   wire busy_built = (busy_index < NUM_ENG);
@@ -838,11 +1026,21 @@ module hx_csr #(
       `HX_REG_SK_ENABLE:     read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_reg};
       `HX_REG_SK_STATUS_LO:  read_value = sk_status_lo_value;
       `HX_REG_SK_STATUS_HI:  read_value = sk_status_hi_value;
+      `HX_REG_WALSH_CTRL:    read_value = walsh_ctrl_reg;
+      `HX_REG_WALSH_OFFSET:  read_value = walsh_offset_reg;
+      `HX_REG_COMMIT_TIME:   read_value = commit_time_reg;
+      `HX_REG_COMMIT_TC:     read_value = commit_tc_value;
       default: begin
         if (sub_hit) begin
           read_value = sub_value;
         end else if (rd_addr == `HX_REG_ACTIVE_SK_ENABLE) begin
           read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_active};
+        end else if (rd_addr == `HX_REG_ACTIVE_WALSH_CTRL) begin
+          read_value = active_walsh_ctrl_value;
+        end else if (rd_addr == `HX_REG_ACTIVE_WALSH_OFFSET) begin
+          read_value = active_walsh_offset_value;
+        end else if (index_hit) begin
+          read_value = index_value;
         end else if (sk_window_hit) begin
           read_value = sk_window_value;
         end else if (count_hit) begin
@@ -880,6 +1078,7 @@ module hx_csr #(
                        irq_enable_next[DATA_W-1:IRQ_W], count_offset[1:0], busy_offset[1:0],
                        sub_offset[1:0], wr_sub_offset, sub_config_next, sk_offset[1:0],
                        wr_sk_offset, sk_enable_next, sk_status_hi_clear, sk_status_lo_clear,
+                       index_offset[1:0], wr_index_offset,
                        cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]};
 
 endmodule

@@ -6,17 +6,27 @@
 module hx_csr_rules #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT
 ) (
-    input  wire                       clk,
-    input  wire                       rst,
+    input  wire                                 clk,
+    input  wire                                 rst,
     // Values a START or COMMIT would apply
-    input  wire [    `HX_NUM_SUB-1:0] named,
-    input  wire [`HX_SUB_MASKS_W-1:0] shadow_blocks,
-    input  wire [      `HX_CFG_W-1:0] shadow_cfg,
-    input  wire [        NUM_ANT-1:0] shadow_enable,
-    // Accepted START or COMMIT
-    input  wire                       apply,
-    // Broken rules 1 to 6 in bits 0 to 5
-    output wire [                5:0] broken
+    input  wire [              `HX_NUM_SUB-1:0] named,
+    input  wire [          `HX_SUB_MASKS_W-1:0] shadow_blocks,
+    input  wire [                `HX_CFG_W-1:0] shadow_cfg,
+    input  wire [                  NUM_ANT-1:0] shadow_enable,
+    input  wire [              `HX_WALSH_W-1:0] shadow_walsh,
+    input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] shadow_index,
+    input  wire                                 tpg_enable,
+    // Copies held from the last accepted START or COMMIT
+    input  wire [              `HX_NUM_SUB-1:0] held_named,
+    input  wire [          `HX_SUB_MASKS_W-1:0] held_blocks,
+    input  wire [                `HX_CFG_W-1:0] held_cfg,
+    input  wire [                  NUM_ANT-1:0] held_enable,
+    input  wire [              `HX_WALSH_W-1:0] held_walsh,
+    input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] held_index,
+    // The held copies take force
+    input  wire                                 apply,
+    // Broken rules 1 to 10 in bits 0 to 9
+    output wire [                          9:0] broken
 );
 
   localparam NUM_SUB = `HX_NUM_SUB;
@@ -25,16 +35,27 @@ module hx_csr_rules #(
   localparam PAIRS = BLOCKS / 2;
   localparam MASKS_W = `HX_SUB_MASKS_W;
   localparam GLOBAL_W = `HX_CFG_W - `HX_INTERVAL_W;
+  localparam WALSH_W = `HX_WALSH_W;
+  localparam INDEX_W = `HX_WALSH_INDEX_W;
+  localparam INDICES_W = INDEX_W * NUM_ANT;
+  localparam STEP_W = `HX_WALSH_STEP_W;
+  localparam BLANK_W = `HX_WALSH_BLANK_W;
 
   localparam [BLOCKS-1:0] BUILD_BLOCKS = (1 << NUM_BLOCKS) - 1;
   localparam [MASKS_W-1:0] BLOCKS_RESET = {{(MASKS_W - BLOCKS) {1'b0}}, BUILD_BLOCKS};
   localparam [`HX_GROUP_COUNT_W-1:0] GROUPS_RESET = 1;
+  localparam [STEP_W-1:0] MAX_STEP = `HX_WALSH_MAX_STEP;
 
   // Global fields without the interval, which belongs to subarray 0
   wire [GLOBAL_W-1:0] shadow_global = {
     shadow_cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W],
     shadow_cfg[`HX_CFG_WIDTH_LSB],
     shadow_cfg[`HX_CFG_MODE_LSB]
+  };
+  wire [GLOBAL_W-1:0] held_global = {
+    held_cfg[`HX_CFG_GROUPS_LSB+:`HX_GROUP_COUNT_W],
+    held_cfg[`HX_CFG_WIDTH_LSB],
+    held_cfg[`HX_CFG_MODE_LSB]
   };
 
   // --------------------------------------------------------------------------
@@ -45,18 +66,32 @@ module hx_csr_rules #(
   reg [MASKS_W-1:0] applied_blocks_reg;
   reg [GLOBAL_W-1:0] applied_global_reg;
   reg [NUM_ANT-1:0] applied_enable_reg;
+  reg [WALSH_W-1:0] applied_walsh_reg;
+  reg [INDICES_W-1:0] applied_index_reg;
 
-  wire [MASKS_W-1:0] result_blocks;
+  wire [MASKS_W-1:0] held_result;
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_SUB; s = s + 1) begin : g_held
+      assign held_result[BLOCKS*s+:BLOCKS] = held_named[s] ? held_blocks[BLOCKS*s+:BLOCKS] :
+          applied_blocks_reg[BLOCKS*s+:BLOCKS];
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
       applied_blocks_reg <= BLOCKS_RESET;
       applied_global_reg <= {GROUPS_RESET, `HX_WIDTH_4BIT, `HX_MODE_FULL};
       applied_enable_reg <= {NUM_ANT{1'b1}};
+      applied_walsh_reg  <= {WALSH_W{1'b0}};
+      applied_index_reg  <= {INDICES_W{1'b0}};
     end else if (apply) begin
-      applied_blocks_reg <= result_blocks;
-      applied_global_reg <= shadow_global;
-      applied_enable_reg <= shadow_enable;
+      applied_blocks_reg <= held_result;
+      applied_global_reg <= held_global;
+      applied_enable_reg <= held_enable;
+      applied_walsh_reg  <= held_walsh;
+      applied_index_reg  <= held_index;
     end
   end
 
@@ -71,12 +106,10 @@ module hx_csr_rules #(
   wire [NUM_SUB-1:0] filled;
   wire [ BLOCKS-1:0] kept_blocks;
 
-  genvar s;
   generate
     for (s = 0; s < NUM_SUB; s = s + 1) begin : g_sub
       assign result[s] = named[s] ? shadow_blocks[BLOCKS*s+:BLOCKS] :
           applied_blocks_reg[BLOCKS*s+:BLOCKS];
-      assign result_blocks[BLOCKS*s+:BLOCKS] = result[s];
 
       // Pair m is blocks 2m and 2m+1
       assign even_blocks[s] = result[s] & {PAIRS{2'b01}};
@@ -95,6 +128,14 @@ module hx_csr_rules #(
       (named[3] ? {BLOCKS{1'b0}} : applied_blocks_reg[3*BLOCKS+:BLOCKS]);
 
   // --------------------------------------------------------------------------
+  // Walsh comparisons
+  // --------------------------------------------------------------------------
+  wire [ STEP_W-1:0] shadow_step = shadow_walsh[`HX_WALSH_STEP_LSB+:STEP_W];
+  wire [BLANK_W-1:0] shadow_blank = shadow_walsh[`HX_WALSH_BLANK_LSB+:BLANK_W];
+  wire               walsh_changed = (shadow_walsh != applied_walsh_reg);
+  wire [NUM_ANT-1:0] index_changed;
+
+  // --------------------------------------------------------------------------
   // Rules
   // --------------------------------------------------------------------------
   wire [NUM_ANT-1:0] kept_antennas;
@@ -104,6 +145,8 @@ module hx_csr_rules #(
   generate
     for (a = 0; a < NUM_ANT; a = a + 1) begin : g_antenna
       assign kept_antennas[a] = kept_blocks[a/`HX_ANT_PER_BLOCK];
+      assign index_changed[a] = (shadow_index[INDEX_W*a+:INDEX_W] !=
+                                 applied_index_reg[INDEX_W*a+:INDEX_W]);
     end
   endgenerate
 
@@ -117,8 +160,15 @@ module hx_csr_rules #(
   assign broken[3] = !(|filled);
   assign broken[4] = (shadow_global != applied_global_reg) && |kept_blocks;
   assign broken[5] = |(enable_changed & kept_antennas);
+  assign broken[6] = shadow_walsh[`HX_WALSH_ENABLE_LSB] &&
+      ((shadow_step > MAX_STEP) || ((shadow_blank >> shadow_step) != {BLANK_W{1'b0}}));
+  assign broken[7] = walsh_changed && |kept_blocks;
+  assign broken[8] = |(index_changed & kept_antennas);
+  assign broken[9] = tpg_enable && (walsh_changed || |index_changed);
 
   // Intervals take no part in the rules
-  wire unused_interval = ^shadow_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W];
+  wire unused_interval = ^{
+    shadow_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W], held_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]
+  };
 
 endmodule

@@ -6,32 +6,35 @@
 module hx_tpg #(
     parameter NUM_ANT = `HX_BUILD_NUM_ANT
 ) (
-    input  wire                         clk,
-    input  wire                         rst,
+    input  wire                                 clk,
+    input  wire                                 rst,
     // external input port
-    input  wire [       `HX_AXIS_W-1:0] s_axis_tdata,
-    input  wire [  `HX_AXIS_KEEP_W-1:0] s_axis_tkeep,
-    input  wire                         s_axis_tlast,
-    input  wire                         s_axis_tvalid,
-    output wire                         s_axis_tready,
+    input  wire [               `HX_AXIS_W-1:0] s_axis_tdata,
+    input  wire [          `HX_AXIS_KEEP_W-1:0] s_axis_tkeep,
+    input  wire                                 s_axis_tlast,
+    input  wire                                 s_axis_tvalid,
+    output wire                                 s_axis_tready,
     // towards hx_ingest
-    output wire [       `HX_AXIS_W-1:0] m_axis_tdata,
-    output wire [  `HX_AXIS_KEEP_W-1:0] m_axis_tkeep,
-    output wire                         m_axis_tlast,
-    output wire                         m_axis_tvalid,
-    input  wire                         m_axis_tready,
+    output wire [               `HX_AXIS_W-1:0] m_axis_tdata,
+    output wire [          `HX_AXIS_KEEP_W-1:0] m_axis_tkeep,
+    output wire                                 m_axis_tlast,
+    output wire                                 m_axis_tvalid,
+    input  wire                                 m_axis_tready,
     // static settings and run state from hx_csr
-    input  wire                         tpg_enable,
-    input  wire                         tpg_pattern,
-    input  wire                         tpg_width,
-    input  wire [`HX_GROUP_COUNT_W-1:0] tpg_groups,
-    input  wire [                 31:0] tpg_period,
-    input  wire [                 31:0] tpg_seed,
-    input  wire [          `HX_T_W-1:0] tpg_t0,
-    input  wire [          NUM_ANT-1:0] tpg_ant,
-    input  wire                         running,
+    input  wire                                 tpg_enable,
+    input  wire                                 tpg_pattern,
+    input  wire                                 tpg_width,
+    input  wire [        `HX_GROUP_COUNT_W-1:0] tpg_groups,
+    input  wire [                         31:0] tpg_period,
+    input  wire [                         31:0] tpg_seed,
+    input  wire [                  `HX_T_W-1:0] tpg_t0,
+    input  wire [                  NUM_ANT-1:0] tpg_ant,
+    input  wire                                 running,
+    // Walsh values held from the last START or COMMIT
+    input  wire [              `HX_WALSH_W-1:0] walsh_shadow,
+    input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_shadow,
     // event
-    output wire                         ext_discarded
+    output wire                                 ext_discarded
 );
 
   // --------------------------------------------------------------------------
@@ -50,6 +53,13 @@ module hx_tpg #(
   localparam [BEAT_W-1:0] LAST_BEAT8 = BEATS8[BEAT_W-1:0];
   localparam [`HX_IN_LENGTH_W-1:0] LENGTH4 = `HX_PAYLOAD4_BYTES;
   localparam [`HX_IN_LENGTH_W-1:0] LENGTH8 = `HX_PAYLOAD8_BYTES;
+  localparam INDEX_W = `HX_WALSH_INDEX_W;
+  localparam INDICES_W = INDEX_W * NUM_ANT;
+  localparam STEP_W = `HX_WALSH_STEP_W;
+  localparam PHASE_W = `HX_WALSH_PHASE_W;
+  localparam TIMES = `HX_TIMES4_PER_BEAT;
+  localparam [PHASE_W-1:0] TIMES4 = `HX_TIMES4_PER_BEAT;
+  localparam [PHASE_W-1:0] TIMES8 = `HX_TIMES8_PER_BEAT;
 
   // --------------------------------------------------------------------------
   // Source select
@@ -241,6 +251,77 @@ module hx_tpg #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Walsh modulation
+  // --------------------------------------------------------------------------
+  // The values are taken in the first running cycle, so the source keeps
+  // those of the START for the whole run.
+  reg                 walsh_on_reg;
+  reg [   STEP_W-1:0] walsh_step_reg;
+  reg [  PHASE_W-1:0] walsh_offset_reg;
+  reg [INDICES_W-1:0] index_run_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walsh_on_reg     <= 1'b0;
+      walsh_step_reg   <= {STEP_W{1'b0}};
+      walsh_offset_reg <= {PHASE_W{1'b0}};
+      index_run_reg    <= {INDICES_W{1'b0}};
+    end else if (!run_delay_reg[0]) begin
+      walsh_on_reg     <= walsh_shadow[`HX_WALSH_ENABLE_LSB];
+      walsh_step_reg   <= walsh_shadow[`HX_WALSH_STEP_LSB+:STEP_W];
+      walsh_offset_reg <= walsh_shadow[`HX_WALSH_OFFSET_LSB+:`HX_WALSH_OFFSET_W];
+      index_run_reg    <= walsh_index_shadow;
+    end
+  end
+
+  // Blanking leaves the source alone
+  wire               unused_blank = ^walsh_shadow[`HX_WALSH_BLANK_LSB+:`HX_WALSH_BLANK_W];
+
+  // Index 0 is +1 at every step, so it stands for modulation off
+  reg  [INDEX_W-1:0] next_index_reg;
+  reg  [PHASE_W-1:0] next_base_reg;
+  reg  [INDEX_W-1:0] packet_index_reg;
+  reg  [ STEP_W-1:0] packet_step_reg;
+  reg  [PHASE_W-1:0] packet_base_reg;
+  reg  [PHASE_W-1:0] phase_reg;
+  reg  [  TIMES-1:0] signs_reg;
+  wire [INDEX_W-1:0] sign_index = in_packet_reg ? packet_index_reg : next_index_reg;
+  wire [ STEP_W-1:0] sign_step = in_packet_reg ? packet_step_reg : walsh_step_reg;
+  wire [PHASE_W-1:0] sign_phase = in_packet_reg ? phase_reg : next_base_reg;
+  wire [PHASE_W-1:0] beat_times = wide_reg ? TIMES8 : TIMES4;
+  wire               channel_wrap = wide_reg ? (beat_reg[3:0] == 4'hE) : (beat_reg[2:0] == 3'h6);
+  wire [  TIMES-1:0] signs_next;
+
+  // The next packet's antenna and t hold from the header before, so its
+  // index and phase base have a cycle of their own.
+  always @(posedge clk) begin
+    next_index_reg <= walsh_on_reg ? index_run_reg[INDEX_W*ant_reg+:INDEX_W] : {INDEX_W{1'b0}};
+    next_base_reg  <= {t_reg[`HX_TIME_W-1:0], {`HX_TIME_W{1'b0}}} + walsh_offset_reg;
+  end
+
+  // Phase of the beat after the one sent
+  always @(posedge clk) begin
+    if (send_header) begin
+      packet_index_reg <= next_index_reg;
+      packet_step_reg  <= walsh_step_reg;
+      packet_base_reg  <= next_base_reg;
+      phase_reg        <= next_base_reg + (tpg_width ? TIMES8 : TIMES4);
+    end else if (send_beat) begin
+      phase_reg <= channel_wrap ? packet_base_reg : phase_reg + beat_times;
+    end
+    signs_reg <= signs_next;
+  end
+
+  genvar m;
+  generate
+    for (m = 0; m < TIMES; m = m + 1) begin : g_sign
+      wire [PHASE_W-1:0] phase = sign_phase + m;
+      wire [PHASE_W-1:0] step = phase >> sign_step;
+      assign signs_next[m] = ^({{(PHASE_W - INDEX_W) {1'b0}}, sign_index} & step);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Samples
   // --------------------------------------------------------------------------
   wire [DATA_W-1:0] samples4;
@@ -283,13 +364,17 @@ module hx_tpg #(
     end
   endfunction
 
+  // A negative Walsh sign adds a half turn, which negates both parts after
+  // the clamp and the quarter turn.
   genvar k;
   generate
     for (k = 0; k < `HX_BEAT_BYTES; k = k + 1) begin : g_sample4
-      assign samples4[8*k+:8] = rotate4(lanes_reg[8*k+4+:4], lanes_reg[8*k+:4], turn_reg);
+      wire [1:0] turn = {turn_reg[1] ^ signs_reg[k/2], turn_reg[0]};
+      assign samples4[8*k+:8] = rotate4(lanes_reg[8*k+4+:4], lanes_reg[8*k+:4], turn);
     end
     for (k = 0; k < `HX_BEAT_BYTES / 2; k = k + 1) begin : g_sample8
-      wire [15:0] turned = rotate8(lanes_reg[16*k+:8], lanes_reg[16*k+8+:8], turn_reg);
+      wire [ 1:0] turn = {turn_reg[1] ^ signs_reg[k/2], turn_reg[0]};
+      wire [15:0] turned = rotate8(lanes_reg[16*k+:8], lanes_reg[16*k+8+:8], turn);
       assign samples8[16*k+:16] = {turned[7:0], turned[15:8]};
     end
   endgenerate

@@ -13,6 +13,7 @@ bind hx_tpg hx_tpg_checker u_tpg_checker (
     .m_axis_tready(m_axis_tready),
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tkeep (m_axis_tkeep),
+    .m_axis_tdata (m_axis_tdata),
     .wide         (wide_reg)
 );
 

@@ -12,6 +12,7 @@ module hx_tpg_checker (
     input logic m_axis_tready,
     input logic m_axis_tlast,
     input logic [63:0] m_axis_tkeep,
+    input logic [511:0] m_axis_tdata,
     input logic wide
 );
 
@@ -36,6 +37,15 @@ module hx_tpg_checker (
   end
 
   assign inactive = rst || !reset_seen;
+
+  // Components at the negative limit of their width
+  logic [127:0] nibble_at_limit;
+  logic [ 63:0] byte_at_limit;
+
+  always_comb begin
+    for (int n = 0; n < 128; n++) nibble_at_limit[n] = (m_axis_tdata[4*n+:4] == 4'h8);
+    for (int n = 0; n < 64; n++) byte_at_limit[n] = (m_axis_tdata[8*n+:8] == 8'h80);
+  end
 
   // Pattern packet framing
   always @(posedge clk) begin
@@ -83,6 +93,13 @@ module hx_tpg_checker (
   assert property (@(posedge clk) disable iff (inactive)
       select && m_axis_tvalid && in_packet |-> m_axis_tlast == (beats == last_beat))
   else $error("pattern packet of the wrong length");
+
+  // The clamp keeps every component within -7..7 or -127..127, so the Walsh
+  // negation after it cannot overflow
+  a_component_range :
+  assert property (@(posedge clk) disable iff (inactive)
+      select && m_axis_tvalid && in_packet |-> (wide ? byte_at_limit == '0 : nibble_at_limit == '0))
+  else $error("pattern component at the negative limit");
 
   a_header_not_last :
   assert property (@(posedge clk) disable iff (inactive)

@@ -47,31 +47,45 @@ module hx_tpg_harness #(
   // --------------------------------------------------------------------------
   // Register block
   // --------------------------------------------------------------------------
-  wire                           tpg_enable;
-  wire                           tpg_pattern;
-  wire                           tpg_width;
-  wire [  `HX_GROUP_COUNT_W-1:0] tpg_groups;
-  wire [                   31:0] tpg_period;
-  wire [                   31:0] tpg_seed;
-  wire [            `HX_T_W-1:0] tpg_t0;
-  wire [            NUM_ANT-1:0] tpg_ant;
-  wire [          `HX_CFG_W-1:0] cfg_shadow;
-  wire [            NUM_ANT-1:0] ant_enable_shadow;
-  wire                           run_start;
-  wire                           run_stop;
-  wire                           commit;
-  wire [     `HX_AXI_ADDR_W-1:0] region0_base;
-  wire [     `HX_AXI_ADDR_W-1:0] region1_base;
-  wire [                   31:0] close_timeout;
-  wire [                    7:0] ahead_limit;
-  wire [                    6:0] quorum;
-  wire                           irq;
-  wire [     `HX_NUM_EVENTS-1:0] events;
-  wire [    `HX_SUB_MASKS_W-1:0] sub_blocks_shadow;
-  wire [`HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow;
-  wire [        `HX_NUM_SUB-1:0] commit_subs;
-  wire [        `HX_NUM_SUB-1:0] sk_enable_shadow;
-  wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_shadow;
+  wire                                 tpg_enable;
+  wire                                 tpg_pattern;
+  wire                                 tpg_width;
+  wire [        `HX_GROUP_COUNT_W-1:0] tpg_groups;
+  wire [                         31:0] tpg_period;
+  wire [                         31:0] tpg_seed;
+  wire [                  `HX_T_W-1:0] tpg_t0;
+  wire [                  NUM_ANT-1:0] tpg_ant;
+  wire [                `HX_CFG_W-1:0] cfg_shadow;
+  wire [                  NUM_ANT-1:0] ant_enable_shadow;
+  wire                                 run_start;
+  wire                                 run_stop;
+  wire                                 commit;
+  wire [           `HX_AXI_ADDR_W-1:0] region0_base;
+  wire [           `HX_AXI_ADDR_W-1:0] region1_base;
+  wire [                         31:0] close_timeout;
+  wire [                          7:0] ahead_limit;
+  wire [                          6:0] quorum;
+  wire                                 irq;
+  wire [           `HX_NUM_EVENTS-1:0] events;
+  wire [          `HX_SUB_MASKS_W-1:0] sub_blocks_shadow;
+  wire [      `HX_SUB_INTERVALS_W-1:0] sub_intervals_shadow;
+  wire [              `HX_NUM_SUB-1:0] commit_subs;
+  wire [              `HX_NUM_SUB-1:0] sk_enable_shadow;
+  wire [         `HX_SK_WINDOWS_W-1:0] sk_windows_shadow;
+  wire [              `HX_WALSH_W-1:0] walsh_shadow;
+  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_shadow;
+  wire                                 commit_timed;
+  wire [                  `HX_T_W-1:0] commit_time;
+  reg                                  commit_ack_reg;
+
+  // Stands in for hx_ingest, which takes every commit one cycle after it
+  always @(posedge clk) begin
+    if (rst) begin
+      commit_ack_reg <= 1'b0;
+    end else begin
+      commit_ack_reg <= commit;
+    end
+  end
 
   assign events = {
     {(`HX_NUM_EVENTS - `HX_EV_EXT_DISCARDED - 1) {1'b0}},
@@ -124,6 +138,15 @@ module hx_tpg_harness #(
       .sk_windows_shadow   (sk_windows_shadow),
       .sk_enable_active    (sk_enable_shadow),
       .sk_windows_active   (sk_windows_shadow),
+      .walsh_shadow        (walsh_shadow),
+      .walsh_index_shadow  (walsh_index_shadow),
+      .walsh_active        (walsh_shadow),
+      .walsh_index_active  (walsh_index_shadow),
+      .commit_timed        (commit_timed),
+      .commit_time         (commit_time),
+      .commit_ack          (commit_ack_reg),
+      .commit_late         (1'b0),
+      .commit_tc           ({`HX_T_W{1'b0}}),
       .sk_flag             (1'b0),
       .sk_flag_ant         ({`HX_ANT_W{1'b0}}),
       .region0_base        (region0_base),
@@ -153,28 +176,30 @@ module hx_tpg_harness #(
   hx_tpg #(
       .NUM_ANT(NUM_ANT)
   ) tpg (
-      .clk          (clk),
-      .rst          (rst),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tkeep (s_axis_tkeep),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .m_axis_tdata (m_axis_tdata),
-      .m_axis_tkeep (m_axis_tkeep),
-      .m_axis_tlast (m_axis_tlast),
-      .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tready(m_axis_tready),
-      .tpg_enable   (tpg_enable),
-      .tpg_pattern  (tpg_pattern),
-      .tpg_width    (tpg_width),
-      .tpg_groups   (tpg_groups),
-      .tpg_period   (tpg_period),
-      .tpg_seed     (tpg_seed),
-      .tpg_t0       (tpg_t0),
-      .tpg_ant      (tpg_ant),
-      .running      (running),
-      .ext_discarded(ext_discarded)
+      .clk               (clk),
+      .rst               (rst),
+      .s_axis_tdata      (s_axis_tdata),
+      .s_axis_tkeep      (s_axis_tkeep),
+      .s_axis_tlast      (s_axis_tlast),
+      .s_axis_tvalid     (s_axis_tvalid),
+      .s_axis_tready     (s_axis_tready),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tkeep      (m_axis_tkeep),
+      .m_axis_tlast      (m_axis_tlast),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .tpg_enable        (tpg_enable),
+      .tpg_pattern       (tpg_pattern),
+      .tpg_width         (tpg_width),
+      .tpg_groups        (tpg_groups),
+      .tpg_period        (tpg_period),
+      .tpg_seed          (tpg_seed),
+      .tpg_t0            (tpg_t0),
+      .tpg_ant           (tpg_ant),
+      .running           (running),
+      .walsh_shadow      (walsh_shadow),
+      .walsh_index_shadow(walsh_index_shadow),
+      .ext_discarded     (ext_discarded)
   );
 
   // Outputs the harness does not use
@@ -184,6 +209,8 @@ module hx_tpg_harness #(
     run_stop,
     commit,
     commit_subs,
+    commit_timed,
+    commit_time,
     region0_base,
     region1_base,
     close_timeout,

@@ -63,8 +63,9 @@ def field_layout(register):
 
 REGS = load_regmap()
 
-# ID of release 1.2, IDENT "HX" (interface section 5.1)
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 2}
+# ID of release 1.3, IDENT "HX" (interface section 5.1)
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 3}
+ID_VALUE = 0x4858_0103
 
 
 def addr(name):
@@ -87,9 +88,21 @@ class Env:
         self.sk_shadow_moves = []
         self.cycle = 0
         self.write_effects = []
+        # hx_ingest stand-in: every commit pulse is acknowledged after the
+        # next delay of ack_delays (1 when empty) with the next flag of
+        # late_acks (0 when empty), unless auto_ack is off
+        self.auto_ack = True
+        self.ack_delays = []
+        self.late_acks = []
+        self.acks = []
+        self.commit_cycles = []
+        self.commit_timing = []
         for name in ("stop_done", "sweep_busy", "record_state", "events", "engine_busy",
-                     "commit_pending", "commit_done", "integration_sent_sub"):
+                     "commit_pending", "commit_done", "integration_sent_sub", "commit_ack",
+                     "commit_late", "commit_tc"):
             getattr(dut, name).value = 0
+        dut.walsh_active.value = 0
+        dut.walsh_index_active.value = 0
         # hx_ingest's configuration in force leaves reset at the CONFIG reset values
         dut.cfg_active.value = cfg_bits(int(REGS["CONFIG"][2], 16))
         dut.ant_enable_active.value = (1 << self.num_ant) - 1
@@ -101,6 +114,7 @@ class Env:
         dut.sk_flag_ant.value = 0
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         cocotb.start_soon(self._count_pulses())
+        cocotb.start_soon(self._ingest())
         cocotb.start_soon(self._watchdog())
 
     def attach_master(self):
@@ -109,6 +123,28 @@ class Env:
     async def _watchdog(self):
         await ClockCycles(self.dut.clk, WATCHDOG_CYCLES)
         raise AssertionError("cycle watchdog expired")
+
+    async def _ingest(self):
+        """Takes or refuses each commit one to three cycles after its pulse (section 8.8)."""
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.rst.value == 1 or dut.commit.value != 1 or not self.auto_ack:
+                continue
+            delay = self.ack_delays.pop(0) if self.ack_delays else 1
+            late = self.late_acks.pop(0) if self.late_acks else 0
+            assert 1 <= delay <= 3, f"ack delay {delay} outside section 8.8"
+            await ClockCycles(dut.clk, delay)
+            await self.pulse_ack(late)
+
+    async def pulse_ack(self, late):
+        """Drives commit_ack for the cycle now starting."""
+        self.dut.commit_ack.value = 1
+        self.dut.commit_late.value = int(late)
+        await RisingEdge(self.dut.clk)
+        self.dut.commit_ack.value = 0
+        self.dut.commit_late.value = 0
 
     async def _count_pulses(self):
         """Counts the control pulses, records write effect cycles and stands in
@@ -124,7 +160,8 @@ class Env:
             if apply is not None:
                 (dut.cfg_active.value, dut.ant_enable_active.value, dut.sub_blocks_active.value,
                  dut.sub_intervals_active.value, dut.sk_enable_active.value,
-                 dut.sk_windows_active.value) = apply
+                 dut.sk_windows_active.value, dut.walsh_active.value,
+                 dut.walsh_index_active.value) = apply
                 apply = None
             await ReadOnly()
             self.cycle += 1
@@ -140,7 +177,11 @@ class Env:
             for name in self.pulses:
                 if getattr(dut, name).value == 1:
                     self.pulses[name] += 1
+            if dut.commit_ack.value == 1:
+                self.acks.append((self.cycle, int(dut.commit_late.value)))
             if dut.commit.value == 1:
+                self.commit_cycles.append(self.cycle)
+                self.commit_timing.append((int(dut.commit_timed.value), int(dut.commit_time.value)))
                 self.commit_values.append((int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value)))
                 self.commit_subs.append((int(dut.commit_subs.value), int(dut.sub_blocks_shadow.value),
                                          int(dut.sub_intervals_shadow.value)))
@@ -156,7 +197,8 @@ class Env:
                 self.start_sk.append(sk_now)
                 apply = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value),
                          int(dut.sub_blocks_shadow.value), int(dut.sub_intervals_shadow.value),
-                         sk_now[0], sk_now[1])
+                         sk_now[0], sk_now[1], int(dut.walsh_shadow.value),
+                         int(dut.walsh_index_shadow.value))
 
     async def reset(self, cycles=5):
         self.dut.rst.value = 1
@@ -262,7 +304,7 @@ async def reset_values(dut):
     dut.s_axil_arvalid.value = 0
     await ReadOnly()
     assert dut.s_axil_rvalid.value == 1
-    assert int(dut.s_axil_rdata.value) == 0x48580102
+    assert int(dut.s_axil_rdata.value) == ID_VALUE
     await RisingEdge(dut.clk)
     dut.s_axil_rready.value = 0
     await ClockCycles(dut.clk, 2)
@@ -302,9 +344,10 @@ async def read_write_masks(dut):
     assert await env.read("ANT_ENABLE_HI") == 0x9ABCDEF0 & hi_mask
     # Read-only registers ignore writes with OKAY
     assert await env.write("ID", 0) == AxiResp.OKAY
-    assert await env.read("ID") == 0x48580102
+    assert await env.read("ID") == ID_VALUE
     # Unmapped addresses answer SLVERR and read zero
-    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0AC, 0x0D8, 0x0FC, 0x170, 0x17C, 0x194, 0xFFC):
+    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0AC, 0x0D8, 0x0F8, 0x0FC, 0x170, 0x17C, 0x194, 0x1FC,
+              0x280, 0x2FC, 0xFFC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
         value, resp = await env.read_resp(a)
         assert resp == AxiResp.SLVERR and value == 0, f"address {a:#x}"
@@ -312,7 +355,7 @@ async def read_write_masks(dut):
 
 @cocotb.test()
 async def id_fields(dut):
-    """ID reads IDENT "HX" and release 1.2 by field, and ignores writes with OKAY."""
+    """ID reads IDENT "HX" and release 1.3 by field, and ignores writes with OKAY."""
     env = Env(dut)
     await env.reset()
     layout = field_layout("ID")
@@ -782,6 +825,31 @@ def sub_config(blocks, interval=0):
     return (interval << 8) | blocks
 
 
+# Walsh fields (enable, step, blank, offset) after reset (section 5.1)
+WALSH_RESET = (0, 0, 0, 0)
+
+
+def walsh_ctrl(walsh):
+    enable, step, blank, _offset = walsh
+    return enable | (step << 4) | (blank << 8)
+
+
+def walsh_bus(walsh):
+    """Bus order {offset[15:0], blank[7:0], step[3:0], enable} (section 8.8)."""
+    enable, step, blank, offset = walsh
+    return enable | (step << 1) | (blank << 5) | (offset << 13)
+
+
+def index_bus(index):
+    """Antenna a in bits 7a+6:7a."""
+    return sum(value << (7 * a) for a, value in enumerate(index))
+
+
+def index_word(index, word):
+    """WALSH_INDEX[word] as read: antenna 4i+j in bits 8j+6:8j."""
+    return sum(index[4 * word + j] << (8 * j) for j in range(4) if 4 * word + j < len(index))
+
+
 class RulesRef:
     """The refusal rules of section 5.3 on a copy of the values that the last
     accepted START or COMMIT applied."""
@@ -792,8 +860,12 @@ class RulesRef:
         self.blocks = [build_blocks(num_ant), 0, 0, 0]
         self.globals = (0, 0, 1)
         self.enable = (1 << num_ant) - 1
+        self.walsh = WALSH_RESET
+        self.index = [0] * num_ant
 
-    def broken(self, named, shadow_blocks, mode, width, groups, enable):
+    def broken(self, named, shadow_blocks, mode, width, groups, enable, walsh=WALSH_RESET,
+               index=None, tpg=0):
+        index = [0] * self.num_ant if index is None else index
         result = [shadow_blocks[s] if named >> s & 1 else self.blocks[s] for s in range(NUM_SUB)]
         kept = [self.blocks[s] for s in range(NUM_SUB) if not named >> s & 1]
         rules = set()
@@ -814,12 +886,24 @@ class RulesRef:
         changed = enable ^ self.enable
         if any(changed >> a & 1 and kept_blocks >> (a // 8) & 1 for a in range(self.num_ant)):
             rules.add(6)
+        # Walsh rules 7 to 10 on the fields as written
+        w_enable, step, blank, _offset = walsh
+        if w_enable and (step > 8 or blank >= 2 ** step):
+            rules.add(7)
+        if walsh != self.walsh and any(kept):
+            rules.add(8)
+        if any(index[a] != self.index[a] and kept_blocks >> (a // 8) & 1 for a in range(self.num_ant)):
+            rules.add(9)
+        if tpg and (walsh != self.walsh or list(index) != self.index):
+            rules.add(10)
         return rules, result
 
-    def apply(self, result, mode, width, groups, enable):
+    def apply(self, result, mode, width, groups, enable, walsh=WALSH_RESET, index=None):
         self.blocks = list(result)
         self.globals = (mode, width, groups)
         self.enable = enable
+        self.walsh = walsh
+        self.index = [0] * self.num_ant if index is None else list(index)
 
 
 class SubEnv:
@@ -832,6 +916,24 @@ class SubEnv:
         self.intervals = [0, 0, 0, 0]
         self.mode, self.width, self.groups = 0, 0, 1
         self.enable = (1 << env.num_ant) - 1
+        self.walsh = WALSH_RESET
+        self.index = [0] * env.num_ant
+        self.tpg = 0
+
+    async def set_walsh(self, enable=None, step=None, blank=None, offset=None):
+        old = self.walsh
+        self.walsh = tuple(o if n is None else n for o, n in zip(old, (enable, step, blank, offset)))
+        await self.env.write("WALSH_CTRL", walsh_ctrl(self.walsh))
+        await self.env.write("WALSH_OFFSET", self.walsh[3])
+
+    async def set_index(self, antenna, value):
+        self.index[antenna] = value
+        word = antenna // 4
+        await self.env.write(f"WALSH_INDEX{word}", index_word(self.index, word))
+
+    async def set_tpg(self, enable):
+        self.tpg = enable
+        assert await self.env.write("TPG_CTRL", (1 << 16) | enable) == AxiResp.OKAY
 
     async def set_sub(self, s, blocks, interval=0):
         self.blocks[s] = blocks
@@ -851,7 +953,8 @@ class SubEnv:
         await self.env.write("ANT_ENABLE_HI", enable >> 32)
 
     def expected_rules(self, named):
-        return self.ref.broken(named, self.blocks, self.mode, self.width, self.groups, self.enable)
+        return self.ref.broken(named, self.blocks, self.mode, self.width, self.groups, self.enable,
+                               self.walsh, self.index, self.tpg)
 
     async def control(self, bits, named_field, expect=None):
         """Writes CTRL and checks the outcome against the reference. Returns the
@@ -862,7 +965,8 @@ class SubEnv:
             named = 0xF
         rules, result = self.expected_rules(named)
         if bits & 0x1:
-            rules = {r for r in rules if r <= 4}
+            # A START is held to rules 1 to 4 and 7 (section 5.2)
+            rules = {r for r in rules if r <= 4 or r == 7}
         if expect is not None:
             assert rules == expect, f"test case breaks rules {rules}, meant {expect}"
         before_count = await env.read("COUNT_COMMIT_REFUSED")
@@ -870,7 +974,7 @@ class SubEnv:
         before_starts = env.pulses["run_start"]
         await env.write("IRQ_STATUS", 0xFF)
         await env.write("CTRL", bits | (named_field << 4))
-        await ClockCycles(env.dut.clk, 2)
+        await ClockCycles(env.dut.clk, 4)
         status = await env.read("STATUS")
         count = await env.read("COUNT_COMMIT_REFUSED")
         irq_status = await env.read("IRQ_STATUS")
@@ -885,7 +989,8 @@ class SubEnv:
             assert not status & STATUS_REFUSED, f"STATUS {status:#x}"
             assert count == before_count
             assert not irq_status & IRQ_COMMIT_REFUSED
-            self.ref.apply(result, self.mode, self.width, self.groups, self.enable)
+            self.ref.apply(result, self.mode, self.width, self.groups, self.enable, self.walsh,
+                           self.index)
         return rules
 
 
@@ -1619,3 +1724,513 @@ async def sk_reset(dut):
         assert await env.read(name) == 0, name
     for name in SK_WINDOW_NAMES + ACTIVE_SK_NAMES:
         assert await env.read(name) == SK_WINDOW_RESET, name
+
+
+# ----------------------------------------------------------------------------
+# Walsh registers, rules 7 to 10 and timed commits (sections 5.1 to 5.3, 8.8)
+# ----------------------------------------------------------------------------
+CTRL_TIMED = 1 << 8
+IRQ_ALL = 0x1FF
+
+
+def index_words(num_ant):
+    return num_ant // 4
+
+
+@cocotb.test()
+async def walsh_registers(dut):
+    """WALSH_CTRL, WALSH_OFFSET, WALSH_INDEX, COMMIT_TIME fields; ACTIVE copies and COMMIT_TC from hx_ingest."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(81)
+    for _ in range(6):
+        value = rng.getrandbits(32)
+        assert await env.write("WALSH_CTRL", value) == AxiResp.OKAY
+        assert await env.read("WALSH_CTRL") == value & 0xFFF1
+        assert await env.write("WALSH_OFFSET", value) == AxiResp.OKAY
+        assert await env.read("WALSH_OFFSET") == value & 0xFFFF
+        assert await env.write("COMMIT_TIME", value) == AxiResp.OKAY
+        assert await env.read("COMMIT_TIME") == value
+
+    # Bit 7 of each byte is not stored; words past the build read zero and
+    # take writes with OKAY
+    words = index_words(env.num_ant)
+    stored = [0] * 16
+    for word in range(16):
+        value = rng.getrandbits(32)
+        assert await env.write(f"WALSH_INDEX{word}", value) == AxiResp.OKAY, f"WALSH_INDEX{word}"
+        if word < words:
+            stored[word] = value & 0x7F7F7F7F
+    for word in range(16):
+        assert await env.read(f"WALSH_INDEX{word}") == stored[word], f"WALSH_INDEX{word}"
+    for strobe in STROBES:
+        word = rng.randrange(16)
+        value = rng.getrandbits(32)
+        await env.write(f"WALSH_INDEX{word}", value, strobe_bytes=strobe)
+        if word < words:
+            stored[word] = merge_bytes(stored[word], value, strobe) & 0x7F7F7F7F
+        assert await env.read(f"WALSH_INDEX{word}") == stored[word], f"WALSH_INDEX{word} {strobe}"
+
+    # Values in force come from hx_ingest
+    for _ in range(4):
+        fields = (rng.getrandbits(1), rng.getrandbits(4), rng.getrandbits(8), rng.getrandbits(16))
+        index = [rng.getrandbits(7) for _ in range(env.num_ant)]
+        dut.walsh_active.value = walsh_bus(fields)
+        dut.walsh_index_active.value = index_bus(index)
+        assert await env.read("ACTIVE_WALSH_CTRL") == walsh_ctrl(fields)
+        assert await env.read("ACTIVE_WALSH_OFFSET") == fields[3]
+        for word in range(16):
+            want = index_word(index, word) if word < words else 0
+            assert await env.read(f"ACTIVE_WALSH_INDEX{word}") == want, f"ACTIVE_WALSH_INDEX{word}"
+
+    # COMMIT_TC shows commit_tc only while a commit is pending
+    dut.commit_tc.value = 0x8765_4321
+    assert await env.read("COMMIT_TC") == 0
+    dut.commit_pending.value = 1
+    assert await env.read("COMMIT_TC") == 0x8765_4321
+    dut.commit_pending.value = 0
+    assert await env.read("COMMIT_TC") == 0
+
+    # Read-only registers ignore writes with OKAY
+    for name in ("ACTIVE_WALSH_CTRL", "ACTIVE_WALSH_OFFSET", "ACTIVE_WALSH_INDEX0",
+                 "ACTIVE_WALSH_INDEX15", "COMMIT_TC"):
+        before = await env.read(name)
+        assert await env.write(name, 0xFFFF_FFFF) == AxiResp.OKAY, name
+        assert await env.read(name) == before, name
+
+    # Reset clears the shadow registers and COMMIT_TIME
+    await env.reset()
+    for name in ["WALSH_CTRL", "WALSH_OFFSET", "COMMIT_TIME"] + [f"WALSH_INDEX{w}" for w in range(16)]:
+        assert await env.read(name) == 0, f"{name} after reset"
+
+
+def walsh_ports(dut):
+    return int(dut.walsh_shadow.value), int(dut.walsh_index_shadow.value)
+
+
+@cocotb.test()
+async def walsh_shadow_copy(dut):
+    """The Walsh ports take the registers at an accepted START or COMMIT only; commit_timed and commit_time go with commit."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", IRQ_ALL)
+    rng = random.Random(83)
+    sub = SubEnv(env)
+    await sub.set_sub(0, 0b0011)
+    await sub.set_sub(1, 0b1100)
+    await sub.set_config(groups=2)
+    assert walsh_ports(dut) == (0, 0)
+
+    async def program(enable=1):
+        step = rng.randrange(9)
+        await sub.set_walsh(enable, step, rng.randrange(2 ** step), rng.getrandbits(16))
+        for word in range(index_words(env.num_ant)):
+            for j in range(4):
+                sub.index[4 * word + j] = rng.getrandbits(7)
+            await env.write(f"WALSH_INDEX{word}", index_word(sub.index, word) | 0x8080_8080)
+        return walsh_bus(sub.walsh), index_bus(sub.index)
+
+    first = await program()
+    await ClockCycles(dut.clk, 4)
+    assert walsh_ports(dut) == (0, 0), "ports moved before the START"
+    await sub.control(0x1, 0, expect=set())
+    assert walsh_ports(dut) == first
+    assert await env.read("ACTIVE_WALSH_CTRL") == walsh_ctrl(sub.walsh)
+
+    # Writes while running wait for a COMMIT naming all four
+    second = await program()
+    await ClockCycles(dut.clk, 4)
+    assert walsh_ports(dut) == first
+    await env.write("COMMIT_TIME", 0x0000_1230)
+    await sub.control(0x4, 0, expect=set())
+    assert walsh_ports(dut) == second
+    assert env.commit_timing[-1] == (0, 0x0000_1230), "untimed COMMIT carried commit_timed"
+
+    # A refused COMMIT leaves the ports
+    third = await program(enable=0)
+    await sub.set_sub(2, 0b0001)
+    await sub.control(0x4, 0, expect={1})
+    assert walsh_ports(dut) == second
+    await sub.set_sub(2, 0)
+
+    # A timed COMMIT carries COMMIT_TIME as written in the cycle of its write
+    await env.write("COMMIT_TIME", 0xCAFE_0040)
+    commits = len(env.commit_cycles)
+    await sub.control(0x4 | CTRL_TIMED, 0, expect=set())
+    assert len(env.commit_cycles) == commits + 1
+    assert env.commit_timing[-1] == (1, 0xCAFE_0040)
+    assert walsh_ports(dut) == third
+    await env.write("COMMIT_TIME", 0x1111_2222)
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.commit_time.value) == 0xCAFE_0040, "COMMIT_TIME reached the held commit time"
+
+    # TIMED without COMMIT does nothing; with START the start applies untimed
+    await env.write("CTRL", CTRL_TIMED)
+    await ClockCycles(dut.clk, 4)
+    assert len(env.commit_cycles) == commits + 1 and env.pulses["run_stop"] == 0
+    await env.write("CTRL", 0x2)
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    fourth = await program()
+    starts = env.pulses["run_start"]
+    await sub.control(0x1 | CTRL_TIMED, 0, expect=set())
+    assert env.pulses["run_start"] == starts + 1
+    assert walsh_ports(dut) == fourth
+    assert int(dut.commit_timed.value) == 0, "a START left commit_timed set"
+
+    # Reset returns the copies to zero
+    await env.write("COMMIT_TIME", 0x77)
+    await sub.control(0x4 | CTRL_TIMED, 0, expect=set())
+    assert int(dut.commit_timed.value) == 1
+    await env.reset()
+    await ReadOnly()
+    assert walsh_ports(dut) == (0, 0), "Walsh ports after reset"
+    assert (int(dut.commit_timed.value), int(dut.commit_time.value)) == (0, 0), "commit time after reset"
+
+
+@cocotb.test()
+async def walsh_rules(dut):
+    """Rules 7, 8 and 9 refuse a COMMIT, rule 7 a START, each with the outcome of a refusal."""
+    env, sub = await sub_running(dut)
+    large = env.num_ant == 64
+
+    # Rule 7: illegal STEP or BLANK while ENABLE is set, whatever is named
+    for step, blank in ((9, 0), (15, 0), (0, 1), (1, 2), (3, 8), (7, 128)):
+        await sub.set_walsh(1, step, blank, 0)
+        await sub.control(0x4, 0, expect={7})
+    for step, blank in ((0, 0), (1, 1), (3, 7), (8, 255)):
+        await sub.set_walsh(1, step, blank, 0x1234)
+        await sub.control(0x4, 0, expect=set())
+    # With ENABLE clear the other fields are not checked for legality
+    await sub.set_walsh(0, 12, 255, 0xFFFF)
+    await sub.control(0x4, 0, expect=set())
+
+    # Rule 8: a global Walsh field changes while unnamed subarray 1 has blocks
+    for fields in ((1, 0, 0, 0xFFFF), (0, 11, 255, 0xFFFF), (0, 12, 254, 0xFFFF), (0, 12, 255, 0xFFFE)):
+        await sub.set_walsh(*fields)
+        await sub.control(0x4, 0b0001, expect={8})
+        await sub.control(0x4, 0b0011, expect=set())
+
+    # Rule 9: an index of subarray 1's block 2 changes, subarray 1 not named
+    await sub.set_index(17, 9)
+    await sub.control(0x4, 0b0001, expect={9})
+    await sub.control(0x4, 0b0010, expect=set())
+    await sub.set_index(23, 127)
+    await sub.control(0x4, 0b0001, expect={9})
+    await sub.control(0x4, 0b0011, expect=set())
+    # Indices of the named subarray's blocks and of blocks in no subarray
+    await sub.set_index(0, 5)
+    await sub.set_index(15, 64)
+    await sub.control(0x4, 0b0001, expect=set())
+    if large:
+        await sub.set_index(47, 33)
+        await sub.control(0x4, 0b0001, expect=set())
+    # Rules 8 and 9 together
+    await sub.set_index(16, 1)
+    await sub.set_walsh(offset=0x0101)
+    await sub.control(0x4, 0b0001, expect={8, 9})
+    await sub.control(0x4, 0, expect=set())
+
+    # Rule 7 refuses a START; the legal START clears the flag
+    await env.write("CTRL", 0x2)
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    await sub.set_walsh(1, 2, 4, 0)
+    await sub.control(0x1, 0, expect={7})
+    assert (await env.read("STATUS")) & STATUS_RUN == 0
+    await sub.set_walsh(1, 2, 3, 0)
+    await sub.control(0x1, 0, expect=set())
+    status = await env.read("STATUS")
+    assert status & STATUS_RUN == 1 and not status & (STATUS_REFUSED | STATUS_CONFIG_ERROR), f"{status:#x}"
+
+    # Random commits against the reference
+    rng = random.Random(89)
+    accepted = refused = 0
+    for _ in range(40):
+        if rng.random() < 0.3:
+            step = rng.choice((0, 1, 3, 8, 9))
+            blank = rng.randrange(2 ** min(step, 8)) if rng.random() < 0.8 else rng.choice((1, 7, 255))
+            await sub.set_walsh(rng.randrange(2), step, blank, rng.choice((0, 0xFFFF)))
+        if rng.random() < 0.5:
+            await sub.set_index(rng.randrange(env.num_ant), rng.getrandbits(7))
+        if rng.random() < 0.2:
+            await sub.set_sub(rng.randrange(NUM_SUB), rng.choice((0, 0b0001, 0b0010, 0b0011, 0b1100)))
+        if await sub.control(0x4, rng.choice((0, 0, 1, 2, 3, 4, 8, 15, rng.randrange(16)))):
+            refused += 1
+        else:
+            accepted += 1
+    assert accepted and refused, f"{accepted} accepted, {refused} refused"
+
+
+@cocotb.test()
+async def walsh_rule_tpg(dut):
+    """Rule 10: a Walsh change is refused while TPG_CTRL.ENABLE is set, ENABLE clear or not; a START is not held to it."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("IRQ_ENABLE", IRQ_ALL)
+    sub = SubEnv(env)
+    await sub.set_config(groups=2)
+    await sub.set_tpg(1)
+    await sub.set_walsh(1, 3, 1, 0x00F0)
+    await sub.set_index(3, 6)
+    await sub.control(0x1, 0, expect=set())
+
+    # Every field and an index of every subarray, named or not
+    cases = [dict(enable=0), dict(step=4), dict(blank=2), dict(offset=0x00F1)]
+    for change in cases:
+        saved = sub.walsh
+        await sub.set_walsh(**change)
+        await sub.control(0x4, 0, expect={10})
+        sub.walsh = saved
+        await sub.set_walsh()
+    for antenna in (3, env.num_ant - 1):
+        await sub.set_index(antenna, 5)
+        await sub.control(0x4, 0, expect={10})
+        await sub.set_index(antenna, 6 if antenna == 3 else 0)
+    # Other fields still commit
+    await sub.set_config(groups=3)
+    await sub.control(0x4, 0, expect=set())
+
+    # With Walsh ENABLE clear in force the fields are still compared
+    await env.write("CTRL", 0x2)
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    await sub.set_walsh(0, 0, 0, 0)
+    await sub.control(0x1, 0, expect=set())
+    await sub.set_index(1, 1)
+    await sub.control(0x4, 0, expect={10})
+    await sub.set_index(1, 0)
+
+    # Without the pattern source the same change commits
+    await env.write("CTRL", 0x2)
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    await sub.set_tpg(0)
+    await sub.control(0x1, 0, expect=set())
+    await sub.set_index(1, 1)
+    await sub.control(0x4, 0, expect=set())
+
+
+class IrqWatch:
+    """Cycles in which irq rises."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rises = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        level = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            now = int(dut.irq.value)
+            if now and not level:
+                self.rises.append(self.env.cycle)
+            level = now
+
+
+async def stopped_then_running(env, sub):
+    await env.write("CTRL", 0x2)
+    env.dut.stop_done.value = 1
+    await RisingEdge(env.dut.clk)
+    env.dut.stop_done.value = 0
+    await sub.control(0x1, 0, expect=set())
+
+
+@cocotb.test()
+async def timed_commit_late(dut):
+    """A late ack refuses the commit in its own cycle, keeps the values in force and clears no flag."""
+    env, sub = await sub_running(dut)
+    watch = IrqWatch(env)
+    await env.write("IRQ_ENABLE", 1 << 6)
+
+    # Reference timing: a COMMIT refused at its write raises irq three cycles later
+    dut.commit_pending.value = 1
+    count = len(env.write_effects)
+    await env.write("CTRL", 0x4)
+    dut.commit_pending.value = 0
+    await ClockCycles(dut.clk, 6)
+    write_delay = watch.rises[-1] - env.write_effects[count]
+    await env.write("IRQ_STATUS", IRQ_ALL)
+    await env.write("CTRL", 0x4)
+    assert not (await env.read("STATUS")) & STATUS_REFUSED
+
+    # An index change of subarray 1, named, timed and refused late
+    for delay in (1, 2, 3):
+        await sub.set_index(17, 40 + delay)
+        count = await env.read("COUNT_COMMIT_REFUSED")
+        acks = len(env.acks)
+        env.ack_delays.append(delay)
+        env.late_acks.append(1)
+        await env.write("COMMIT_TIME", 64 * delay)
+        await env.write("CTRL", 0x4 | CTRL_TIMED)
+        await ClockCycles(dut.clk, 6)
+        ack_cycle, late = env.acks[acks]
+        assert late == 1 and ack_cycle - env.commit_cycles[-1] == delay
+        assert watch.rises[-1] - ack_cycle == write_delay, f"delay {delay}: refusal not in the ack cycle"
+        status = await env.read("STATUS")
+        assert status & STATUS_REFUSED and not status & STATUS_CONFIG_ERROR, f"STATUS {status:#x}"
+        assert await env.read("COUNT_COMMIT_REFUSED") == count + 1
+        assert await env.read("IRQ_STATUS") == IRQ_COMMIT_REFUSED
+        await env.write("IRQ_STATUS", IRQ_ALL)
+        # The index is not in force, so a COMMIT naming only subarray 0 breaks rule 9
+        await sub.control(0x4, 0b0001, expect={9})
+        await env.write("IRQ_STATUS", IRQ_ALL)
+
+    # CONFIG_ERROR and COMMIT_REFUSED stay through a late ack and clear at an accepting one
+    await env.write("CONFIG", 0)
+    await env.write("CTRL", 0x4)
+    await sub.set_config(groups=2)
+    status = await env.read("STATUS")
+    assert status & STATUS_CONFIG_ERROR and status & STATUS_REFUSED, f"STATUS {status:#x}"
+    env.late_acks.append(1)
+    await env.write("CTRL", 0x4 | CTRL_TIMED)
+    await ClockCycles(dut.clk, 4)
+    status = await env.read("STATUS")
+    assert status & STATUS_CONFIG_ERROR and status & STATUS_REFUSED, f"late ack cleared a flag: {status:#x}"
+    env.late_acks.append(0)
+    await env.write("CTRL", 0x4 | CTRL_TIMED)
+    await ClockCycles(dut.clk, 4)
+    status = await env.read("STATUS")
+    assert not status & (STATUS_CONFIG_ERROR | STATUS_REFUSED), f"STATUS {status:#x}"
+    sub.ref.apply(sub.expected_rules(0xF)[1], sub.mode, sub.width, sub.groups, sub.enable, sub.walsh,
+                  sub.index)
+    await sub.set_index(17, 0)
+    await sub.control(0x4, 0b0001, expect={9})
+    await sub.control(0x4, 0, expect=set())
+
+
+async def writes_together(env, *writes):
+    """Starts the writes at once and returns their effect cycles."""
+    count = len(env.write_effects)
+    tasks = [cocotb.start_soon(env.write(name, value)) for name, value in writes]
+    for task in tasks:
+        await task
+    return env.write_effects[count:count + len(writes)]
+
+
+async def ack_in_cycle(env, effect_index, late, offset=0, pending=False):
+    """Drives the ack offset cycles after write effect_index takes effect, then
+    commit_pending from the next cycle when pending is set."""
+    while len(env.write_effects) <= effect_index:
+        await RisingEdge(env.dut.clk)
+    assert env.cycle + 1 == env.write_effects[effect_index]
+    if offset:
+        await ClockCycles(env.dut.clk, offset)
+    await env.pulse_ack(late)
+    if pending:
+        env.dut.commit_pending.value = 1
+
+
+@cocotb.test()
+async def commit_until_ack(dut):
+    """COMMITs are refused from acceptance up to and including the ack cycle, and accepted after it
+    unless the commit is then pending; a refusal and a late ack in one cycle count twice."""
+    env, sub = await sub_running(dut)
+    env.auto_ack = False
+    dut.commit_tc.value = 0x40
+    relations = set()
+    for timed, late in ((0, 0), (1, 1), (1, 0)):
+        for delay in (1, 2, 3):
+            label = f"timed {timed} late {late} delay {delay}"
+            count = await env.read("COUNT_COMMIT_REFUSED")
+            commits = len(env.commit_cycles)
+            first = len(env.write_effects)
+            pending = bool(timed and not late)
+            task = cocotb.start_soon(ack_in_cycle(env, first, late, 1 + delay, pending))
+            effects = await writes_together(env, ("CTRL", 0x4 | (CTRL_TIMED if timed else 0)),
+                                            ("CTRL", 0x4))
+            await task
+            await ClockCycles(dut.clk, 2)
+            ack_cycle = env.acks[-1][0]
+            assert ack_cycle - env.commit_cycles[commits] == delay, f"{label}: stimulus ack timing"
+            relation = (effects[1] > ack_cycle) - (effects[1] < ack_cycle)
+            relations.add(relation)
+            second_accepted = relation > 0 and not pending
+            assert len(env.commit_cycles) == commits + 1 + second_accepted, \
+                f"{label}: second COMMIT {effects[1] - ack_cycle:+d} cycles from the ack"
+            if second_accepted:
+                await env.pulse_ack(0)
+            await ClockCycles(dut.clk, 4)
+            refusals = int(not second_accepted) + late
+            assert await env.read("COUNT_COMMIT_REFUSED") == count + refusals, label
+            # An accepting ack clears a refusal flagged before it, not one in its own cycle
+            flagged = not second_accepted and not (relation < 0 and not late)
+            status = await env.read("STATUS")
+            assert bool(status & STATUS_REFUSED) == flagged, f"{label}: STATUS {status:#x}"
+            assert (await env.read("COMMIT_TC") == 0x40) == pending, f"{label}: COMMIT_TC"
+            dut.commit_pending.value = 0
+            if pending:
+                sub.ref.apply(sub.expected_rules(0xF)[1], sub.mode, sub.width, sub.groups, sub.enable,
+                              sub.walsh, sub.index)
+    assert relations == {-1, 0, 1}, f"second COMMIT only at {relations} relative to the ack"
+    env.auto_ack = True
+    await sub.control(0x4, 0, expect=set())
+
+
+@cocotb.test()
+async def commit_ack_after_stop(dut):
+    """An ack after an accepted STOP is ignored; a STOP in the ack cycle leaves it counted."""
+    env, sub = await sub_running(dut)
+    env.auto_ack = False
+    await env.write("IRQ_ENABLE", IRQ_ALL)
+
+    for late in (1, 0):
+        # CONFIG_ERROR set beforehand, so an accepted ack would clear it
+        await env.write("CONFIG", 0)
+        await env.write("CTRL", 0x4)
+        await sub.set_config(groups=2)
+        count = await env.read("COUNT_COMMIT_REFUSED")
+        await env.write("IRQ_STATUS", IRQ_ALL)
+        first = len(env.write_effects)
+        task = cocotb.start_soon(ack_in_cycle(env, first + 1, late, 1))
+        effects = await writes_together(env, ("CTRL", 0x4 | CTRL_TIMED), ("CTRL", 0x2))
+        await task
+        await ClockCycles(dut.clk, 4)
+        delay = env.acks[-1][0] - env.commit_cycles[-1]
+        assert 1 <= delay <= 3, f"stimulus: ack {delay} cycles after commit, effects {effects}"
+        assert env.acks[-1][0] > effects[1], "the ack was not after the STOP"
+        status = await env.read("STATUS")
+        assert status & STATUS_CONFIG_ERROR, f"late {late}: ignored ack cleared CONFIG_ERROR ({status:#x})"
+        assert not status & STATUS_REFUSED, f"late {late}: ignored ack refused ({status:#x})"
+        assert await env.read("COUNT_COMMIT_REFUSED") == count
+        dut.stop_done.value = 1
+        await RisingEdge(dut.clk)
+        dut.stop_done.value = 0
+        await sub.control(0x1, 0, expect=set())
+
+    # After a STOP the next START clears the wait: a COMMIT is accepted at once
+    env.auto_ack = True
+    commits = len(env.commit_cycles)
+    await sub.control(0x4, 0, expect=set())
+    assert len(env.commit_cycles) == commits + 1
+
+
+@cocotb.test()
+async def commit_ack_held_values(dut):
+    """At the ack the held copy takes force, not shadow registers written after the COMMIT."""
+    env, sub = await sub_running(dut)
+    env.auto_ack = False
+    await sub.set_index(2, 11)
+    first = len(env.write_effects)
+    # The ack comes three cycles after the commit pulse, after the index write
+    task = cocotb.start_soon(ack_in_cycle(env, first, 0, 4))
+    effects = await writes_together(env, ("CTRL", 0x4 | (0b0001 << 4)), ("WALSH_INDEX4", 0x00000055))
+    await task
+    await ClockCycles(dut.clk, 4)
+    ack_cycle = env.acks[-1][0]
+    assert ack_cycle - env.commit_cycles[-1] == 3
+    assert effects[1] <= ack_cycle, f"stimulus: index write at {effects[1]}, ack at {ack_cycle}"
+    env.auto_ack = True
+    # Subarray 0's commit took antenna 2 only; antenna 16 (subarray 1) is still 0 in force
+    sub.ref.apply(sub.expected_rules(0b0001)[1], sub.mode, sub.width, sub.groups, sub.enable, sub.walsh,
+                  sub.index)
+    sub.index[16] = 0x55
+    await sub.control(0x4, 0b0001, expect={9})
+    await sub.control(0x4, 0b0011, expect=set())

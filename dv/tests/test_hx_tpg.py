@@ -110,6 +110,46 @@ def ref_packet(seed, t, group, antenna, pattern, width):
     return beats
 
 
+# Walsh functions of order 128 in natural order, built by Sylvester's
+# construction rather than the parity rule (section 6.3)
+HADAMARD = np.array([[1]], dtype=np.int64)
+for _ in range(7):
+    HADAMARD = np.kron(HADAMARD, np.array([[1, 1], [1, -1]], dtype=np.int64))
+
+
+def walsh_signs(walsh, antenna, t):
+    """Sign of times 0 to 255 of frame t for antenna a, or None when off."""
+    if walsh is None or not walsh["enable"]:
+        return None
+    k = np.arange(256)
+    phase = (256 * t + k + walsh["offset"]) % 2 ** 16
+    step = (phase >> walsh["step"]) % 128
+    return HADAMARD[walsh["index"][antenna], step]
+
+
+def ref_packet_walsh(seed, t, group, antenna, pattern, width, walsh):
+    """ref_packet with every sample at time k negated on a negative Walsh step."""
+    beats = ref_packet(seed, t, group, antenna, pattern, width)
+    signs = walsh_signs(walsh, antenna, t & MASK32)
+    if signs is None:
+        return beats
+    out = [beats[0]]
+    per_channel = 8 if width == 0 else 16
+    for b, value in enumerate(beats[1:]):
+        pairs = source_pairs_raw(value.to_bytes(64, "little"), width)
+        first = (32 if width == 0 else 16) * (b % per_channel)
+        turned = [(re * signs[first + i // 2], im * signs[first + i // 2]) for i, (re, im) in enumerate(pairs)]
+        out.append(int.from_bytes(pack(turned, width), "little"))
+    return out
+
+
+def source_pairs_raw(raw, width):
+    """(re, im) of every sample of one beat in byte order, as sent."""
+    if width == 0:
+        return [(signed(b >> 4, 4), signed(b & 0xF, 4)) for b in raw]
+    return [(signed(raw[2 * k], 8), signed(raw[2 * k + 1], 8)) for k in range(len(raw) // 2)]
+
+
 def frame_order(groups, antennas):
     return [(g, a) for g in range(groups) for a in sorted(antennas)]
 
@@ -238,6 +278,16 @@ class Env:
                             ("TPG_ANT_HI", mask >> 32)):
             assert await self.write(name, value) == AxiResp.OKAY, name
 
+    async def set_walsh(self, walsh):
+        """Walsh shadow registers: ENABLE, STEP, BLANK, OFFSET and the indices."""
+        ctrl = walsh["enable"] | (walsh["step"] << 4) | (walsh["blank"] << 8)
+        assert await self.write("WALSH_CTRL", ctrl) == AxiResp.OKAY
+        assert await self.write("WALSH_OFFSET", walsh["offset"]) == AxiResp.OKAY
+        index = walsh["index"]
+        for word in range(self.num_ant // 4):
+            value = sum(index[4 * word + j] << (8 * j) for j in range(4))
+            assert await self.write(f"WALSH_INDEX{word}", value) == AxiResp.OKAY
+
     async def start(self):
         """START; returns the cycle in which the write takes effect."""
         count = len(self.write_effects)
@@ -279,7 +329,8 @@ def expected_stream(cfg, frames):
     for f in range(frames):
         t = (cfg["t0"] + f) & MASK32
         for g, a in frame_order(cfg["groups"], cfg["antennas"]):
-            out.append((t, g, a, ref_packet(cfg["seed"], t, g, a, cfg["pattern"], cfg["width"])))
+            out.append((t, g, a, ref_packet_walsh(cfg["seed"], t, g, a, cfg["pattern"], cfg["width"],
+                                                  cfg.get("walsh"))))
     return out
 
 
@@ -612,5 +663,134 @@ async def restart_during_packet(dut):
     check_packets(again, expected_stream(cfg, 1), "after the restart")
     due = max(start_effect + 4, in_progress.last_cycle + 1)
     assert again[0].cycle == due, f"frame 0 in cycle {again[0].cycle}, expected {due}"
+    await env.stop()
+    await env.finish_stop()
+
+
+# ----------------------------------------------------------------------------
+# Walsh modulation (sections 5.6 and 6.3)
+# ----------------------------------------------------------------------------
+STATUS_REFUSED = 1 << 9
+
+
+def walsh_setting(num_ant, rng, enable=1, step=0, blank=0, offset=0):
+    index = [rng.getrandbits(7) for _ in range(num_ant)]
+    index[0] = 0
+    index[1] = 127
+    return dict(enable=enable, step=step, blank=blank, offset=offset, index=index)
+
+
+def negated_samples(cfg, frames):
+    """Samples of the expected stream that the modulation negates."""
+    count = 0
+    for f in range(frames):
+        t = (cfg["t0"] + f) & MASK32
+        for a in cfg["antennas"]:
+            signs = walsh_signs(cfg["walsh"], a, t)
+            count += 0 if signs is None else int(np.sum(signs < 0))
+    return count
+
+
+@cocotb.test()
+async def walsh_modulation(dut):
+    """Samples negated on negative Walsh steps at several STEP, BLANK and OFFSET values, both
+    widths and patterns, with phi wrapping inside a frame and between frames."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(97)
+    antennas = spread_antennas(env.num_ant)
+    # (pattern, width, step, blank, offset, t0): t0 + 1 is a multiple of 256 in
+    # every case, so phi wraps from one frame to the next
+    cases = [
+        (0, 0, 0, 0, 0x0080, 0x0000_00FF),
+        (1, 0, 3, 7, 0xFFFF, 0x0000_01FF),
+        (0, 1, 5, 1, 0x1234, 0xFFFF_FFFF),
+        (1, 1, 8, 255, 0x7F80, 0x0000_02FF),
+        (0, 0, 1, 1, 0xFFE1, 0x1234_56FF),
+        (1, 0, 7, 0, 0x00C0, 0x0000_FFFF),
+    ]
+    for pattern, width, step, blank, offset, t0 in cases:
+        label = f"pattern {pattern} width {width} step {step} offset {offset:#x}"
+        walsh = walsh_setting(env.num_ant, rng, 1, step, blank, offset)
+        await env.set_walsh(walsh)
+        beats = PAYLOAD_BEATS[width] + 1
+        cfg = config(env, pattern=pattern, width=width, groups=2, seed=rng.getrandbits(32), t0=t0,
+                     antennas=antennas, period=2 * len(antennas) * beats + 5, walsh=walsh)
+        assert negated_samples(cfg, 2) > 0, f"{label}: case negates nothing"
+        got = await run_frames(env, cfg, 2, label)
+        if pattern == 0:
+            # Removing the modulation restores the quarter-turn correlations
+            per_group = len(antennas)
+            x = np.array([payload_samples(p.beats[1:], width) for p in got[:per_group]])
+            for i, a in enumerate(antennas):
+                x[i] *= walsh_signs(walsh, a, t0)[None, :, None]
+            common = payload_samples(ref_packet(cfg["seed"], t0, 0, 0, 0, width)[1:], width)
+            base = np.einsum("ctp,ctq->cpq", common, common.conj())
+            vis = np.einsum("actp,bctq->abcpq", x, x.conj())
+            for i, a in enumerate(antennas):
+                for k, b in enumerate(antennas):
+                    want = (1j ** ((a - b) % 4)) * base
+                    assert np.array_equal(vis[i, k], np.round(want)), f"{label}: visibility {a},{b}"
+
+    # ENABLE clear: no sample negated whatever the other fields hold
+    walsh = walsh_setting(env.num_ant, rng, 0, 3, 7, 0x5555)
+    await env.set_walsh(walsh)
+    cfg = config(env, width=1, groups=1, antennas=antennas, t0=0xFF, period=0, walsh=None)
+    await run_frames(env, cfg, 2, "walsh enable clear")
+
+
+@cocotb.test()
+async def walsh_start_values(dut):
+    """The source keeps the Walsh values of the last START: a COMMIT changing them is refused,
+    and a START during the last packet of a run sends that packet with the old values."""
+    env = Env(dut)
+    await env.reset()
+    rng = random.Random(101)
+    antennas = [4, 9]
+    old = walsh_setting(env.num_ant, rng, 1, 0, 0, 0x00FE)
+    old["index"][4] = 0x55
+    old["index"][9] = 0x2A
+    cfg = config(env, width=1, groups=1, antennas=antennas, period=0, t0=0x1FF, walsh=old)
+    await env.set_walsh(old)
+    await env.setup(width=1, groups=1, antennas=antennas, period=0, t0=0x1FF)
+    first = len(env.packets)
+    await env.start()
+
+    # A Walsh change committed under the pattern source is refused (rule 10 of 5.3)
+    word = sum(old["index"][4 + j] << (8 * j) for j in range(4))
+    await env.write("WALSH_INDEX1", word ^ 0x11)
+    await env.write("CTRL", 0x4)
+    await ClockCycles(dut.clk, 4)
+    assert (await env.read("STATUS")) & STATUS_REFUSED, "Walsh COMMIT under the pattern source accepted"
+    await env.write("WALSH_INDEX1", word)
+    await env.write("CTRL", 0x4)
+    await ClockCycles(dut.clk, 4)
+    assert not (await env.read("STATUS")) & STATUS_REFUSED, "COMMIT without a Walsh change refused"
+
+    await env.wait_packets(first + 6)
+    check_packets(env.packets[first:first + 6], expected_stream(cfg, 3), "across the commits")
+
+    # New values written and a START while the old run's packet completes
+    new = walsh_setting(env.num_ant, rng, 1, 2, 3, 0x0F00)
+    new["index"][4] = 0x03
+    new["index"][9] = 0x7C
+    await env.set_walsh(new)
+    while env.open_packet is None or len(env.open_packet.beats) < 20:
+        await RisingEdge(dut.clk)
+    stop_effect = await env.stop()
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    restart = len(env.packets)
+    start_effect = await env.start()
+    in_progress = env.packets[restart - 1]
+    assert in_progress.last_cycle is None or in_progress.last_cycle > start_effect, \
+        "the packet ended before the START, so the case was not reached"
+    await env.wait_packets(restart + 4)
+    before = env.packets[first:restart]
+    assert all(p.cycle <= stop_effect for p in before)
+    check_packets(before, expected_stream(cfg, len(before) // 2 + 1)[:len(before)], "old run")
+    cfg_new = dict(cfg, walsh=new)
+    check_packets(env.packets[restart:restart + 4], expected_stream(cfg_new, 2), "new run")
     await env.stop()
     await env.finish_stop()
