@@ -11,11 +11,12 @@ Integration Control and Readout
 
 Three units close the data path. ``hx_dump`` takes frame tokens in order,
 decides where integrations begin and end, owns the two memory regions and
-passes each frame to ``hx_tsched`` with its region and first-frame mark.
-``hx_wgt`` keeps one valid-sample count per region, channel group and antenna
-pair. ``hx_readout`` reads a finished region through ``hx_lta`` and sends, for
-every group, the data packet followed by that group's weight packet on
-``m_axis``.
+passes each frame to ``hx_tsched`` with its region, first-frame mark, time
+index and Walsh fields. ``hx_wgt`` keeps one frame count per region, channel
+group and antenna pair. ``hx_readout`` reads a finished region through
+``hx_lta`` and sends, for every group, the data packet followed by that group's
+weight packet on ``m_axis``, with every count multiplied by the record's
+weight factor K.
 
 All three run on ``clk`` with the synchronous reset ``rst``. Every unit carries
 the parameter ``NUM_ANT`` (64 for the large build, 32 for the small one).
@@ -29,8 +30,8 @@ the parameter ``NUM_ANT`` (64 for the large build, 32 for the small one).
 ``hx_dump`` keeps eight integration records, one per subarray s and half h,
 numbered r = 2s + h. Every subarray with blocks has one current record, which
 takes every frame that the subarray has blocks in. Each record holds the
-fields below. The state, configuration, mask, index, error flag and the
-frames still in flight are flops. The frame counts of all records share one
+fields below. The state, configuration, mask, index, error flag, Walsh fields
+and the frames still in flight are flops. The frame counts of all records share one
 ``hx_ram_sp`` of 256 words of 88 bits, one word per group with the eleven-bit
 count of record r in bits 11r+10:11r. The 2,048 saturation flags are flops.
 
@@ -43,6 +44,7 @@ Configuration          15       Global fields of the first token, with the
 Block mask             8        The subarray's mask in the first token
 Index                  32       I = t >> n_s of the first token
 Error flag             1        Set by ``err_valid``, cleared at the open
+Walsh fields           29       {offset, blank, step, enable} of the first token
 Frames in flight       16       Set at the close, counted down by ``frame_done``
 Frame count            11       Per group, in the count RAM
 Saturation flag        1        Per group, set by ``sat_event``
@@ -52,6 +54,12 @@ The start time of an integration is I x 2^n_s and is not stored. Each
 subarray also has a current-record flag, the half of its current record and
 the epoch of the token that opened it. ``record_state`` carries the state of
 record r in bits 2r+1:2r.
+
+The Walsh fields are taken from the token that opens a record and are not
+compared when later tokens arrive. Every token of a record carries the same
+fields, because a commit that changes a Walsh field is refused while a
+subarray with blocks is not named, and each named subarray starts a new
+record at t_c through its epoch.
 
 2.2 Token handling
 ------------------
@@ -89,6 +97,11 @@ in the other half. Any other subarray takes half 0 if it can open there and
 half 1 otherwise. The decision is registered in EVALUATE and acted on in
 DECIDE. Records only move towards FREE in between, and no mask or mode changes
 without an open, so a registered can-open flag is still true a cycle later.
+
+The frame command carries the token's slots, group, mask, configuration and
+block masks, and also its t (``m_frm_t``) and Walsh fields (``m_frm_walsh``),
+all driven from the token register. ``hx_tsched`` passes the last two on to
+``hx_opnet``, which forms the phase, step, blank and signs from them.
 
 A held token returns to the idle state, so the readout's information requests
 still reach the count RAM. It then passes through EVALUATE and DECIDE again,
@@ -129,7 +142,9 @@ closes before it looks.
 Closed records enter an eight-entry queue at their close, in subarray order
 when one token closes several. The first entry not yet taken is offered on
 ``m_record_*`` once it is in READOUT, from registers loaded in the cycle
-before ``m_record_valid`` rises. A record leaves CLOSING in close order,
+before ``m_record_valid`` rises. The offer holds the record's subarray, half,
+index, configuration, block mask, error flag and Walsh fields
+(``m_record_walsh``). A record leaves CLOSING in close order,
 because frames complete in order, so the head of the queue is always the
 first to be ready. ``hx_readout`` may take a second record before the first is
 done. ``record_done`` frees the queue head, which is the oldest taken record.
@@ -172,8 +187,9 @@ commands and weight updates, pulse ``wgt_update_busy`` after updates, return
 ``frame_done`` in order after a random delay, report saturation and errors for
 the records of a frame, and take records, fetch every group and pulse
 ``record_done``. A Python model of the record rules, written from the
-interface specification, gives every expected frame command (slots, halves and
-first marks included), every record offer and its fields, every count and
+interface specification, gives every expected frame command (slots, halves,
+first marks, t and Walsh fields included), every record offer and its fields
+(Walsh fields included), every count and
 flag, and the number of ``token_held`` and ``stop_done`` pulses. The readout
 stand-in never pulses ``record_done`` within 24 cycles of a token transfer or
 of another ``record_done``, so the model and the design always see a freed
@@ -214,8 +230,14 @@ Test                                  Checks
 ``test_full_rate_four_subarrays``     Four subarrays at n = 0 with one group, a token every
                                       200 cycles, no hold, token transfer to frame command
                                       transfer within 40 cycles (10 measured on both builds)
+``test_walsh_fields``                 Four Walsh settings (one with the enable clear) over
+                                      commits that restart one and then two subarrays, t
+                                      across the 2^32 wrap, each record offered with the
+                                      fields of its first token
 ``test_random_stream_a``, ``_b``      120 tokens each on fixed seeds with random commits,
-                                      masks, intervals, modes, readout holds and stops
+                                      masks, intervals, modes, readout holds and stops.
+                                      Commits that name all four subarrays also draw
+                                      legal Walsh fields, from a generator of their own
 ====================================  ========================================================
 
 ``hx_dump_checker`` is bound to the unit. It asserts the legal state steps of
@@ -252,15 +274,24 @@ Bug   Change in the copy                                      First failing test
 9     ``token_held`` at every evaluation of a held token      ``test_record_cycle``
 10    First mark read from the half 0 record                  ``test_record_cycle``
 11    Count written back as zero without ``s_info_clear``     ``test_info_clear``
+12    Record offered with the Walsh fields of the token       ``test_record_cycle``
+      register in place of its own
+13    ``m_frm_t`` driven with t >> n_0 in place of t          ``test_record_cycle``
 ====  ======================================================  ====================================
 
-Both suites were run with ``python3 dv/run_tests.py --suite 'hx_dump_*' -j 2``
-and all 19 tests pass on each (38 in all), in about 4 s of simulation per
+Bugs 12 and 13 were run on the large build against the bench of this release.
+Bug 12 fails all 20 tests, because a stop marker carries random Walsh fields,
+and bug 13 fails the 9 tests that run subarray 0 at an interval above zero.
+
+Both suites were run with ``python3 dv/run_tests.py --suite 'hx_dump_*' -j 4``
+and all 20 tests pass on each (40 in all), in under 1 s of simulation per
 suite. ``hx_dump`` was linted alone with ``verilator --lint-only -Wall`` on both
-builds and formatted with Verible. The lint of the whole design, ``make
-elab``, ``make synth`` and the top-level tests were not run, because
-``hx_xeng`` still wires the release 1.0 ports of the unit. The small suite
-builds the count RAM on the ``fakeram7_256x32`` simulation model
+builds and formatted with Verible. The record proof
+(``dv/formal/hx_dump_records.sby``) was run with all four of its tasks
+(shipped, cover, reduced and bounded), and all pass. Its harness leaves
+``s_tok_walsh`` free and has no property of the Walsh fields. ``make elab``,
+``make synth`` and the top-level tests were not run for this release. The small
+suite builds the count RAM on the ``fakeram7_256x32`` simulation model
 (``HX_USE_MACROS``) and the large suite on flops.
 
 3 Weights (hx_wgt)
@@ -374,7 +405,9 @@ after the last one taken is free and the setup pipeline is idle, so a second
 record can be taken while the first is still being sent. In the two cycles
 after a take, the slot is completed with the member tiles of the record's
 block mask in the mode's table, the tile count T_s, the block pair count P_s,
-START_T (the index shifted left by n) and the full frame count 2^n. A tile of
+START_T (the index shifted left by n), the full frame count 2^n and the weight
+factor K (4.4). The slot keeps the enable, step and blank count of the record's
+Walsh fields, and the offset, which no header carries, is dropped. A tile of
 the full-polarization table is a member when its row and column blocks are both
 in the mask, and a parallel-hand tile when the two 8-antenna blocks of its row
 and of its column are all in it.
@@ -414,8 +447,10 @@ each packet. The weight read of a group is requested, with the record's half,
 group and block mask, when its data header is formatted, so the weight beats
 are queued before the data packet ends. Both headers are built from the record
 slot and the group entry in one registered step, with the fields of output
-format version 2. The output passes through a full-throughput register slice,
-so the stream runs at one beat per cycle while ``m_axis_tready`` is high.
+format version 3. WALSH, STEP and BLANK are the record's enable, step and blank
+count as configured, so STEP and BLANK are sent even when WALSH is clear. The
+output passes through a full-throughput register slice, so the stream runs at
+one beat per cycle while ``m_axis_tready`` is high.
 
 The frame count of a group is cleared by a second information request with
 ``m_info_clear`` high, raised when the group's weight header enters the output.
@@ -432,7 +467,51 @@ next record's first data header is sent, which does not carry it. The error
 bit of every queued beat is kept in a 512-entry flop queue beside the data
 queue, so beats of two records in the queue are told apart.
 
-4.4 Tests
+4.4 Weight scaling
+------------------
+
+``hx_wgt`` sends each count times 1,024 in a 32-bit field. The readout takes
+the 11-bit count from bits 20:10 of every field and multiplies it by the
+record's K, an 11-bit value formed at setup as shown below, where p is the
+step and B the blank count.
+
+=================  =============================================
+WALSH              K
+=================  =============================================
+Clear              1,024
+Set                1,024 - ((B << 10) >> p)
+=================  =============================================
+
+The shift is written as (B << 10) >> p so that it never goes negative. For the
+legal settings (p up to 8, B below 2^p) it equals B << (10 - p), and K lies
+between 4 and 1,024. A product of K = 1,024 is the count shifted left by ten,
+so with WALSH clear every weight is the one ``hx_wgt`` delivered.
+
+The weight beats pass through two pipeline stages between ``hx_wgt`` and the
+output multiplexer. The table below lists them.
+
+=========  ====================================================  =========
+Stage      Registers                                             Bits
+=========  ====================================================  =========
+Operand    16 counts, K of the slot being sent, last flag        188
+Product    16 products of 22 bits, last flag                     353
+=========  ====================================================  =========
+
+The 16 multipliers of 11 by 11 bits sit between the two stages, so the
+multiply has a stage of its own and ends in the product register. Each stage
+loads when the stage after it is empty or is being emptied in the same cycle,
+and the product stage empties when the sequencer sends a weight beat. The
+pipeline therefore moves one beat per cycle while ``m_axis_tready`` is high and
+fills with the first two weight beats of a group while its data packet is
+being sent, so the weight header is followed by weight beats without a gap.
+The ready of the weight stream is the ready of the operand stage. Every beat in
+the pipeline belongs to the record being sent, because the weight read of the
+next record is requested only after the last weight beat of the current one
+has left the product stage, so the operand stage takes K from the slot that
+the sequencer is sending. The timing of the multiply stage has not been
+measured with ``make synth``.
+
+4.5 Tests
 ---------
 
 ``dv/tests/test_hx_output.py`` drives ``hx_wgt`` and ``hx_readout`` through
@@ -441,7 +520,10 @@ and update ports of ``hx_dump`` driven from Python. A memory model answers
 reads in order after a random latency of 20 to 300 cycles unless a test says
 otherwise. Expected headers, data words and weights come from a NumPy model of
 the interface specification (sections 4.2 and 8.7), which keeps the counts by
-half, block pair and group and forms each square with ``einsum``. The bench
+half, block pair and group, forms each square with ``einsum`` and multiplies it
+by K. The bench computes K as 4 x (256 - (256 / 2^p) x B), the form of section
+6.3 of the specification in spectra per frame, and checks that form against
+the table of test settings in that section before the first record. The bench
 also fails a run on a read outside the member tiles of the records held, a
 clear before its group's data header, a group cleared other than once, and
 more than two records held. The tests are listed below.
@@ -459,11 +541,21 @@ Test                                Checks
                                     another subarray keeps its counts
 ``test_update_during_readout``      Updates of one subarray in the half whose other
                                     subarray is read, under output backpressure
-``test_headers``                    Every header field, parallel hand and 8-bit, PARTIAL,
-                                    n = 3 and 10, START_T across the 2^32 wrap
+``test_headers``                    Every header field of version 3, parallel hand and
+                                    8-bit, PARTIAL, n = 3 and 10, START_T across the
+                                    2^32 wrap
 ``test_zero_group``                 A group without frames is zeros and is not read
 ``test_full_rate``                  No idle output cycle inside a record with the sink
                                     always ready and a read latency of 300 to 340
+``test_full_rate_scaled``           As ``test_full_rate`` with WALSH set, p = 8 and
+                                    B = 255 (K = 4)
+``test_weight_factors``             Eleven records, one per (p, B) of the table of 6.3
+                                    (K = 1,024, 512, 896, 128, 1,020 and 4) and three with
+                                    WALSH clear and STEP and BLANK set or zero, offsets
+                                    near the wrap, under output, information and read
+                                    backpressure. Headers carry the fields as configured
+``test_weight_factor_counts``       1,024 updates, counts from a few to 1,024, times
+                                    K = 1,020 and K = 4, the largest weight 1,024 x 1,020
 ``test_read_ahead_rate``            Read rate across three records with a 112-beat share
                                     and a fixed 256-cycle latency, at least 0.40
 ``test_read_ahead_records``         Two one-tile records of two groups with the read port
@@ -486,6 +578,30 @@ enables outside the sweep, and the burst shape of every read. Handshake
 checkers cover the weight stream, the output, the read requests, the
 information requests and the weight requests.
 
+The readout checker also follows the weight pipeline from the port pair alone.
+It keeps the Walsh fields of each record taken, in the order taken, and a queue
+of the beats accepted from ``hx_wgt``. Its assertions are listed below.
+
+=========================  ===========================================================
+Assertion                  Rule
+=========================  ===========================================================
+``a_weight_shape``         Every field from ``hx_wgt`` is an 11-bit count times 1,024
+``a_weight_not_invented``  No weight beat leaves ``m_axis`` that was not taken in
+``a_weight_in_flight``     At most four beats lie between the two ports (two stages
+                           and the output slice)
+``a_weight_value``         Each weight beat on ``m_axis`` is the oldest beat taken in,
+                           every count times the K of the record, with its last flag
+``a_weight_drained``       No beat is left in flight at ``record_done``
+``a_header_record``        A header leaves only while a record is held
+``a_header_version``       Every header has the magic and version 3
+``a_header_walsh``         WALSH, STEP and BLANK of every header are those of the
+                           record being sent
+=========================  ===========================================================
+
+Two cover points belong to the pipeline. ``c_weight_scaled`` is a weight beat
+sent for a record with K below 1,024, and ``c_weight_stalled`` is four beats
+in flight while ``m_axis_tready`` is low.
+
 The readout read rate was measured by ``test_read_ahead_rate`` (``make test``)
 with a behavioural read port that admits a burst while at most 104 beats are
 outstanding, so that 112 beats (0.40 beats per cycle over 256 cycles and 24
@@ -501,15 +617,14 @@ Large  3 x 2 x 10 (7,680 beats)                  0.4187
 Small  3 x 2 x 3 (2,304 beats)                   0.4093
 =====  ========================================  ==================
 
-Both suites (``hx_output_large`` and ``hx_output_small``) were run with the 14
-tests above other than ``test_read_ahead_records``, and all 28 pass (42 s
-and 12 s of simulation). With that test added, both suites were run again with
-all 15 tests, and all 30 pass (53 s and 11 s). Both units and the
-harness were linted with ``verilator --lint-only -Wall`` on both builds, with
-and without ``HX_USE_MACROS``, and formatted with Verible. ``make elab``,
-``make synth`` and the whole-design lint were not run, so the timing of the
-pair select (a 36-bit lowest-set-bit pick followed by an AND-OR of the block
-masks in one stage, in both units) has not been measured.
+Both suites (``hx_output_large`` and ``hx_output_small``) were run with
+``python3 dv/run_tests.py --suite 'hx_output*' -j 4`` and all 18 tests pass on
+each build (36 in all), in 21 s and 4 s of simulation. ``hx_readout`` was
+linted alone with ``verilator --lint-only -Wall`` on both builds and formatted
+with Verible. ``make elab`` and ``make synth`` were not run, so neither the
+timing of the pair select (a 36-bit lowest-set-bit pick followed by an AND-OR
+of the block masks in one stage, in both units) nor that of the multiply stage
+has been measured.
 
 The table below lists deliberate test bugs. Each was applied to a copy of
 ``rtl/`` outside the repository and run with ``--rtl-root`` on the small
@@ -523,144 +638,14 @@ Bug   Change in the copy                                      Failing test
 11    Full-polarization tile taken on its row block alone     ``test_weights_subarrays``
 12    Reads of a record start only once the sequencer idles   ``test_read_ahead_rate`` (0.3907)
 13    Read error never cleared at the next record             ``test_errors``
+14    K taken as 1,024 whatever the enable                    ``a_weight_value``
+15    STEP taken from the low bits of the blank count         ``a_header_walsh``
+16    Product stage loads only when empty                     ``a_weight_value`` (a duplicated beat)
+17    Operand stage loads while the product stage is held     ``a_weight_in_flight`` (a lost beat)
+18    Last flag of the product stage taken from the input     ``a_weight_value``
+19    K taken from the other record slot                      ``a_weight_value``
 ====  ======================================================  ==================================
 
-5 Unit Interfaces
-=================
-
-The signals between the three units are listed below. Each is a valid/ready
-handshake as in the interface specification, section 2, unless stated.
-
-===========================  =====================  ============================================
-Signal                       From, to               Meaning
-===========================  =====================  ============================================
-``update_valid/ready``       hx_dump to hx_wgt      Add one frame of ``update_group`` in
-``update_region``,                                  ``update_region`` for the antennas in
-``update_group``,                                   ``update_mask``
-``update_mask``
-``wgt_update_busy``          hx_wgt to hx_dump      An update is in progress
-``wgt_sweep_busy``           hx_wgt to hx_dump      The weight sweep is in progress
-``region_valid``             hx_dump to hx_readout  Level: the region of the current readout
-``region_id``,                                      turn is in READOUT, with its index,
-``region_index``,                                   configuration and memory error flag
-``region_cfg``,
-``region_error``
-``region_done``              hx_readout to hx_dump  Pulse: every packet of the region is sent
-``info_valid``,              hx_readout to hx_dump  Request for the count and flag of
-``info_group``                                      ``info_group`` of the region in readout
-``info_ready``,              hx_dump to hx_readout  Pulse that completes the request. The
-``info_frames``,                                    count and flag are valid with it, and the
-``info_saturated``                                  entry is cleared in the same cycle
-``read_valid/ready``         hx_readout to hx_wgt   Read and clear the weights of
-``read_region``,                                    ``read_group`` in ``read_region``
-``read_group``
-``weight_valid/ready``,      hx_wgt to hx_readout   Weight beats of the requested group,
-``weight_data``,                                    ``weight_last`` on beat pairs / 16 - 1
-``weight_last``
-``read_busy``                hx_wgt to hx_readout   A read is in progress
-===========================  =====================  ============================================
-
-6 Verification
-==============
-
-``dv/tests/test_hx_output.py`` drives the three units together through
-``dv/tests/hx_output_harness.v`` on both builds. Stand-ins for ``hx_tsched``
-and ``hx_lta`` take frame commands with random backpressure and return
-``frame_done`` in order after a random delay. A memory model answers reads in
-order after a random latency of 20 to 350 cycles, and the output sink applies
-random backpressure. Expected frame commands, headers, data words and weights
-come from a Python model of the interface specification. Every test has a
-cycle watchdog. The checkers in ``dv/checkers/hx_output_checker.sv`` are
-bound to the three units.
-
-The tests are listed below.
-
-=====================================  ====================================================
-Test                                   Checks
-=====================================  ====================================================
-``test_intervals``                     Boundaries at n = 0, 1, 2 with 1 to 3 groups, region
-                                       alternation, ``integration_sent`` and ``stop_done``
-``test_weights_per_group``             An antenna missing in one group changes only that
-                                       group's weights; a saturation flag in one group
-``test_zero_group``                    A group without frames is sent as zeros, PARTIAL set
-``test_token_held``                    A token held at the handover under a slow port,
-                                       ``token_held`` once, weights of both integrations
-``test_frame_done_counting``           The region stays CLOSING until its last frame is done
-``test_stop``                          Stop with and without an open integration
-``test_time_wrap``                     t across the 2^32 wrap, INDEX and START_T
-``test_reset_in_weights``              Reset during a weight packet, then a new integration
-``test_full_rate``                     No idle output cycle inside an integration with the
-                                       sink always ready and a read latency of 300 to 340
-``test_epoch_interval_step``           n from 0 to 1 at t_c = 2, first without and then with
-                                       a mode change: two integrations of index 1, the new
-                                       one sent in full
-``test_epoch_same_config``             An epoch change alone, at an equal index and
-                                       configuration, starts a new integration
-``test_config_sequence``               Six consecutive integrations with other group
-                                       counts, modes, widths and intervals, random masks
-                                       and dropped frames
-``test_weights_storage``               Random masks per group on groups whose rows cross a
-                                       macro boundary (5, 11, 17, 23 large; 23, 46, 69
-                                       small)
-``test_reset_in_update``               Reset during a weight update pass, then a new
-                                       integration
-``test_token_held_records``            Held tokens at the handover across configuration
-                                       changes under a slow port
-``test_error_region_flag``             Region error reports in two of five integrations,
-                                       ERROR on every packet of those two only
-``test_error_report_at_frame_done``    Every report in the same cycle as its frame's
-                                       ``frame_done``, one frame per integration
-``test_error_read_beats``              Errored read beats in groups 1 and 2 under a slow
-                                       port, ERROR from the weight packet of group 1 on,
-                                       then a clean one-group integration in that region
-``test_error_reset``                   Reset while an errored integration is in readout,
-                                       then a clean integration in the same region
-=====================================  ====================================================
-
-Every header field, data word and weight is compared in every test. Random
-initial RAM contents come from the simulator's random initialization, so every
-test also checks the sweep. ``hx_wgt_bank_checker`` asserts that the macro
-enables of a bank are one-hot or zero and known, and that the read select
-follows them.
-
-The table below lists deliberate test bugs. Each was applied to a copy of
-``rtl/`` outside the repository and run with ``--rtl-root`` on the small
-build. They are deliberate test bugs, not switches in the product.
-
-====  ======================================================  ==================================
-Bug   Change in the copy                                      Failing test
-====  ======================================================  ==================================
-1     Epoch left out of the boundary decision in hx_dump      ``test_epoch_same_config``
-2     hx_wgt sweep never started after reset                  ``test_weights_per_group``
-3     Presence register shifted one cycle early               ``test_weights_per_group``
-4     First 2048x39 row of a bank decoded as a 256x34 row     ``test_weights_storage``
-5     Saturation flag taken from bit 0 of the selected word   ``test_weights_per_group``
-6     ``m_frm_slot2`` driven from ``tok_slot``                ``test_config_sequence``
-====  ======================================================  ==================================
-
-Both suites (``hx_output_large`` and ``hx_output_small``) were run with the
-15 tests above, and all 30 pass. The machine was heavily loaded during these
-runs (load average 45 to 65 on 8 cores), so ``hx_output_small`` took 902 s and
-``hx_output_large`` 2,058 s, compile included, against the suite limit of
-900 s. The results were therefore taken with the limit raised for the run
-only, and the limit in the test module is unchanged. The suite times on an
-idle machine were not measured. ``test_weights_storage`` is the longest test
-of the small build (349 s of the 650 s of simulation in that run), because
-it reads out 70 groups.
-
-The four memory error tests were added later and both suites were run again
-with all 19 tests, which pass. Two deliberate test bugs of the error path were
-applied to copies of ``rtl/`` in the same way. The table below lists them.
-
-====  ======================================================  ==================================
-Bug   Change in the copy                                      Failing test
-====  ======================================================  ==================================
-7     ERROR set when an errored read beat enters the queue    ``test_error_read_beats``
-8     Region error flag never cleared at a start              ``test_error_region_flag``
-====  ======================================================  ==================================
-
-The three units and the harness were linted with ``verilator --lint-only
--Wall`` on both builds, with and without ``HX_USE_MACROS``, and formatted with
-Verible. The lint of the whole design, ``make elab`` and ``make synth`` were
-not run, so the timing of the new weight storage and of the pipelined selects
-has not been measured.
+Bugs 14 to 19 were run on the small build against the bench of this release.
+Each stops the simulation at its assertion, in the first test with weights
+(``test_weights_one_subarray``, or ``test_weight_factors`` for bugs 14 and 15).

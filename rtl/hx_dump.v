@@ -20,6 +20,7 @@ module hx_dump #(
     input  wire [    `HX_SUB_MASKS_W-1:0] s_tok_blocks,
     input  wire [`HX_SUB_INTERVALS_W-1:0] s_tok_intervals,
     input  wire [        `HX_NUM_SUB-1:0] s_tok_epochs,
+    input  wire [        `HX_WALSH_W-1:0] s_tok_walsh,
     output wire                           m_frm_valid,
     input  wire                           m_frm_ready,
     output wire [         `HX_SLOT_W-1:0] m_frm_slot,
@@ -30,6 +31,8 @@ module hx_dump #(
     output wire [    `HX_SUB_MASKS_W-1:0] m_frm_blocks,
     output wire [        `HX_NUM_SUB-1:0] m_frm_halves,
     output wire [        `HX_NUM_SUB-1:0] m_frm_firsts,
+    output wire [            `HX_T_W-1:0] m_frm_t,
+    output wire [        `HX_WALSH_W-1:0] m_frm_walsh,
     input  wire                           frame_done,
     input  wire                           sat_event,
     input  wire                           sat_region,
@@ -54,6 +57,7 @@ module hx_dump #(
     output wire [          `HX_CFG_W-1:0] m_record_cfg,
     output wire [     `HX_MAX_BLOCKS-1:0] m_record_blocks,
     output wire                           m_record_error,
+    output wire [        `HX_WALSH_W-1:0] m_record_walsh,
     input  wire                           record_done,
     input  wire                           s_info_valid,
     output wire                           s_info_ready,
@@ -133,6 +137,7 @@ module hx_dump #(
   reg [`HX_SUB_MASKS_W-1:0] token_blocks_reg;
   reg [`HX_SUB_INTERVALS_W-1:0] token_intervals_reg;
   reg [SUBS-1:0] token_epochs_reg;
+  reg [`HX_WALSH_W-1:0] token_walsh_reg;
 
   wire token_accept = s_tok_valid && s_tok_ready;
   wire token_pop;
@@ -159,6 +164,7 @@ module hx_dump #(
       token_blocks_reg    <= s_tok_blocks;
       token_intervals_reg <= s_tok_intervals;
       token_epochs_reg    <= s_tok_epochs;
+      token_walsh_reg     <= s_tok_walsh;
     end
   end
 
@@ -195,6 +201,10 @@ module hx_dump #(
   reg [`HX_T_W-1:0] index_reg[0:RECORDS-1];
   reg [FLIGHT_W-1:0] remaining_reg[0:RECORDS-1];
   reg [RECORDS-1:0] error_reg;
+
+  // Walsh fields of the opening token. A Walsh change is refused unless it
+  // names every subarray with blocks, so it always restarts their records.
+  reg [`HX_WALSH_W-1:0] walsh_reg[0:RECORDS-1];
 
   // Current record and epoch of each subarray
   reg [SUBS-1:0] current_reg;
@@ -348,6 +358,7 @@ module hx_dump #(
   reg [`HX_CFG_W-1:0] offer_cfg_reg;
   reg [BLOCKS-1:0] offer_blocks_reg;
   reg offer_error_reg;
+  reg [`HX_WALSH_W-1:0] offer_walsh_reg;
 
   wire record_taken = m_record_valid && m_record_ready;
   wire [RECORD_W-1:0] done_record = queue_reg[queue_head_reg];
@@ -410,6 +421,7 @@ module hx_dump #(
       offer_cfg_reg    <= cfg_reg[candidate];
       offer_blocks_reg <= blocks_reg[candidate];
       offer_error_reg  <= error_reg[candidate];
+      offer_walsh_reg  <= walsh_reg[candidate];
     end
   end
 
@@ -420,6 +432,7 @@ module hx_dump #(
   assign m_record_cfg    = offer_cfg_reg;
   assign m_record_blocks = offer_blocks_reg;
   assign m_record_error  = offer_error_reg;
+  assign m_record_walsh  = offer_walsh_reg;
 
   // --------------------------------------------------------------------------
   // Record states
@@ -477,6 +490,7 @@ module hx_dump #(
           cfg_reg[record]    <= token_sub_cfg[SUB];
           blocks_reg[record] <= token_blocks_reg[SUB*BLOCKS+:BLOCKS];
           index_reg[record]  <= token_index_reg[SUB];
+          walsh_reg[record]  <= token_walsh_reg;
         end
       end
 
@@ -780,6 +794,8 @@ module hx_dump #(
   assign m_frm_blocks     = token_blocks_reg;
   assign m_frm_halves     = halves_reg;
   assign m_frm_firsts     = firsts_reg;
+  assign m_frm_t          = token_t_reg;
+  assign m_frm_walsh      = token_walsh_reg;
 
   assign m_update_valid   = update_valid_reg && !rst;
   assign m_update_group   = token_group_reg;

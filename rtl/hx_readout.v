@@ -31,6 +31,7 @@ module hx_readout #(
     input  wire [        `HX_CFG_W-1:0] s_record_cfg,
     input  wire [   `HX_MAX_BLOCKS-1:0] s_record_blocks,
     input  wire                         s_record_error,
+    input  wire [      `HX_WALSH_W-1:0] s_record_walsh,
     output wire                         record_done,
     output wire                         m_info_valid,
     input  wire                         m_info_ready,
@@ -93,6 +94,18 @@ module hx_readout #(
   localparam INFO_DEPTH = 4;
   localparam INFO_W = `HX_FRAME_COUNT_W + 2;
 
+  // Weight scaling: each count arrives times 1,024 and leaves times K
+  localparam WEIGHTS = `HX_WEIGHTS_PER_BEAT;
+  localparam COUNT_W = `HX_FRAME_COUNT_W;
+  localparam FACTOR_W = `HX_WALSH_K_W;
+  localparam PRODUCT_W = COUNT_W + FACTOR_W;
+  localparam WEIGHT_SHIFT = $clog2(`HX_WEIGHT_PER_FRAME);
+  localparam BLANKED_W = `HX_WALSH_BLANK_W + WEIGHT_SHIFT;
+  localparam [FACTOR_W-1:0] FULL_FACTOR = `HX_WEIGHT_PER_FRAME;
+
+  // Enable, step and blank count; the offset is in no header
+  localparam RECORD_WALSH_W = `HX_WALSH_OFFSET_LSB;
+
   // Row and column block of a table entry
   `include "hx_tile_order.vh"
 
@@ -117,6 +130,8 @@ module hx_readout #(
   reg [`HX_CFG_W-1:0] rec_cfg_reg[0:1];
   reg [`HX_MAX_BLOCKS-1:0] rec_blocks_reg[0:1];
   reg rec_error_reg[0:1];
+  reg [RECORD_WALSH_W-1:0] rec_walsh_reg[0:1];
+  reg [FACTOR_W-1:0] rec_factor_reg[0:1];
   reg [TILES_FULL-1:0] rec_member_reg[0:1];
   reg [TILE_COUNT_W-1:0] rec_tiles_reg[0:1];
   reg [PAIR_COUNT_W-1:0] rec_pairs_reg[0:1];
@@ -131,6 +146,7 @@ module hx_readout #(
   wire setup_mode = rec_cfg_reg[setup_slot_reg][`HX_CFG_MODE_LSB];
   wire [`HX_INTERVAL_W-1:0] setup_interval =
       rec_cfg_reg[setup_slot_reg][`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W];
+  wire [RECORD_WALSH_W-1:0] setup_walsh = rec_walsh_reg[setup_slot_reg];
   wire [TILES_FULL-1:0] member_full;
   wire [TILES_FULL-1:0] member_par;
 
@@ -172,10 +188,16 @@ module hx_readout #(
     end
   endfunction
 
+  // Blanked samples per frame, B << (10 - p), formed as (B << 10) >> p so
+  // that the shift never goes negative
+  wire    [ `HX_WALSH_STEP_W-1:0] setup_step = setup_walsh[`HX_WALSH_STEP_LSB+:`HX_WALSH_STEP_W];
+  wire    [`HX_WALSH_BLANK_W-1:0] setup_blank = setup_walsh[`HX_WALSH_BLANK_LSB+:`HX_WALSH_BLANK_W];
+  wire    [        BLANKED_W-1:0] setup_blanked = {setup_blank, {WEIGHT_SHIFT{1'b0}}} >> setup_step;
+
   // Blocks of the record and tiles of its table
-  reg     [BLOCK_COUNT_W-1:0] block_count;
-  reg     [ TILE_COUNT_W-1:0] tile_count;
-  integer                     bit_index;
+  reg     [    BLOCK_COUNT_W-1:0] block_count;
+  reg     [     TILE_COUNT_W-1:0] tile_count;
+  integer                         bit_index;
 
   always @(*) begin
     block_count = {BLOCK_COUNT_W{1'b0}};
@@ -222,6 +244,7 @@ module hx_readout #(
       rec_cfg_reg[take_slot_reg]    <= s_record_cfg;
       rec_blocks_reg[take_slot_reg] <= s_record_blocks;
       rec_error_reg[take_slot_reg]  <= s_record_error;
+      rec_walsh_reg[take_slot_reg]  <= s_record_walsh[RECORD_WALSH_W-1:0];
     end
     if (setup_reg) begin
       rec_member_reg[setup_slot_reg] <= setup_mode ? member_par : member_full;
@@ -229,6 +252,8 @@ module hx_readout #(
       rec_start_t_reg[setup_slot_reg] <= rec_index_reg[setup_slot_reg] << setup_interval;
       rec_full_frames_reg[setup_slot_reg] <= {{(`HX_FRAME_COUNT_W - 1) {1'b0}}, 1'b1} <<
           setup_interval;
+      rec_factor_reg[setup_slot_reg] <= setup_walsh[`HX_WALSH_ENABLE_LSB] ?
+          FULL_FACTOR - setup_blanked[FACTOR_W-1:0] : FULL_FACTOR;
     end
     if (setup_count_reg) begin
       rec_tiles_reg[setup_slot_reg] <= tile_count;
@@ -520,10 +545,20 @@ module hx_readout #(
       data_empty, data_count, s_rd_last, error_valid, error_ready, error_full, error_empty,
       error_count};
 
+  // hx_wgt leaves the bits of each field below 1,024 and above the count at
+  // zero. Legal Walsh settings (B below 2^p) keep the blanked count below 1,024.
+  wire unused_bits = &{
+    1'b0,
+    s_weight_data,
+    s_record_walsh[`HX_WALSH_W-1:RECORD_WALSH_W],
+    setup_blanked[BLANKED_W-1:FACTOR_W]
+  };
+
   // --------------------------------------------------------------------------
   // Headers
   // --------------------------------------------------------------------------
   wire [`HX_CFG_W-1:0] seq_cfg = rec_cfg_reg[seq_slot_reg];
+  wire [RECORD_WALSH_W-1:0] seq_walsh = rec_walsh_reg[seq_slot_reg];
   wire seq_mode = seq_cfg[`HX_CFG_MODE_LSB];
   wire seq_width = seq_cfg[`HX_CFG_WIDTH_LSB];
   wire [`HX_INTERVAL_W-1:0] seq_interval = seq_cfg[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W];
@@ -571,6 +606,9 @@ module hx_readout #(
       header[`HX_OUT_NUM_ANT_LSB+:`HX_OUT_NUM_ANT_W] = ANTENNAS_FIELD;
       header[`HX_OUT_SUB_LSB+:`HX_OUT_SUB_W] = rec_sub_reg[seq_slot_reg];
       header[`HX_OUT_BLOCKS_LSB+:`HX_OUT_BLOCKS_W] = rec_blocks_reg[seq_slot_reg];
+      header[`HX_OUT_WALSH_LSB] = seq_walsh[`HX_WALSH_ENABLE_LSB];
+      header[`HX_OUT_STEP_LSB+:`HX_OUT_STEP_W] = seq_walsh[`HX_WALSH_STEP_LSB+:`HX_WALSH_STEP_W];
+      header[`HX_OUT_BLANK_LSB+:`HX_OUT_BLANK_W] = seq_walsh[`HX_WALSH_BLANK_LSB+:`HX_WALSH_BLANK_W];
     end
   endfunction
 
@@ -609,7 +647,7 @@ module hx_readout #(
   wire last_data_beat = (seq_beat_reg == seq_data_beats - 1'b1);
   wire last_seq_group = (seq_group_reg == seq_last_group);
   wire weight_accept = (seq_state_reg == SEQ_WEIGHT) && out_accept;
-  wire                       group_end = (weight_accept && s_weight_last) ||
+  wire                       group_end = (weight_accept && out_last) ||
       ((seq_state_reg == SEQ_WEIGHT_HEADER) && out_accept && no_weights);
   wire                       next_group = (seq_state_reg == SEQ_IDLE) ?
       (ready_reg[seq_slot_reg] && info_valid) : (seq_state_reg == SEQ_WAIT) ? info_valid :
@@ -749,6 +787,71 @@ module hx_readout #(
   assign m_read_blocks = rec_blocks_reg[seq_slot_reg];
 
   // --------------------------------------------------------------------------
+  // Weight scaling
+  // --------------------------------------------------------------------------
+  // Two stages: the counts and K are registered, then multiplied into the
+  // product register. Each stage advances when the one after it is empty or
+  // moving, so the sequencer takes one beat per cycle.
+  reg scale_valid_reg;
+  reg scale_last_reg;
+  reg [WEIGHTS*COUNT_W-1:0] scale_counts_reg;
+  reg [FACTOR_W-1:0] scale_factor_reg;
+  reg product_valid_reg;
+  reg product_last_reg;
+  reg [WEIGHTS*PRODUCT_W-1:0] product_reg;
+
+  wire weight_take = (seq_state_reg == SEQ_WEIGHT) && out_ready;
+  wire product_ready = !product_valid_reg || weight_take;
+  wire scale_ready = !scale_valid_reg || product_ready;
+  wire scale_load = s_weight_valid && s_weight_ready;
+  wire product_load = scale_valid_reg && product_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      scale_valid_reg   <= 1'b0;
+      product_valid_reg <= 1'b0;
+    end else begin
+      if (scale_ready) begin
+        scale_valid_reg <= scale_load;
+      end
+      if (product_ready) begin
+        product_valid_reg <= scale_valid_reg;
+      end
+    end
+  end
+
+  // Counts, K and products
+  wire [WEIGHTS*COUNT_W-1:0] weight_counts;
+  wire [WEIGHTS*PRODUCT_W-1:0] weight_products;
+  wire [`HX_AXIS_W-1:0] product_beat;
+
+  genvar weight;
+  generate
+    for (weight = 0; weight < WEIGHTS; weight = weight + 1) begin : g_weight
+      assign weight_counts[weight*COUNT_W+:COUNT_W] =
+          s_weight_data[weight*`HX_WEIGHT_W+WEIGHT_SHIFT+:COUNT_W];
+      assign weight_products[weight*PRODUCT_W+:PRODUCT_W] =
+          {{FACTOR_W{1'b0}}, scale_counts_reg[weight*COUNT_W+:COUNT_W]} *
+          {{COUNT_W{1'b0}}, scale_factor_reg};
+      assign product_beat[weight*`HX_WEIGHT_W+:`HX_WEIGHT_W] = {
+        {(`HX_WEIGHT_W - PRODUCT_W) {1'b0}}, product_reg[weight*PRODUCT_W+:PRODUCT_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (scale_load) begin
+      scale_counts_reg <= weight_counts;
+      scale_factor_reg <= rec_factor_reg[seq_slot_reg];
+      scale_last_reg   <= s_weight_last;
+    end
+    if (product_load) begin
+      product_reg      <= weight_products;
+      product_last_reg <= scale_last_reg;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Output beat
   // --------------------------------------------------------------------------
   // The weight header waits while the previous group's clear is still queued,
@@ -774,9 +877,9 @@ module hx_readout #(
         out_last = no_weights;
       end
       SEQ_WEIGHT: begin
-        out_valid = s_weight_valid;
-        out_data  = s_weight_data;
-        out_last  = s_weight_last;
+        out_valid = product_valid_reg;
+        out_data  = product_beat;
+        out_last  = product_last_reg;
       end
       default: begin
         out_valid = 1'b0;
@@ -785,7 +888,7 @@ module hx_readout #(
   end
 
   assign data_pop       = (seq_state_reg == SEQ_DATA) && !seq_zero_reg && out_accept;
-  assign s_weight_ready = (seq_state_reg == SEQ_WEIGHT) && out_ready;
+  assign s_weight_ready = scale_ready && !rst;
 
   hx_reg_slice #(
       .WIDTH(`HX_AXIS_W + 1)

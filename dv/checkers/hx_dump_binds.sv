@@ -68,7 +68,8 @@ bind hx_dump hx_dump_checker #(
 );
 
 bind hx_dump hx_handshake_checker #(
-    .WIDTH(2 * `HX_SLOT_W + `HX_GROUP_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W + 2 * `HX_NUM_SUB)
+    .WIDTH(2 * `HX_SLOT_W + `HX_GROUP_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W + 2 * `HX_NUM_SUB +
+           `HX_T_W + `HX_WALSH_W)
 ) u_frame_handshake (
     .clk(clk),
     .rst(rst),
@@ -82,7 +83,9 @@ bind hx_dump hx_handshake_checker #(
       m_frm_cfg,
       m_frm_blocks,
       m_frm_halves,
-      m_frm_firsts
+      m_frm_firsts,
+      m_frm_t,
+      m_frm_walsh
     })
 );
 
@@ -97,14 +100,20 @@ bind hx_dump hx_handshake_checker #(
 );
 
 bind hx_dump hx_handshake_checker #(
-    .WIDTH(`HX_SUB_W + 1 + `HX_T_W + `HX_CFG_W + `HX_MAX_BLOCKS + 1)
+    .WIDTH(`HX_SUB_W + 1 + `HX_T_W + `HX_CFG_W + `HX_MAX_BLOCKS + 1 + `HX_WALSH_W)
 ) u_record_handshake (
     .clk(clk),
     .rst(rst),
     .valid(m_record_valid),
     .ready(m_record_ready),
     .data({
-      m_record_sub, m_record_region, m_record_index, m_record_cfg, m_record_blocks, m_record_error
+      m_record_sub,
+      m_record_region,
+      m_record_index,
+      m_record_cfg,
+      m_record_blocks,
+      m_record_error,
+      m_record_walsh
     })
 );
 

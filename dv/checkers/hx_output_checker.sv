@@ -123,6 +123,9 @@ module hx_readout_checker #(
     input logic                       clk,
     input logic                       rst,
     input logic                       m_axis_tvalid,
+    input logic                       m_axis_tready,
+    input logic [     `HX_AXIS_W-1:0] m_axis_tdata,
+    input logic                       m_axis_tlast,
     input logic [`HX_AXIS_KEEP_W-1:0] m_axis_tkeep,
     input logic                       m_rd_valid,
     input logic [ `HX_AXI_ADDR_W-1:0] m_rd_addr,
@@ -130,7 +133,13 @@ module hx_readout_checker #(
     input logic                       s_rd_valid,
     input logic                       data_ready,
     input logic [       CREDIT_W-1:0] credit,
+    input logic                       s_record_valid,
     input logic                       s_record_ready,
+    input logic [    `HX_WALSH_W-1:0] s_record_walsh,
+    input logic                       s_weight_valid,
+    input logic                       s_weight_ready,
+    input logic [     `HX_AXIS_W-1:0] s_weight_data,
+    input logic                       s_weight_last,
     input logic [                1:0] held,
     input logic                       record_done,
     input logic                       m_info_valid,
@@ -196,6 +205,181 @@ module hx_readout_checker #(
   a_issue_idle_empty :
   assert property (@(posedge clk) disable iff (rst || !started) held == 2'b00 |-> issue_idle)
   else $error("read issue busy with no record held");
+
+  // --------------------------------------------------------------------------
+  // Records held, by their Walsh fields
+  // --------------------------------------------------------------------------
+  localparam WEIGHTS = `HX_WEIGHTS_PER_BEAT;
+  localparam FIELD_W = `HX_WEIGHT_W;
+  localparam COUNT_W = `HX_FRAME_COUNT_W;
+  localparam FACTOR_W = `HX_WALSH_K_W;
+  localparam SHIFT = 10;
+
+  // Two records at most, freed in the order taken
+  logic [`HX_WALSH_W-1:0] walsh_queue[0:1];
+  logic [1:0] walsh_count;
+  logic walsh_head;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      walsh_count <= '0;
+      walsh_head  <= 1'b0;
+    end else begin
+      if (s_record_valid && s_record_ready) begin
+        walsh_queue[walsh_head^walsh_count[0]] <= s_record_walsh;
+      end
+      walsh_count <= walsh_count + 2'(s_record_valid && s_record_ready) - 2'(record_done);
+      if (record_done) begin
+        walsh_head <= !walsh_head;
+      end
+    end
+  end
+
+  wire [`HX_WALSH_W-1:0] walsh = walsh_queue[walsh_head];
+  wire walsh_enable = walsh[`HX_WALSH_ENABLE_LSB];
+  wire [`HX_WALSH_STEP_W-1:0] walsh_step = walsh[`HX_WALSH_STEP_LSB+:`HX_WALSH_STEP_W];
+  wire [`HX_WALSH_BLANK_W-1:0] walsh_blank = walsh[`HX_WALSH_BLANK_LSB+:`HX_WALSH_BLANK_W];
+
+  // K = 1024 - (B << (10 - p)) with demodulation on, 1,024 otherwise
+  function automatic int unsigned factor_of(logic enable, int unsigned step, int unsigned blank);
+    if (!enable) return 1024;
+    return 1024 - ((blank << SHIFT) >> step);
+  endfunction
+
+  wire [31:0] factor = factor_of(walsh_enable, walsh_step, walsh_blank);
+
+  // --------------------------------------------------------------------------
+  // Headers
+  // --------------------------------------------------------------------------
+  logic in_packet;
+  logic weight_packet;
+  wire sent = m_axis_tvalid && m_axis_tready;
+  wire header_sent = sent && !in_packet;
+  wire weight_sent = sent && in_packet && weight_packet;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_packet     <= 1'b0;
+      weight_packet <= 1'b0;
+    end else if (sent) begin
+      in_packet <= !m_axis_tlast;
+      if (!in_packet) begin
+        weight_packet <= (m_axis_tdata[`HX_OUT_TYPE_LSB+:`HX_OUT_TYPE_W] == `HX_OUT_TYPE_WEIGHT);
+      end
+    end
+  end
+
+  a_header_record :
+  assert property (@(posedge clk) disable iff (rst || !started) header_sent |-> walsh_count != 0)
+  else $error("packet header sent with no record held");
+
+  a_header_version :
+  assert property (@(posedge clk) disable iff (rst || !started)
+      header_sent |-> m_axis_tdata[`HX_OUT_MAGIC_LSB+:`HX_OUT_MAGIC_W] == `HX_OUT_MAGIC &&
+      m_axis_tdata[`HX_OUT_VERSION_LSB+:`HX_OUT_VERSION_W] == `HX_OUT_VERSION)
+  else $error("header magic or version %h", m_axis_tdata[63:0]);
+
+  a_header_walsh :
+  assert property (@(posedge clk) disable iff (rst || !started)
+      header_sent |-> m_axis_tdata[`HX_OUT_WALSH_LSB] == walsh_enable &&
+      m_axis_tdata[`HX_OUT_STEP_LSB+:`HX_OUT_STEP_W] == walsh_step &&
+      m_axis_tdata[`HX_OUT_BLANK_LSB+:`HX_OUT_BLANK_W] == walsh_blank)
+  else
+    $error(
+        "header Walsh fields %b %h %h, record %b %h %h",
+        m_axis_tdata[`HX_OUT_WALSH_LSB],
+        m_axis_tdata[`HX_OUT_STEP_LSB+:`HX_OUT_STEP_W],
+        m_axis_tdata[`HX_OUT_BLANK_LSB+:`HX_OUT_BLANK_W],
+        walsh_enable,
+        walsh_step,
+        walsh_blank
+    );
+
+  // --------------------------------------------------------------------------
+  // Weight beats
+  // --------------------------------------------------------------------------
+  // Every beat taken from hx_wgt leaves m_axis once, in order, with each
+  // count scaled by K. Four beats fit between the two: two pipeline stages
+  // and the two places of the output slice.
+  localparam DEPTH = 8;
+  localparam FLIGHT = 4;
+
+  logic [`HX_AXIS_W:0] beat_queue[0:DEPTH-1];
+  logic [$clog2(DEPTH):0] beat_count;
+  logic [$clog2(DEPTH)-1:0] beat_head;
+
+  wire beat_taken = s_weight_valid && s_weight_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beat_count <= '0;
+      beat_head  <= '0;
+    end else begin
+      if (beat_taken) begin
+        beat_queue[beat_head+beat_count[$clog2(DEPTH)-1:0]] <= {s_weight_last, s_weight_data};
+      end
+      beat_count <= beat_count + ($clog2(
+          DEPTH
+      ) + 1)'(beat_taken) - ($clog2(
+          DEPTH
+      ) + 1)'(weight_sent);
+      if (weight_sent) begin
+        beat_head <= beat_head + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [`HX_AXIS_W-1:0] scaled(logic [`HX_AXIS_W-1:0] beat, int unsigned k);
+    logic [`HX_AXIS_W-1:0] result;
+    for (int index = 0; index < WEIGHTS; index++) begin
+      result[index*FIELD_W+:FIELD_W] = FIELD_W'((beat[index*FIELD_W+:FIELD_W] >> SHIFT) * k);
+    end
+    return result;
+  endfunction
+
+  function automatic logic shaped(logic [`HX_AXIS_W-1:0] beat);
+    logic good = 1'b1;
+    for (int index = 0; index < WEIGHTS; index++) begin
+      if ((beat[index*FIELD_W+:FIELD_W] & ~(((1 << COUNT_W) - 1) << SHIFT)) != 0) good = 1'b0;
+    end
+    return good;
+  endfunction
+
+  wire [`HX_AXIS_W:0] expected_beat = beat_queue[beat_head];
+
+  a_weight_shape :
+  assert property (@(posedge clk) disable iff (rst || !started) beat_taken |-> shaped(
+      s_weight_data
+  ))
+  else $error("weight field from hx_wgt not an 11-bit count times 1,024");
+
+  a_weight_not_invented :
+  assert property (@(posedge clk) disable iff (rst || !started) weight_sent |-> beat_count != 0)
+  else $error("weight beat sent that hx_wgt never gave");
+
+  a_weight_in_flight :
+  assert property (@(posedge clk) disable iff (rst || !started) beat_count <= FLIGHT)
+  else $error("%0d weight beats between hx_wgt and m_axis", beat_count);
+
+  a_weight_value :
+  assert property (@(posedge clk) disable iff (rst || !started)
+      weight_sent && beat_count != 0 |->
+      m_axis_tdata == scaled(
+      expected_beat[`HX_AXIS_W-1:0], factor
+  ) && m_axis_tlast == expected_beat[`HX_AXIS_W])
+  else $error("weight beat differs from the count times K = %0d", factor);
+
+  a_weight_drained :
+  assert property (@(posedge clk) disable iff (rst || !started) record_done |-> beat_count == 0)
+  else $error("record done with %0d weight beats not sent", beat_count);
+
+  // Weight packets scaled below 1,024, and a full weight pipeline
+  c_weight_scaled :
+  cover property (@(posedge clk) disable iff (rst || !started) weight_sent && factor < 1024);
+
+  c_weight_stalled :
+  cover property (@(posedge clk) disable iff (rst || !started)
+      beat_count == FLIGHT && !m_axis_tready);
 
 endmodule
 

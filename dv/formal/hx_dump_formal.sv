@@ -17,6 +17,7 @@ module hx_dump_formal (
     input logic [    `HX_SUB_MASKS_W-1:0] s_tok_blocks,
     input logic [`HX_SUB_INTERVALS_W-1:0] s_tok_intervals,
     input logic [        `HX_NUM_SUB-1:0] s_tok_epochs,
+    input logic [        `HX_WALSH_W-1:0] s_tok_walsh,
     input logic                           m_frm_ready,
     input logic                           frame_done,
     input logic                           sat_event,
@@ -72,6 +73,8 @@ module hx_dump_formal (
   logic [  `HX_SUB_MASKS_W-1:0] m_frm_blocks;
   logic [      `HX_NUM_SUB-1:0] m_frm_halves;
   logic [      `HX_NUM_SUB-1:0] m_frm_firsts;
+  logic [          `HX_T_W-1:0] m_frm_t;
+  logic [      `HX_WALSH_W-1:0] m_frm_walsh;
   logic                         m_update_valid;
   logic [      `HX_GROUP_W-1:0] m_update_group;
   logic [`HX_BUILD_NUM_ANT-1:0] m_update_mask;
@@ -84,6 +87,7 @@ module hx_dump_formal (
   logic [        `HX_CFG_W-1:0] m_record_cfg;
   logic [   `HX_MAX_BLOCKS-1:0] m_record_blocks;
   logic                         m_record_error;
+  logic [      `HX_WALSH_W-1:0] m_record_walsh;
   logic                         s_info_ready;
   logic [`HX_FRAME_COUNT_W-1:0] info_frames;
   logic                         info_saturated;
@@ -109,6 +113,7 @@ module hx_dump_formal (
       .s_tok_blocks    (s_tok_blocks),
       .s_tok_intervals (s_tok_intervals),
       .s_tok_epochs    (s_tok_epochs),
+      .s_tok_walsh     (s_tok_walsh),
       .m_frm_valid     (m_frm_valid),
       .m_frm_ready     (m_frm_ready),
       .m_frm_slot      (m_frm_slot),
@@ -119,6 +124,8 @@ module hx_dump_formal (
       .m_frm_blocks    (m_frm_blocks),
       .m_frm_halves    (m_frm_halves),
       .m_frm_firsts    (m_frm_firsts),
+      .m_frm_t         (m_frm_t),
+      .m_frm_walsh     (m_frm_walsh),
       .frame_done      (frame_done),
       .sat_event       (sat_event),
       .sat_region      (sat_region),
@@ -143,6 +150,7 @@ module hx_dump_formal (
       .m_record_cfg    (m_record_cfg),
       .m_record_blocks (m_record_blocks),
       .m_record_error  (m_record_error),
+      .m_record_walsh  (m_record_walsh),
       .record_done     (record_done),
       .s_info_valid    (s_info_valid),
       .s_info_ready    (s_info_ready),

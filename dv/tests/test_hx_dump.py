@@ -79,6 +79,11 @@ def make_cfg(mode=0, width=0, interval=0, groups=1):
     return mode | (width << 1) | (interval << 2) | (groups << 6)
 
 
+def make_walsh(enable=0, step=0, blank=0, offset=0):
+    """Walsh fields of a token: {offset, blank, step, enable} (interface 8.1)."""
+    return enable | (step << 1) | (blank << 5) | (offset << 13)
+
+
 def low_blocks(count):
     return (1 << count) - 1
 
@@ -93,8 +98,10 @@ class Config:
         self.blocks = list(blocks) + [0] * (SUBS - len(blocks))
         self.intervals = list(intervals) + [0] * (SUBS - len(intervals))
         self.epochs = [0] * SUBS
+        self.walsh = 0
 
-    def commit(self, names=None, blocks=None, intervals=None, mode=None, groups=None):
+    def commit(self, names=None, blocks=None, intervals=None, mode=None, groups=None,
+               walsh=None):
         """Apply a commit; named subarrays toggle their epoch (a start names all)."""
         names = range(SUBS) if names is None else names
         for sub in names:
@@ -107,6 +114,8 @@ class Config:
             self.mode = mode
         if groups is not None:
             self.groups = groups
+        if walsh is not None:
+            self.walsh = make_walsh(*walsh)
 
     def token(self, t, group, mask, slot=0, slot2=None):
         return {
@@ -120,6 +129,7 @@ class Config:
             "blocks": sum(self.blocks[s] << (8 * s) for s in range(SUBS)),
             "intervals": sum(self.intervals[s] << (4 * s) for s in range(SUBS)),
             "epochs": sum(self.epochs[s] << s for s in range(SUBS)),
+            "walsh": self.walsh,
         }
 
 
@@ -146,6 +156,7 @@ class Record:
         self.index = 0
         self.mode = 0
         self.error = False
+        self.walsh = 0
         self.counts = {}
         self.saturated = set()
         self.last_frame = -1
@@ -248,6 +259,7 @@ class Model:
             record.blocks = fields["blocks"][sub]
             record.index = token["t"] >> fields["intervals"][sub]
             record.error = False
+            record.walsh = token["walsh"]
             self.current[sub] = half
             self.epochs[sub] = fields["epochs"][sub]
             self.opened.append(2 * sub + half)
@@ -268,7 +280,7 @@ class Model:
         self.expected_frames.append({
             "slot": token["slot"], "slot2": token["slot2"], "group": group,
             "mask": token["mask"], "cfg": token["cfg"], "blocks": token["blocks"],
-            "halves": halves, "firsts": firsts,
+            "halves": halves, "firsts": firsts, "t": token["t"], "walsh": token["walsh"],
         })
         self.pending = None
         return True
@@ -387,7 +399,8 @@ class Bench:
         dut.rst.value = 1
         for name in ("s_tok_valid", "s_tok_stop", "s_tok_t", "s_tok_group", "s_tok_slot",
                      "s_tok_slot2", "s_tok_mask", "s_tok_cfg", "s_tok_blocks",
-                     "s_tok_intervals", "s_tok_epochs", "m_frm_ready", "frame_done",
+                     "s_tok_intervals", "s_tok_epochs", "s_tok_walsh", "m_frm_ready",
+                     "frame_done",
                      "sat_event", "sat_region", "sat_sub", "sat_group", "err_valid",
                      "err_region", "err_sub", "m_update_ready", "wgt_update_busy",
                      "wgt_sweep_busy", "m_record_ready", "record_done", "s_info_valid",
@@ -427,7 +440,8 @@ class Bench:
         self.tokens.append({"stop": 1, "t": 0, "group": 0, "slot": 0, "slot2": 0, "mask": 0,
                             "cfg": 0, "blocks": self.rng.getrandbits(32),
                             "intervals": self.rng.getrandbits(16),
-                            "epochs": self.rng.getrandbits(4)})
+                            "epochs": self.rng.getrandbits(4),
+                            "walsh": self.rng.getrandbits(29)})
 
     def sat(self, sub, half, group):
         self.events.append(("sat", sub, half, group))
@@ -498,6 +512,7 @@ class Bench:
             drive("s_tok_blocks", token["blocks"])
             drive("s_tok_intervals", token["intervals"])
             drive("s_tok_epochs", token["epochs"])
+            drive("s_tok_walsh", token["walsh"])
             drive("s_tok_valid", 1)
             self.last_token = token
 
@@ -508,6 +523,7 @@ class Bench:
                 "group": read("m_frm_group"), "mask": read("m_frm_mask"),
                 "cfg": read("m_frm_cfg"), "blocks": read("m_frm_blocks"),
                 "halves": read("m_frm_halves"), "firsts": read("m_frm_firsts"),
+                "t": read("m_frm_t"), "walsh": read("m_frm_walsh"),
             }
             position = len(self.frames_seen)
             self.frames_seen.append(command)
@@ -585,6 +601,7 @@ class Bench:
                 "number": 2 * read("m_record_sub") + read("m_record_region"),
                 "index": read("m_record_index"), "cfg": read("m_record_cfg"),
                 "blocks": read("m_record_blocks"), "error": read("m_record_error"),
+                "walsh": read("m_record_walsh"),
             }
             self.offers.append(offer)
             number = model.next_offer()
@@ -594,7 +611,8 @@ class Bench:
                 raise AssertionError(f"record {number} offered before its frames were done")
             record = model.records[number]
             want = {"number": number, "index": record.index & 0xFFFFFFFF, "cfg": record.cfg,
-                    "blocks": record.blocks, "error": int(record.error)}
+                    "blocks": record.blocks, "error": int(record.error),
+                    "walsh": record.walsh}
             if offer != want:
                 raise AssertionError(f"record offer {offer}, want {want}")
             model.take(number)
@@ -1155,9 +1173,17 @@ def random_partition(rng, blocks, mode):
     return masks
 
 
+def random_walsh(rng):
+    """Legal Walsh fields (rule 7 of 5.3): p = 0 to 8 and B below 2^p."""
+    step = rng.randint(0, 8)
+    return (rng.randint(0, 1), step, rng.randrange(1 << step), rng.getrandbits(16))
+
+
 async def random_stream(dut, seed, tokens):
     bench = await new_bench(dut, seed=seed, watchdog=120000, done_delay=(12, 300))
     rng = bench.rng
+    # Walsh fields from a source of their own, so the other draws keep their seed
+    walsh_rng = random.Random(seed + 1)
     blocks = bench.build["blocks"]
     config = Config(random_partition(rng, blocks, 0), groups=rng.randint(1, 3),
                     intervals=[rng.randint(0, 2) for _ in range(SUBS)])
@@ -1191,7 +1217,8 @@ async def random_stream(dut, seed, tokens):
                     continue
             config.commit(names=names, blocks=masks,
                           intervals=[rng.randint(0, 2) for _ in range(SUBS)], mode=mode,
-                          groups=rng.randint(1, 3) if named_all else None)
+                          groups=rng.randint(1, 3) if named_all else None,
+                          walsh=random_walsh(walsh_rng) if named_all else None)
         elif roll < 0.20:
             bench.readout_hold = not bench.readout_hold
         for group in range(config.groups):
@@ -1220,6 +1247,47 @@ async def random_stream(dut, seed, tokens):
     dut._log.info("%d tokens, %d frames, %d records, %d held", sent, len(bench.frames_seen),
                   len(bench.offers), bench.held_pulses)
     assert len(bench.offers) > 10
+
+
+@cocotb.test()
+async def test_walsh_fields(dut):
+    """Walsh fields and t pass to the frame command; each record keeps its opening token's."""
+    bench = await new_bench(dut, seed=28)
+    lower, upper = split_halves(bench)
+    config = whole_array(bench, groups=2, intervals=(1,))
+    settings = [(1, 3, 7, 0xFFF0), (1, 8, 255, 0x0001), (0, 8, 255, 0xFFFF), (1, 1, 1, 0x8000)]
+    config.commit(walsh=settings[0])
+    start = 0xFFFF_FFFC
+    times = []
+    for t in range(start, start + 4):
+        for group in range(2):
+            bench.send(config, t, group)
+            times.append(t & 0xFFFF_FFFF)
+    # A Walsh change names every subarray with blocks, so both restart at t_c
+    config.commit(names=(0, 1), blocks=[lower, upper, 0, 0], intervals=(1, 1),
+                  walsh=settings[1])
+    for t in range(start + 4, start + 6):
+        for group in range(2):
+            bench.send(config, t, group)
+            times.append(t & 0xFFFF_FFFF)
+    config.commit(names=(0, 1), walsh=settings[2])
+    bench.send(config, start + 6, 0)
+    times.append((start + 6) & 0xFFFF_FFFF)
+    config.commit(names=(0, 1), walsh=settings[3])
+    bench.send(config, start + 7, 1)
+    times.append((start + 7) & 0xFFFF_FFFF)
+    bench.stop()
+    await bench.drain()
+    bench.finish()
+    seen = [frame["t"] for frame in bench.frames_seen]
+    assert seen == times, f"frame command times {seen}"
+    buses = [make_walsh(*setting) for setting in settings]
+    walsh_of_frames = [frame["walsh"] for frame in bench.frames_seen]
+    assert walsh_of_frames == [buses[0]] * 8 + [buses[1]] * 4 + [buses[2], buses[3]]
+    offered = [(offer["number"], offer["walsh"]) for offer in bench.offers]
+    want = [(0, buses[0]), (1, buses[0]), (0, buses[1]), (2, buses[1]), (1, buses[2]),
+            (3, buses[2]), (0, buses[3]), (2, buses[3])]
+    assert offered == want, f"record offers {offered}"
 
 
 @cocotb.test()

@@ -59,7 +59,7 @@ LARGE = {"ants": 64, "blocks": 8}
 SMALL = {"ants": 32, "blocks": 4}
 
 OUT_MAGIC = 0x48584F55
-OUT_VERSION = 2
+OUT_VERSION = 3
 BEATS_PER_TILE = 128
 TILE_BYTES = 8192
 BEAT_BYTES = 64
@@ -78,6 +78,20 @@ def build():
 
 def make_cfg(mode=0, width=0, interval=0, groups=1):
     return mode | (width << 1) | (interval << 2) | (groups << 6)
+
+
+def make_walsh(enable=0, step=0, blank=0, offset=0):
+    """Walsh fields as the record carries them: {offset, blank, step, enable}."""
+    return enable | (step << 1) | (blank << 5) | (offset << 13)
+
+
+def walsh_factor(enable, step, blank):
+    """Samples of a frame left after blanking (interface 6.3): 4 channels of
+    256 spectra less (256 / 2^p) * B blanked spectra each, 1,024 when off."""
+    if not enable:
+        return WEIGHT_PER_FRAME
+    steps_per_frame = 256 // (1 << step)
+    return 4 * (256 - steps_per_frame * blank)
 
 
 def cfg_fields(cfg):
@@ -192,8 +206,11 @@ class Record:
 
     count = 0
 
-    def __init__(self, sub, region, index, cfg, blocks, frames, saturated=None, error=False):
+    def __init__(self, sub, region, index, cfg, blocks, frames, saturated=None, error=False,
+                 walsh=(0, 0, 0, 0)):
         self.sub = sub
+        self.walsh = tuple(walsh)
+        self.walsh_bus = make_walsh(*self.walsh)
         self.region = region
         self.index = index
         self.cfg = cfg
@@ -255,6 +272,8 @@ class Model:
         pairs = member_pairs(self.blocks, record.blocks)
         base = REGION_BASES[record.region]
         n = fields["interval"]
+        enable, step, blank, _ = record.walsh
+        factor = walsh_factor(enable, step, blank)
         result = []
         read_failed = False
         for group in range(fields["groups"]):
@@ -267,6 +286,7 @@ class Model:
                 "start_t": (record.index << n) & 0xFFFFFFFF, "frames": frames,
                 "tiles": len(tiles), "antennas": self.ants, "subarray": record.sub,
                 "blocks": record.blocks, "error": int(record.error or read_failed),
+                "walsh": enable, "step": step, "blank": blank,
             }
             addresses = [base + (group * len(table) + k) * TILE_BYTES for k in tiles]
             if frames:
@@ -280,7 +300,7 @@ class Model:
                     read_failed = True
                     common["error"] = 1
             squares = self.read_clear(record.region, group, record.blocks)
-            weights = b"".join((square * WEIGHT_PER_FRAME).astype("<u4").tobytes()
+            weights = b"".join((square * factor).astype("<u4").tobytes()
                                for square in squares)
             result.append((dict(common, type=1, beats=4 * len(pairs)), weights))
         return result
@@ -299,11 +319,12 @@ def parse_header(beat):
         "group": field(64, 16), "groups": field(80, 16), "index": field(96, 32),
         "start_t": field(128, 32), "frames": field(160, 16), "tiles": field(176, 16),
         "beats": field(192, 32), "antennas": field(224, 8), "subarray": field(232, 2),
-        "blocks": field(240, 8),
+        "blocks": field(240, 8), "walsh": field(53, 1), "step": field(256, 4),
+        "blank": field(264, 8),
     }
     # Bits the specification leaves zero
     known = 0
-    for lsb, width in ((0, 48), (48, 5), (56, 4), (64, 170), (240, 8)):
+    for lsb, width in ((0, 48), (48, 6), (56, 4), (64, 170), (240, 8), (256, 4), (264, 8)):
         known |= ((1 << width) - 1) << lsb
     fields["stray"] = value & ~known
     return fields
@@ -379,7 +400,7 @@ class Bench:
         for name in ("s_update_valid", "s_update_group", "s_update_mask", "s_update_blocks",
                      "s_update_regions", "s_record_valid", "s_record_sub", "s_record_region",
                      "s_record_index", "s_record_cfg", "s_record_blocks", "s_record_error",
-                     "m_info_ready", "info_frames", "info_saturated", "m_rd_ready",
+                     "s_record_walsh", "m_info_ready", "info_frames", "info_saturated", "m_rd_ready",
                      "s_rd_valid", "s_rd_data", "s_rd_last", "s_rd_error"):
             getattr(dut, name).value = 0
         await Timer(CLOCK_NS // 2, unit="ns")
@@ -485,6 +506,7 @@ class Bench:
             drive("s_record_cfg", record.cfg)
             drive("s_record_blocks", record.blocks)
             drive("s_record_error", int(record.error))
+            drive("s_record_walsh", record.walsh_bus)
         drive("s_record_valid", int(self.current_offer is not None))
 
     def find_record(self, sub, region):
@@ -782,7 +804,7 @@ async def test_update_during_readout(dut):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_headers(dut):
-    """Version 2 headers: every field, parallel hand, 8-bit, wrap of START_T."""
+    """Version 3 headers: every field, parallel hand, 8-bit, wrap of START_T."""
     bench = Bench(dut, seed=6)
     await bench.start(watchdog_cycles=300_000)
     blocks = block_mask(2, 3) if bench.blocks == 4 else block_mask(4, 5, 6, 7)
@@ -895,6 +917,125 @@ async def test_read_ahead_records(dut):
 
 
 # ----------------------------------------------------------------------------
+# Walsh weight factor
+# ----------------------------------------------------------------------------
+# K of the settings in the table of interface section 6.3, typed from there
+FACTOR_TABLE = {(0, 0): 1024, (1, 1): 512, (3, 0): 1024, (3, 1): 896, (3, 7): 128,
+                (8, 0): 1024, (8, 1): 1020, (8, 255): 4}
+
+
+def check_factor_table():
+    """The bench's K against the table of section 6.3, before any simulation."""
+    for (step, blank), factor in FACTOR_TABLE.items():
+        assert walsh_factor(1, step, blank) == factor, (step, blank)
+        assert walsh_factor(0, step, blank) == WEIGHT_PER_FRAME
+
+
+@cocotb.test()
+async def test_weight_factors(dut):
+    """Weights times K at every (p, B) of the table and with the enable clear, under backpressure."""
+    check_factor_table()
+    bench = Bench(dut, seed=16, out_pause=0.5, info_pause=0.3, rd_ready=0.6)
+    await bench.start(watchdog_cycles=600_000)
+    rng = bench.rng
+    masks = split_masks()
+    settings = [(1, step, blank) for step, blank in FACTOR_TABLE]
+    # Enable clear with fields that would blank: K stays 1,024, the header shows them
+    settings += [(0, 3, 7), (0, 8, 255), (0, 0, 0)]
+    offsets = [0xFFFF, 0x0000, 0xFF00, 0x00FF, 0x8000, 0x7FFF]
+    records = []
+    factors = set()
+    for number, (enable, step, blank) in enumerate(settings):
+        sub = number % 4
+        region = (number // 4) % 2
+        subs = [0, 0, 0, 0]
+        subs[sub] = masks[sub]
+        await bench.wait_until(lambda: bench.find_record(sub, region) is None, 200_000,
+                               "the earlier record of that subarray and half")
+        frames = [rng.randint(1, 4), rng.randint(0, 4)]
+        for group in range(2):
+            for _ in range(frames[group]):
+                bench.update(group, random_mask(rng, bench.ants), subs, region << sub)
+        await bench.wait_updates()
+        walsh = (enable, step, blank, offsets[number % len(offsets)])
+        record = Record(sub, region, 40 + number, make_cfg(mode=0, interval=2, groups=2),
+                        masks[sub], frames, walsh=walsh)
+        bench.offer(record)
+        records.append(record)
+        factors.add(walsh_factor(enable, step, blank))
+        await bench.wait_until(lambda: record.expected is not None, 200_000, "record taken")
+    await bench.expect(records)
+    assert factors == {1024, 512, 896, 128, 1020, 4}, sorted(factors)
+    for record in records:
+        enable, step, blank, _ = record.walsh
+        for fields, _ in record.expected:
+            assert (fields["walsh"], fields["step"], fields["blank"]) == (enable, step, blank)
+        weights = np.concatenate([np.frombuffer(payload, dtype="<u4")
+                                  for _, payload in record.expected[1::2]])
+        assert weights.any(), f"record {record.number}: every weight is zero"
+
+
+@cocotb.test()
+async def test_weight_factor_counts(dut):
+    """Counts up to 1,024 frames times K = 1020 and K = 4: the full range of both operands."""
+    bench = Bench(dut, seed=17, out_pause=0.3)
+    await bench.start(watchdog_cycles=400_000)
+    rng = bench.rng
+    masks = split_masks()
+    subs = [masks[0], 0, 0, masks[3]]
+    last = bench.blocks - 1
+    # Antenna 8b + i of each block present with probability (i + 1) / 8, so the
+    # counts spread from a few to 1,024
+    def mask():
+        value = 0
+        for block in (0, last):
+            for ant in range(8):
+                if ant == 7 or rng.random() < (ant + 1) / 8:
+                    value |= 1 << (8 * block + ant)
+        return value
+
+    for _ in range(1024):
+        bench.update(0, mask(), subs, 0b1000)
+    await bench.wait_updates(limit=200_000)
+    records = [Record(0, 0, 3, make_cfg(mode=0, interval=10, groups=1), masks[0], [1024],
+                      walsh=(1, 8, 1, 0x1234)),
+               Record(3, 1, 3, make_cfg(mode=0, interval=10, groups=1), masks[3], [1024],
+                      walsh=(1, 8, 255, 0xFFFF))]
+    for record in records:
+        bench.offer(record)
+    await bench.expect(records)
+    top = np.frombuffer(records[0].expected[1][1], dtype="<u4").max()
+    assert top == 1024 * 1020, f"largest weight {top}, want 1,024 frames times 1,020"
+
+
+@cocotb.test()
+async def test_full_rate_scaled(dut):
+    """No gap on the output stream inside a record with K = 4 while tready is high."""
+    bench = Bench(dut, seed=18, read_latency=(300, 340), rd_ready=1.0)
+    await bench.start(watchdog_cycles=200_000)
+    blocks = all_blocks()
+    subs = [blocks, 0, 0, 0]
+    for group in range(2):
+        bench.update(group, random_mask(bench.rng, bench.ants), subs, 0)
+    await bench.wait_updates()
+    record = Record(0, 0, 9, make_cfg(mode=1, interval=0, groups=2), blocks, [1, 1],
+                    walsh=(1, 8, 255, 0))
+    bench.offer(record)
+    await bench.wait_until(lambda: record.expected is not None, 1000, "record taken")
+    total = sum(1 + fields["beats"] for fields, _ in record.expected)
+    gaps = 0
+    beats = 0
+    while beats < total:
+        await RisingEdge(dut.clk)
+        if int(dut.m_axis_tvalid.value):
+            beats += 1
+        elif beats >= 2:
+            gaps += 1
+    await bench.expect([record])
+    assert gaps == 0, f"{gaps} idle cycles inside the record"
+
+
+# ----------------------------------------------------------------------------
 # Errors, events, reset and backpressure
 # ----------------------------------------------------------------------------
 @cocotb.test()
@@ -977,6 +1118,7 @@ async def test_reset_in_readout(dut):
     bench.drive("s_record_cfg", record.cfg)
     bench.drive("s_record_blocks", record.blocks)
     bench.drive("s_record_error", 0)
+    bench.drive("s_record_walsh", record.walsh_bus)
     bench.drive("s_record_valid", 1)
     bench.update(1, 0x3, [0, masks[2], 0, 0], 0)
     taken = bench.cycle
