@@ -277,7 +277,23 @@ module hx_xeng #(
   wire                                      slot_ready_pair;
   wire [                    `HX_SLOT_W-1:0] slot_ready_head2;
   wire                                      slot_access_error;
+  wire [                       `HX_T_W-1:0] commit_tc;
+
+  // Walsh demodulation and timed commits
+  wire [                   `HX_WALSH_W-1:0] walsh_shadow;
+  wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_shadow;
+  wire [                   `HX_WALSH_W-1:0] walsh_active;
+  wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] walsh_index_active;
+  wire                                      commit_timed;
   wire [                       `HX_T_W-1:0] commit_time;
+  wire                                      commit_ack;
+  wire                                      commit_late;
+  wire                                      index_wr_valid;
+  wire [                    `HX_SLOT_W-1:0] index_wr_slot;
+  wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] index_wr_data;
+  wire                                      index_rd_valid;
+  wire [                    `HX_SLOT_W-1:0] index_rd_slot;
+  wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] index_rd_data;
 
   // Frame tokens
   wire                                      tok_valid;
@@ -292,6 +308,7 @@ module hx_xeng #(
   wire [               `HX_SUB_MASKS_W-1:0] tok_blocks;
   wire [           `HX_SUB_INTERVALS_W-1:0] tok_intervals;
   wire [                   `HX_NUM_SUB-1:0] tok_epochs;
+  wire [                   `HX_WALSH_W-1:0] tok_walsh;
 
   // Frame commands
   wire                                      frm_valid;
@@ -304,6 +321,8 @@ module hx_xeng #(
   wire [               `HX_SUB_MASKS_W-1:0] frm_blocks;
   wire [                   `HX_NUM_SUB-1:0] frm_halves;
   wire [                   `HX_NUM_SUB-1:0] frm_firsts;
+  wire [                       `HX_T_W-1:0] frm_t;
+  wire [                   `HX_WALSH_W-1:0] frm_walsh;
 
   // Frame buffer compute port
   wire                                      acquire;
@@ -345,6 +364,8 @@ module hx_xeng #(
   wire [              NUM_ENG*SELECT_W-1:0] chunk_row_select;
   wire [              NUM_ENG*SELECT_W-1:0] chunk_col_select;
   wire [            NUM_ENG*`HX_UTAG_W-1:0] chunk_tag;
+  wire                                      chunk_start;
+  wire [                   `HX_WALSH_W-1:0] chunk_walsh;
   wire [                       NUM_ENG-1:0] head_open;
   wire [                       NUM_ENG-1:0] head_reserve;
   wire [                       NUM_ENG-1:0] lane_sample;
@@ -415,6 +436,7 @@ module hx_xeng #(
   wire [                     `HX_CFG_W-1:0] record_cfg;
   wire [                `HX_MAX_BLOCKS-1:0] record_blocks;
   wire                                      record_error;
+  wire [                   `HX_WALSH_W-1:0] record_walsh;
   wire                                      record_done;
   wire                                      info_valid;
   wire                                      info_ready;
@@ -487,6 +509,15 @@ module hx_xeng #(
       .sk_windows_active   (sk_windows_active),
       .sk_flag             (sk_flag),
       .sk_flag_ant         (sk_flag_ant),
+      .walsh_shadow        (walsh_shadow),
+      .walsh_index_shadow  (walsh_index_shadow),
+      .walsh_active        (walsh_active),
+      .walsh_index_active  (walsh_index_active),
+      .commit_timed        (commit_timed),
+      .commit_time         (commit_time),
+      .commit_ack          (commit_ack),
+      .commit_late         (commit_late),
+      .commit_tc           (commit_tc),
       .region0_base        (region0_base),
       .region1_base        (region1_base),
       .close_timeout       (close_timeout),
@@ -514,28 +545,30 @@ module hx_xeng #(
   hx_tpg #(
       .NUM_ANT(NUM_ANT)
   ) tpg (
-      .clk          (clk),
-      .rst          (tpg_rst),
-      .s_axis_tdata (s_axis_tdata),
-      .s_axis_tkeep (s_axis_tkeep),
-      .s_axis_tlast (s_axis_tlast),
-      .s_axis_tvalid(s_axis_tvalid_unit),
-      .s_axis_tready(s_axis_tready_unit),
-      .m_axis_tdata (in_tdata),
-      .m_axis_tkeep (in_tkeep),
-      .m_axis_tlast (in_tlast),
-      .m_axis_tvalid(in_tvalid),
-      .m_axis_tready(in_tready),
-      .tpg_enable   (tpg_enable),
-      .tpg_pattern  (tpg_pattern),
-      .tpg_width    (tpg_width),
-      .tpg_groups   (tpg_groups),
-      .tpg_period   (tpg_period),
-      .tpg_seed     (tpg_seed),
-      .tpg_t0       (tpg_t0),
-      .tpg_ant      (tpg_ant),
-      .running      (csr_running),
-      .ext_discarded(ext_discarded)
+      .clk               (clk),
+      .rst               (tpg_rst),
+      .s_axis_tdata      (s_axis_tdata),
+      .s_axis_tkeep      (s_axis_tkeep),
+      .s_axis_tlast      (s_axis_tlast),
+      .s_axis_tvalid     (s_axis_tvalid_unit),
+      .s_axis_tready     (s_axis_tready_unit),
+      .m_axis_tdata      (in_tdata),
+      .m_axis_tkeep      (in_tkeep),
+      .m_axis_tlast      (in_tlast),
+      .m_axis_tvalid     (in_tvalid),
+      .m_axis_tready     (in_tready),
+      .tpg_enable        (tpg_enable),
+      .tpg_pattern       (tpg_pattern),
+      .tpg_width         (tpg_width),
+      .tpg_groups        (tpg_groups),
+      .tpg_period        (tpg_period),
+      .tpg_seed          (tpg_seed),
+      .tpg_t0            (tpg_t0),
+      .tpg_ant           (tpg_ant),
+      .walsh_shadow      (walsh_shadow),
+      .walsh_index_shadow(walsh_index_shadow),
+      .running           (csr_running),
+      .ext_discarded     (ext_discarded)
   );
 
   hx_ingest #(
@@ -570,7 +603,18 @@ module hx_xeng #(
       .sk_windows_shadow   (sk_windows_shadow),
       .sk_enable_active    (sk_enable_active),
       .sk_windows_active   (sk_windows_active),
+      .commit_tc           (commit_tc),
+      .walsh_shadow        (walsh_shadow),
+      .walsh_index_shadow  (walsh_index_shadow),
+      .walsh_active        (walsh_active),
+      .walsh_index_active  (walsh_index_active),
+      .commit_timed        (commit_timed),
       .commit_time         (commit_time),
+      .commit_ack          (commit_ack),
+      .commit_late         (commit_late),
+      .index_wr_valid      (index_wr_valid),
+      .index_wr_slot       (index_wr_slot),
+      .index_wr_data       (index_wr_data),
       .sk_flag             (sk_flag),
       .sk_flag_ant         (sk_flag_ant),
       .buf_fill_start      (buf_fill_start),
@@ -600,6 +644,7 @@ module hx_xeng #(
       .m_tok_blocks        (tok_blocks),
       .m_tok_intervals     (tok_intervals),
       .m_tok_epochs        (tok_epochs),
+      .m_tok_walsh         (tok_walsh),
       .events              (events[`HX_EV_FRAME_INCOMPLETE:0])
   );
 
@@ -643,6 +688,12 @@ module hx_xeng #(
       .ready_head      (slot_ready_head),
       .ready_pair      (slot_ready_pair),
       .ready_head2     (slot_ready_head2),
+      .index_wr_valid  (index_wr_valid),
+      .index_wr_slot   (index_wr_slot),
+      .index_wr_data   (index_wr_data),
+      .index_rd_valid  (index_rd_valid),
+      .index_rd_slot   (index_rd_slot),
+      .index_rd_data   (index_rd_data),
       .access_error    (slot_access_error)
   );
 
@@ -666,6 +717,7 @@ module hx_xeng #(
       .s_tok_blocks    (tok_blocks),
       .s_tok_intervals (tok_intervals),
       .s_tok_epochs    (tok_epochs),
+      .s_tok_walsh     (tok_walsh),
       .m_frm_valid     (frm_valid),
       .m_frm_ready     (frm_ready),
       .m_frm_slot      (frm_slot),
@@ -676,6 +728,8 @@ module hx_xeng #(
       .m_frm_blocks    (frm_blocks),
       .m_frm_halves    (frm_halves),
       .m_frm_firsts    (frm_firsts),
+      .m_frm_t         (frm_t),
+      .m_frm_walsh     (frm_walsh),
       .frame_done      (frame_done),
       .sat_event       (sat_event),
       .sat_region      (sat_region),
@@ -700,6 +754,7 @@ module hx_xeng #(
       .m_record_cfg    (record_cfg),
       .m_record_blocks (record_blocks),
       .m_record_error  (record_error),
+      .m_record_walsh  (record_walsh),
       .record_done     (record_done),
       .s_info_valid    (info_valid),
       .s_info_ready    (info_ready),
@@ -759,6 +814,8 @@ module hx_xeng #(
       .s_frm_blocks      (frm_blocks),
       .s_frm_halves      (frm_halves),
       .s_frm_firsts      (frm_firsts),
+      .s_frm_t           (frm_t),
+      .s_frm_walsh       (frm_walsh),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
       .acquire_pair      (acquire_pair),
@@ -791,6 +848,8 @@ module hx_xeng #(
       .m_chunk_row_select(chunk_row_select),
       .m_chunk_col_select(chunk_col_select),
       .m_chunk_tag       (chunk_tag),
+      .m_chunk_start     (chunk_start),
+      .m_chunk_walsh     (chunk_walsh),
       .head_open         (head_open),
       .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
@@ -829,6 +888,8 @@ module hx_xeng #(
       .s_chunk_row_select(chunk_row_select),
       .s_chunk_col_select(chunk_col_select),
       .s_chunk_tag       (chunk_tag),
+      .s_chunk_start     (chunk_start),
+      .s_chunk_walsh     (chunk_walsh),
       .rd_valid          (rd_valid),
       .rd_slot           (rd_slot),
       .rd_quad           (rd_quad),
@@ -839,6 +900,9 @@ module hx_xeng #(
       .rd_partner        (rd_partner),
       .rd_data           (rd_data),
       .rd_data_valid     (rd_data_valid),
+      .index_rd_valid    (index_rd_valid),
+      .index_rd_slot     (index_rd_slot),
+      .index_rd_data     (index_rd_data),
       .head_open         (head_open),
       .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
@@ -991,6 +1055,7 @@ module hx_xeng #(
       .s_record_cfg        (record_cfg),
       .s_record_blocks     (record_blocks),
       .s_record_error      (record_error),
+      .s_record_walsh      (record_walsh),
       .record_done         (record_done),
       .m_info_valid        (info_valid),
       .m_info_ready        (info_ready),
@@ -1029,6 +1094,6 @@ module hx_xeng #(
 
   // Status outputs used only by the bound checkers and the tests
   wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,
-                         slot_ready_pair, slot_ready_head2, slot_access_error, commit_time};
+                         slot_ready_pair, slot_ready_head2, slot_access_error, commit_tc};
 
 endmodule

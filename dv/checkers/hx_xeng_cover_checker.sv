@@ -41,7 +41,11 @@ module hx_xeng_cover_checker #(
     input logic                                      counted_commit_refused,
     input logic                                      commit_pending,
     input logic                                      start_refused,
-    input logic [                               5:0] rules_broken,
+    input logic [                               9:0] rules_broken,
+    input logic                                      commit_busy,
+    input logic                                      timed_commit,
+    input logic                                      ingest_accept,
+    input logic                                      ingest_refuse,
     input logic                                      acquire,
     input logic                                      acquire_pair,
     input logic                                      frm_valid,
@@ -447,27 +451,51 @@ module hx_xeng_cover_checker #(
   c_event_commit_refused :
   cover property (@(posedge clk) disable iff (inactive) counted_commit_refused);
 
-  // Each rule point wants that rule alone, with no commit pending
+  // Each rule point wants that rule alone, with no commit pending or awaiting
+  // the ack of hx_ingest
   c_commit_refused_rule_1 :
   cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && !commit_pending && rules_broken == 6'b000001);
+      commit_refused && !commit_busy && rules_broken == 10'd1);
   c_commit_refused_rule_2 :
   cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && !commit_pending && rules_broken == 6'b000010);
+      commit_refused && !commit_busy && rules_broken == 10'd2);
   c_commit_refused_rule_3 :
   cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && !commit_pending && rules_broken == 6'b000100);
+      commit_refused && !commit_busy && rules_broken == 10'd4);
   c_commit_refused_rule_4 :
   cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && !commit_pending && rules_broken == 6'b001000);
+      commit_refused && !commit_busy && rules_broken == 10'd8);
   c_commit_refused_rule_5 :
   cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && !commit_pending && rules_broken == 6'b010000);
+      commit_refused && !commit_busy && rules_broken == 10'd16);
   c_commit_refused_rule_6 :
   cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && !commit_pending && rules_broken == 6'b100000);
+      commit_refused && !commit_busy && rules_broken == 10'd32);
+  c_commit_refused_rule_7 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_busy && rules_broken == 10'd64);
+  c_commit_refused_rule_8 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_busy && rules_broken == 10'd128);
+  c_commit_refused_rule_9 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_busy && rules_broken == 10'd256);
+  c_commit_refused_rule_10 :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && !commit_busy && rules_broken == 10'd512);
   c_start_refused_masks :
   cover property (@(posedge clk) disable iff (inactive) start_refused && |rules_broken[3:0]);
+  c_start_refused_walsh_step :
+  cover property (@(posedge clk) disable iff (inactive) start_refused && rules_broken[6]);
+
+  // Timed commits, decided by hx_ingest
+  c_timed_commit_accepted :
+  cover property (@(posedge clk) disable iff (inactive) ingest_accept && timed_commit);
+  c_commit_refused_rule_11 :
+  cover property (@(posedge clk) disable iff (inactive) ingest_refuse);
+  c_commit_refused_awaiting_ack :
+  cover property (@(posedge clk) disable iff (inactive)
+      commit_refused && commit_busy && !commit_pending);
 
   // ==========================================================================
   // Record state changes

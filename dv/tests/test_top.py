@@ -355,7 +355,7 @@ async def test_random_initial_state(dut):
     build = env.build
     regs = env.regs
     defaults = {
-        "ID": 0x4858_0102,
+        "ID": 0x4858_0103,
         "CONFIG": 0x0001_0000,
         "ACTIVE_CONFIG": 0x0001_0000,
         "ANT_ENABLE_LO": 0xFFFF_FFFF,
@@ -399,7 +399,7 @@ async def test_random_initial_state(dut):
     if response != RESP_OKAY:
         errors.append("ID read not OKAY")
     if fields_of("ID", value) != ID_FIELDS:
-        errors.append(f"ID fields {fields_of('ID', value)}, release 1.2 has {ID_FIELDS}")
+        errors.append(f"ID fields {fields_of('ID', value)}, release 1.3 has {ID_FIELDS}")
     response = await regs.master.read(0x800, 4)
     if int(response.resp) != RESP_SLVERR or int.from_bytes(response.data, "little"):
         errors.append("unlisted address must read zero with SLVERR")
@@ -763,7 +763,7 @@ async def first_cycle_access(env):
     assert address.done() and address.result() == env.release_edge + 4, (
         f"ID read address taken {address.result() - env.release_edge} edges after reset release"
         if address.done() else "ID read address not taken")
-    assert value == 0x4858_0102 and response == RESP_OKAY, "ID read in the first cycle after reset"
+    assert value == 0x4858_0103 and response == RESP_OKAY, "ID read in the first cycle after reset"
     await env.wait_sweep()
     counts = await env.read_counts()
     assert counts["STOPPED_PKT"] == 1, counts
