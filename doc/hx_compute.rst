@@ -29,6 +29,12 @@ samples, which takes 256 passes at 4 bits and 1,024 at 8 bits. Chunk reads run a
 and frame boundaries. No stall reaches the engines. The only flow control is a
 hold at the head of the pass stream, once per unit, described in section 5.
 
+With Walsh demodulation enabled in a frame's configuration, ``hx_opnet``
+negates the operands of every antenna whose Walsh sign is -1 and drives zero
+operands for blanked samples, as the interface specification defines in
+section 6.3. The phase, sign and index copy logic sits in ``hx_opnet_walsh``
+and is described in section 9. It adds no cycle to the operand path.
+
 2 Rounds
 ========
 
@@ -151,6 +157,10 @@ Signal                      Width                   Meaning
 ``chunk_row_select``        ``NUM_ENG`` x select    Row block select per engine
 ``chunk_col_select``        ``NUM_ENG`` x select    Column block select per engine
 ``chunk_tag``               ``NUM_ENG*HX_UTAG_W``   Unit tag per engine
+``chunk_start``             1                       First chunk of the frame, which reads the Walsh index entry
+``chunk_walsh``             ``HX_WALSH_W``          {phase, blank, step, enable} of the frame's Walsh fields,
+                                                    with the phase of the chunk's first time in place of the
+                                                    offset (section 9)
 ``rd_final``                1                       With ``rd_valid``, the last read of a frame
 ``rd_pair``                 1                       With ``rd_final``, the frame owns two slots
 ``rd_partner``              ``HX_SLOT_W``           With ``rd_final``, the frame's first slot
@@ -178,8 +188,11 @@ Read of quad q decided                  q            One per cycle, quads 0 to `
 ``rd_valid`` for quad q                 q+1          Registered, also in a hold cycle
 ``rd_data_valid``, pushed to return     q+3          ``HX_FTBUF_RD_LATENCY`` later, in real cycles
 Quad q written into chunk buffer        q+4          Popped from the return FIFO
+Walsh index entry read (first chunk)    Q            With ``rd_valid`` of the last quad, Q = ``NUM_ANT``/4
+Index copy of the buffer written        Q+2          Real cycles, in every chunk (section 9)
+Time t in Walsh phase stage             20+t         Step and blank of the time being read
 Time t read from chunk buffer           20+t
-Time t in vector register               21+t
+Time t in vector and sign registers     21+t
 Time t on lane outputs                  22+t         ``stage_en[HX_STAGE_LANE]`` of this cycle takes it
 Time t in stage s of hx_tile            22+t+s       Real cycles from here on
 Next command accepted                   15           Chunk m+1 decides its first read in cycle 16
@@ -288,6 +301,11 @@ Return FIFO (4 reads)               4,096         4,096
 Signal vector register (16 bits
 per signal)                         2,048         1,024
 Lane operand registers              1,280         320
+Walsh index copies (2 x 7N)         896           448
+Walsh fields of the chunk buffers   58            58
+(2 x 29)
+Walsh phase stage                   37            37
+Walsh signs and blank copies        68            33
 ==================================  ============  ============
 
 The chunk buffers are flops in independent register groups of one quad word
@@ -337,8 +355,86 @@ before it and the chunk buffer it fills is free, also at a width change. A
 a bubble. The hold pass of an 8-bit unit is pass 1,005 (chunk 31, step 13),
 18 passes before its last one, as at 4 bits.
 
-9 Verification
-==============
+9 Walsh Demodulation
+====================
+
+9.1 Phase, signs and negation
+-----------------------------
+
+``hx_tsched`` takes ``s_frm_t`` and ``s_frm_walsh`` with each frame command.
+When the command is taken it forms the frame's phase at time 0, (256 t +
+OFFSET) mod 2^16, for which only t mod 256 matters. Each chunk command then
+carries ``chunk_walsh``, the frame's enable, STEP and BLANK with the phase of
+the chunk's first time (16u for 4-bit chunk u, 8k for 8-bit chunk k) in place
+of the offset, and ``chunk_start`` on the first chunk command of the frame.
+``hx_opnet`` keeps these fields with the chunk's metadata until the chunk is
+consumed.
+
+The three Walsh steps each end in a register, and the stage depths are listed
+below with the cycles of section 4.
+
+=============  ================================  ===========  ==================================================
+Stage          Registers                         Time t held  Logic before the registers
+=============  ================================  ===========  ==================================================
+Phase          Phase (16), step index (7),       20+t         Chunk phase at a chunk start, otherwise the phase
+               blank bit, enable, p and B                     plus one at each new time, then the shift by p,
+                                                              the mask and the compare with B
+Sign           One sign per antenna, the blank   21+t         Copy select, 7-bit AND and parity per antenna
+               bit once per engine
+Negation       Lane operand registers            22+t         Lane select of data and signs, unpack, 5-bit
+                                                              negation, zero for a blanked sample
+=============  ================================  ===========  ==================================================
+
+The phase stage changes with the consumer's time counter, so it always holds
+the time that the consumer reads. The sign stage loads with the vector
+register, and the negation is the last logic of the lane stage. With
+demodulation off the step index is forced to 0, where every Walsh function is
++1, and the blank bit is low, so no operand is changed. At 8 bits the phase
+advances once per four passes, so all four passes of a time share its sign and
+blank bit, and each 5-bit part is negated on its own. A held lane (flagged
+antenna or engine without a sample) does not load, so its operand registers
+keep their value whether the sample is blanked or not.
+
+The operand path therefore keeps its depth. Time t still reaches the lane
+outputs in cycle 22+t, and ``lane_sample``, which drives the stage enables of
+hx_tsched, keeps its place, so the enables needed no change and the hold pass
+keeps 24 cycles from the reservation to the shadow load (section 5). An extra
+register stage between the chunk buffer and the engine would have left 27
+cells of the previous drain at the hold pass with the drain at full rate (20
+plus the depth from chunk buffer read to accumulate stage), and the head would
+have held 3 cycles per unit in place of 2.
+
+The phase stage is an incrementer or a load, a shift of up to 8 places and a
+16-bit compare. The sign stage starts from a 2-to-1 select of the copies. The
+lane stage adds a 5-bit conditional negation and a zero after the lane select
+and unpack, and the per-lane sign select runs beside the data select. These
+figures are from the RTL structure. No make target times ``hx_opnet`` alone.
+
+9.2 Index copy per chunk buffer
+-------------------------------
+
+``hx_opnet`` reads the Walsh index entry of a frame's first slot once, with the
+last quad read of the frame's first chunk (``index_rd_valid`` and
+``index_rd_slot`` with ``rd_valid``). Each chunk buffer has its own copy of an
+entry. It is written ``HX_FTBUF_RD_LATENCY`` cycles after the last quad read of
+every chunk, counted in real cycles like the read data, so the entry of a first
+chunk is taken from ``index_rd_data`` in the cycle in which it arrives. Every
+later chunk copies the copy of the other buffer, which holds its own frame.
+
+The last quad read of chunk m is decided at least 4 flowing cycles after
+chunk m-2, which used the same buffer, was last read from it, and the signs of
+that last time were formed in the same cycle as that read. The copy is written
+at least two cycles before chunk m is first read. No copy therefore changes
+under a chunk that is still consumed, and the write does not depend on how long
+hx_ftbuf keeps its read data. hx_tsched releases a
+slot after the final read of the frame, while the last chunk is still consumed
+and possibly held on drain credits. The slot can then be reopened and its entry
+rewritten, but the last chunks keep the entry of their own frame in their
+copies. Only the COMPUTE owner reads the table, because the read comes with a
+chunk read of the slot.
+
+10 Verification
+===============
 
 The subsystem testbench (``dv/tests/test_hx_compute.py``) connects
 ``hx_tsched``, ``hx_opnet``, ``hx_ftbuf`` and ``NUM_ENG`` copies of ``hx_tile``.
@@ -364,6 +460,14 @@ a unit, with the count of units issued to that engine before the frame. The
 checker also requires every slot to be read once per quad for each chunk
 command that names it, in whole rounds. No drain or hold may be left at the
 end. The tests are listed below.
+
+Each frame also carries a time t and Walsh fields, and the testbench writes its
+index entry through the frame buffer's index write port in the cycle after the
+slot opens, as hx_ingest does. The expected sums multiply every sample by the
+Walsh sign of its antenna and time and zero the blanked times, with the signs
+taken from a Sylvester Hadamard matrix built with ``numpy.kron`` and the phase,
+step and blank rule of the specification, not from the parity rule of the
+RTL. Frames without demodulation expect the products of release 1.2.
 
 ==================================  ================================================================================
 Test                                Checks
@@ -396,7 +500,53 @@ Test                                Checks
 ``test_engine_without_unit``        Frames of block 0 alone, of the last block alone, with every mask empty, of
                                     every block and of blocks 0 and 1, with drain backpressure. Every engine is
                                     skipped in some frame
+``test_walsh_4bit_steps``           4-bit frames of both modes at p = 0 (B 0), 1 (B 1), 3 (B 1 and 7) and 8
+                                    (B 255), t from 2^32 - 2 across the wrap, phases across the 2^16 wrap, flagged
+                                    antennas with blanking, and -8 in a tenth of all parts, present on negative
+                                    steps in every frame. Blanked times per frame checked against (256 / 2^p) B
+``test_walsh_8bit_steps``           8-bit frames of both modes at p = 8 (B 0 and 1), 3 (B 0), 0 and 1 (B 1), with
+                                    -128 in a tenth of all parts, present on negative steps in every frame
+``test_walsh_off_equals_plain``     Enable clear with random indices, p = 3, B = 5 and offset, at both widths:
+                                    the products of release 1.2
+``test_walsh_slot_reopened``        A frame's last unit holds on withheld room while its slot, released after
+                                    the final read, is reopened with a new index entry and a new frame. Both
+                                    frames exact. The test checks that the head still holds and the unit is not
+                                    drained when the entry is rewritten
 ==================================  ================================================================================
+
+The Walsh checker (``hx_opnet_walsh_checker``, bound into every ``hx_opnet``,
+so in the harness and in the top level) holds the properties below.
+
+======================================  ========================================================================
+Property                                Rule
+======================================  ========================================================================
+``assert_held_*_invalid``,              A lane held in a pass (engine without a sample or antenna flagged, taken
+``assert_held_*_operands_stable``       from the vector stage registers) is invalid and keeps its operands, row
+                                        and column, every engine
+``assert_blanked_*_zero``               A valid lane carries zero operands on a blanked sample. The blank bit is
+                                        formed again by the checker from the phase stage and carried to the lane
+                                        outputs
+``assert_index_read_with_first_chunk``  An index read comes only with a read of a frame's first chunk, from the
+                                        same slot
+``assert_index_read_once``,             Exactly one index read per frame
+``assert_index_read_per_frame``
+======================================  ========================================================================
+
+The cover points are listed below. A lane part of +8 at 4 bits, or an 8-bit
+high part of +8, can only be a negated -8, because unnegated parts lie in -8 to
+7.
+
+=========================  =====================================================================================
+Cover point                Hit when
+=========================  =====================================================================================
+``c_step_0`` to            A sample with demodulation on at p = 0, 1, 3 or 8 reaches a valid lane
+``c_step_8``
+``c_blanked``              A blanked sample reaches a valid lane
+``c_unblanked``            A sample with demodulation on and not blanked reaches a valid lane
+``c_negated_minus_8``      A 4-bit part of +8 on a valid lane
+``c_negated_minus_128``    An 8-bit part of +8 in the high-by-high pass and 0 in the low-by-low pass of the
+                           same lane
+=========================  =====================================================================================
 
 The deliberate test bugs below were applied to copies of the RTL, outside the
 project, and run on the small build to confirm that the tests can fail. The
@@ -435,8 +585,63 @@ Rounds without a member walked (``round_issue``   ``test_skip_last_tile_only``  
 tied to the frame valid)
 ================================================  ===================================  ================================================
 
-10 Results
+For Walsh demodulation, the deliberate test bug of design review finding 25
+is ``dv/findings/finding25_walsh_index_live.patch``, applied with
+``dv/findings/apply.py`` to a copy of the RTL and never to ``rtl/``. It keeps
+one index copy per frame in place of one per chunk buffer, taken when the
+entry read with the frame's first quad read returns, so the next frame's
+entry reaches the last chunk of the frame before it. The runs with it are
+listed below.
+
+=======================================  ====================  ====================
+Test                                     Small build           Large build
+=======================================  ====================  ====================
+``test_walsh_slot_reopened``             Fails (224 cells of   Fails (224 cells of
+                                         the last unit)        the last unit)
+``test_walsh_4bit_steps``                Fails (224 cells)     Fails (252 cells)
+``test_walsh_8bit_steps``                Fails (128 cells)     Fails (128 cells)
+``test_walsh_off_equals_plain``          Passes (no sign)      Passes (no sign)
+=======================================  ====================  ====================
+
+With the per-frame copy alone, the index still read with the last quad, the
+reopened-slot test fails on the small build but passes on the large build,
+because there the copy would change only after the last sample of the frame
+before. ``test_walsh_4bit_steps`` and ``test_walsh_8bit_steps`` catch that
+variant on both builds, at the frame boundaries of ordinary traffic.
+
+11 Results
 ==========
+
+The Walsh revision was run with ``dv/run_tests.py --suite 'hx_compute*' -j 4
+--make-jobs 4``, with bound checkers, on a shared machine, and ``make lint``
+passed on both builds. The top-level suites were not run with this revision.
+The results are listed below.
+
+====================  =============  =======
+Suite                 Result         CPU (s)
+====================  =============  =======
+``hx_compute_small``  22 of 22 pass  63
+``hx_compute_large``  22 of 22 pass  229
+====================  =============  =======
+
+The four Walsh tests were also run with ``--coverage`` on both builds. The hit
+counts of the cover points of section 10 are listed below, in cycles.
+
+=========================  ======  ======
+Cover point                Small   Large
+=========================  ======  ======
+``c_step_0``               24,576  19,456
+``c_step_1``               10,240  10,240
+``c_step_3``               15,360  14,336
+``c_step_8``               14,336  13,312
+``c_blanked``              14,328  12,412
+``c_unblanked``            50,184  44,932
+``c_negated_minus_8``      15,530  15,030
+``c_negated_minus_128``    6,787   5,924
+=========================  ======  ======
+
+The top-level suites must reach the same points in their own runs, which were
+not made here.
 
 The subarray revision was run suite by suite with ``dv/run_tests.py --suite
 <name> -j 1``, with bound checkers, on a shared and loaded machine. The

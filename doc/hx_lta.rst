@@ -804,7 +804,7 @@ following:
 The counterexamples of the reservation model map onto unit tests as follows:
 rsv_ready_in_burst onto ``test_open_burst_last_slot``, rsv_no_barrier onto
 DT1, rsv_no_window onto DT4, and rsv_no_hold and rsv_head_room_only onto the
-head tests of the hx_compute suites (hx_compute datasheet, section 9).
+head tests of the hx_compute suites (hx_compute datasheet, section 10).
 
 7.2 Limits of the checks
 ------------------------

@@ -105,6 +105,50 @@ The first and last flags and the shift code are carried once for the whole
 array in each stage, and the tag is carried with them. The accumulate stage
 uses the first and last flags of the pass held in the combine registers.
 
+3.1 Operand and sum widths
+--------------------------
+
+With Walsh demodulation a part can be negated before it reaches the engine,
+so the operand ranges are symmetric. A 4-bit part and an 8-bit high part lie
+in -8 to 8, because a negated -8 becomes +8. An 8-bit low part lies in 0 to 15,
+or in -15 to 0 when negated. A high-by-low pass can meet a negated part on one
+side and an unnegated part on the other, so its low operand is taken as -15 to
+15. The ranges of every pass are listed below, with the combine value as
+rr + ii or ir - ri before the shift.
+
+==============  =================  ===========  =============  ================
+Pass            Operands           Product      Combine        After shift
+==============  =================  ===========  =============  ================
+4 bits          -8..8 by -8..8     -64..64      -128..128      -128..128
+High by high    -8..8 by -8..8     -64..64      -128..128      -32,768..32,768
+High by low     -8..8 by -15..15   -120..120    -240..240      -3,840..3,840
+Low by low      -15..15 by         -225..225    -450..450      -450..450
+                -15..15
+==============  =================  ===========  =============  ================
+
+The widths of ``hx_tile_cell`` hold these ranges. The table below compares
+them.
+
+===============  ==========  ====================  ==========================
+Value            Width       Holds                 Largest magnitude needed
+===============  ==========  ====================  ==========================
+Operand          5           -16..15               8 (4 bits, high), 15 (low)
+Product          10          -512..511             225
+Combine          11          -1,024..1,023         450, so 10 bits suffice
+Shifted term     19          -262,144..262,143     32,768
+Accumulator      25          -16,777,216..         8,388,608 (2^23)
+                             16,777,215
+===============  ==========  ====================  ==========================
+
+The four passes of an 8-bit sample add up to the exact product of the signed
+8-bit components, whose real and imaginary parts are at most 2 x 128 x 128 =
+2^15 in magnitude, also for +128 after a negation. A unit of 256 samples
+therefore stays within 2^23. Within a sample the running sum can exceed the
+sample's product by the pass terms still to come, which add at most 32,768 +
+2 x 3,840 + 450 = 40,898 in magnitude, so no partial sum of a unit reaches
+255 x 2^15 + 40,898, well inside the 25-bit accumulator. Nothing in hx_tile
+changes for demodulation.
+
 4 Unit Transfer and Drain
 =========================
 

@@ -30,6 +30,8 @@ module hx_opnet #(
     input  wire [                  NUM_ENG*SELECT_W-1:0] s_chunk_row_select,
     input  wire [                  NUM_ENG*SELECT_W-1:0] s_chunk_col_select,
     input  wire [                NUM_ENG*`HX_UTAG_W-1:0] s_chunk_tag,
+    input  wire                                          s_chunk_start,
+    input  wire [                       `HX_WALSH_W-1:0] s_chunk_walsh,
     // Frame buffer compute port
     output wire                                          rd_valid,
     output wire [                        `HX_SLOT_W-1:0] rd_slot,
@@ -41,6 +43,10 @@ module hx_opnet #(
     output wire [                        `HX_SLOT_W-1:0] rd_partner,
     input  wire [    `HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data,
     input  wire                                          rd_data_valid,
+    // Walsh index table
+    output wire                                          index_rd_valid,
+    output wire [                        `HX_SLOT_W-1:0] index_rd_slot,
+    input  wire [         `HX_WALSH_INDEX_W*NUM_ANT-1:0] index_rd_data,
     // Head flow control
     input  wire [                           NUM_ENG-1:0] head_open,
     output wire [                           NUM_ENG-1:0] head_reserve,
@@ -88,8 +94,8 @@ module hx_opnet #(
   localparam [PHASE_W-1:0] FINAL_STEP8 = STEPS8[PHASE_W-1:0] - 1'b1;
   localparam [PHASE_W-1:0] FINAL_READ = NUM_QUADS[PHASE_W-1:0] - 1'b1;
 
-  // Chunk metadata: {tag, col_select, row_select, active, mask, shift, hold time, hold, mode,
-  // last, first}
+  // Chunk metadata: {walsh, tag, col_select, row_select, active, mask, shift, hold time, width,
+  // hold, mode, last, first}
   localparam META_FIRST = 0;
   localparam META_LAST = 1;
   localparam META_MODE = 2;
@@ -102,7 +108,8 @@ module hx_opnet #(
   localparam META_ROW_LSB = META_ACTIVE_LSB + NUM_ENG;
   localparam META_COL_LSB = META_ROW_LSB + NUM_ENG * SELECT_W;
   localparam META_TAG_LSB = META_COL_LSB + NUM_ENG * SELECT_W;
-  localparam META_W = META_TAG_LSB + NUM_ENG * `HX_UTAG_W;
+  localparam META_WALSH_LSB = META_TAG_LSB + NUM_ENG * `HX_UTAG_W;
+  localparam META_W = META_WALSH_LSB + `HX_WALSH_W;
 
   // --------------------------------------------------------------------------
   // Reader
@@ -128,6 +135,7 @@ module hx_opnet #(
   reg  [ `HX_SLOT_W-1:0] read_partner_reg;
   reg  [    PHASE_W-1:0] period_final_reg;
   reg  [    PHASE_W-1:0] last_steps_final_reg;
+  reg                    read_start_reg;
 
   wire                   phase_end = (phase_reg == period_final_reg);
   wire                   take = s_chunk_valid & s_chunk_ready;
@@ -172,6 +180,7 @@ module hx_opnet #(
       read_final_reg   <= s_chunk_final;
       read_pair_reg    <= s_chunk_width;
       read_partner_reg <= s_chunk_partner;
+      read_start_reg   <= s_chunk_start;
     end
   end
 
@@ -206,6 +215,37 @@ module hx_opnet #(
     end
   end
 
+  // Walsh index entry of the frame's first slot, read with the last quad read
+  // of the frame's first chunk. Every chunk's index copy is written when the
+  // entry of that read arrives, HX_FTBUF_RD_LATENCY cycles after it, in real
+  // cycles like the read data.
+  localparam COPY_DEPTH = `HX_FTBUF_RD_LATENCY + 1;
+
+  wire                  last_read = issue & (phase_reg == FINAL_READ);
+  reg  [COPY_DEPTH-1:0] copy_due_reg;
+  reg  [COPY_DEPTH-1:0] copy_buffer_reg;
+  reg  [COPY_DEPTH-1:0] copy_start_reg;
+  reg  [`HX_SLOT_W-1:0] index_rd_slot_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      copy_due_reg <= {COPY_DEPTH{1'b0}};
+    end else begin
+      copy_due_reg <= {copy_due_reg[COPY_DEPTH-2:0], last_read};
+    end
+  end
+
+  always @(posedge clk) begin
+    copy_buffer_reg <= {copy_buffer_reg[COPY_DEPTH-2:0], read_buffer_reg};
+    copy_start_reg  <= {copy_start_reg[COPY_DEPTH-2:0], read_start_reg};
+    if (last_read & read_start_reg) begin
+      index_rd_slot_reg <= read_slot_reg;
+    end
+  end
+
+  assign index_rd_valid = copy_due_reg[0] & copy_start_reg[0];
+  assign index_rd_slot  = index_rd_slot_reg;
+
   assign rd_valid = rd_valid_reg;
   assign rd_slot  = rd_slot_reg;
   assign rd_quad  = rd_quad_reg;
@@ -219,6 +259,7 @@ module hx_opnet #(
   reg [META_W-1:0] meta_reg[0:BUFFER_DEPTH-1];
 
   wire [META_W-1:0] take_meta = {
+    s_chunk_walsh,
     s_chunk_tag,
     s_chunk_col_select,
     s_chunk_row_select,
@@ -565,6 +606,49 @@ module hx_opnet #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Walsh phase and signs
+  // --------------------------------------------------------------------------
+  // The phase stage moves with the consumer's time counter and the sign stage
+  // loads with the vector register, so the signs and the blank bit of a sample
+  // meet its lane selection and the operand path keeps its depth.
+  wire [NUM_ANT-1:0] walsh_sign;
+  wire [NUM_ENG-1:0] walsh_blank;
+
+  wire sample_end = ~consume_width_reg | (time_reg[1:0] == 2'b11);
+
+  hx_opnet_walsh #(
+      .NUM_ANT(NUM_ANT),
+      .NUM_ENG(NUM_ENG)
+  ) u_walsh (
+      .clk            (clk),
+      .rst            (rst),
+      .copy_valid     (copy_due_reg[COPY_DEPTH-1]),
+      .copy_buffer    (copy_buffer_reg[COPY_DEPTH-1]),
+      .copy_from_table(copy_start_reg[COPY_DEPTH-1]),
+      .index_rd_data  (index_rd_data),
+      .start          (chunk_full),
+      .start_walsh    (start_meta[META_WALSH_LSB+:`HX_WALSH_W]),
+      .advance        (flow & consume_busy_reg & sample_end),
+      .consume_buffer (consume_buffer_reg),
+      .vector_load    (vector_load),
+      .sign           (walsh_sign),
+      .blank          (walsh_blank)
+  );
+
+  // Signs of the lanes of every select in both modes
+  wire [DIM-1:0] full_sign[0:NUM_BLOCKS-1];
+  wire [DIM-1:0] parallel_sign[0:NUM_BLOCKS-1];
+
+  generate
+    for (b = 0; b < NUM_BLOCKS; b = b + 1) begin : gen_sign
+      for (l = 0; l < DIM; l = l + 1) begin : gen_lane
+        assign full_sign[b][l] = walsh_sign[(b*DIM+l)/2];
+        assign parallel_sign[b][l] = walsh_sign[(b%HALF_BLOCKS)*DIM+l];
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Lane stage
   // --------------------------------------------------------------------------
   // A lane register loads only with a sample of a present antenna, so the
@@ -599,6 +683,22 @@ module hx_opnet #(
     end
   endfunction
 
+  // Both components of a negative antenna are negated, and a blanked sample
+  // gives zero. At 8 bits each part is negated on its own, so -x is
+  // 16(-h) + (-l) and -128 becomes +128.
+  function [`HX_OPERAND_W-1:0] demodulate;
+    input [`HX_OPERAND_W-1:0] part;
+    input negate;
+    input blanked;
+    begin
+      if (blanked) begin
+        demodulate = {`HX_OPERAND_W{1'b0}};
+      end else begin
+        demodulate = (part ^ {`HX_OPERAND_W{negate}}) + {{(`HX_OPERAND_W - 1) {1'b0}}, negate};
+      end
+    end
+  endfunction
+
   // Row high in the first two passes, column high in the first and third
   wire row_high = ~vector_pass_reg[1];
   wire col_high = ~vector_pass_reg[0];
@@ -616,6 +716,10 @@ module hx_opnet #(
                                                        full_bytes[row_select];
       wire [BYTES_W-1:0] col_bytes = vector_mode_reg ? parallel_bytes[col_select] :
                                                        full_bytes[col_select];
+      wire [DIM-1:0] row_signs = vector_mode_reg ? parallel_sign[row_select] :
+                                                   full_sign[row_select];
+      wire [DIM-1:0] col_signs = vector_mode_reg ? parallel_sign[col_select] :
+                                                   full_sign[col_select];
 
       assign row_load[g*DIM+:DIM] = {DIM{engine_sample[g]}} & vector_row_present_reg[g*DIM+:DIM];
       assign col_load[g*DIM+:DIM] = {DIM{engine_sample[g]}} & vector_col_present_reg[g*DIM+:DIM];
@@ -633,15 +737,22 @@ module hx_opnet #(
         wire [  `HX_OPERAND_W-1:0] row_imag = row_parts[`HX_OPERAND_W-1:0];
         wire [  `HX_OPERAND_W-1:0] col_real = col_parts[2*`HX_OPERAND_W-1:`HX_OPERAND_W];
         wire [  `HX_OPERAND_W-1:0] col_imag = col_parts[`HX_OPERAND_W-1:0];
+        wire                       row_sign = row_signs[l];
+        wire                       col_sign = col_signs[l];
+        wire                       blanked = walsh_blank[g];
+        wire [  `HX_OPERAND_W-1:0] row_real_out = demodulate(row_real, row_sign, blanked);
+        wire [  `HX_OPERAND_W-1:0] row_imag_out = demodulate(row_imag, row_sign, blanked);
+        wire [  `HX_OPERAND_W-1:0] col_real_out = demodulate(col_real, col_sign, blanked);
+        wire [  `HX_OPERAND_W-1:0] col_imag_out = demodulate(col_imag, col_sign, blanked);
 
         always @(posedge clk) begin
           if (row_load[LANE]) begin
-            row_re_reg[OPERAND+:`HX_OPERAND_W] <= row_real;
-            row_im_reg[OPERAND+:`HX_OPERAND_W] <= row_imag;
+            row_re_reg[OPERAND+:`HX_OPERAND_W] <= row_real_out;
+            row_im_reg[OPERAND+:`HX_OPERAND_W] <= row_imag_out;
           end
           if (col_load[LANE]) begin
-            col_re_reg[OPERAND+:`HX_OPERAND_W] <= col_real;
-            col_im_reg[OPERAND+:`HX_OPERAND_W] <= col_imag;
+            col_re_reg[OPERAND+:`HX_OPERAND_W] <= col_real_out;
+            col_im_reg[OPERAND+:`HX_OPERAND_W] <= col_imag_out;
           end
         end
       end

@@ -25,6 +25,11 @@ module hx_tsched #(
     input  wire [       `HX_SUB_MASKS_W-1:0] s_frm_blocks,
     input  wire [           `HX_NUM_SUB-1:0] s_frm_halves,
     input  wire [           `HX_NUM_SUB-1:0] s_frm_firsts,
+    // Only t mod 256 reaches the Walsh phase
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [               `HX_T_W-1:0] s_frm_t,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [           `HX_WALSH_W-1:0] s_frm_walsh,
     // Frame buffer slots
     output wire                              acquire,
     output wire [            `HX_SLOT_W-1:0] acquire_slot,
@@ -59,6 +64,8 @@ module hx_tsched #(
     output wire [      NUM_ENG*SELECT_W-1:0] m_chunk_row_select,
     output wire [      NUM_ENG*SELECT_W-1:0] m_chunk_col_select,
     output wire [    NUM_ENG*`HX_UTAG_W-1:0] m_chunk_tag,
+    output wire                              m_chunk_start,
+    output wire [           `HX_WALSH_W-1:0] m_chunk_walsh,
     // Head of the pass stream in the operand network
     output wire [               NUM_ENG-1:0] head_open,
     input  wire [               NUM_ENG-1:0] head_reserve,
@@ -94,6 +101,8 @@ module hx_tsched #(
   localparam [CHUNK_W-1:0] FINAL_CHUNK8 = CHUNKS8_PER_CH[CHUNK_W-1:0] - 1'b1;
 
   localparam STAGES = `HX_NUM_STAGES;
+  localparam PHASE_W = `HX_WALSH_PHASE_W;
+  localparam TIME_W = `HX_TIME_W;
 
   // The head holds the pass HEAD_LEAD passes before a unit's last one, so
   // that the last pass reaches the shadow bank at least HEAD_LEAD + 6 cycles
@@ -129,9 +138,15 @@ module hx_tsched #(
   reg  [      `HX_NUM_SUB-1:0] next_firsts_reg;
   reg  [          ENTRIES-1:0] next_member_reg;
   reg  [ENTRIES*`HX_SUB_W-1:0] next_sub_reg;
+  reg  [`HX_WALSH_PHASE_W-1:0] next_phase_reg;
+  reg  [      `HX_WALSH_W-1:0] next_walsh_reg;
 
   wire [          ENTRIES-1:0] command_member;
   wire [ENTRIES*`HX_SUB_W-1:0] command_sub;
+
+  // Walsh phase of time 0 of the frame, (256 t + offset) mod 2^16
+  wire [          PHASE_W-1:0] frame_offset = s_frm_walsh[`HX_WALSH_OFFSET_LSB+:PHASE_W];
+  wire [          PHASE_W-1:0] frame_phase = {s_frm_t[TIME_W-1:0], {TIME_W{1'b0}}} + frame_offset;
 
   reg                          frame_valid_reg;
   wire                         frame_take = next_valid_reg & ~frame_valid_reg;
@@ -160,6 +175,8 @@ module hx_tsched #(
       next_firsts_reg <= s_frm_firsts;
       next_member_reg <= command_member;
       next_sub_reg    <= command_sub;
+      next_phase_reg  <= frame_phase;
+      next_walsh_reg  <= s_frm_walsh;
     end
   end
 
@@ -175,6 +192,8 @@ module hx_tsched #(
   reg [`HX_NUM_SUB-1:0] frame_halves_reg;
   reg [`HX_NUM_SUB-1:0] frame_firsts_reg;
   reg frame_started_reg;
+  reg [PHASE_W-1:0] frame_phase_reg;
+  reg [`HX_WALSH_W-1:0] frame_walsh_reg;
 
   reg [ROUND_W-1:0] round_reg;
   reg [`HX_CH_W-1:0] ch_reg;
@@ -244,6 +263,8 @@ module hx_tsched #(
       frame_mode_reg   <= next_mode_reg;
       frame_halves_reg <= next_halves_reg;
       frame_firsts_reg <= next_firsts_reg;
+      frame_phase_reg  <= next_phase_reg;
+      frame_walsh_reg  <= next_walsh_reg;
     end
   end
 
@@ -385,6 +406,19 @@ module hx_tsched #(
     end
   end
 
+  // Walsh fields of a chunk: the phase of its first time, 16 times per chunk at
+  // 4 bits and 8 at 8 bits, in place of the offset
+  wire [TIME_W-1:0] chunk_time = frame_width_reg ? {chunk_reg, 3'b000} :
+      {chunk_reg[`HX_CHUNK_W-1:0], 4'b0000};
+  wire [PHASE_W-1:0] chunk_phase = frame_phase_reg + {{(PHASE_W - TIME_W) {1'b0}}, chunk_time};
+
+  reg [`HX_WALSH_W-1:0] chunk_walsh;
+
+  always @(*) begin
+    chunk_walsh = frame_walsh_reg;
+    chunk_walsh[`HX_WALSH_OFFSET_LSB+:PHASE_W] = chunk_phase;
+  end
+
   // --------------------------------------------------------------------------
   // Chunk command register
   // --------------------------------------------------------------------------
@@ -404,6 +438,8 @@ module hx_tsched #(
   reg [  NUM_ENG*SELECT_W-1:0] cmd_row_select_reg;
   reg [  NUM_ENG*SELECT_W-1:0] cmd_col_select_reg;
   reg [NUM_ENG*`HX_UTAG_W-1:0] cmd_tag_reg;
+  reg                          cmd_start_reg;
+  reg [       `HX_WALSH_W-1:0] cmd_walsh_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -433,6 +469,8 @@ module hx_tsched #(
       cmd_row_select_reg <= round_row_select;
       cmd_col_select_reg <= round_col_select;
       cmd_tag_reg        <= round_tag;
+      cmd_start_reg      <= ~frame_started_reg;
+      cmd_walsh_reg      <= chunk_walsh;
     end
   end
 
@@ -454,6 +492,8 @@ module hx_tsched #(
   assign m_chunk_row_select = cmd_row_select_reg;
   assign m_chunk_col_select = cmd_col_select_reg;
   assign m_chunk_tag        = cmd_tag_reg;
+  assign m_chunk_start      = cmd_start_reg;
+  assign m_chunk_walsh      = cmd_walsh_reg;
 
   // --------------------------------------------------------------------------
   // Slot acquire and release

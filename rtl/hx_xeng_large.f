@@ -20,6 +20,7 @@ rtl/hx_wgt_bank.v
 rtl/hx_wgt.v
 rtl/hx_tsched_tiles.v
 rtl/hx_tsched.v
+rtl/hx_opnet_walsh.v
 rtl/hx_opnet.v
 rtl/hx_tile_cell.v
 rtl/hx_tile_drain.v

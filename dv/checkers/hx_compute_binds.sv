@@ -75,3 +75,35 @@ bind hx_xeng hx_drain_reserve_checker #(
     .drain_ready  (drain_ready),
     .drain_last   (drain_last)
 );
+
+bind hx_opnet hx_opnet_walsh_checker #(
+    .NUM_ANT(NUM_ANT),
+    .NUM_ENG(NUM_ENG)
+) u_walsh_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .s_chunk_valid     (s_chunk_valid),
+    .s_chunk_ready     (s_chunk_ready),
+    .s_chunk_start     (s_chunk_start),
+    .rd_valid          (rd_valid),
+    .rd_slot           (rd_slot),
+    .index_rd_valid    (index_rd_valid),
+    .index_rd_slot     (index_rd_slot),
+    .vector_load       (vector_load),
+    .vector_valid      (vector_valid_reg),
+    .vector_width      (vector_width_reg),
+    .vector_active     (vector_active_reg),
+    .vector_row_present(vector_row_present_reg),
+    .vector_col_present(vector_col_present_reg),
+    .walsh_enable      (u_walsh.enable_reg),
+    .walsh_step        (u_walsh.step_reg),
+    .walsh_blank       (u_walsh.blank_count_reg),
+    .walsh_phase       (u_walsh.phase_reg),
+    .row_re            (row_re),
+    .row_im            (row_im),
+    .col_re            (col_re),
+    .col_im            (col_im),
+    .row_valid         (row_valid),
+    .col_valid         (col_valid),
+    .shift             (shift)
+);

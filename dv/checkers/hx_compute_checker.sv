@@ -334,3 +334,240 @@ module hx_drain_reserve_checker #(
   end
 
 endmodule
+
+// ----------------------------------------------------------------------------
+// Walsh demodulation in the operand network
+// ----------------------------------------------------------------------------
+module hx_opnet_walsh_checker #(
+    parameter int NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter int NUM_ENG = `HX_BUILD_NUM_ENG
+) (
+    input logic                                          clk,
+    input logic                                          rst,
+    // Chunk commands and reads
+    input logic                                          s_chunk_valid,
+    input logic                                          s_chunk_ready,
+    input logic                                          s_chunk_start,
+    input logic                                          rd_valid,
+    input logic [                        `HX_SLOT_W-1:0] rd_slot,
+    input logic                                          index_rd_valid,
+    input logic [                        `HX_SLOT_W-1:0] index_rd_slot,
+    // Phase stage and the vector stage beside it
+    input logic                                          vector_load,
+    input logic                                          vector_valid,
+    input logic                                          vector_width,
+    input logic [                           NUM_ENG-1:0] vector_active,
+    input logic [              NUM_ENG*`HX_TILE_DIM-1:0] vector_row_present,
+    input logic [              NUM_ENG*`HX_TILE_DIM-1:0] vector_col_present,
+    input logic                                          walsh_enable,
+    input logic [                  `HX_WALSH_STEP_W-1:0] walsh_step,
+    input logic [                 `HX_WALSH_BLANK_W-1:0] walsh_blank,
+    input logic [                 `HX_WALSH_PHASE_W-1:0] walsh_phase,
+    // Lane outputs
+    input logic [NUM_ENG*`HX_TILE_DIM*`HX_OPERAND_W-1:0] row_re,
+    input logic [NUM_ENG*`HX_TILE_DIM*`HX_OPERAND_W-1:0] row_im,
+    input logic [NUM_ENG*`HX_TILE_DIM*`HX_OPERAND_W-1:0] col_re,
+    input logic [NUM_ENG*`HX_TILE_DIM*`HX_OPERAND_W-1:0] col_im,
+    input logic [              NUM_ENG*`HX_TILE_DIM-1:0] row_valid,
+    input logic [              NUM_ENG*`HX_TILE_DIM-1:0] col_valid,
+    input logic [                       `HX_SHIFT_W-1:0] shift
+);
+
+  logic [1:0] reset_history;
+  wire reset_seen = reset_history[1];
+
+  initial reset_history = '0;
+
+  always @(posedge clk) begin
+    reset_history <= {reset_history[0], reset_history[0] | rst};
+  end
+
+  localparam int DIM = `HX_TILE_DIM;
+  localparam int W = `HX_OPERAND_W;
+  localparam int LANES = NUM_ENG * DIM;
+  localparam int PHASE_W = `HX_WALSH_PHASE_W;
+  localparam logic [W-1:0] PLUS_EIGHT = W'(8);
+
+  // --------------------------------------------------------------------------
+  // Index reads
+  // --------------------------------------------------------------------------
+  // A chunk's reads leave from the second cycle after its command is taken
+  // until the second cycle after the next one is taken, so the start flag of
+  // the chunk on rd_valid is the taken flag delayed by two cycles. At the
+  // window switch the index read of the chunk before is checked.
+  wire  take = s_chunk_valid && s_chunk_ready;
+  logic taken_start;
+  logic read_start;
+  logic read_start_prior;
+  logic take_delayed;
+  logic window_switch;
+  logic index_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      taken_start   <= 1'b0;
+      read_start    <= 1'b0;
+      read_start_prior <= 1'b0;
+      take_delayed  <= 1'b0;
+      window_switch <= 1'b0;
+      index_seen    <= 1'b0;
+    end else begin
+      if (take) begin
+        taken_start <= s_chunk_start;
+      end
+      read_start    <= taken_start;
+      read_start_prior <= read_start;
+      take_delayed  <= take;
+      window_switch <= take_delayed;
+      if (window_switch) begin
+        index_seen <= index_rd_valid;
+      end else if (index_rd_valid) begin
+        index_seen <= 1'b1;
+      end
+    end
+  end
+
+  assert_index_read_with_first_chunk :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      index_rd_valid |-> rd_valid && read_start && index_rd_slot == rd_slot);
+
+  assert_index_read_once :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      index_rd_valid && !window_switch |-> !index_seen);
+
+  assert_index_read_per_frame :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      window_switch && read_start_prior |-> index_seen);
+
+  // --------------------------------------------------------------------------
+  // Held lanes
+  // --------------------------------------------------------------------------
+  // A lane is held in a pass when its engine has no sample or its antenna is
+  // flagged, taken from the vector stage registers. Its operand registers
+  // keep their value, blanked or not.
+  logic [LANES-1:0] row_held;
+  logic [LANES-1:0] col_held;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_ENG; e++) begin
+      for (int l = 0; l < DIM; l++) begin
+        row_held[e*DIM+l] <= !(vector_valid && vector_active[e] && vector_row_present[e*DIM+l]);
+        col_held[e*DIM+l] <= !(vector_valid && vector_active[e] && vector_col_present[e*DIM+l]);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Blank, enable and step of the sample on the lane outputs
+  // --------------------------------------------------------------------------
+  // Formed again from the phase stage, then carried with the vector and
+  // lane registers
+  wire [PHASE_W-1:0] step_offset = walsh_phase & ~({PHASE_W{1'b1}} << walsh_step);
+  wire phase_blanked = walsh_enable && (step_offset < PHASE_W'(walsh_blank));
+
+  logic vector_blanked;
+  logic vector_enable;
+  logic [`HX_WALSH_STEP_W-1:0] vector_step;
+  logic lane_blanked;
+  logic lane_enable;
+  logic lane_width;
+  logic [`HX_WALSH_STEP_W-1:0] lane_step;
+
+  always_ff @(posedge clk) begin
+    if (vector_load) begin
+      vector_blanked <= phase_blanked;
+      vector_enable  <= walsh_enable;
+      vector_step    <= walsh_step;
+    end
+    if (vector_valid) begin
+      lane_blanked <= vector_blanked;
+      lane_enable  <= vector_enable;
+      lane_step    <= vector_step;
+      lane_width   <= vector_width;
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_lane
+    assert_held_row_invalid :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        row_held[lane] |-> !row_valid[lane]);
+
+    assert_held_col_invalid :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        col_held[lane] |-> !col_valid[lane]);
+
+    assert_held_row_operands_stable :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) row_held[lane] |-> $stable(
+        {row_re[lane*W+:W], row_im[lane*W+:W]}
+    ));
+
+    assert_held_col_operands_stable :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) col_held[lane] |-> $stable(
+        {col_re[lane*W+:W], col_im[lane*W+:W]}
+    ));
+
+    assert_blanked_row_zero :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        row_valid[lane] && lane_blanked |-> {row_re[lane*W+:W], row_im[lane*W+:W]} == '0);
+
+    assert_blanked_col_zero :
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        col_valid[lane] && lane_blanked |-> {col_re[lane*W+:W], col_im[lane*W+:W]} == '0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  // Unnegated 4-bit parts and 8-bit high parts lie in -8 to 7, so +8 on a lane
+  // can only be a negated -8. A negated -128 is +8 in the high-by-high pass
+  // and 0 in the low-by-low pass of the same lane.
+  wire lane_any = |row_valid || |col_valid;
+
+  logic [4*LANES-1:0] high_plus_eight;
+  logic [4*LANES-1:0] minus_128_part;
+  logic [4*LANES-1:0] plus_eight_4bit;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_part
+    wire [4*W-1:0] parts = {
+      row_re[lane*W+:W], row_im[lane*W+:W], col_re[lane*W+:W], col_im[lane*W+:W]
+    };
+    wire [3:0] valids = {row_valid[lane], row_valid[lane], col_valid[lane], col_valid[lane]};
+
+    for (genvar part = 0; part < 4; part++) begin : gen_component
+      localparam int INDEX = 4 * lane + part;
+
+      always_ff @(posedge clk) begin
+        if (valids[part] && lane_width && shift == `HX_SHIFT_8) begin
+          high_plus_eight[INDEX] <= parts[part*W+:W] == PLUS_EIGHT;
+        end
+      end
+
+      assign minus_128_part[INDEX] = valids[part] && lane_width && shift == `HX_SHIFT_0 &&
+          high_plus_eight[INDEX] && parts[part*W+:W] == '0;
+      assign plus_eight_4bit[INDEX] = valids[part] && !lane_width && parts[part*W+:W] == PLUS_EIGHT;
+    end
+  end
+
+  c_step_0 :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      lane_any && lane_enable && lane_step == 0);
+  c_step_1 :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      lane_any && lane_enable && lane_step == 1);
+  c_step_3 :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      lane_any && lane_enable && lane_step == 3);
+  c_step_8 :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      lane_any && lane_enable && lane_step == 8);
+  c_blanked :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) lane_any && lane_blanked);
+  c_unblanked :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen)
+      lane_any && lane_enable && !lane_blanked);
+  c_negated_minus_8 :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) |plus_eight_4bit);
+  c_negated_minus_128 :
+  cover property (@(posedge clk) disable iff (rst || !reset_seen) |minus_128_part);
+
+endmodule

@@ -20,6 +20,8 @@ module hx_compute_harness #(
     input  wire [          `HX_SUB_MASKS_W-1:0] s_frm_blocks,
     input  wire [              `HX_NUM_SUB-1:0] s_frm_halves,
     input  wire [              `HX_NUM_SUB-1:0] s_frm_firsts,
+    input  wire [                  `HX_T_W-1:0] s_frm_t,
+    input  wire [              `HX_WALSH_W-1:0] s_frm_walsh,
     // Slot loading through the ingest port of the frame buffer
     input  wire                                 load_start,
     input  wire                                 load_valid,
@@ -32,6 +34,9 @@ module hx_compute_harness #(
     input  wire [              `HX_CHUNK_W-2:0] load_pair,
     input  wire [       2*`HX_FTBUF_WORD_W-1:0] load_data,
     input  wire                                 load_done,
+    input  wire                                 load_index_valid,
+    input  wire [               `HX_SLOT_W-1:0] load_index_slot,
+    input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] load_index_data,
     // Drains and the hx_lta side of the reservations
     input  wire [                  NUM_ENG-1:0] ready_offer,
     input  wire [                  NUM_ENG-1:0] room_offer,
@@ -71,6 +76,7 @@ module hx_compute_harness #(
   localparam LANES_W = `HX_TILE_DIM * `HX_OPERAND_W;
   localparam SLOTS = `HX_NUM_SLOTS;
   localparam WORD_W = `HX_FTBUF_WORD_W;
+  localparam INDEX_W = `HX_WALSH_INDEX_W * NUM_ANT;
 
   // --------------------------------------------------------------------------
   // Reset
@@ -138,6 +144,11 @@ module hx_compute_harness #(
   wire [          `HX_SLOT_W-1:0] rd_partner;
   wire [             NUM_ENG-1:0] head_open;
   wire [             NUM_ENG-1:0] head_reserve;
+  wire                            chunk_start;
+  wire [         `HX_WALSH_W-1:0] chunk_walsh;
+  wire                            index_rd_valid;
+  wire [          `HX_SLOT_W-1:0] index_rd_slot;
+  wire [             INDEX_W-1:0] index_rd_data;
 
   hx_tsched #(
       .NUM_ANT(NUM_ANT),
@@ -155,6 +166,8 @@ module hx_compute_harness #(
       .s_frm_blocks      (s_frm_blocks),
       .s_frm_halves      (s_frm_halves),
       .s_frm_firsts      (s_frm_firsts),
+      .s_frm_t           (s_frm_t),
+      .s_frm_walsh       (s_frm_walsh),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
       .acquire_pair      (acquire_pair),
@@ -187,6 +200,8 @@ module hx_compute_harness #(
       .m_chunk_row_select(chunk_row_select),
       .m_chunk_col_select(chunk_col_select),
       .m_chunk_tag       (chunk_tag),
+      .m_chunk_start     (chunk_start),
+      .m_chunk_walsh     (chunk_walsh),
       .head_open         (head_open),
       .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
@@ -225,6 +240,8 @@ module hx_compute_harness #(
       .s_chunk_row_select(chunk_row_select),
       .s_chunk_col_select(chunk_col_select),
       .s_chunk_tag       (chunk_tag),
+      .s_chunk_start     (chunk_start),
+      .s_chunk_walsh     (chunk_walsh),
       .rd_valid          (rd_valid),
       .rd_slot           (rd_slot),
       .rd_quad           (rd_quad),
@@ -235,6 +252,9 @@ module hx_compute_harness #(
       .rd_partner        (rd_partner),
       .rd_data           (rd_data),
       .rd_data_valid     (rd_data_valid),
+      .index_rd_valid    (index_rd_valid),
+      .index_rd_slot     (index_rd_slot),
+      .index_rd_data     (index_rd_data),
       .head_open         (head_open),
       .head_reserve      (head_reserve),
       .lane_sample       (lane_sample),
@@ -369,6 +389,12 @@ module hx_compute_harness #(
       .release_slot    (release_slot),
       .release_pair    (release_pair),
       .release_slot2   (release_slot2),
+      .index_wr_valid  (load_index_valid),
+      .index_wr_slot   (load_index_slot),
+      .index_wr_data   (load_index_data),
+      .index_rd_valid  (index_rd_valid),
+      .index_rd_slot   (index_rd_slot),
+      .index_rd_data   (index_rd_data),
       .slot_state      (slot_state),
       .ready_valid     (ready_valid),
       .ready_head      (ready_head),

@@ -4,7 +4,8 @@
 """Subsystem tests of hx_tsched, hx_opnet and hx_tile.
 
 The frames are written into hx_ftbuf through its ingest port. Expected cell
-sums come from NumPy einsum over the unflagged samples of each frame.
+sums come from NumPy einsum over the unflagged samples of each frame, with the
+Walsh signs taken from a Sylvester Hadamard matrix.
 """
 
 import random
@@ -33,6 +34,7 @@ def _suite_sources():
         "rtl/hx_ftbuf.v",
         "rtl/hx_tsched_tiles.v",
         "rtl/hx_tsched.v",
+        "rtl/hx_opnet_walsh.v",
         "rtl/hx_opnet.v",
         "rtl/hx_reset_copy.v",
         "rtl/hx_tile_cell.v",
@@ -136,6 +138,13 @@ TAG_FIELDS = {
     "sub": (DEFS["HX_UTAG_SUB_LSB"], DEFS["HX_SUB_W"]),
 }
 NUM_SUB = DEFS["HX_NUM_SUB"]
+WALSH_ENABLE_LSB = DEFS["HX_WALSH_ENABLE_LSB"]
+WALSH_STEP_LSB = DEFS["HX_WALSH_STEP_LSB"]
+WALSH_BLANK_LSB = DEFS["HX_WALSH_BLANK_LSB"]
+WALSH_OFFSET_LSB = DEFS["HX_WALSH_OFFSET_LSB"]
+WALSH_INDEX_W = DEFS["HX_WALSH_INDEX_W"]
+WALSH_STEPS = DEFS["HX_WALSH_STEPS"]
+PHASE_MOD = 1 << DEFS["HX_WALSH_PHASE_W"]
 MASK_BITS = DEFS["HX_SUB_MASKS_W"] // NUM_SUB
 FULL, PARALLEL = 0, 1
 CLOCK_NS = 2
@@ -164,6 +173,51 @@ def tile_table(num_ant, mode):
     return tiles
 
 
+def hadamard(order):
+    """Sylvester Hadamard matrix in natural order: row m is Walsh function m."""
+    matrix = np.array([[1]], dtype=np.int64)
+    while matrix.shape[0] < order:
+        matrix = np.kron(np.array([[1, 1], [1, -1]], dtype=np.int64), matrix)
+    return matrix
+
+
+HADAMARD = hadamard(WALSH_STEPS)
+
+
+class Walsh:
+    """Walsh fields of one frame's configuration (interface, section 6.3)."""
+
+    def __init__(self, enable=0, step=0, blank=0, offset=0, indices=None):
+        self.enable = enable
+        self.step = step
+        self.blank = blank
+        self.offset = offset
+        self.indices = indices
+
+    def word(self):
+        return ((self.enable << WALSH_ENABLE_LSB) | (self.step << WALSH_STEP_LSB)
+                | (self.blank << WALSH_BLANK_LSB) | (self.offset << WALSH_OFFSET_LSB))
+
+    def entry(self, num_ant):
+        indices = self.indices or [0] * num_ant
+        return sum(index << (WALSH_INDEX_W * ant) for ant, index in enumerate(indices))
+
+    def weights(self, num_ant, t):
+        """Factor of every antenna and time: the sign, or 0 for a blanked time."""
+        if not self.enable:
+            return np.ones((num_ant, TIMES), dtype=np.int64)
+        k = np.arange(TIMES, dtype=np.int64)
+        phase = (256 * t + k + self.offset) % PHASE_MOD
+        steps = (phase >> self.step) % WALSH_STEPS
+        kept = (phase % (1 << self.step)) >= self.blank
+        indices = np.array(self.indices or [0] * num_ant)
+        return HADAMARD[indices][:, steps] * kept[np.newaxis, :]
+
+
+def random_walsh(rng, num_ant, step, blank, offset):
+    return Walsh(1, step, blank, offset, [rng.randrange(WALSH_STEPS) for _ in range(num_ant)])
+
+
 def tile_blocks(num_ant, mode):
     """8-antenna blocks that each tile's signals come from, in memory tile order."""
     blocks = []
@@ -179,8 +233,10 @@ class Frame:
     """One frame: samples, mask and command fields, with its expected sums."""
 
     def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1, width=4,
-                 blocks=None, halves=None, firsts=None):
+                 blocks=None, halves=None, firsts=None, t=0, walsh=None, extremes=0.0):
         self.num_ant = num_ant
+        self.t = t
+        self.walsh = walsh if walsh is not None else Walsh()
         self.width = width
         self.group = group
         self.mode = mode
@@ -199,6 +255,10 @@ class Frame:
         self.imag[0, :, 0, 0] = low
         self.real[num_ant - 1, :, TIMES - 1, 1] = low
         self.imag[num_ant - 1, :, TIMES - 1, 1] = -low - 1
+        # The negative limit in a share of all parts
+        if extremes:
+            self.real[rng.random(shape) < extremes] = low
+            self.imag[rng.random(shape) < extremes] = low
         self.slot = None
         self.slot2 = None
 
@@ -250,7 +310,9 @@ class Frame:
 
     def expected(self):
         """Map of (tile, channel) to the 16x16 complex sums."""
+        weights = self.walsh.weights(self.num_ant, self.t)
         signals = (self.real + 1j * self.imag).astype(np.complex128)
+        signals = signals * weights[:, np.newaxis, :, np.newaxis]
         signals = signals.transpose(0, 3, 1, 2).reshape(2 * self.num_ant, CHANNELS, TIMES)
         present = np.array([self.mask[s // 2] for s in range(2 * self.num_ant)])
         result = {}
@@ -304,6 +366,7 @@ class ComputeBench:
         self.read = self.ports.read
         self.fire_hooks = []
         self.skips = []
+        self.room_override = None
 
     def units_per_engine(self, mode):
         tiles = len(tile_table(self.num_ant, mode))
@@ -318,6 +381,7 @@ class ComputeBench:
         dut.load_start.value = 0
         dut.load_done.value = 0
         dut.load_pair8.value = 0
+        dut.load_index_valid.value = 0
         dut.ready_offer.value = (1 << self.num_eng) - 1
         dut.room_offer.value = (1 << self.num_eng) - 1
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
@@ -356,6 +420,11 @@ class ComputeBench:
         dut.load_start.value = 1
         await RisingEdge(dut.clk)
         dut.load_start.value = 0
+        dut.load_index_slot.value = frame.slot
+        dut.load_index_data.value = frame.walsh.entry(self.num_ant)
+        dut.load_index_valid.value = 1
+        await RisingEdge(dut.clk)
+        dut.load_index_valid.value = 0
         pair_mask = (1 << (2 * WORD_W)) - 1
         handles = (dut.load_write_slot, dut.load_valid, dut.load_ant, dut.load_ch,
                    dut.load_pair, dut.load_data)
@@ -418,6 +487,8 @@ class ComputeBench:
         dut.s_frm_blocks.value = frame.blocks_word()
         dut.s_frm_halves.value = frame.halves
         dut.s_frm_firsts.value = frame.firsts
+        dut.s_frm_t.value = frame.t
+        dut.s_frm_walsh.value = frame.walsh.word()
         dut.s_frm_valid.value = 1
         while True:
             await ReadOnly()
@@ -470,7 +541,11 @@ class ComputeBench:
             if ready != offered["ready"]:
                 dut.ready_offer.value = ready
                 offered["ready"] = ready
-            if self.room_probability < 1.0:
+            if self.room_override is not None:
+                if self.room_override != offered["room"]:
+                    dut.room_offer.value = self.room_override
+                    offered["room"] = self.room_override
+            elif self.room_probability < 1.0:
                 room = 0
                 for engine in range(self.num_eng):
                     if self.random.random() < self.room_probability:
@@ -1073,3 +1148,145 @@ async def test_engine_without_unit(dut):
     # tells a wrong count.
     assert {engine for engine, _ in bench.skips} == set(range(bench.num_eng)), \
         f"skips {bench.skips}"
+
+
+# ----------------------------------------------------------------------------
+# Walsh demodulation
+# ----------------------------------------------------------------------------
+def negated_limits(frame):
+    """Present, unblanked samples at the negative limit on a negative step."""
+    weights = frame.walsh.weights(frame.num_ant, frame.t)
+    low = -(1 << (frame.width - 1))
+    present = np.array(frame.mask, dtype=bool)[:, np.newaxis, np.newaxis, np.newaxis]
+    negative = (weights < 0)[:, np.newaxis, :, np.newaxis]
+    limit = (frame.real == low) | (frame.imag == low)
+    return int(np.count_nonzero(limit & negative & present))
+
+
+def blanked_times(frame):
+    weights = frame.walsh.weights(frame.num_ant, frame.t)
+    return int(np.count_nonzero(np.all(weights == 0, axis=0)))
+
+
+def pair_blocks(num_ant, pairs):
+    """Block mask of the given parallel-hand block pairs."""
+    return sum(0b11 << (2 * pair) for pair in pairs if 2 * pair < num_ant // 8)
+
+
+@cocotb.test()
+async def test_walsh_4bit_steps(dut):
+    """4-bit frames at p = 0, 1, 3 and 8, phases across the 2^16 wrap and t across 2^32."""
+    bench = await new_bench(dut, 19)
+    num_ant = bench.num_ant
+    every = (1 << (num_ant // 8)) - 1
+    pick = bench.random
+    settings = [
+        # mode, blocks, t, p, B, offset, flagged
+        (FULL, every, 0xFFFF_FFFE, 0, 0, 0x01F3, 2),
+        (PARALLEL, pair_blocks(num_ant, [0]), 0xFFFF_FFFF, 1, 1, 0x00C0, 0),
+        (FULL, 0b0110, 0, 3, 7, 0xFFF9, 3),
+        (PARALLEL, every, 0x45, 8, 255, 0xFF80, 1),
+        (FULL, 0b1100, 2, 3, 1, 0xFFFE, 0),
+        (FULL, 0b0001, 0x0001_0000, 3, 0, 0x8001, 0),
+    ]
+    frames = []
+    for index, (mode, blocks, t, step, blank, offset, flagged) in enumerate(settings):
+        frames.append(Frame(bench.rng, num_ant, group=130 + index, mode=mode,
+                            mask=random_mask(pick, num_ant, flagged), blocks=[blocks, 0, 0, 0],
+                            t=t, walsh=random_walsh(pick, num_ant, step, blank, offset),
+                            extremes=0.1))
+    assert all(negated_limits(f) for f in frames), "a frame has no -8 on a negative step"
+    assert blanked_times(frames[2]) == (TIMES >> 3) * 7
+    assert blanked_times(frames[3]) == 255
+    await bench.send_watched(frames)
+    await bench.finish(frames)
+
+
+@cocotb.test()
+async def test_walsh_8bit_steps(dut):
+    """8-bit frames at p = 0, 1, 3 and 8 in both modes with -128 on negative steps."""
+    bench = await new_bench(dut, 20)
+    num_ant = bench.num_ant
+    pick = bench.random
+    settings = [
+        (FULL, 0b0001, 0xFFFF_FFFF, 8, 1, 0xFF01, 0),
+        (PARALLEL, pair_blocks(num_ant, [0]), 0, 3, 0, 0xFFFE, 2),
+        (FULL, 0b1001, 0x8000_0001, 0, 0, 0xFFFF, 1),
+        (PARALLEL, pair_blocks(num_ant, [1]), 3, 1, 1, 0x7FFF, 0),
+        (FULL, 0b0100, 4, 8, 0, 0xFFC0, 0),
+    ]
+    frames = []
+    for index, (mode, blocks, t, step, blank, offset, flagged) in enumerate(settings):
+        frames.append(Frame(bench.rng, num_ant, group=140 + index, mode=mode, width=8,
+                            mask=random_mask(pick, num_ant, flagged), blocks=[blocks, 0, 0, 0],
+                            t=t, walsh=random_walsh(pick, num_ant, step, blank, offset),
+                            extremes=0.1))
+    assert all(negated_limits(f) for f in frames), "a frame has no -128 on a negative step"
+    # Five 8-bit frames need ten slots, so each is commanded once loaded
+    cocotb.start_soon(bench.send(frames, load_all_first=False))
+    await bench.finish(frames)
+
+
+@cocotb.test()
+async def test_walsh_off_equals_plain(dut):
+    """With the enable clear, indices, p, B and offset change nothing (release 1.2 products)."""
+    bench = await new_bench(dut, 21)
+    num_ant = bench.num_ant
+    pick = bench.random
+    frames = []
+    for index, (mode, width, blocks) in enumerate(
+            ((FULL, 4, 0b0011), (PARALLEL, 8, pair_blocks(num_ant, [0])), (FULL, 8, 0b1000))):
+        walsh = random_walsh(pick, num_ant, 3, 5, pick.randrange(PHASE_MOD))
+        walsh.enable = 0
+        frames.append(Frame(bench.rng, num_ant, group=150 + index, mode=mode, width=width,
+                            mask=random_mask(pick, num_ant, 2), blocks=[blocks, 0, 0, 0],
+                            t=pick.randrange(1 << 32), walsh=walsh, extremes=0.1))
+    for frame in frames:
+        assert np.all(frame.walsh.weights(num_ant, frame.t) == 1)
+    await bench.send_watched(frames)
+    await bench.finish(frames)
+
+
+@cocotb.test()
+async def test_walsh_slot_reopened(dut):
+    """A frame's slot is reopened with new indices while its last unit holds on drain room."""
+    bench = await new_bench(dut, 22)
+    num_ant = bench.num_ant
+    pick = bench.random
+    old = random_walsh(pick, num_ant, 0, 0, 0xFFF0)
+    new = Walsh(1, 0, 0, old.offset, [index ^ pick.randrange(1, WALSH_STEPS) for index in old.indices])
+    first = Frame(bench.rng, num_ant, group=160, blocks=[1, 0, 0, 0], t=7, walsh=old)
+    second = Frame(bench.rng, num_ant, group=161, blocks=[1, 0, 0, 0], t=8, walsh=new)
+    frames = [first, second]
+    last_unit = (first.group, 0, CHANNELS - 1)
+
+    # Stimulus check: with the new entry some antennas of block 0, but not
+    # all, change sign at the first frame's last time, so a sign formed from
+    # the new entry there changes cross products
+    ants = slice(0, DIM // 2)
+    changed = old.weights(num_ant, first.t)[ants, -1] != new.weights(num_ant, first.t)[ants, -1]
+    assert 0 < np.count_nonzero(changed) < DIM // 2, f"sign changes at the last time: {changed}"
+
+    bench.total_frames = len(frames)
+    await bench.load(first)
+    await bench.command(first)
+
+    # Withhold room once the unit before the last has reserved, so the head
+    # holds at the hold pass of the frame's last unit
+    while (int(dut.reserve_counts.value) & 0xFFFFFFFF) < CHANNELS - 1:
+        await RisingEdge(dut.clk)
+    bench.room_override = 0
+
+    # The slot is released after the last read; reopen it with the new entry
+    await bench.load(second, slots=(first.slot,))
+    await ReadOnly()
+    assert int(dut.head_hold.value), "the head no longer holds the first frame's last unit"
+    assert last_unit in bench.pending, "the first frame's last unit finished before the reopen"
+    await RisingEdge(dut.clk)
+    await bench.command(second)
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    assert last_unit in bench.pending
+    bench.room_override = (1 << bench.num_eng) - 1
+    await bench.finish(frames)
+    assert second.slot == first.slot
