@@ -1288,9 +1288,10 @@ a commit that leaves every mask empty is refused (rules 2 and 4 of 5.3).
 hx_tsched and hx_lta still complete such a frame through ``frame_skip``
 (section 8.6).
 
-hx_tsched passes ``frm_t`` and ``frm_walsh`` with the frame's chunks to
-hx_opnet, which forms the phase, step, blank and signs of 6.3 from them and
-from the entry of the frame's first slot in the Walsh index table (8.4).
+hx_tsched forms the phase of each chunk's first time from ``frm_t`` and OFFSET
+and passes it with the frame's other Walsh fields to hx_opnet, which forms the
+phase, step, blank and signs of every sample from them and from the entry of
+the frame's first slot in the Walsh index table (8.4).
 
 8.3 Frame buffer ownership and fill port (hx_ingest to hx_ftbuf)
 ----------------------------------------------------------------
@@ -1360,8 +1361,8 @@ Signal                                               Width  Meaning
                                                             ``index_rd_valid``, antenna a in bits 7a+6:7a
 ===================================================  =====  ======================================================
 
-hx_opnet reads the index entry of a frame's first slot once, with the first
-chunk read of the frame, and keeps a copy with each of its two chunk buffers,
+hx_opnet reads the index entry of a frame's first slot once, with the last
+quad read of the frame's first chunk, and keeps a copy with each of its two chunk buffers,
 so that every chunk carries the indices of its own frame. hx_tsched releases a
 slot after its last chunk read, while the last chunk is still being consumed,
 and the slot can then be reopened and its entry rewritten before the frame's
