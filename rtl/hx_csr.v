@@ -468,15 +468,21 @@ module hx_csr #(
     walsh_ctrl_reg[`HX_WALSH_CTRL_ENABLE_LSB]
   };
 
+  // merge is called outside the static register block only in continuous
+  // assignments, because Yosys gives its locals one driver per clocked block.
+  wire [DATA_W-1:0] walsh_ctrl_next = merge(walsh_ctrl_reg, WALSH_CTRL_MASK);
+  wire [DATA_W-1:0] walsh_offset_next = merge(walsh_offset_reg, WALSH_OFFSET_MASK);
+  wire [DATA_W-1:0] commit_time_next = merge(commit_time_reg, {DATA_W{1'b1}});
+
   always @(posedge clk) begin
     if (rst) begin
       walsh_ctrl_reg   <= {DATA_W{1'b0}};
       walsh_offset_reg <= {DATA_W{1'b0}};
       commit_time_reg  <= {DATA_W{1'b0}};
     end else begin
-      if (wr_walsh_ctrl) walsh_ctrl_reg <= merge(walsh_ctrl_reg, WALSH_CTRL_MASK);
-      if (wr_walsh_offset) walsh_offset_reg <= merge(walsh_offset_reg, WALSH_OFFSET_MASK);
-      if (wr_commit_time) commit_time_reg <= merge(commit_time_reg, {DATA_W{1'b1}});
+      if (wr_walsh_ctrl) walsh_ctrl_reg <= walsh_ctrl_next;
+      if (wr_walsh_offset) walsh_offset_reg <= walsh_offset_next;
+      if (wr_commit_time) commit_time_reg <= commit_time_next;
     end
   end
 
