@@ -444,3 +444,79 @@ and ``sk_commit_large_enable_commit``).
        a frame arrives and the other subarray's shadow values changed too,
        and ``sk_commit_*::test_sk_enable_commit``, a commit of an SK enable
        alone
+
+8 Review of the Walsh Demodulation Plan
+=======================================
+
+The Walsh demodulation section of the plan (Architecture, section 13) was
+reviewed by one reader with the requirements and the plan alone. The findings
+are numbered as in the Design Review of the Architecture Plan, section Review
+of the Walsh demodulation plan, and were fixed in the plan before design work.
+The suites are ``walsh_commit_small`` and one large-build suite per test,
+named after the test without ``test_`` (for example
+``walsh_commit_large_reopen_held_drain``). Every test compares each output
+packet, counter and record with the transaction model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - hx_opnet reads a frame's Walsh indices from its slot's table entry
+       while it forms the samples. hx_tsched releases the slot after the
+       last chunk read, the head holds the last unit on drain credits, and
+       the next frame, after a commit that changed an index, reopens the
+       slot and rewrites the entry, so the last samples of the held frame
+       are signed with the new function.
+     - High
+     - hx_opnet copies the entry with the frame's first chunk read and keeps
+       one copy per chunk buffer, and only the COMPUTE owner reads the table
+       (Interface, sections 8.3 and 8.4).
+     - ``walsh_commit_*::test_reopen_held_drain``. The memory is held until
+       the last unit of a frame waits at its hold pass with its slot
+       released, an index change is committed, and the next frame opens in
+       that slot before the hold pass is passed. The test fails if the
+       stimulus does not reach that point.
+   * - 26
+     - A commit resolved by hx_ingest lands at a t_c that depends on when
+       its write arrives, so the receivers, the block and the other chips
+       change functions at different frames, and the frames between carry
+       a mixed function while their weights count them as valid.
+     - Medium
+     - A timed commit takes t_c from ``COMMIT_TIME``, is refused when t_c is
+       not a multiple of 2^m or not later than t_new, and ``COMMIT_TC``
+       shows the t_c in force while the commit is pending (Interface,
+       section 5.3, rule 11).
+     - ``walsh_commit_*::test_timed_index_commit``, indices of one subarray
+       at a programmed t_c while another integrates,
+       ``walsh_commit_*::test_timed_global_commit``, the global fields before
+       any frame has opened and again under traffic, and
+       ``walsh_commit_*::test_timed_refusals``, t_c off the grid, at t_new,
+       before it and 2^31 after it, then an untimed commit resolved as in
+       release 1.2
+   * - 27
+     - hx_tpg modulates with the Walsh values of the last start, so after a
+       commit that changes an index the pattern and the demodulation
+       disagree and a field check reports a fault that is not there.
+     - Low
+     - hx_csr refuses a commit that changes a Walsh value while the pattern
+       source is selected (Interface, section 5.3, rule 10).
+     - ``walsh_commit_*::test_tpg_walsh``. The pattern source runs with
+       demodulation and blanking, two Walsh commits are refused and a
+       commit without a Walsh change is taken. The products are also checked
+       against the rotation rule of the common pattern.
+   * - 28
+     - The plan's test list ran B = 1 at p = 0, which the commit rules
+       refuse, so the shortest blanked step went untested.
+     - Low
+     - p = 0 runs with B = 0 only, p = 1 runs with B = 1 (K = 512), and p = 0
+       with B = 1 is a refusal test.
+     - ``walsh_commit_*::test_walsh_refusals`` refuses p = 0 with B = 1 at
+       START and COMMIT, with B = 2^p, p = 9, an index of an unnamed
+       subarray and a global field while an unnamed subarray has blocks.
+       ``walsh_commit_*::test_timed_refusals`` runs at p = 1 with B = 1.

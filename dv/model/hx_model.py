@@ -6,7 +6,9 @@ from dataclasses import dataclass, field as dataclass_field
 
 import numpy as np
 
-from hx_packets import DEFS, KEEP_ALL, PAYLOAD_BEATS, PAYLOAD_BYTES, WIDTH_CODE, output_header
+from hx_packets import DEFS, KEEP_ALL, PAYLOAD_BEATS, PAYLOAD_BYTES, REG_DEFS, WIDTH_CODE, output_header
+from hx_walsh import demodulate, weight_factor
+from hx_walsh import legal as walsh_legal
 
 T_MASK = (1 << DEFS["HX_T_W"]) - 1
 HALF_RANGE = 1 << (DEFS["HX_T_W"] - 1)
@@ -154,13 +156,14 @@ class Build:
 
 @dataclass
 class Config:
-    """Shadow or active configuration: CONFIG, antenna enables, SUB_CONFIG and SK.
+    """Shadow or active configuration: CONFIG, antenna enables, SUB_CONFIG, SK and Walsh.
 
     interval is subarray 0's (the INTERVAL field of CONFIG and SUB_CONFIG[0]
     are one register). blocks holds the four block masks, None for the reset
     value (subarray 0 on every block of the build), and intervals those of
     subarrays 1 to 3. sk_enable holds SK_ENABLE (bit s for subarray s) and
-    sk_windows the (lower, upper) thresholds of each subarray.
+    sk_windows the (lower, upper) thresholds of each subarray. walsh_index
+    holds one Walsh index per antenna of the build, None for all zero.
     """
     mode: int = DEFS["HX_MODE_FULL"]
     bits: int = 4
@@ -171,6 +174,11 @@ class Config:
     intervals: tuple = (0, 0, 0)
     sk_enable: int = 0
     sk_windows: tuple = (SK_WINDOW_RESET,) * SUBARRAYS
+    walsh_enable: int = 0
+    walsh_step: int = 0
+    walsh_blank: int = 0
+    walsh_offset: int = 0
+    walsh_index: tuple = None
 
     @property
     def width_code(self):
@@ -200,9 +208,63 @@ class Config:
     def copy(self, **changes):
         values = dict(mode=self.mode, bits=self.bits, interval=self.interval, groups=self.groups,
                       enable=self.enable, blocks=self.blocks, intervals=tuple(self.intervals),
-                      sk_enable=self.sk_enable, sk_windows=tuple(self.sk_windows))
+                      sk_enable=self.sk_enable, sk_windows=tuple(self.sk_windows),
+                      walsh_enable=self.walsh_enable, walsh_step=self.walsh_step,
+                      walsh_blank=self.walsh_blank, walsh_offset=self.walsh_offset,
+                      walsh_index=None if self.walsh_index is None else tuple(self.walsh_index))
         values.update(changes)
         return Config(**values)
+
+    # Walsh demodulation
+    def walsh_indices(self, build):
+        if self.walsh_index is None:
+            return (0,) * build.num_ant
+        assert len(self.walsh_index) == build.num_ant, "one Walsh index per antenna of the build"
+        return tuple(int(index) for index in self.walsh_index)
+
+    def walsh_fields(self):
+        """The global Walsh fields (enable, step, blank, offset)."""
+        return (self.walsh_enable, self.walsh_step, self.walsh_blank, self.walsh_offset)
+
+    def walsh_at_reset(self):
+        return not any(self.walsh_fields()) and not any(self.walsh_index or ())
+
+    def walsh_ctrl_register(self):
+        return ((self.walsh_enable << REG_DEFS["HX_WALSH_CTRL_ENABLE_LSB"])
+                | (self.walsh_step << REG_DEFS["HX_WALSH_CTRL_STEP_LSB"])
+                | (self.walsh_blank << REG_DEFS["HX_WALSH_CTRL_BLANK_LSB"]))
+
+    def walsh_offset_register(self):
+        return self.walsh_offset & ((1 << DEFS["HX_WALSH_OFFSET_W"]) - 1)
+
+    def walsh_index_register(self, build, register):
+        """WALSH_INDEX[register]: antenna 4i+j in bits 8j+6:8j, zero past the build's antennas."""
+        indices = self.walsh_indices(build)
+        value = 0
+        for lane in range(4):
+            antenna = 4 * register + lane
+            if antenna < build.num_ant:
+                value |= (indices[antenna] & ((1 << DEFS["HX_WALSH_INDEX_W"]) - 1)) << (8 * lane)
+        return value
+
+    def walsh_bus(self):
+        """Global fields packed as tok_walsh and record_walsh carry them."""
+        return ((self.walsh_enable << DEFS["HX_WALSH_ENABLE_LSB"])
+                | (self.walsh_step << DEFS["HX_WALSH_STEP_LSB"])
+                | (self.walsh_blank << DEFS["HX_WALSH_BLANK_LSB"])
+                | (self.walsh_offset << DEFS["HX_WALSH_OFFSET_LSB"]))
+
+    def walsh_weight(self):
+        """K, the weight of one frame in which both antennas are present."""
+        return weight_factor(self.walsh_enable, self.walsh_step, self.walsh_blank)
+
+    def with_walsh(self, enable=None, step=None, blank=None, offset=None, index=None):
+        """Copy with the given Walsh fields changed; index is a tuple per antenna."""
+        return self.copy(walsh_enable=self.walsh_enable if enable is None else enable,
+                         walsh_step=self.walsh_step if step is None else step,
+                         walsh_blank=self.walsh_blank if blank is None else blank,
+                         walsh_offset=self.walsh_offset if offset is None else offset,
+                         walsh_index=self.walsh_index if index is None else tuple(index))
 
     # Spectral kurtosis
     def sk_enable_register(self):
@@ -261,7 +323,10 @@ def merge_commit(build, in_force, shadow, named):
         merged = merged.with_subarray(build, sub, source.masks(build)[sub], source.sub_interval(sub))
         lower, upper = source.sk_windows[sub]
         merged = merged.with_sk(sub, (source.sk_enable >> sub) & 1, lower, upper)
-    return merged.copy(mode=shadow.mode, bits=shadow.bits, groups=shadow.groups, enable=shadow.enable)
+    return merged.copy(mode=shadow.mode, bits=shadow.bits, groups=shadow.groups, enable=shadow.enable,
+                       walsh_enable=shadow.walsh_enable, walsh_step=shadow.walsh_step,
+                       walsh_blank=shadow.walsh_blank, walsh_offset=shadow.walsh_offset,
+                       walsh_index=shadow.walsh_index)
 
 
 def mask_rules(build, mode, masks):
@@ -284,8 +349,25 @@ def mask_rules(build, mode, masks):
     return broken
 
 
-def commit_rules(build, in_force, shadow, named):
-    """Rules of the commit table that a COMMIT of shadow, naming named, breaks."""
+def walsh_step_illegal(config):
+    """Rule 7: demodulation enabled with a step above 8 or a blank count of 2^STEP or more."""
+    return not walsh_legal(config.walsh_enable, config.walsh_step, config.walsh_blank)
+
+
+def start_rules(build, shadow):
+    """Rules 1 to 4 and 7 that a START of shadow breaks."""
+    broken = mask_rules(build, shadow.mode, shadow.masks(build))
+    if walsh_step_illegal(shadow):
+        broken.append(7)
+    return broken
+
+
+def commit_rules(build, in_force, shadow, named, tpg=False):
+    """Rules 1 to 10 of the commit table that a COMMIT of shadow, naming named, breaks.
+
+    tpg is TPG_CTRL.ENABLE at the COMMIT. Rule 11 is hx_ingest's and is
+    decided in IngestModel.commit.
+    """
     old = in_force.masks(build)
     new = [shadow.masks(build)[s] if s in named else old[s] for s in range(SUBARRAYS)]
     broken = mask_rules(build, shadow.mode, new)
@@ -299,6 +381,20 @@ def commit_rules(build, in_force, shadow, named):
             guarded |= ((1 << ANT_PER_BLOCK) - 1) << (ANT_PER_BLOCK * block)
     if changed & guarded:
         broken.append(6)
+
+    # Walsh rules compare the fields as written, whether ENABLE is set or not
+    if walsh_step_illegal(shadow):
+        broken.append(7)
+    globals_changed = shadow.walsh_fields() != in_force.walsh_fields()
+    if others and globals_changed:
+        broken.append(8)
+    old_indices = in_force.walsh_indices(build)
+    new_indices = shadow.walsh_indices(build)
+    moved = [a for a in range(build.num_ant) if old_indices[a] != new_indices[a]]
+    if any((guarded >> a) & 1 for a in moved):
+        broken.append(9)
+    if tpg and (globals_changed or moved):
+        broken.append(10)
     return broken
 
 
@@ -323,9 +419,15 @@ def signal_matrix(samples):
     return x[..., 0], x[..., 1]
 
 
-def frame_products(build, mode, samples, mask):
-    """Tile words of one frame as (tile, channel, cell, re/im), absent antennas flagged."""
+def frame_products(build, mode, samples, mask, config=None, t=0):
+    """Tile words of one frame as (tile, channel, cell, re/im), absent antennas flagged.
+
+    With a config whose Walsh enable is set, the samples of frame t are
+    demodulated first.
+    """
     present = np.array([(mask >> a) & 1 for a in range(build.num_ant)], dtype=np.int64)
+    if config is not None:
+        samples = demodulate(samples, config.walsh_indices(build), t, *config.walsh_fields())
     x_re, x_im = signal_matrix(samples)
     signal_present = np.repeat(present, POLS)[:, None, None]
     x_re = x_re * signal_present
@@ -339,10 +441,13 @@ def frame_products(build, mode, samples, mask):
     return np.stack(words)
 
 
-def pair_weights(build, mask):
-    """Weight of every antenna pair of one frame as an antenna by antenna matrix."""
+def pair_weights(build, mask, factor=WEIGHT_PER_FRAME):
+    """Weight of every antenna pair of one frame as an antenna by antenna matrix.
+
+    factor is K of the frame's configuration (1,024 without blanking).
+    """
     present = np.array([(mask >> a) & 1 for a in range(build.num_ant)], dtype=np.int64)
-    return np.outer(present, present) * WEIGHT_PER_FRAME
+    return np.outer(present, present) * factor
 
 
 def square_weights(build, weights, blocks):
@@ -499,6 +604,9 @@ class Commit:
     t_new: int = None
     t_c: int = None
     done_cycle: int = None
+    timed: int = None
+    tpg: bool = False
+    flags: tuple = None
 
 
 class IngestModel:
@@ -544,6 +652,8 @@ class IngestModel:
         self.active = None
         self.previous = None
         self.sk_flags = []
+        self.commit_refused = False
+        self.config_error = False
 
     # Control
     def start(self, cycle, config):
@@ -552,12 +662,17 @@ class IngestModel:
         if self.running:
             self.starts.append("ignored")
             return "ignored"
-        broken = mask_rules(self.build, config.mode, config.masks(self.build))
+        broken = start_rules(self.build, config)
         if broken:
             self.counts["COMMIT_REFUSED"] += 1
+            self.commit_refused = True
+        if not config.legal:
+            self.config_error = True
         if broken or not config.legal:
             self.starts.append("refused")
             return "refused"
+        self.commit_refused = False
+        self.config_error = False
         self._cancel(cycle)
         self.running = True
         self.config = config
@@ -594,44 +709,80 @@ class IngestModel:
     def _toggled(self, named):
         return tuple(e ^ int(s in named) for s, e in enumerate(self.epoch))
 
-    def commit(self, cycle, config, subarrays=0):
-        """COMMIT written in this cycle with the shadow values config and CTRL.SUBARRAYS."""
+    def commit(self, cycle, config, subarrays=0, timed=None, tpg=False):
+        """COMMIT written in this cycle with the shadow values config and CTRL.SUBARRAYS.
+
+        timed is COMMIT_TIME for a COMMIT written with CTRL.TIMED, None
+        otherwise, and tpg is TPG_CTRL.ENABLE. The STATUS flags after the
+        write are kept in the record as (COMMIT_REFUSED, CONFIG_ERROR).
+        """
         self.advance(cycle)
         named = named_set(subarrays)
-        record = Commit(cycle, config, None, named)
+        record = Commit(cycle, config, None, named, timed=None if timed is None else timed & T_MASK, tpg=tpg)
         self.commits.append(record)
+        try:
+            self._decide(record, cycle, config, named)
+        finally:
+            record.flags = (self.commit_refused, self.config_error)
+        return record
+
+    def _refuse(self, record):
+        record.outcome = "refused"
+        self.counts["COMMIT_REFUSED"] += 1
+        self.commit_refused = True
+
+    def _decide(self, record, cycle, config, named):
         if not self.running:
             record.outcome = "ignored"
-            return record
-        record.rules = tuple(commit_rules(self.build, self.config, config, named))
+            return
+        record.rules = tuple(commit_rules(self.build, self.config, config, named, record.tpg))
         record.config_error = not config.legal
+        if record.config_error:
+            self.config_error = True
         if self.pending is not None or record.rules:
-            record.outcome = "refused"
-            self.counts["COMMIT_REFUSED"] += 1
-            return record
+            self._refuse(record)
+            return
         if record.config_error:
             record.outcome = "illegal"
-            return record
+            return
         for done in self.commits[:-1]:
             if done.done_cycle is not None and abs(done.done_cycle - cycle) <= self.margin:
                 raise Undetermined(f"COMMIT at cycle {cycle} meets the token that completed a commit")
+        if self.newest_cycle is not None and abs(self.newest_cycle - cycle) <= self.margin:
+            raise Undetermined(f"COMMIT at cycle {cycle} meets the frame opened at {self.newest_cycle}")
+        shift = commit_shift(self.build, self.config, config, named)
+        record.t_new = self.newest_t
+
+        # Rule 11, decided by hx_ingest when it takes a timed commit
+        if record.timed is not None:
+            aligned = not record.timed & ((1 << shift) - 1)
+            if not aligned or (self.newest_t is not None and not later(record.timed, self.newest_t)):
+                record.rules = (11,)
+                self._refuse(record)
+                return
+        self.commit_refused = False
+        self.config_error = False
         merged = merge_commit(self.build, self.config, config, named)
         record.config = merged
-        if self.newest_t is None:
+        if self.newest_t is None and record.timed is None:
             record.outcome = "at_once"
             record.done_cycle = cycle
             self.config = merged
             self.active = merged
             self.epoch = self._toggled(named)
             self.previous = None
-            return record
-        if self.newest_cycle is not None and abs(self.newest_cycle - cycle) <= self.margin:
-            raise Undetermined(f"COMMIT at cycle {cycle} meets the frame opened at {self.newest_cycle}")
+            return
         record.outcome = "pending"
-        record.t_new = self.newest_t
-        record.t_c = commit_time_m(self.newest_t, commit_shift(self.build, self.config, config, named))
+        record.t_c = record.timed if record.timed is not None else commit_time_m(self.newest_t, shift)
         self.pending = record
-        return record
+
+    def commit_tc(self, cycle):
+        """COMMIT_TC in a cycle of the run, from the commits as resolved: t_c while pending, else zero."""
+        for record in self.commits:
+            if record.outcome in ("pending", "done", "cancelled") and record.cycle < cycle \
+                    and (record.done_cycle is None or cycle <= record.done_cycle):
+                return record.t_c
+        return 0
 
     def config_of(self, t):
         """Configuration and epochs that a frame of time index t takes."""
@@ -1036,10 +1187,13 @@ class IntegrationModel:
             if record is None:
                 continue
             if contribution is None:
-                contribution = frame_products(build, config.mode, token.samples, token.mask)
+                contribution = frame_products(build, config.mode, token.samples, token.mask, config, token.t)
             self._accumulate(record, token, contribution)
 
     def _accumulate(self, record, token, contribution):
+        if token.config.walsh_fields()[:3] != record.config.walsh_fields()[:3]:
+            raise AssertionError(f"Walsh fields of frame {token.t}/{token.group} differ from those of "
+                                 f"its integration {record.index} of subarray {record.sub}")
         state = record.groups[token.group]
         tiles = record.tiles
         if state.frames == 0:
@@ -1061,7 +1215,7 @@ class IntegrationModel:
             if imag is not None:
                 state.words[tile, channel, cell, 1] = imag
         state.frames += 1
-        state.weights += pair_weights(self.build, token.mask)
+        state.weights += pair_weights(self.build, token.mask, token.config.walsh_weight())
 
     def integrations(self):
         """Closed records in readout order, then the records still open."""
@@ -1158,6 +1312,9 @@ class IntegrationModel:
                 "antennas": build.num_ant,
                 "subarray": record.sub,
                 "blocks": record.blocks,
+                "walsh": config.walsh_enable,
+                "step": config.walsh_step,
+                "blank": config.walsh_blank,
             }
             if state.frames:
                 words = state.words[record.tiles].reshape(-1, 2)
@@ -1235,9 +1392,10 @@ def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, drop
               end_cycle=None, margin=64, memory_errors=(), settled=False):
     """Run ingest and integration over packets and controls in cycle order.
 
-    controls holds (cycle, "start", config), (cycle, "commit", config) or
-    (cycle, "commit", config, subarrays) with the CTRL.SUBARRAYS bits, and
-    (cycle, "stop", None). memory_errors holds (kind, region, ordinal) of the
+    controls holds (cycle, "start", config), (cycle, "commit", config),
+    (cycle, "commit", config, subarrays) with the CTRL.SUBARRAYS bits or
+    (cycle, "commit", config, subarrays, options) with the keyword
+    arguments of IngestModel.commit (timed, tpg), and (cycle, "stop", None). memory_errors holds (kind, region, ordinal) of the
     error responses taken since reset; one that no integration's traffic
     explains raises AssertionError.
     Returns the ingest model, the integration model and the packet list.
@@ -1251,7 +1409,8 @@ def run_model(build, packets, controls, close_timeout, ahead_limit, quorum, drop
         elif item[1] == "start":
             ingest.start(cycle, item[2])
         elif item[1] == "commit":
-            ingest.commit(cycle, item[2], item[3] if len(item) > 3 else 0)
+            options = item[4] if len(item) > 4 else {}
+            ingest.commit(cycle, item[2], item[3] if len(item) > 3 else 0, **options)
         else:
             ingest.stop(cycle)
     if end_cycle is not None:

@@ -8,6 +8,7 @@ from pathlib import Path
 import numpy as np
 
 DEFS_PATH = Path(__file__).resolve().parents[2] / "rtl" / "hx_defs.vh"
+REGS_PATH = Path(__file__).resolve().parents[2] / "rtl" / "hx_regs.vh"
 
 
 # ----------------------------------------------------------------------------
@@ -40,6 +41,7 @@ def load_defs(path=DEFS_PATH):
 
 
 DEFS = load_defs()
+REG_DEFS = load_defs(REGS_PATH)
 
 
 def field(value, lsb, width):
@@ -183,6 +185,8 @@ OUT_FIELDS = {
     "antennas":  ("HX_OUT_NUM_ANT_LSB", "HX_OUT_NUM_ANT_W"),
     "subarray":  ("HX_OUT_SUB_LSB", "HX_OUT_SUB_W"),
     "blocks":    ("HX_OUT_BLOCKS_LSB", "HX_OUT_BLOCKS_W"),
+    "step":      ("HX_OUT_STEP_LSB", "HX_OUT_STEP_W"),
+    "blank":     ("HX_OUT_BLANK_LSB", "HX_OUT_BLANK_W"),
 }
 OUT_BITS = {
     "mode":      "HX_OUT_MODE_LSB",
@@ -190,6 +194,7 @@ OUT_BITS = {
     "saturated": "HX_OUT_SAT_LSB",
     "partial":   "HX_OUT_PARTIAL_LSB",
     "error":     "HX_OUT_ERROR_LSB",
+    "walsh":     "HX_OUT_WALSH_LSB",
 }
 
 

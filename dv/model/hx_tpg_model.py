@@ -8,6 +8,7 @@ import numpy as np
 
 from hx_model import CHANNELS, POLS, TIMES, InPacket
 from hx_packets import DEFS, PAYLOAD_BEATS
+from hx_walsh import antenna_signs
 
 LANES = 16
 LANE_STEP = 0x9E37_79B9
@@ -145,13 +146,30 @@ def rotate(samples, quarter_turns):
     return np.stack(pair, axis=-1)
 
 
-def packet_samples(settings, t, group, antenna):
-    """Samples of pattern packet (t, g, a) as (channel, time, pol, re/im)."""
+def modulate(samples, t, antenna, walsh):
+    """Samples of antenna a in frame t times its Walsh sign at each time, both parts and polarizations.
+
+    walsh is the configuration that the last START applied. Blanked spectra
+    are sent as they are.
+    """
+    if walsh is None or not walsh.walsh_enable:
+        return samples
+    index = walsh.walsh_index[antenna] if walsh.walsh_index is not None else 0
+    signs = antenna_signs([index], t & WORD_MASK, walsh.walsh_offset, walsh.walsh_step)[0]
+    return samples * signs[None, :, None, None]
+
+
+def packet_samples(settings, t, group, antenna, walsh=None):
+    """Samples of pattern packet (t, g, a) as (channel, time, pol, re/im).
+
+    walsh is the configuration of the last START, whose Walsh values
+    modulate the pattern when their enable is set.
+    """
     raw = payload_raw(settings.seed, t & WORD_MASK, group, antenna, settings.pattern, settings.bits)
     samples = clamp(raw_samples(raw, settings.bits), settings.bits)
     if settings.pattern == PATTERN_COMMON:
         samples = rotate(samples, antenna)
-    return samples
+    return modulate(samples, t, antenna, walsh)
 
 
 # ----------------------------------------------------------------------------
@@ -163,9 +181,10 @@ class PatternSchedule:
     first_cycle is the cycle of frame 0's first header beat. A packet is one
     header beat and its payload back to back, and a frame starts one period
     after the previous one or right after its last beat, whichever is later.
+    walsh is the configuration of the START, for the modulation.
     """
 
-    def __init__(self, settings, build, first_cycle, count):
+    def __init__(self, settings, build, first_cycle, count, walsh=None):
         self.settings = settings
         self.build = build
         self.packets = []
@@ -179,8 +198,8 @@ class PatternSchedule:
             cycle = start
             for group in range(settings.groups):
                 for antenna in senders:
-                    packet = InPacket(antenna, group, t, packet_samples(settings, t, group, antenna),
-                                      settings.bits)
+                    samples = packet_samples(settings, t, group, antenna, walsh)
+                    packet = InPacket(antenna, group, t, samples, settings.bits)
                     packet.start = cycle
                     packet.end = cycle + beats
                     self.packets.append(packet)

@@ -14,7 +14,7 @@ from hx_memory import HxMemory, credit_records
 from hx_model import CHANNELS, EVENTS, POLS, TIMES, Build, Config, expected_counts
 from hx_packets import DEFS, parse_output_header
 from hx_ports import Input, Output
-from hx_regs import CTRL_START, CTRL_STOP, RUN_STOPPED, Registers
+from hx_regs import CTRL_START, CTRL_STOP, RUN_STOPPED, Registers, walsh_writes
 from hx_sink import OutputSink
 from hx_source import PacketSource
 
@@ -260,6 +260,8 @@ class HxEnv:
             checks.append(("ANT_ENABLE_HI", config.enable >> 32))
         if config.blocks is not None or any(config.intervals):
             checks += [(f"SUB_CONFIG[{sub}]", config.sub_register(self.build, sub)) for sub in range(4)]
+        if not config.walsh_at_reset():
+            checks += walsh_writes(config, self.build)
         for name, value in checks:
             response = await regs.write_resp(name, value)
             assert response == 0, f"write of {name} answered {response}"
@@ -269,6 +271,11 @@ class HxEnv:
         self.close_timeout = close_timeout
         self.ahead_limit = ahead_limit
         self.quorum = quorum
+
+    async def write_walsh(self, config):
+        """Shadow Walsh registers of config, each answered OKAY, ahead of a START or COMMIT."""
+        for name, response in (await self.regs.write_resp_all(walsh_writes(config, self.build))).items():
+            assert response == 0, f"write of {name} answered {response}"
 
     async def start(self):
         await self.regs.write("CTRL", CTRL_START)

@@ -32,6 +32,12 @@ REGISTERS = {
     "ACTIVE_SK_ENABLE": 0x0A8,
     "SK_STATUS_LO":   0x0D0,
     "SK_STATUS_HI":   0x0D4,
+    "WALSH_CTRL":     0x0E0,
+    "WALSH_OFFSET":   0x0E4,
+    "ACTIVE_WALSH_CTRL": 0x0E8,
+    "ACTIVE_WALSH_OFFSET": 0x0EC,
+    "COMMIT_TIME":    0x0F0,
+    "COMMIT_TC":      0x0F4,
     "CYCLES":         0x180,
 }
 ARRAYS = {
@@ -42,7 +48,10 @@ ARRAYS = {
     "SUB_SENT":       0x090,
     "SK_WINDOW":      0x0B0,
     "ACTIVE_SK_WINDOW": 0x0C0,
+    "WALSH_INDEX":    0x200,
+    "ACTIVE_WALSH_INDEX": 0x240,
 }
+WALSH_INDEX_REGISTERS = 16
 COUNT_BASE = ARRAYS["COUNT"]
 ENGINE_BUSY_BASE = ARRAYS["ENGINE_BUSY"]
 
@@ -51,6 +60,7 @@ CTRL_STOP = 1 << 1
 CTRL_COMMIT = 1 << 2
 CTRL_CLEAR_COUNTERS = 1 << 3
 CTRL_SUBARRAYS_LSB = 4
+CTRL_TIMED = 1 << 8
 
 RUN_STOPPED = 0
 RUN_RUNNING = 1
@@ -62,8 +72,8 @@ IRQ_BITS = {"INTEGRATION_SENT": 0, "FRAME_DROPPED": 1, "BAD_PACKET": 2, "SATURAT
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
-# ID of release 1.2, IDENT "HX"
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 2}
+# ID of release 1.3, IDENT "HX"
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 3}
 
 
 def address_of(name):
@@ -73,9 +83,9 @@ def address_of(name):
     return REGISTERS[name]
 
 
-def ctrl_commit(subarrays=0):
-    """CTRL value of a COMMIT naming the subarrays in the bit mask (0 names all)."""
-    return CTRL_COMMIT | (subarrays << CTRL_SUBARRAYS_LSB)
+def ctrl_commit(subarrays=0, timed=False):
+    """CTRL value of a COMMIT naming the subarrays in the bit mask (0 names all), TIMED if asked."""
+    return CTRL_COMMIT | (subarrays << CTRL_SUBARRAYS_LSB) | (CTRL_TIMED if timed else 0)
 
 
 def regmap_mismatches(events):
@@ -92,6 +102,8 @@ def regmap_mismatches(events):
     wanted = dict(REGISTERS)
     for array in ("SUB_CONFIG", "ACTIVE_SUB", "SUB_SENT", "ENGINE_BUSY", "SK_WINDOW", "ACTIVE_SK_WINDOW"):
         wanted.update({f"{array}{index}": address_of(f"{array}[{index}]") for index in range(4)})
+    for array in ("WALSH_INDEX", "ACTIVE_WALSH_INDEX"):
+        wanted.update({f"{array}{index}": address_of(f"{array}[{index}]") for index in range(WALSH_INDEX_REGISTERS)})
     wanted.update({f"COUNT_{name}": address_of(f"COUNT[{index}]") for index, name in enumerate(events)})
     return sorted(name for name, address in wanted.items() if offsets.get(name) != address)
 
@@ -163,3 +175,31 @@ class Registers:
 
     async def ctrl(self, bits):
         return await self.write("CTRL", bits)
+
+    async def write_resp_all(self, writes):
+        """Answers of a list of (name, value) writes, by name."""
+        return {name: await self.write_resp(name, value) for name, value in writes}
+
+    # Walsh demodulation
+
+    async def read_walsh(self, build, active=False):
+        """(WALSH_CTRL, WALSH_OFFSET, WALSH_INDEX values) of the shadow or, with active, the values in force."""
+        prefix = "ACTIVE_" if active else ""
+        ctrl = await self.read(f"{prefix}WALSH_CTRL")
+        offset = await self.read(f"{prefix}WALSH_OFFSET")
+        indices = [await self.read(f"{prefix}WALSH_INDEX[{i}]") for i in range(WALSH_INDEX_REGISTERS)]
+        return ctrl, offset, indices
+
+
+def walsh_writes(config, build):
+    """Register writes that load a Config's Walsh fields: control, offset, then the build's index registers."""
+    writes = [("WALSH_CTRL", config.walsh_ctrl_register()), ("WALSH_OFFSET", config.walsh_offset_register())]
+    writes += [(f"WALSH_INDEX[{i}]", config.walsh_index_register(build, i)) for i in range(build.num_ant // 4)]
+    return writes
+
+
+def walsh_expected(config, build):
+    """Read-back of the Walsh registers for a Config, with every index register of both builds."""
+    indices = [config.walsh_index_register(build, i) if i < build.num_ant // 4 else 0
+               for i in range(WALSH_INDEX_REGISTERS)]
+    return config.walsh_ctrl_register(), config.walsh_offset_register(), indices

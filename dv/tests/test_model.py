@@ -17,7 +17,10 @@ from hx_model import (  # noqa: E402
     InPacket, IntegrationModel, Token, Undetermined, commit_rules, commit_time, frame_products,
     merge_commit, pair_weights, run_model, sk_sums, sk_verdict,
 )
-from hx_packets import DEFS, input_packet, parse_output_header, payload_bytes, unpack_payload  # noqa: E402
+from hx_packets import (  # noqa: E402
+    DEFS, input_packet, output_header, parse_output_header, payload_bytes, unpack_payload,
+)
+from hx_walsh import SIGNS, blanked, legal, parity_sign, phases, steps, weight_factor  # noqa: E402
 
 # The runner collects nothing here; test_top runs these checks in its first test
 SUITES = []
@@ -542,7 +545,7 @@ def check_two_intervals(rng, build):
     weight_header = parse_output_header(out[1][0])
     tiles = build.member_tiles(FULL, high)
     pairs = build.block_pairs(high)
-    assert data_header["version"] == 2 and data_header["subarray"] == 1 and data_header["blocks"] == high
+    assert data_header["version"] == 3 and data_header["subarray"] == 1 and data_header["blocks"] == high
     assert (data_header["interval"], data_header["index"], data_header["start_t"]) == (3, 0, 0)
     assert data_header["frames"] == 8 and not data_header["partial"]
     assert data_header["tiles"] == len(tiles) and data_header["beats"] == 128 * len(tiles)
@@ -859,6 +862,250 @@ def check_sk_commit(rng, build):
     assert [r.sub for r in integration.integrations()].count(1) == 6
 
 
+# ----------------------------------------------------------------------------
+# Walsh demodulation
+# ----------------------------------------------------------------------------
+WALSH_K = {(0, 0): 1024, (1, 1): 512, (3, 0): 1024, (3, 1): 896, (3, 7): 128,
+           (8, 0): 1024, (8, 1): 1020, (8, 255): 4}
+PHASE_SPAN = 1 << DEFS["HX_WALSH_PHASE_W"]
+
+
+def visibility_matrix(build, mode, words):
+    """Products of one frame or record as (channel, row signal, column signal, re/im).
+
+    Pairs that no tile of the mode holds, and the lower triangle, read -1 in
+    a separate mask so that they cannot pass for zero.
+    """
+    size = build.signals
+    matrix = np.zeros((CHANNELS, size, size, 2), dtype=np.int64)
+    held = np.zeros((size, size), dtype=bool)
+    dim = DEFS["HX_TILE_DIM"]
+    for tile, (rows, cols) in enumerate(build.table(mode)):
+        cells = np.asarray(words[tile]).reshape(CHANNELS, dim, dim, 2)
+        matrix[:, rows[:, None], cols[None, :]] = cells
+        held[rows[:, None], cols[None, :]] = True
+    return matrix, held
+
+
+def walsh_config(build, rng, step, blank, offset=None, enable=1):
+    indices = tuple(int(i) for i in rng.integers(0, DEFS["HX_WALSH_STEPS"], build.num_ant))
+    if offset is None:
+        offset = int(rng.integers(0, PHASE_SPAN))
+    return Config(groups=1, enable=build.all_antennas).with_walsh(enable, step, blank, offset, indices)
+
+
+def direct_walsh_cell(samples, mask, config, t, row_signal, col_signal, channel):
+    """One demodulated visibility from the parity rule and the phase formula, sample by sample."""
+    row_ant, row_pol = divmod(row_signal, POLS)
+    col_ant, col_pol = divmod(col_signal, POLS)
+    if not ((mask >> row_ant) & 1 and (mask >> col_ant) & 1):
+        return 0
+    indices = config.walsh_index or (0,) * (max(row_ant, col_ant) + 1)
+    p = config.walsh_step
+    total = 0
+    for time in range(TIMES):
+        a = complex(*samples[row_ant, channel, time, row_pol])
+        b = complex(*samples[col_ant, channel, time, col_pol])
+        if config.walsh_enable:
+            phase = (256 * t + time + config.walsh_offset) % PHASE_SPAN
+            if phase % (1 << p) < config.walsh_blank:
+                continue
+            step = (phase >> p) % 128
+            a *= parity_sign(indices[row_ant], step)
+            b *= parity_sign(indices[col_ant], step)
+        total += a * b.conjugate()
+    return total
+
+
+def check_walsh_signs():
+    """The Sylvester matrix and the parity rule agree at every (m, s)."""
+    order = DEFS["HX_WALSH_STEPS"]
+    assert SIGNS.shape == (order, order)
+    for function in range(order):
+        for step in range(order):
+            assert SIGNS[function, step] == parity_sign(function, step), (function, step)
+    assert (SIGNS[0] == 1).all()
+    assert np.array_equal(SIGNS @ SIGNS.T, order * np.eye(order, dtype=np.int64))
+
+
+def check_walsh_timing(rng):
+    """Phase, step and blanking against the formulas, across the offset and t wraps."""
+    times = [0, 1, 255, 256, 0xFFFF_FFFF, 0xFFFF_FF00, int(rng.integers(0, 1 << 32))]
+    offsets = [0, 1, 0xFFFF, 0xFFC0, 0x8000, int(rng.integers(0, PHASE_SPAN))]
+    for (p, blank), k_factor in WALSH_K.items():
+        for t in times:
+            for offset in offsets:
+                direct = [(256 * t + k + offset) % PHASE_SPAN for k in range(TIMES)]
+                assert list(phases(t, offset)) == direct, (t, offset)
+                assert list(steps(t, offset, p)) == [(phi >> p) % 128 for phi in direct]
+                hidden = blanked(t, offset, p, blank)
+                assert list(hidden) == [phi % (1 << p) < blank for phi in direct]
+                assert int(hidden.sum()) == (TIMES >> p) * blank, (p, blank, t, offset)
+        assert weight_factor(1, p, blank) == k_factor == CHANNELS * (TIMES - (TIMES >> p) * blank)
+        assert weight_factor(0, p, blank) == WEIGHT
+        assert legal(1, p, blank)
+    for p, blank in ((0, 1), (3, 8), (8, 256), (9, 0), (15, 0)):
+        assert not legal(1, p, blank), (p, blank)
+        assert legal(0, p, blank)
+
+
+def check_walsh_registers(rng, build):
+    """Register and bus packing of the Walsh fields."""
+    config = walsh_config(build, rng, 5, 17, 0xBEEF)
+    assert config.walsh_ctrl_register() == 1 | (5 << 4) | (17 << 8)
+    assert config.walsh_offset_register() == 0xBEEF
+    assert config.walsh_bus() == 1 | (5 << 1) | (17 << 5) | (0xBEEF << 13)
+    assert config.walsh_bus() < 1 << DEFS["HX_WALSH_W"]
+    indices = config.walsh_indices(build)
+    for register in range(16):
+        value = config.walsh_index_register(build, register)
+        for lane in range(4):
+            antenna = 4 * register + lane
+            want = indices[antenna] if antenna < build.num_ant else 0
+            assert (value >> (8 * lane)) & 0xFF == want, (register, lane)
+    assert Config().walsh_at_reset() and not config.walsh_at_reset()
+    assert Config().walsh_indices(build) == (0,) * build.num_ant
+    assert config.copy().walsh_fields() == config.walsh_fields()
+    assert config.copy().walsh_index == config.walsh_index
+
+
+def check_walsh_header():
+    """WALSH in bit 53, STEP in 259:256 and BLANK in 271:264, version 3."""
+    assert DEFS["HX_OUT_VERSION"] == 3
+    for walsh, step, blank in ((1, 15, 255), (1, 8, 1), (0, 3, 7), (0, 0, 0)):
+        value = output_header({"version": DEFS["HX_OUT_VERSION"], "walsh": walsh, "step": step, "blank": blank})
+        assert (value >> 53) & 1 == walsh
+        assert (value >> 256) & 0xF == step and (value >> 264) & 0xFF == blank
+        assert value >> 272 == 0 and (value >> 260) & 0xF == 0
+        fields = parse_output_header(value)
+        assert (fields["walsh"], fields["step"], fields["blank"], fields["version"]) == (walsh, step, blank, 3)
+
+
+def check_walsh_products(rng, build, bits):
+    """Demodulated products against sample-by-sample arithmetic, both modes, missing antenna."""
+    limit = 8 if bits == 4 else 128
+    cases = list(WALSH_K)
+    p, blank = cases[int(rng.integers(len(cases)))]
+    config = walsh_config(build, rng, p, blank, 0xFFFF - int(rng.integers(0, 256)))
+    t = 0xFFFF_FFFF
+    samples = random_frame(rng, build, bits)
+    samples[0, 0, :, 0] = (-limit, -limit)
+    samples[1, 0, ::3, 1] = (-limit, 0)
+    mask = build.all_antennas & ~(1 << 6)
+    for mode in (FULL, PARALLEL):
+        words = frame_products(build, mode, samples, mask, config, t)
+        matrix, held = visibility_matrix(build, mode, words)
+        pairs = [(int(rng.integers(build.signals)), int(rng.integers(build.signals))) for _ in range(24)]
+        pairs += [(0, 0), (0, 2), (1, 2), (2, 3), (0, 12)]
+        checked = 0
+        for row, col in pairs:
+            if not held[row, col]:
+                continue
+            channel = int(rng.integers(CHANNELS)) if (row, col) not in ((0, 0), (0, 2), (2, 3)) else 0
+            value = direct_walsh_cell(samples, mask, config, t, row, col, channel)
+            assert tuple(matrix[channel, row, col]) == (value.real, value.imag), (mode, p, blank, row, col)
+            checked += 1
+        assert checked >= 5, "too few cells held by the mode's tiles"
+
+    # The enable alone decides: release 1.2 products whatever the other fields hold
+    off = config.copy(walsh_enable=0)
+    assert np.array_equal(frame_products(build, FULL, samples, mask, off, t),
+                          frame_products(build, FULL, samples, mask))
+
+
+def check_walsh_extremes(build):
+    """All samples at the negative limit on antennas whose step is negative: unit sums of 2^23 at 8 bits."""
+    config = Config(groups=1, enable=build.all_antennas).with_walsh(
+        1, 8, 0, 0, tuple(a % DEFS["HX_WALSH_STEPS"] for a in range(build.num_ant)))
+    t = 0x7F
+    negative = [a for a in range(build.num_ant) if parity_sign(config.walsh_indices(build)[a], t % 128) < 0]
+    assert negative and len(negative) < build.num_ant
+    for bits in (4, 8):
+        limit = 8 if bits == 4 else 128
+        samples = np.full((build.num_ant, CHANNELS, TIMES, POLS, 2), limit - 1, dtype=np.int64)
+        samples[negative] = -limit
+        words = frame_products(build, FULL, samples, build.all_antennas, config, t)
+        matrix, _ = visibility_matrix(build, FULL, words)
+        first = POLS * negative[0]
+        assert tuple(matrix[0, first, first]) == (2 * limit * limit * TIMES, 0)
+        assert np.abs(words).max() == 2 * limit * limit * TIMES
+        assert np.abs(words).max() <= 1 << 23
+        # A negative antenna against a positive one changes sign
+        positive = POLS * next(a for a in range(build.num_ant) if a not in negative)
+        row, col = sorted((first, positive))
+        plain, _ = visibility_matrix(build, FULL, frame_products(build, FULL, samples, build.all_antennas))
+        assert (matrix[:, row, col] == -plain[:, row, col]).all() and plain[0, row, col].any()
+
+
+def check_walsh_crosstalk(rng, build):
+    """An unswitched constant over whole cycles: zero between different indices, autocorrelations kept."""
+    constant = np.array([(3, -5), (-8, 7)], dtype=np.int64)
+    samples = np.broadcast_to(constant, (build.num_ant, CHANNELS, TIMES, POLS, 2)).copy()
+    for p, blank in ((0, 0), (1, 1)):
+        config = walsh_config(build, rng, p, blank)
+        indices = list(config.walsh_indices(build))
+        indices[1] = indices[0]
+        config = config.with_walsh(index=indices)
+        for mode in (FULL, PARALLEL):
+            matrix, held = visibility_matrix(build, mode, frame_products(build, mode, samples, build.all_antennas,
+                                                                          config, 77))
+            plain, _ = visibility_matrix(build, mode, frame_products(build, mode, samples, build.all_antennas))
+            kept = TIMES - (TIMES >> p) * blank
+            for row, col in zip(*np.nonzero(held)):
+                row_ant, col_ant = row // POLS, col // POLS
+                if row_ant == col_ant:
+                    assert (matrix[:, row, col] == plain[:, row, col] * kept // TIMES).all()
+                elif indices[row_ant] != indices[col_ant]:
+                    assert not matrix[:, row, col].any(), (p, mode, row, col)
+                else:
+                    assert (matrix[:, row, col] == plain[:, row, col] * kept // TIMES).all()
+
+
+def check_walsh_weights(rng, build):
+    """Weights of count times K with missing antennas, and the header fields of the record."""
+    config = walsh_config(build, rng, 3, 7).copy(interval=1)
+    masks = (build.all_antennas & ~(1 << 2), build.all_antennas & ~(1 << (build.num_ant - 1)))
+    model = IntegrationModel(build)
+    for t, mask in zip((6, 7), masks):
+        model.token(Token(t, 0, mask, config, random_frame(rng, build)))
+    record = model.integrations()[0]
+    weights = record.groups[0].weights
+    present = np.array([[(m >> a) & 1 for a in range(build.num_ant)] for m in masks])
+    assert np.array_equal(weights, WALSH_K[(3, 7)] * (present.T @ present))
+    packets = model.packets(record)
+    for header, _, _ in packets:
+        fields = parse_output_header(header)
+        assert (fields["walsh"], fields["step"], fields["blank"], fields["version"]) == (1, 3, 7, 3)
+    assert packets[1][1][0] == 2 * WALSH_K[(3, 7)] and packets[1][1][2] == WALSH_K[(3, 7)]
+
+    # Enable clear: K is 1,024, and STEP and BLANK are carried as configured
+    model = IntegrationModel(build)
+    model.token(Token(6, 0, build.all_antennas, config.copy(walsh_enable=0), random_frame(rng, build)))
+    record = model.integrations()[0]
+    assert (record.groups[0].weights == WEIGHT).all()
+    fields = parse_output_header(model.packets(record)[0][0])
+    assert (fields["walsh"], fields["step"], fields["blank"]) == (0, 3, 7)
+
+
+def check_walsh_run(rng, build):
+    """Ingest to records with demodulation across t = 2^32: each frame signed with its own t."""
+    config = walsh_config(build, rng, 3, 1, 0xFFF0).copy(interval=1)
+    frames = {t: random_frame(rng, build) for t in (0xFFFF_FFFE, 0xFFFF_FFFF, 0)}
+    packets = []
+    for index, (t, data) in enumerate(frames.items()):
+        packets += frame_packets(build, t, 0, data, 1000 + 5000 * index)
+    controls = [(10, "start", config), (30_000, "stop", None)]
+    _, integration = run_model(build, packets, controls, 50_000, 4, 1)
+    records = integration.integrations()
+    assert [r.index for r in records] == [0x7FFF_FFFF, 0]
+    expected = sum(frame_products(build, FULL, frames[t], build.all_antennas, config, t)
+                   for t in (0xFFFF_FFFE, 0xFFFF_FFFF))
+    assert np.array_equal(records[0].groups[0].words, expected)
+    assert np.array_equal(records[1].groups[0].words,
+                          frame_products(build, FULL, frames[0], build.all_antennas, config, 0))
+    assert (records[0].groups[0].weights == 2 * WALSH_K[(3, 1)]).all()
+
+
 def check_register_table():
     """The testbench's register addresses against the register map."""
     from hx_model import EVENTS
@@ -875,6 +1122,9 @@ def run_all(seed=1):
     check_payload8_order()
     check_commit_time()
     check_sk_compare(rng)
+    check_walsh_signs()
+    check_walsh_timing(rng)
+    check_walsh_header()
     for name in ("small", "large"):
         build = Build(name)
         check_products(rng, build)
@@ -901,6 +1151,13 @@ def run_all(seed=1):
         check_readout_monitor(rng, build)
         check_sk_ingest(rng, build)
         check_sk_commit(rng, build)
+        check_walsh_registers(rng, build)
+        check_walsh_products(rng, build, 4)
+        check_walsh_products(rng, build, 8)
+        check_walsh_extremes(build)
+        check_walsh_crosstalk(rng, build)
+        check_walsh_weights(rng, build)
+        check_walsh_run(rng, build)
     return True
 
 
