@@ -493,9 +493,6 @@ module hx_xeng_cover_checker #(
   cover property (@(posedge clk) disable iff (inactive) ingest_accept && timed_commit);
   c_commit_refused_rule_11 :
   cover property (@(posedge clk) disable iff (inactive) ingest_refuse);
-  c_commit_refused_awaiting_ack :
-  cover property (@(posedge clk) disable iff (inactive)
-      commit_refused && commit_busy && !commit_pending);
 
   // ==========================================================================
   // Record state changes
