@@ -8,7 +8,7 @@ Known Issues
 
 This list holds every failing test, every missed or unmeasured target and
 every feature of the requirements that the block does not have, for release
-1.2 (release 1.1 with the spectral-kurtosis flagging at ingest). None of the
+1.3 (release 1.2 with Walsh phase-switch demodulation and timed commits). None of the
 entries is a data corruption or a hang. Each line gives the reason. A test
 listed here that fails is also listed in ``dv/known_failures.txt`` so that it
 does not fail CI.
@@ -18,9 +18,10 @@ does not fail CI.
 
 Every feature of the requirements is in release 1.0 and is tested at the top
 level of both builds. Of the requirements' later work, the independent
-subarrays (release 1.1) and the spectral-kurtosis flagging at ingest (release
-1.2) are built and tested at the top level of both builds. Walsh
-demodulation, the beamformer tap and the 2x16-bit output are not built. The
+subarrays (release 1.1), the spectral-kurtosis flagging at ingest (release
+1.2) and the Walsh phase-switch demodulation with timed commits (release 1.3)
+are built and tested at the top level of both builds. The beamformer tap and
+the 2x16-bit output are not built. The
 tile is laid out only at ``DIM`` = 4, and hx_lta has no layout at the large
 build's size. The layouts of hx_tile and hx_lta are of the release 1.1 RTL,
 which neither unit has changed since (Build and Test, section 8.5).
@@ -88,6 +89,47 @@ reasoning, and have no failing test.
 
    * - Area
      - Weakness
+   * - Walsh index copies in hx_ingest
+     - hx_ingest keeps five copies of the Walsh indices (old, new, the held
+       commit, the values in force and the registered table write), 2,240
+       flops in the large build, beside the 3,584 flops of the table in
+       hx_ftbuf and the two chunk-buffer copies in hx_opnet that the plan
+       counted. hx_tpg keeps its own copy of the START's values (477 flops),
+       which rule 10 makes equal to hx_csr's held copy.
+   * - Walsh fields of a record
+     - hx_dump keeps the Walsh fields of the token that opens a record and
+       never compares later tokens. With legal commits every token of a
+       record carries the same fields, so a design that kept the newest
+       token's fields would pass every test.
+   * - Walsh phase modulus
+     - Only the phase bits up to p + 6 decide a sign or a blank, so a design
+       that wrapped the phase at any power of two of 2^15 or more would give
+       the same products. The 2^16 wrap itself is not observable.
+   * - Blank assertion
+     - The bound assertion that every lane that is not held carries zero on a
+       blanked sample forms the blank bit from hx_opnet's own phase
+       registers. Whether the phase is right is checked only by the products
+       against the model.
+   * - Commit flags at the ack
+     - CONFIG_ERROR and COMMIT_REFUSED are cleared when hx_ingest accepts a
+       commit. A COMMIT refused between hx_csr's acceptance and the ack (one
+       to three cycles) therefore loses its COMMIT_REFUSED flag at the ack,
+       while its cause and its count remain. No register master of the
+       testbench writes that fast, so it is tested only by the hx_csr unit
+       suites.
+   * - Untimed commit cancelled in its wait cycle
+     - An untimed commit cancelled by a STOP in the cycle in which hx_ingest
+       waits on a frame decision is not tested. Only the assertion of
+       ``hx_ingest_checker`` that every taken commit is acked would see a
+       wrong ack.
+   * - Finding 25 test and checker names
+     - ``test_reopen_held_drain`` finds the moment of the reopened slot
+       through the bound checkers of hx_tsched and hx_ingest. A renamed
+       checker signal stops the test with a plain message rather than
+       letting it pass.
+   * - Proof of the index table
+     - The ownership proof of hx_ftbuf runs on the small build with one-bit
+       words and two-bit index entries only.
    * - Head hold at full rate
      - With a 24-cell tail and a drain at exactly one cell per cycle, the
        head holds about 2 cycles per 4-bit unit (0.8%). Target 1 still

@@ -227,6 +227,39 @@ completes its frame and makes its next packet ``DUPLICATE``, an antenna in no
 subarray, and a COMMIT that gives one subarray a new window at t_c while the
 other keeps its own.
 
+2.4 Walsh demodulation
+----------------------
+
+A configuration also holds the Walsh enable, step exponent p, blank count B,
+offset and one index per antenna (``walsh_enable``, ``walsh_step``,
+``walsh_blank``, ``walsh_offset`` and ``walsh_index`` of ``Config``). The
+signs come from a 128 by 128 Sylvester Hadamard matrix built with
+``numpy.kron`` in ``dv/model/hx_walsh.py``, not from the parity rule of the
+Interface Specification (section 6.3), and ``dv/tests/test_model.py`` checks
+once that the two readings agree at every (m, s). For a frame t the model
+forms the phase of each time k, its step and blank bit, multiplies both
+components of both polarizations of each antenna by its sign, sets the
+blanked times to zero and then forms the products with einsum as before, with
+the Walsh values of the frame's own configuration. A weight is the pair count
+times K, and the header fields WALSH, STEP and BLANK are those of the record's
+configuration. The model stops with an error if the Walsh fields change inside
+one integration, which the commit rules forbid.
+
+Rules 7 to 10 of the commit table and rule 11 of timed commits are checked by
+``commit_rules`` and ``IngestModel.commit``, and a START by ``start_rules``.
+A timed commit takes its t_c from ``COMMIT_TIME`` and is pending even before
+a frame has opened. ``commit_tc`` gives what ``COMMIT_TC`` should read. The
+pattern source model multiplies each pattern sample by the sign of its
+antenna when the last START enabled demodulation.
+
+``dv/tests/test_model.py`` checks the phase, step and blank rule across both
+wraps (phase at 2^16 and t at 2^32), the table of K, the register and header
+packing, the products against sample-by-sample arithmetic, samples at -8 and
+-128 on negative steps, a crosstalk constant, weights with an antenna missing
+and a run across t = 2^32. Five deliberate faults of the model (blanking,
+offset, t, step and K ignored or shifted) each failed these checks. They were
+applied to a copy of the model and not kept.
+
 3 Tests
 =======
 
@@ -654,6 +687,27 @@ Cover property                         Hit when
 ``c_sk_active_keeps_old``              A token leaves with the older SK values of a subarray whose
                                        newer values differ
 ``c_sk_active_takes_new``              A leaving token changes the SK values in force
+``c_commit_refused_rule_7`` to ``_10``  A commit is refused by that Walsh rule alone, with no commit
+                                       pending or awaiting the ack of hx_ingest
+``c_commit_refused_rule_11``           hx_ingest refuses a timed commit (rule 11)
+``c_start_refused_walsh_step``         A START is refused on rule 7
+``c_timed_commit_accepted``            hx_ingest takes a timed commit
+``c_timed_accepted``,                  In ``hx_ingest_checker``: a timed commit is taken, refused as
+``c_timed_refused_late``,              late, refused as off the 2^m grid, or pending with no frame
+``c_timed_refused_multiple``,          opened since the start
+``c_timed_pending_no_frame``
+``c_step_0``, ``_1``, ``_3``, ``_8``   In ``hx_opnet_walsh_checker``: a sample is formed with
+                                       demodulation on at that step exponent
+``c_blanked``, ``c_unblanked``         A sample with demodulation on is blanked, or not
+``c_negated_minus_8``                  A 4-bit component of -8 on a negative step reaches a lane
+``c_negated_minus_128``                An 8-bit component of -128 on a negative step reaches a lane
+                                       (+8 in the high pass, 0 in the low pass)
+``c_weight_scaled``                    In ``hx_readout_checker``: a weight beat of a record with K
+                                       below 1,024 leaves
+``c_weight_stalled``                   Four weight beats are in the readout's multiply stages while
+                                       ``m_axis_tready`` is low
+``c_index_write``, ``c_index_read``,   In ``hx_ftbuf_checker``: a Walsh index entry is written, read,
+``c_index_refused``                    or an access of the wrong owner is refused (unit suites only)
 =====================================  ============================================================
 
 Every point of ``hx_xeng_cover_checker`` waits for the first reset, because
@@ -1252,6 +1306,81 @@ Suite                              Tests  Wall-clock (s)  CPU (s)   Target figur
 ``sk_commit_large_target3``        1      53              24        Lowest stage enable low 58.33%, 0 operand
                                                                     toggles
 =================================  =====  ==============  ========  ==============================================
+
+5.4 Walsh demodulation
+----------------------
+
+The Walsh tests are in ``dv/tests/test_top_walsh.py`` (data, suites
+``walsh_large_*`` and ``walsh_small``) and ``dv/tests/test_top_walsh_commit.py``
+(commits and refusals, suites ``walsh_commit_large_*`` and
+``walsh_commit_small``), with their helpers in ``walsh_support.py`` and
+``walsh_commit_support.py``. Every test runs on both builds, compares every
+output packet, counter and burst with the model of section 2.4, and uses one
+fixed seed. The data tests set the Walsh values before a START. The tests are
+listed below.
+
+==============================  ===========================================================================
+Test                            Stimulus and checks
+==============================  ===========================================================================
+``test_walsh_full_4bit``        Full polarization at 4 bits: p = 0 across t = 2^32, p = 1 with B = 1
+                                (K = 512), p = 3 with B = 1, OFFSET near the 2^16 wrap
+``test_walsh_parallel_4bit``    Parallel hand: p = 3 with B = 0 and 7, p = 8 with B = 1, and the enable
+                                clear with STEP and BLANK set (headers carry them as configured)
+``test_walsh_8bit``             8-bit samples: full polarization at p = 8, B = 0 and p = 1, B = 1, parallel
+                                hand at p = 8, B = 255 (K = 4)
+``test_walsh_extremes``         Antennas on a negative step carry -8 or -128 in every sample, so unit sums
+                                reach 2^15 and 2^23
+``test_walsh_crosstalk``        One unswitched constant on every antenna over whole Walsh cycles. Every
+                                product of two antennas with different indices is exactly zero (17,712 in
+                                the large build), autocorrelations and same-antenna cross-polarization
+                                products are unchanged
+``test_walsh_weights``          p = 3, B = 7 (K = 128) with an antenna missing in one frame and SK-flagged
+                                in the other
+``test_walsh_target1``          Target 1 with demodulation and blanking enabled at full rate over 8 frame
+                                periods
+``test_walsh_target3``          Target 3 with demodulation on in parallel hand at full rate, two antennas
+                                missing
+``test_walsh_reset``            Reset in mid-frame with demodulation on, an access in the first cycle
+                                after reset, Walsh registers zero after it and the products of release 1.2
+``test_walsh_commit_model``     The model's rules 7 to 11, timed commits and pattern modulation, both builds
+``test_reopen_held_drain``      Finding 25: memory held until a frame's last unit waits at its hold pass
+                                with its slot released, a COMMIT of antenna 1's index from 1 to 3, and the
+                                next frame opened in that slot before the hold pass is passed. The test
+                                fails if that point is not reached, and checks from the model that the new
+                                index would change the products
+``test_timed_index_commit``     Finding 26: subarray 0 (n = 1) takes new indices at a programmed t_c of 12
+                                while subarray 1 (n = 2) integrates; ``COMMIT_TC`` read while pending
+``test_timed_global_commit``    Demodulation switched on for both subarrays by a commit timed before any
+                                frame (t_c = 22), then new p, B and OFFSET at t_c = 26
+``test_timed_refusals``         Timed t_c off the 2^m grid, at t_new, before it and half the range away,
+                                each refused by rule 11; then a timed and an untimed commit accepted, the
+                                untimed one at its resolved t_c; also p = 1 with B = 1
+``test_tpg_walsh``              Finding 27: the pattern source with demodulation and blanking (p = 3,
+                                B = 2), weights and products from the model, and Walsh commits refused
+                                under it (rule 10)
+``test_walsh_refusals``         Finding 28 and the other refusals: START on rule 7, COMMIT on rule 7 (p = 0
+                                with B = 1, B = 2^p, p = 9), rule 8 (a global field with an unnamed subarray
+                                that has blocks) and rule 9 (an index in a subarray not named)
+==============================  ===========================================================================
+
+The figures of the target tests, measured by ``make test``, are listed below.
+
+==============================  ==================================  ==================================
+Figure                          Large build                         Small build
+==============================  ==================================  ==================================
+Engine busy, target 1           75.00% on each engine               83.33%
+Drops, late frames, TREADY low  none                                none
+Enables low, target 3           58.33% (lowest stage)               50.00% (lowest stage)
+Operand toggles, target 3       0                                   0
+==============================  ==================================  ==================================
+
+The unit suites test demodulation as well: ``hx_compute_*`` (steps, blanks,
+extremes, flagged lanes, a slot reopened before the last sample is formed,
+demodulation off), ``ingest_*`` and ``ftbuf_*`` (timed commits, the ack, the
+index table and its owners), ``hx_csr_*`` (Walsh registers, rules 7 to 10,
+the ack protocol), ``tpg_*`` (modulation against a Hadamard reference) and
+``hx_output_*`` and ``hx_dump_*`` (the weight factor at every K of the
+table under backpressure, version 3 headers, the record fields).
 
 6 Not Tested
 ============

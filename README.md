@@ -31,7 +31,7 @@ for ASAP7 at one 480 MHz clock. The datasheet is in `doc/`, starting with
 
 ## Features
 
-Working on both builds (the `ID` register reads 0x4858_0102, release 1.2):
+Working on both builds (the `ID` register reads 0x4858_0103, release 1.3):
 
 - Input packets of 4-bit and 8-bit samples with header, length and `tkeep`
   checks against the configuration of each packet's own frame, a two-frame
@@ -83,6 +83,24 @@ Working on both builds (the `ID` register reads 0x4858_0102, release 1.2):
   each subarray are shadowed and applied with its commit at t_c. Flags are
   counted (`SK_FLAGGED`), kept per antenna in a sticky status register and
   raise an interrupt cause. SK is off after reset.
+- Walsh phase-switch demodulation: every sample of an antenna is multiplied
+  by its Walsh function (128 functions in natural order, a 7-bit index per
+  antenna) at the phase of its spectrum, with a step of 2^p spectra (p = 0
+  to 8), a 16-bit offset and the first B spectra of every step blanked for
+  every antenna. The signs are applied to the 5-bit multiplier operands in
+  hx_opnet, exact at both widths (-8 and -128 become +8 and +128), from a
+  per-slot index table in hx_ftbuf copied once per chunk buffer, with no new
+  bubble, engine cycle or memory traffic. Weights are the frame count times
+  K = 1024 - (B << (10 - p)), formed by a pipelined multiply in hx_readout,
+  and output format version 3 carries the enable, p and B in every header.
+  The indices follow the rules of the antenna enables and the other fields
+  are global. Demodulation is off after reset.
+- Timed commits: software can give t_c (`COMMIT_TIME` with `CTRL.TIMED`),
+  which is refused when it is not a multiple of 2^m or not later than the
+  newest opened frame, so every chip and the receivers change at one frame.
+  The t_c in force is readable (`COMMIT_TC`) while a commit is pending. The
+  pattern source modulates its samples with the Walsh values of the last
+  start, and Walsh commits are refused while it is selected.
 - AXI4-Lite registers with run control, shadowed configuration, 28 event
   counters, per-subarray integration counters, engine busy counters and an
   interrupt. The C header
@@ -99,13 +117,15 @@ Every figure below names the make target and the test that measured it.
 | Engine busy at full rate, small build | 83.3% within 3 points | 83.33%; also 83.33% at a 256-cycle read latency at n = 0 and n = 2 | `make test` (`top_small::test_target1_throughput`, `top_flow_small`) |
 | Engine busy at the 8-bit full rate | 75.0% / 83.3% within 3 points | 74.99% on each engine (large), 83.33% (small), over 4 frame periods | `make test` (`width_*::test_width8_target1`) |
 | Engine busy at full rate with SK enabled on every antenna | 75.0% / 83.3% within 3 points | 75.00% on each engine (large), 83.33% (small), 16 packets flagged, no backpressure, drop or late frame over 8 frames | `make test` (`sk_commit_*::test_sk_target1`) |
+| Engine busy at full rate with Walsh demodulation and blanking | 75.0% / 83.3% within 3 points | 75.00% on each engine (large), 83.33% (small), no backpressure, drop or late frame over 8 frames | `make test` (`walsh_*::test_walsh_target1`) |
 | Input backpressure, dropped or late frames over 8 frames | none | none over 8 frames at 4 bits, and none over the 5 frames of the 8-bit test | `make test` (target 1 tests above) |
 | Memory traffic per cell, channel and frame | 8 bytes read, 8 written | exact at 4 and 8 bits, and across a mode commit | `make test` (`top_*::test_target2_traffic`, `width_*::test_width8_target2`, `commit_*::test_commit_target2_mode`) |
 | Clock enables low in parallel hand at full rate | at least 50% of cycles | lowest stage 50.00% (small), 58.33% (large) | `make test` (`top_flow_*::test_target3_parallel_hand`) |
 | Operand toggles in idle or flagged cycles | zero | 0 on both builds | `make test` (`top_flow_*::test_target3_parallel_hand`) |
 | Target 3 with SK-flagged antennas | at least 50% low, zero toggles | lowest stage 58.33% (large), 50.00% (small), 0 toggles | `make test` (`sk_commit_*::test_sk_target3`) |
+| Target 3 with Walsh demodulation on | at least 50% low, zero toggles | lowest stage 58.33% (large), 50.00% (small), 0 toggles | `make test` (`walsh_*::test_walsh_target3`) |
 | SK verdicts of `hx_ingest_sk` | bit-exact against NumPy | 358 verdicts exact, each exactly 24 cycles after its last beat | `make test` (`ingest_sk`) |
-| Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`, `sk_*`) |
+| Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`, `sk_*`, `walsh_*`) |
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
 | Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.96% (2,763 of 2,764), branches 99.5% (1,225 of 1,231), after 12 exclusions; the holes are in hx_readout (99.6% and 95.9%) | `make coverage` |
