@@ -430,7 +430,16 @@ def inline_assert_ctl(spec_path):
         if "assertCtlGet" not in text:
             sites += text.count("HxAssertCtl::get<")
             continue
-        text, count = ASSERT_CTL_CALL.subn(r"HxAssertCtl::get<\2, \3, \4>(\1)", text)
+        # Only the lines that hold a call go through the pattern. Its
+        # receiver group would otherwise be retried at every character of
+        # every identifier, which took 7 s on the large model.
+        lines = text.splitlines(keepends=True)
+        count = 0
+        for index, line in enumerate(lines):
+            if "assertCtlGet" in line:
+                lines[index], found = ASSERT_CTL_CALL.subn(r"HxAssertCtl::get<\2, \3, \4>(\1)", line)
+                count += found
+        text = "".join(lines)
         if "assertCtlGet" in text:
             line = next(line for line in text.splitlines() if "assertCtlGet" in line)
             raise SystemExit(f"{path.name}: assertCtlGet in a form the runner cannot inline: {line.strip()}")
