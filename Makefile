@@ -36,10 +36,10 @@ endef
 # Every stage runs and reports, and make ci fails at the end if any stage
 # failed. elab and formal run side by side at nice 19 beside the test stage,
 # so they take only the cores that the test stage leaves idle, and go back to
-# normal priority when it ends. Coverage reads the data of the test stage, and the
-# output of elab and formal is printed after it.
-# Mutants run last on their own, because their runs have wall-clock limits
-# that a shared core could break.
+# normal priority when it ends. What is left of them then shares the cores
+# with coverage and the mutants, and their output is printed last.
+# A mutant test uses well under a tenth of its wall-clock limit, so sharing
+# the cores does not put a limit at risk.
 ci:
 	@mkdir -p $(BUILD_DIR)/ci; rm -f $(BUILD_DIR)/ci/*.status; failed=""; \
 	stage() { \
@@ -57,8 +57,9 @@ ci:
 	stage test " (make elab and make formal run beside it at nice 19)"; \
 	echo 0 > /proc/$$side/autogroup 2> /dev/null || true; \
 	renice -n 0 -g $$side > /dev/null 2>&1 || true; \
-	wait $$side || true; \
 	stage coverage; \
+	stage mutants " (what is left of make elab and make formal runs beside it)"; \
+	wait $$side || true; \
 	for target in elab formal; do \
 	  echo "==== make $$target"; \
 	  cat $(BUILD_DIR)/ci/$$target.log 2>/dev/null || echo "$$target: no log"; \
@@ -69,7 +70,6 @@ ci:
 	    echo "==== make $$target failed ($$status)"; failed="$$failed $$target"; \
 	  fi; \
 	done; \
-	stage mutants; \
 	if [ -n "$$failed" ]; then echo "==== make ci failed:$$failed"; exit 1; fi; \
 	echo "==== make ci passed"
 
