@@ -43,13 +43,14 @@ Target           Check                                          In CI
 ``clean``        removes the target folders under ``build/``    no
 ===============  =============================================  ================
 
-``make ci`` runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
-``mutants``. ``elab`` and ``formal`` run side by side at nice 19 beside
-``test``, so that they use the cores that the test stage leaves idle, and
-their output is printed after ``coverage``. What is left of them when the
-test stage ends then runs on two cores, not one after the other on one.
-Every stage runs and prints its result and time, and ``make ci`` fails at
-the end when any stage failed.
+``make ci`` runs ``lint``, ``test``, ``coverage``, ``mutants``, ``elab`` and
+``formal``. ``elab`` and ``formal`` run side by side at nice 19 beside
+``test``, so that they use the cores that the test stage leaves idle. When
+the test stage ends they go back to normal priority, and what is left of
+them runs beside ``coverage`` and ``mutants``, whose first rows then take a
+core that a lone proof task would leave idle. Their output is printed after
+the mutants. Every stage runs and prints its result and time, and ``make
+ci`` fails at the end when any stage failed.
 
 2 Builds
 ========
@@ -196,7 +197,9 @@ rewrites each of them into a call of the inline template in
 ``dv/hx_assert_ctl.h``, which reads the same state of the simulation
 context with the mask as a constant. ``$assertoff``, ``$assertkill`` and
 ``+verilator+noassert`` therefore act as before, and every assertion is
-still evaluated and stops the simulation on a failure. The header copies the
+still evaluated and stops the simulation on a failure. Only the lines that
+hold a call are matched, which keeps the step under a second on the large
+model (Verification, section 8.9). The header copies the
 state layout of 5.052, so under any other Verilator release the runner
 leaves the calls as Verilator wrote them and says so in the build log, and
 the header stops a compile that includes it under another release. The build stops when a call is left in a form the rewrite

@@ -1987,6 +1987,147 @@ cover point lost its hit in that comparison. One branch of
 large build's suites were not compared point by point. The merged coverage
 of both builds after all cuts is that of section 11.
 
+8.9 Runner and stage order for the two-core CI time
+---------------------------------------------------
+
+The two-core ``.ci/run`` of release 1.2 took 85.8 minutes (README, CI time),
+and release 1.3 adds top-level suites, mutant rows and logic per simulated
+cycle. The work of this section looked for at least 15 minutes of that time
+without removing any test, check, proof, mutant row or cover point. It
+found the two changes in the following table, which save an estimated 1 to
+2 minutes of the two-core run. This is far short of 15 minutes, so this
+section does not make the release 1.3 run safe within its 90-minute limit.
+
+=========================================  ==============================================  ============================
+Change                                     Effect                                          Saving
+=========================================  ==============================================  ============================
+Assertion-control rewrite by line          The runner matches only the lines of the        80 s to 100 s of CPU time
+(``dv/run_tests.py``)                      Verilator output that hold ``assertCtlGet``.    per run, 40 s to 50 s of a
+                                           The files it writes are byte for byte the       two-core run (estimate from
+                                           same as before.                                 the step times)
+Mutants beside the end of the side stage   ``make coverage`` and ``make mutants`` start    Under 146 s, likely under a
+(``Makefile``)                             when the tests end, beside what is left of      minute (not timed)
+                                           ``make elab`` and ``make formal``, in place
+                                           of after them.
+=========================================  ==============================================  ============================
+
+The figures of this section were measured on the shared 8-core machine at a
+load average of 4 to 8, and each is one run. The include files of this
+branch already describe release 1.3 (output format version 3, ID 1.3),
+while its RTL and testbench are those of release 1.2, so the output and
+top-level tests fail on the version field. Every run was therefore made on
+an export of c3fa44a, the last release 1.2 commit, whose ``dv/`` is that of
+this branch, with the changed scripts copied in. The machine was faster
+than those runs. The ``cost_s`` keys, taken from the eight-core run of
+ef1a774, are about 1.4 times the CPU times measured here
+(``top_large_one_frame_stop`` 11 s against 8 s), and the mutant stage of the
+release 1.2 two-core run held its two cores for 2.5 times the CPU time of
+the same rows here (below), which was not explained.
+
+The runner rewrites the ``assertCtlGet`` calls of every model (Build and
+Test, section 4.2). The pattern begins with the receiver of the call, a run
+of identifier characters, and Python's matcher tried it from every character
+of every identifier in the 65 MB of C++ of the large model. It is now
+applied only to the lines that hold a call. Both forms were run on one core
+on the same Verilator output, restored to the text that Verilator writes.
+Their CPU times are given in the following table, where two figures are two
+runs. The files written by both forms were identical, and identical to
+those of the model that the old runner had built.
+
+=====================================  ============  =============
+Model                                  Before (s)    After (s)
+=====================================  ============  =============
+``hx_xeng`` large, coverage            6.7 and 7.0   0.25
+``hx_xeng`` small, coverage            4.5           0.22
+``hx_compute_harness`` small           2.9 and 5.1   0.16 and 0.18
+``hx_output_harness`` small            1.2 and 1.3   0.15 and 0.18
+``hx_input_harness`` small             0.8 and 0.9   0.15 and 0.16
+``hx_ftbuf`` small                     0.60          0.20
+``hx_lta`` small                       0.43          0.16
+``hx_ingest_sk``                       0.41          0.23
+``hx_tile`` (``DIM`` 4)                0.32          0.15
+``hx_csr`` small                       0.21          0.11
+=====================================  ============  =============
+
+The step runs once for each model of ``make test`` and once for each of the
+61 rows of ``make mutants``, which build the unit models above. Summed over
+those builds, the saving is the one given in the first table.
+
+In the release 1.2 run ``make formal`` ended 146 s after the test stage
+(4,238 s against 4,092 s), and for part of that time one proof task ran on
+one core while coverage and the mutants waited. They now start when the
+tests end, and the side stage returns to normal priority at the same moment,
+so a mutant row can take a core that a lone proof task leaves idle. The
+output of elab and formal is printed after the mutants, and ``make ci``
+still fails when either fails. The longest mutant test took 23 s of its
+600 s limit (m26), so sharing the cores for the length of that tail does not
+put a limit at risk. The order was checked with stand-in targets: the side
+stage started at nice 19, was at 0 after the test stage, and its status was
+read after the mutants. No ``make ci`` was timed.
+
+The mutant stage was run as CI runs it before and after the runner change.
+The ten unit suites that the rows name were run with ``dv/run_tests.py
+--coverage --json build/test/results.json`` under ``taskset -c 0,1`` on a
+clean export, and then ``dv/mutants/run.py`` with its defaults, which took
+all 27 baseline passes from that report. The results are given in the
+following table.
+
+==================================  ========  ========  ===========  ===========  ============================
+Runner                              Wall (s)  CPU (s)   Row builds   Row tests    Rows
+                                                        (CPU s)      (CPU s)
+==================================  ========  ========  ===========  ===========  ============================
+Before (c3fa44a)                         382       710          470          163  57 killed, 4 survived and
+                                                                                  accepted
+After (assertion-control change)         428       732          463          184  The same, with the same
+                                                                                  messages
+==================================  ========  ========  ===========  ===========  ============================
+
+The run after the change had another job on a third core and more load from
+other work, so its CPU time rose by more than the change can save, and the
+whole-stage figures do not show the change. Both runs got 524 ccache hits of
+739 compiles. A row's model differs from the unchanged one in 1 to 3 C++
+files of 0.4 to 4.5 MB, because Verilator places the changed logic in
+several evaluation functions.
+
+The changes in the following table were measured and not kept.
+
+===========================================  ========================================================  ================================
+Change                                       Measurement                                               Reason
+===========================================  ========================================================  ================================
+``-Os`` for the per-cycle code of the        Build 412 s of CPU time against 442 s at ``-O2``,         Within the scatter of the load
+large ``hx_xeng`` model                      ``top_large_random_g1_n0`` 15 s against 14 s and 15 s
+No ccache in ``make test``, where no two     Small ``hx_xeng`` model built cold in 143 s against       3%, and a rerun after a small
+models are alike                             147 s through ccache                                      change would lose the cache
+Smaller C++ files and functions for the      ``--output-split 4000 --output-split-cfuncs 4000``:       The rows rebuild as much, and
+mutant copies                                6 rows of ``hx_output_small`` built in 6 s to 8 s         the first build costs more
+                                             either way, the unchanged model in 45 s against 32 s,
+                                             149 s against 126 s in all
+``smtbmc yices`` for the one-engine task     ``abc bmc3`` reaches depth 18 in 70 s, and yices had      Slower
+of ``hx_lta_hazard``                         reached step 14 after 101 s when it was stopped
+===========================================  ========================================================  ================================
+
+The following were considered and not run. Merging the single-test
+large-build suites into their shares would save only the start of each
+process. ``top_large_model_selfcheck`` took 3 s of CPU time in all, so the
+52 such suites hold less than 160 s, and each test would find the state of
+the test before it in place of random initial state. Dropping ``scc`` from
+``syn/elab.tcl``, where ``check`` also reports loops, would save about a
+fifth of ``make elab`` (8 s of 38 s on the large build here), but the two
+find loops in different ways, so it would not be the same check. No further
+cycle cut was found that keeps each test's case, for the reasons given in
+sections 8.4 to 8.8. The weight walk spends about 698,000 of its 767,557
+cycles on the readout of the 129 groups of both halves, which the design
+sends in full.
+
+One ``perf`` sample of ``top_large_random_g1_n0`` (36,778 cycles, 14 s of
+CPU time, about 3,100 cycles per second) put 77% of the simulator process in
+the Verilator model and 23% in Python, and no function of the model took
+more than 1.2% of the samples. Verilator itself took 21 s of the large
+model's build, which took 442 s of CPU time cold. The missing time would
+therefore have to come from simulated cycles of the top-level suites or
+from the per-cycle cost of the testbench in ``dv/tb``, and neither was
+changed here.
+
 9 Formal Proofs
 ===============
 
