@@ -1995,7 +1995,7 @@ and release 1.3 adds top-level suites, mutant rows and logic per simulated
 cycle. The work of this section looked for at least 15 minutes of that time
 without removing any test, check, proof, mutant row or cover point. It
 found the two changes in the following table, which save an estimated 1 to
-2 minutes of the two-core run. This is far short of 15 minutes, so this
+2 minutes of the two-core run together. This is far short of 15 minutes, so this
 section does not make the release 1.3 run safe within its 90-minute limit.
 
 =========================================  ==============================================  ============================
@@ -2015,11 +2015,11 @@ The figures of this section were measured on the shared 8-core machine at a
 load average of 4 to 8, and each is one run. The include files of this
 branch already describe release 1.3 (output format version 3, ID 1.3),
 while its RTL and testbench are those of release 1.2, so the output and
-top-level tests fail on the version field. Every run was therefore made on
-an export of c3fa44a, the last release 1.2 commit, whose ``dv/`` is that of
-this branch, with the changed scripts copied in. The machine was faster
-than those runs. The ``cost_s`` keys, taken from the eight-core run of
-ef1a774, are about 1.4 times the CPU times measured here
+top-level tests fail on the version field. Every timed run was therefore
+made on an export of c3fa44a, the last release 1.2 commit, whose ``dv/`` is that of
+this branch, with the changed scripts copied in. This machine ran the same
+work faster than the CI runs did. The ``cost_s`` keys, taken from the
+eight-core run of ef1a774, are about 1.4 times the CPU times measured here
 (``top_large_one_frame_stop`` 11 s against 8 s), and the mutant stage of the
 release 1.2 two-core run held its two cores for 2.5 times the CPU time of
 the same rows here (below), which was not explained.
