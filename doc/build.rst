@@ -141,6 +141,13 @@ public (``hx_*_checker`` and ``hx_*_monitor``), and the runner adds the
 suite's toplevel and any module under ``dv/checkers`` that those patterns
 miss. The cocotb default ``--public-flat-rw`` is removed, because it keeps
 every signal of the design and blocks most of Verilator's optimization.
+For ``hx_xeng`` the runner makes only the ports of the toplevel public,
+which it reads from the module header, because the top-level tests reach
+the design through its ports and the checkers and monitors alone. Its own
+signals then stay open to Verilator's optimization, which takes about a
+tenth or more off the CPU time of a top-level suite (Verification, section
+8.9). A harness or unit toplevel keeps every signal public, because its
+tests read internal signals.
 
 Verilator writes a large model as per-cycle files (``OPT_FAST``) and
 files that run once at start-up (``OPT_SLOW``), and a small one as a single

@@ -37,6 +37,9 @@ CHECKER_DIR = ROOT / "dv" / "checkers"
 CHECKER_LIST = ROOT / "dv" / "checkers.f"
 PUBLIC_RULES = ROOT / "dv" / "hx_public.vlt"
 COVERAGE_RULES = ROOT / "dv" / "coverage.vlt"
+# Toplevels whose tests reach them only through their ports and through the
+# public checkers and monitors below them
+PORTS_ONLY_TOPLEVELS = ("hx_xeng",)
 ASSERT_CTL_HEADER = ROOT / "dv" / "hx_assert_ctl.h"
 ASSERT_CTL_RELEASE = 5052000
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
@@ -207,17 +210,45 @@ def checker_modules():
     return names
 
 
-def public_rules(toplevel):
+def module_ports(name, sources):
+    """Port names of module name, read from its ANSI header in the sources."""
+    for source in sources:
+        if Path(source).suffix not in (".v", ".sv"):
+            continue
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", Path(source).read_text(), flags=re.S)
+        header = re.search(r"\bmodule\s+" + re.escape(name) + r"\b(.*?)\);", text, flags=re.S)
+        if header is None:
+            continue
+        ports = []
+        for declaration in re.finditer(r"\b(?:input|output|inout)\b([^,;)]*)", header.group(1)):
+            words = re.findall(r"[A-Za-z_]\w*", re.sub(r"\[[^\]]*\]", "", declaration.group(1)))
+            words = [word for word in words if word not in ("wire", "reg", "logic", "signed")]
+            if words:
+                ports.append(words[-1])
+        return ports
+    return []
+
+
+def public_rules(toplevel, sources):
     """Control file text: the toplevel and every checker module stay public.
 
     The patterns of dv/hx_public.vlt cover the checker names in use. A checker
     module that none of them matches gets a rule of its own here, so a test
-    can always read its counters.
+    can always read its counters. A toplevel of PORTS_ONLY_TOPLEVELS keeps
+    only its ports public.
     """
     text = PUBLIC_RULES.read_text()
     patterns = re.findall(r'^\s*public_flat_rw\s+-module\s+"([^"]+)"\s+-var\s+"\*"', text, flags=re.M)
     lines = [text.rstrip("\n"), "", "// Toplevel and unmatched checkers of this build"]
-    lines.append(f'public_flat_rw -module "{toplevel}" -var "*"')
+    if toplevel in PORTS_ONLY_TOPLEVELS:
+        # Public signals of the toplevel keep Verilator from optimizing its
+        # own logic, which cost about an eighth of a top-level suite.
+        ports = module_ports(toplevel, sources)
+        if not ports:
+            raise SystemExit(f"no port list of {toplevel} found in the sources")
+        lines += [f'public_flat_rw -module "{toplevel}" -var "{port}"' for port in ports]
+    else:
+        lines.append(f'public_flat_rw -module "{toplevel}" -var "*"')
     for name in checker_modules():
         if not any(fnmatch.fnmatchcase(name, pattern) for pattern in patterns):
             lines.append(f'public_flat_rw -module "{name}" -var "*"')
@@ -470,7 +501,7 @@ def build_worker(spec_path):
     os.environ.setdefault("CCACHE_DIR", str(CCACHE_DIR))
     os.environ.setdefault("CCACHE_SLOPPINESS", "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     os.environ.setdefault("CCACHE_NOHASHDIR", "1")
-    rules.write_text(public_rules(spec["toplevel"]))
+    rules.write_text(public_rules(spec["toplevel"], spec["sources"]))
 
     class ModelVerilator(Verilator):
         # The control file replaces --public-flat-rw, which would keep every
