@@ -1994,13 +1994,18 @@ The two-core ``.ci/run`` of release 1.2 took 85.8 minutes (README, CI time),
 and release 1.3 adds top-level suites, mutant rows and logic per simulated
 cycle. The work of this section looked for at least 15 minutes of that time
 without removing any test, check, proof, mutant row or cover point. It
-found the two changes in the following table, which save an estimated 1 to
-2 minutes of the two-core run together. This is far short of 15 minutes, so this
-section does not make the release 1.3 run safe within its 90-minute limit.
+found the three changes in the following table, which save an estimated 7
+to 8 minutes of the two-core run together. This is short of 15 minutes, so
+this section does not make the release 1.3 run safe within its 90-minute
+limit.
 
 =========================================  ==============================================  ============================
 Change                                     Effect                                          Saving
 =========================================  ==============================================  ============================
+Only the ports of ``hx_xeng`` public       Verilator may optimize the top module's own     12% to 13% of the CPU time
+(``dv/run_tests.py``)                      signals, which no test reads. The simulated     of the top-level suites,
+                                           cycles of every suite run are unchanged.        about 6 to 7 minutes of a
+                                                                                           two-core run (estimate)
 Assertion-control rewrite by line          The runner matches only the lines of the        80 s to 100 s of CPU time
 (``dv/run_tests.py``)                      Verilator output that hold ``assertCtlGet``.    per run, 40 s to 50 s of a
                                            The files it writes are byte for byte the       two-core run (estimate from
@@ -2012,7 +2017,7 @@ Mutants beside the end of the side stage   ``make coverage`` and ``make mutants`
 =========================================  ==============================================  ============================
 
 The figures of this section were measured on the shared 8-core machine at a
-load average of 4 to 8, and each is one run. The include files of this
+load average of 4 to 28, and each is one run. The include files of this
 branch already describe release 1.3 (output format version 3, ID 1.3),
 while its RTL and testbench are those of release 1.2, so the output and
 top-level tests fail on the version field. Every timed run was therefore
@@ -2023,6 +2028,40 @@ eight-core run of ef1a774, are about 1.4 times the CPU times measured here
 (``top_large_one_frame_stop`` 11 s against 8 s), and the mutant stage of the
 release 1.2 two-core run held its two cores for 2.5 times the CPU time of
 the same rows here (below), which was not explained.
+
+The runner used to make every signal of the suite's toplevel public to
+VPI. For ``hx_xeng`` it now makes its ports public only (Build and Test,
+section 4.2), because the top-level tests and ``dv/tb`` reach the design
+through the ports and through checkers and monitors, which keep their own
+rule. A test module that reads another signal of ``hx_xeng`` would fail at
+that read, not pass silently. The 15 small-build top-level suites and four
+large-build suites were run with ``dv/run_tests.py --coverage`` (the runner
+of ``make test``) under both rules, side by side under the same load, and
+all 99 tests passed under both. The simulated time of every suite was the
+same under both rules. Their CPU times are given in the following table.
+
+=====================================  ========  ==========  =========
+Suites                                 Tests     Before (s)  After (s)
+=====================================  ========  ==========  =========
+15 small-build top-level suites        95        786         689
+``top_large_random_g1_n0``,            4         46          40
+``top_large_one_frame_stop``,
+``sk_large_noise_4bit`` and
+``top_flow_large_a``
+=====================================  ========  ==========  =========
+
+An earlier run of the four large-build suites, one rule after the other on
+a less loaded machine and with the ports given as name patterns, took 34 s
+against 44 s. At 12% of the 6,334 s of ``cost_s`` that the top-level suites
+hold, the change saves about 760 s of CPU time per run. The coverage data of
+every suite run was compared point by point under both rules. The counts
+of lines and branches in combinational logic differ, by how often Verilator
+evaluates them, and the merged hits of the 15 small-build suites are the
+same 1,771 points. Over the four large-build suites two branch points went
+unhit (``hx_ingest_window.v`` line 472 and ``hx_readout.v`` line 668, each
+an else branch) and three were newly hit, and both unhit points are hit in
+the small-build suites. No cover point lost its hit in any suite. The other
+65 large-build suites were not run under the new rule.
 
 The runner rewrites the ``assertCtlGet`` calls of every model (Build and
 Test, section 4.2). The pattern begins with the receiver of the call, a run
@@ -2065,10 +2104,10 @@ put a limit at risk. The order was checked with stand-in targets: the side
 stage started at nice 19, was at 0 after the test stage, and its status was
 read after the mutants. No ``make ci`` was timed.
 
-The mutant stage was run as CI runs it before and after the runner change.
-The ten unit suites that the rows name were run with ``dv/run_tests.py
---coverage --json build/test/results.json`` under ``taskset -c 0,1`` on a
-clean export, and then ``dv/mutants/run.py`` with its defaults, which took
+The mutant stage was run as CI runs it before and after the
+assertion-control change. The ten unit suites that the rows name were run
+with ``dv/run_tests.py --coverage --json build/test/results.json`` under
+``taskset -c 0,1`` on a clean export, and then ``dv/mutants/run.py`` with its defaults, which took
 all 27 baseline passes from that report. The results are given in the
 following table.
 
@@ -2124,9 +2163,9 @@ CPU time, about 3,100 cycles per second) put 77% of the simulator process in
 the Verilator model and 23% in Python, and no function of the model took
 more than 1.2% of the samples. Verilator itself took 21 s of the large
 model's build, which took 442 s of CPU time cold. The missing time would
-therefore have to come from simulated cycles of the top-level suites or
-from the per-cycle cost of the testbench in ``dv/tb``, and neither was
-changed here.
+therefore have to come mostly from simulated cycles of the top-level suites or
+from the per-cycle cost of the testbench in ``dv/tb``. The model time
+above was taken before the change to the public signals.
 
 9 Formal Proofs
 ===============
