@@ -2034,11 +2034,14 @@ VPI. For ``hx_xeng`` it now makes its ports public only (Build and Test,
 section 4.2), because the top-level tests and ``dv/tb`` reach the design
 through the ports and through checkers and monitors, which keep their own
 rule. A test module that reads another signal of ``hx_xeng`` would fail at
-that read, not pass silently. The 15 small-build top-level suites and four
+that read, not pass silently. The 15 small-build top-level suites and six
 large-build suites were run with ``dv/run_tests.py --coverage`` (the runner
 of ``make test``) under both rules, side by side under the same load, and
-all 99 tests passed under both. The simulated time of every suite was the
-same under both rules. Their CPU times are given in the following table.
+all 101 tests passed under both. The small-build suites run every top-level
+test function but ``test_four_intervals`` and ``test_four_n0_full_rate``,
+which two of the six large-build suites run. The simulated time of every
+suite was the same under both rules. Their CPU times are given in the
+following table.
 
 =====================================  ========  ==========  =========
 Suites                                 Tests     Before (s)  After (s)
@@ -2048,6 +2051,8 @@ Suites                                 Tests     Before (s)  After (s)
 ``top_large_one_frame_stop``,
 ``sk_large_noise_4bit`` and
 ``top_flow_large_a``
+``subarray_large_four_intervals``      2         31          27
+and ``_four_n0_full_rate``
 =====================================  ========  ==========  =========
 
 An earlier run of the four large-build suites, one rule after the other on
@@ -2057,11 +2062,16 @@ hold, the change saves about 760 s of CPU time per run. The coverage data of
 every suite run was compared point by point under both rules. The counts
 of lines and branches in combinational logic differ, by how often Verilator
 evaluates them, and the merged hits of the 15 small-build suites are the
-same 1,771 points. Over the four large-build suites two branch points went
-unhit (``hx_ingest_window.v`` line 472 and ``hx_readout.v`` line 668, each
-an else branch) and three were newly hit, and both unhit points are hit in
-the small-build suites. No cover point lost its hit in any suite. The other
-65 large-build suites were not run under the new rule.
+same 1,771 points. In a large-build suite up to 15 branch and line points
+of combinational logic went unhit. Merged over the six large-build suites,
+four branch points went unhit (``hx_dump.v`` line 580, ``hx_ingest_config.v``
+line 281, ``hx_ingest_window.v`` line 472 and ``hx_readout.v`` line 668) and
+two were newly hit (``hx_readout.v`` line 668 and ``hx_tpg.v`` line 164).
+The four are hit in the small-build suites under the new rule. No cover
+point lost its hit in any suite. The other 63 large-build suites were not
+run under the new rule, and ``make coverage`` was not run on it, so the
+large build's merged line and branch figures and its exclusion in
+``hx_csr.v`` (a point that must stay unhit) were not checked.
 
 The runner rewrites the ``assertCtlGet`` calls of every model (Build and
 Test, section 4.2). The pattern begins with the receiver of the call, a run
