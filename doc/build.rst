@@ -43,13 +43,14 @@ Target           Check                                          In CI
 ``clean``        removes the target folders under ``build/``    no
 ===============  =============================================  ================
 
-``make ci`` runs ``lint``, ``test``, ``coverage``, ``elab``, ``formal`` and
-``mutants``. ``elab`` and ``formal`` run side by side at nice 19 beside
-``test``, so that they use the cores that the test stage leaves idle, and
-their output is printed after ``coverage``. What is left of them when the
-test stage ends then runs on two cores, not one after the other on one.
-Every stage runs and prints its result and time, and ``make ci`` fails at
-the end when any stage failed.
+``make ci`` runs ``lint``, ``test``, ``coverage``, ``mutants``, ``elab`` and
+``formal``. ``elab`` and ``formal`` run side by side at nice 19 beside
+``test``, so that they use the cores that the test stage leaves idle. When
+the test stage ends they go back to normal priority, and what is left of
+them runs beside ``coverage`` and ``mutants``, whose first rows then take a
+core that a lone proof task would leave idle. Their output is printed after
+the mutants. Every stage runs and prints its result and time, and ``make
+ci`` fails at the end when any stage failed.
 
 2 Builds
 ========
@@ -140,6 +141,13 @@ public (``hx_*_checker`` and ``hx_*_monitor``), and the runner adds the
 suite's toplevel and any module under ``dv/checkers`` that those patterns
 miss. The cocotb default ``--public-flat-rw`` is removed, because it keeps
 every signal of the design and blocks most of Verilator's optimization.
+For ``hx_xeng`` the runner makes only the ports of the toplevel public,
+which it reads from the module header, because the top-level tests reach
+the design through its ports and the checkers and monitors alone. Its own
+signals then stay open to Verilator's optimization, which takes about a
+tenth or more off the CPU time of a top-level suite (Verification, section
+8.9). A harness or unit toplevel keeps every signal public, because its
+tests read internal signals.
 
 Verilator writes a large model as per-cycle files (``OPT_FAST``) and
 files that run once at start-up (``OPT_SLOW``), and a small one as a single
@@ -196,7 +204,9 @@ rewrites each of them into a call of the inline template in
 ``dv/hx_assert_ctl.h``, which reads the same state of the simulation
 context with the mask as a constant. ``$assertoff``, ``$assertkill`` and
 ``+verilator+noassert`` therefore act as before, and every assertion is
-still evaluated and stops the simulation on a failure. The header copies the
+still evaluated and stops the simulation on a failure. Only the lines that
+hold a call are matched, which keeps the step under a second on the large
+model (Verification, section 8.9). The header copies the
 state layout of 5.052, so under any other Verilator release the runner
 leaves the calls as Verilator wrote them and says so in the build log, and
 the header stops a compile that includes it under another release. The build stops when a call is left in a form the rewrite
