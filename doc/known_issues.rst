@@ -59,7 +59,16 @@ No test in ``dv/known_failures.txt`` fails at present.
        is small: a two-core machine about 5% slower, or pip and apt installs
        of more than about 4 minutes, would miss the limit. The release 1.1
        figure of 100.8 minutes (commit 69e3899) was taken with a synthesis,
-       a layout and a model build on the other cores.
+       a layout and a model build on the other cores. Release 1.3 adds the
+       Walsh suites (about 4 CPU-minutes on the large build and 1.2 on the
+       small one, as measured on a loaded machine), 24 mutant rows and some
+       logic per simulated cycle. Against that, the runner now keeps only the
+       ports of ``hx_xeng`` public and rewrites the assertion-control calls
+       line by line, and coverage and the mutants start beside the tail of
+       elab and formal, which Verification 8.9 estimates at 7 to 8 minutes
+       of the two-core run, short of the 15 minutes that were sought. The
+       two-core ``.ci/run`` of release 1.3 has not been made, so its time is
+       not known.
    * - Unconstrained endpoints on the release 1.2 netlists
      - OpenSTA ``check_setup`` for unconstrained endpoints, missing clocks and
        loops was run by hand on the release 1.0 netlist and earlier ones,

@@ -190,7 +190,8 @@ CI has a limit of 120 minutes, and `.ci/run` must finish within 90 minutes
 on 2 cores. With coverage, `.ci/run` aims at 30 minutes on 8 cores.
 `.ci/run` installs ccache with the other system packages and runs `make ci`,
 which runs lint, then the tests with `make elab` and `make formal` beside
-them at nice 19, then `make coverage`, and the mutants last. Every stage
+them at nice 19, then `make coverage` and the mutants, beside what is left
+of `make elab` and `make formal`, whose output is printed last. Every stage
 prints its result and wall-clock time, and `make ci` fails at the end when
 any stage failed. The runner builds the models first and then runs the
 suites, each in order of measured cost (Build and Test, section 4.2).
