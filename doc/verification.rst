@@ -505,6 +505,19 @@ judges each packet at its header with them                                      
                                                                                                        ``SK_FLAGGED`` reads 45 for 48
 The bug of finding 24                         ``sk_commit_large_window_commit``                        Fails: the same pattern, with ``SK_FLAGGED``
                                               (``test_sk_window_commit``)                              90 for 106
+hx_opnet keeps one Walsh index copy per       ``walsh_commit_small::test_reopen_held_drain``           Fails: 56 words of the first data packet
+frame, taken at its first quad read, in                                                                differ from the model, from word 770 (tile
+place of one per chunk buffer (finding 25)                                                             0, channel 3, cell 2)
+The bug of finding 25                         ``walsh_commit_large_reopen_held_drain``                 Fails: the same 56 words from word 770
+hx_ingest resolves a timed commit as an       ``walsh_commit_small::test_timed_index_commit``,         ``a_timed_tc`` of ``hx_ingest_checker`` stops
+untimed one and ignores ``COMMIT_TIME``       ``test_timed_global_commit`` and                         the first test at 8,595 ns (pending t_c 10,
+(finding 26)                                  ``test_timed_refusals``                                  programmed 12), so all three are reported
+                                                                                                       failed. Not run without the checker
+hx_csr accepts a COMMIT that changes a Walsh  ``walsh_commit_small::test_tpg_walsh`` and               ``test_tpg_walsh`` fails: the index change of
+value while the pattern source is selected    ``test_walsh_refusals``                                  antenna 3 under the pattern source leaves
+(finding 27)                                                                                           STATUS 0x19 without COMMIT_REFUSED and with
+                                                                                                       COMMIT_PENDING. ``test_walsh_refusals``
+                                                                                                       passes, because it has no pattern source
 hx_ingest drops the valid bit of a passing    ``ingest_small::test_sk_verdict_at_*`` (all three) and   All three fail on both builds. The token of t =
 verdict when its frame's token enters the     the same tests of ``ingest_large``                       42 (verdict in the cycle of the third frame's
 queue in the same cycle                                                                                close) carries mask 0x1 where the model gives
@@ -539,6 +552,11 @@ The three hx_wgt bugs of the table were applied to the release 1.0 weight
 storage of 2048x39 and 256x34 macros and run against the earlier forms of
 ``test_weight_macro_boundary`` and ``test_weight_boundary_walk``. They have
 not been repeated on the storage by block pair.
+
+The bugs of findings 25 to 27 of the review of the Walsh demodulation plan
+(Design Review, section 8) are kept as patches in ``dv/findings/`` as well, and
+were run in the same way against the tests that the design review names for
+them.
 
 The bugs of findings 18 to 23 of the review of the subarray plan (Design
 Review, section 6) are kept as patches in ``dv/findings/``, and
