@@ -14,10 +14,11 @@ integration with per-baseline, per-group weights. The array can be split
 into up to four subarrays of 8-antenna blocks, each with its own interval and
 dump boundaries. It is written in Verilog-2005 for ASAP7 at one 480 MHz
 clock, in a large build (64 antennas, four tile engines) and a small build
-(32 antennas, one engine). This datasheet describes release 1.2, which adds
-spectral-kurtosis flagging at ingest to release 1.1. Release 1.1 added the
-subarrays to release 1.0 and writes output format version 2, which release
-1.2 keeps. The ``ID`` register gives 0x4858_0102.
+(32 antennas, one engine). This datasheet describes release 1.3, which adds
+Walsh phase-switch demodulation and timed commits to release 1.2 and writes
+output format version 3. Release 1.2 added spectral-kurtosis flagging at
+ingest, and release 1.1 the subarrays and output format version 2. The
+``ID`` register gives 0x4858_0103.
 
 The datasheet is made of the files below. The interface specification is
 normative for everything seen at the ports and registers. The unit sections
