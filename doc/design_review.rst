@@ -474,7 +474,7 @@ packet, counter and record with the transaction model.
        slot and rewrites the entry, so the last samples of the held frame
        are signed with the new function.
      - High
-     - hx_opnet copies the entry with the frame's first chunk read and keeps
+     - hx_opnet copies the entry with the frame's first chunk and keeps
        one copy per chunk buffer, and only the COMPUTE owner reads the table
        (Interface, sections 8.3 and 8.4).
      - ``walsh_commit_*::test_reopen_held_drain``. The memory is held until
@@ -519,4 +519,6 @@ packet, counter and record with the transaction model.
      - ``walsh_commit_*::test_walsh_refusals`` refuses p = 0 with B = 1 at
        START and COMMIT, with B = 2^p, p = 9, an index of an unnamed
        subarray and a global field while an unnamed subarray has blocks.
-       ``walsh_commit_*::test_timed_refusals`` runs at p = 1 with B = 1.
+       ``walsh_commit_*::test_timed_refusals`` runs at p = 1 with B = 1, and
+       ``walsh_*::test_walsh_full_4bit`` and ``test_walsh_8bit`` run random
+       data at p = 1 with B = 1 (K = 512).
