@@ -2646,9 +2646,9 @@ missing engine (``?:``               register
 11.5 Results
 ------------
 
-The figures below are those of ``make coverage`` in the two-core
-``.ci/run`` of commit 88ff095, the release 1.2 RTL (README, CI time), from
-the data of its ``make test`` (566 tests). The line and branch figures of each
+The figures below are those of ``make coverage`` in the eight-core
+``.ci/run`` of commit 623fa20, the release 1.3 RTL (README, CI time), from
+the data of its ``make test`` (653 tests). The line and branch figures of each
 unit and of the whole block are given in the following table, after the
 exclusions of section 11.4. The lines of ``hx_ingest_sk`` and the other
 ``hx_ingest_*`` files are counted under ``hx_ingest``.
@@ -2656,19 +2656,19 @@ exclusions of section 11.4. The lines of ``hx_ingest_sk`` and the other
 ==============  =======================  =======================  =======================  =======================
 Unit            Lines, large             Branches, large          Lines, small             Branches, small
 ==============  =======================  =======================  =======================  =======================
-``hx_csr``      256 of 256 (100.0%)      145 of 145 (100.0%)      256 of 256 (100.0%)      146 of 146 (100.0%)
-``hx_dump``     261 of 261 (100.0%)      133 of 133 (100.0%)      261 of 261 (100.0%)      133 of 133 (100.0%)
-``hx_ftbuf``    70 of 70 (100.0%)        26 of 26 (100.0%)        70 of 70 (100.0%)        26 of 26 (100.0%)
-``hx_ingest``   573 of 573 (100.0%)      228 of 228 (100.0%)      573 of 573 (100.0%)      228 of 228 (100.0%)
+``hx_csr``      308 of 308 (100.0%)      173 of 173 (100.0%)      308 of 308 (100.0%)      174 of 174 (100.0%)
+``hx_dump``     264 of 264 (100.0%)      133 of 133 (100.0%)      264 of 264 (100.0%)      133 of 133 (100.0%)
+``hx_ftbuf``    88 of 88 (100.0%)        36 of 36 (100.0%)        88 of 88 (100.0%)        36 of 36 (100.0%)
+``hx_ingest``   636 of 636 (100.0%)      256 of 256 (100.0%)      636 of 636 (100.0%)      256 of 256 (100.0%)
 ``hx_lta``      449 of 449 (100.0%)      200 of 200 (100.0%)      447 of 447 (100.0%)      197 of 197 (100.0%)
-``hx_opnet``    174 of 174 (100.0%)      57 of 57 (100.0%)        174 of 174 (100.0%)      57 of 57 (100.0%)
-``hx_readout``  276 of 277 (99.6%)       142 of 148 (95.9%)       272 of 277 (98.2%)       138 of 148 (93.2%)
+``hx_opnet``    220 of 220 (100.0%)      88 of 88 (100.0%)        220 of 220 (100.0%)      88 of 88 (100.0%)
+``hx_readout``  299 of 300 (99.7%)       154 of 160 (96.2%)       295 of 300 (98.3%)       150 of 160 (93.8%)
 ``hx_tile``     142 of 142 (100.0%)      42 of 42 (100.0%)        142 of 142 (100.0%)      42 of 42 (100.0%)
-``hx_tpg``      118 of 118 (100.0%)      63 of 63 (100.0%)        118 of 118 (100.0%)      63 of 63 (100.0%)
-``hx_tsched``   158 of 158 (100.0%)      64 of 64 (100.0%)        158 of 158 (100.0%)      64 of 64 (100.0%)
+``hx_tpg``      146 of 146 (100.0%)      83 of 83 (100.0%)        146 of 146 (100.0%)      83 of 83 (100.0%)
+``hx_tsched``   169 of 169 (100.0%)      66 of 66 (100.0%)        169 of 169 (100.0%)      66 of 66 (100.0%)
 ``hx_wgt``      131 of 131 (100.0%)      51 of 51 (100.0%)        131 of 131 (100.0%)      51 of 51 (100.0%)
 Common cells    155 of 155 (100.0%)      74 of 74 (100.0%)        155 of 155 (100.0%)      74 of 74 (100.0%)
-Whole block     2,763 of 2,764 (99.96%)  1,225 of 1,231 (99.5%)   2,757 of 2,762 (99.8%)   1,219 of 1,229 (99.2%)
+Whole block     3,007 of 3,008 (99.97%)  1,356 of 1,362 (99.6%)   3,001 of 3,006 (99.8%)   1,350 of 1,360 (99.3%)
 ==============  =======================  =======================  =======================  =======================
 
 ``hx_xeng.v`` holds only instances and continuous assignments, so it has no
@@ -2697,48 +2697,70 @@ the random state before it.
 =======================================  =========================  =======  =======
 Cover property                           Checker                    Large    Small
 =======================================  =========================  =======  =======
-``c_acquire``                            ``hx_ftbuf_checker``       1,118    1,093
-``c_acquire_pair``                       ``hx_ftbuf_checker``       374      369
-``c_refused``                            ``hx_ftbuf_checker``       2,997    3,028
-``c_release``                            ``hx_ftbuf_checker``       1,083    1,084
-``c_release_pair``                       ``hx_ftbuf_checker``       373      368
-``c_epoch_change``                       ``hx_ingest_checker``      44       44
-``c_partial_epoch_change``               ``hx_ingest_checker``      12       12
+``c_acquire``                            ``hx_ftbuf_checker``       1,247    1,219
+``c_acquire_pair``                       ``hx_ftbuf_checker``       387      382
+``c_index_read``                         ``hx_ftbuf_checker``       727      728
+``c_index_refused``                      ``hx_ftbuf_checker``       9        9
+``c_index_write``                        ``hx_ftbuf_checker``       738      739
+``c_refused``                            ``hx_ftbuf_checker``       3,006    3,037
+``c_release``                            ``hx_ftbuf_checker``       1,205    1,203
+``c_release_pair``                       ``hx_ftbuf_checker``       386      381
+``c_epoch_change``                       ``hx_ingest_checker``      61       61
+``c_partial_epoch_change``               ``hx_ingest_checker``      19       19
 ``c_sk_active_keeps_old``                ``hx_ingest_checker``      5        5
 ``c_sk_active_takes_new``                ``hx_ingest_checker``      4        4
 ``c_sk_commit_sk_only``                  ``hx_ingest_checker``      5        5
-``c_sk_pending_at_close_complete``       ``hx_ingest_checker``      457      451
+``c_sk_pending_at_close_complete``       ``hx_ingest_checker``      555      549
 ``c_sk_pending_at_close_stop``           ``hx_ingest_checker``      10       10
-``c_sk_pending_at_close_third_frame``    ``hx_ingest_checker``      8        8
+``c_sk_pending_at_close_third_frame``    ``hx_ingest_checker``      9        8
 ``c_sk_pending_at_close_timeout``        ``hx_ingest_checker``      7        7
-``c_sk_token_held_for_verdict``          ``hx_ingest_checker``      9,000    8,780
+``c_sk_token_held_for_verdict``          ``hx_ingest_checker``      11,135   10,914
 ``c_sk_verdict_at_close``                ``hx_ingest_checker``      6        6
-``c_sk_verdict_failed``                  ``hx_ingest_checker``      246      157
-``c_sk_verdict_in_closed_frame``         ``hx_ingest_checker``      18       19
-``c_sk_verdict_in_open_frame``           ``hx_ingest_checker``      30,441   15,027
-``c_sk_verdict_in_token_queue``          ``hx_ingest_checker``      457      450
-``c_window_full``                        ``hx_ingest_checker``      372,261  317,149
-``c_hazard_hold``                        ``hx_lta_issue_checker``   23,863   22,549
-``c_back_to_back``                       ``hx_ingest_sk_checker``   22,023   11,356
+``c_sk_verdict_failed``                  ``hx_ingest_checker``      247      157
+``c_sk_verdict_in_closed_frame``         ``hx_ingest_checker``      18       18
+``c_sk_verdict_in_open_frame``           ``hx_ingest_checker``      34,581   17,264
+``c_sk_verdict_in_token_queue``          ``hx_ingest_checker``      556      549
+``c_timed_accepted``                     ``hx_ingest_checker``      11       11
+``c_timed_pending_no_frame``             ``hx_ingest_checker``      2        2
+``c_timed_refused_late``                 ``hx_ingest_checker``      9        9
+``c_timed_refused_multiple``             ``hx_ingest_checker``      5        5
+``c_window_full``                        ``hx_ingest_checker``      368,755  314,989
+``c_back_to_back``                       ``hx_ingest_sk_checker``   25,440   13,234
 ``c_lower_equal``                        ``hx_ingest_sk_checker``   0        56
-``c_pair_high``                          ``hx_ingest_sk_checker``   12,993   5,664
-``c_pair_low``                           ``hx_ingest_sk_checker``   217,522  109,862
-``c_pair_zero``                          ``hx_ingest_sk_checker``   4        405
+``c_pair_high``                          ``hx_ingest_sk_checker``   14,017   5,663
+``c_pair_low``                           ``hx_ingest_sk_checker``   249,273  127,795
+``c_pair_zero``                          ``hx_ingest_sk_checker``   5        406
 ``c_upper_equal``                        ``hx_ingest_sk_checker``   0        56
-``c_verdict_fail``                       ``hx_ingest_sk_checker``   246      379
-``c_wide_packet``                        ``hx_ingest_sk_checker``   2,016    1,211
-``c_close_complete``                     ``hx_xeng_cover_checker``  367      361
+``c_verdict_fail``                       ``hx_ingest_sk_checker``   247      379
+``c_wide_packet``                        ``hx_ingest_sk_checker``   2,400    1,403
+``c_hazard_hold``                        ``hx_lta_issue_checker``   23,863   22,549
+``c_blanked``                            ``hx_opnet_walsh_checker``  97,857   109,227
+``c_negated_minus_128``                  ``hx_opnet_walsh_checker``  17,077   18,593
+``c_negated_minus_8``                    ``hx_opnet_walsh_checker``  196,386  204,777
+``c_step_0``                             ``hx_opnet_walsh_checker``  47,104   55,296
+``c_step_1``                             ``hx_opnet_walsh_checker``  76,770   82,390
+``c_step_3``                             ``hx_opnet_walsh_checker``  160,768  177,152
+``c_step_8``                             ``hx_opnet_walsh_checker``  118,784  135,168
+``c_unblanked``                          ``hx_opnet_walsh_checker``  327,073  362,283
+``c_weight_scaled``                      ``hx_readout_checker``     2,264    728
+``c_weight_stalled``                     ``hx_readout_checker``     3,714    840
+``c_close_complete``                     ``hx_xeng_cover_checker``  439      433
 ``c_close_forced_by_third_frame``        ``hx_xeng_cover_checker``  34       32
 ``c_close_stop``                         ``hx_xeng_cover_checker``  11       12
-``c_close_timeout_missing_antenna``      ``hx_xeng_cover_checker``  8        8
+``c_close_timeout_missing_antenna``      ``hx_xeng_cover_checker``  12       12
 ``c_commit_refused_rule_1``              ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_rule_10``             ``hx_xeng_cover_checker``  2        2
+``c_commit_refused_rule_11``             ``hx_xeng_cover_checker``  5        5
 ``c_commit_refused_rule_2``              ``hx_xeng_cover_checker``  2        2
 ``c_commit_refused_rule_3``              ``hx_xeng_cover_checker``  0        1
 ``c_commit_refused_rule_4``              ``hx_xeng_cover_checker``  1        1
 ``c_commit_refused_rule_5``              ``hx_xeng_cover_checker``  1        1
 ``c_commit_refused_rule_6``              ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_while_pending``       ``hx_xeng_cover_checker``  1        1
-``c_diagonal_tile``                      ``hx_xeng_cover_checker``  170,965  101,883
+``c_commit_refused_rule_7``              ``hx_xeng_cover_checker``  3        3
+``c_commit_refused_rule_8``              ``hx_xeng_cover_checker``  2        2
+``c_commit_refused_rule_9``              ``hx_xeng_cover_checker``  1        1
+``c_commit_refused_while_pending``       ``hx_xeng_cover_checker``  2        2
+``c_diagonal_tile``                      ``hx_xeng_cover_checker``  188,821  114,778
 ``c_event_bad_antenna``                  ``hx_xeng_cover_checker``  25       25
 ``c_event_bad_group``                    ``hx_xeng_cover_checker``  103      55
 ``c_event_bad_keep``                     ``hx_xeng_cover_checker``  5        5
@@ -2746,63 +2768,65 @@ Cover property                           Checker                    Large    Sma
 ``c_event_bad_magic``                    ``hx_xeng_cover_checker``  4        4
 ``c_event_bad_version``                  ``hx_xeng_cover_checker``  4        4
 ``c_event_bad_width``                    ``hx_xeng_cover_checker``  260      141
-``c_event_commit_refused``               ``hx_xeng_cover_checker``  8        9
+``c_event_commit_refused``               ``hx_xeng_cover_checker``  24       25
 ``c_event_dropped_pkt``                  ``hx_xeng_cover_checker``  768      320
 ``c_event_duplicate``                    ``hx_xeng_cover_checker``  4        4
 ``c_event_ext_discarded``                ``hx_xeng_cover_checker``  6        6
-``c_event_frame_accepted``               ``hx_xeng_cover_checker``  411      406
+``c_event_frame_accepted``               ``hx_xeng_cover_checker``  487      482
 ``c_event_frame_dropped``                ``hx_xeng_cover_checker``  12       10
-``c_event_frame_incomplete``             ``hx_xeng_cover_checker``  44       45
-``c_event_frame_timeout``                ``hx_xeng_cover_checker``  8        8
-``c_event_integration_sent``             ``hx_xeng_cover_checker``  296      272
+``c_event_frame_incomplete``             ``hx_xeng_cover_checker``  48       49
+``c_event_frame_timeout``                ``hx_xeng_cover_checker``  12       12
+``c_event_integration_sent``             ``hx_xeng_cover_checker``  355      331
 ``c_event_late``                         ``hx_xeng_cover_checker``  4        4
 ``c_event_mem_read_error``               ``hx_xeng_cover_checker``  3        3
 ``c_event_mem_rmw_error``                ``hx_xeng_cover_checker``  23       10
 ``c_event_mem_write_error``              ``hx_xeng_cover_checker``  579      163
 ``c_event_overlong``                     ``hx_xeng_cover_checker``  1        1
-``c_event_pkt_accepted``                 ``hx_xeng_cover_checker``  24,690   12,287
+``c_event_pkt_accepted``                 ``hx_xeng_cover_checker``  27,187   13,808
 ``c_event_saturation``                   ``hx_xeng_cover_checker``  7        7
-``c_event_sk_flagged``                   ``hx_xeng_cover_checker``  207      119
-``c_event_stopped_pkt``                  ``hx_xeng_cover_checker``  8        11
+``c_event_sk_flagged``                   ``hx_xeng_cover_checker``  208      120
+``c_event_stopped_pkt``                  ``hx_xeng_cover_checker``  9        12
 ``c_event_token_held``                   ``hx_xeng_cover_checker``  55       53
 ``c_event_truncated``                    ``hx_xeng_cover_checker``  6        6
 ``c_event_unanchored``                   ``hx_xeng_cover_checker``  4        4
-``c_frame_in_two_slots``                 ``hx_xeng_cover_checker``  22       22
+``c_frame_in_two_slots``                 ``hx_xeng_cover_checker``  26       26
 ``c_group_saturated``                    ``hx_xeng_cover_checker``  6        6
 ``c_group_without_frames``               ``hx_xeng_cover_checker``  488      488
-``c_groups_1``                           ``hx_xeng_cover_checker``  242      218
+``c_groups_1``                           ``hx_xeng_cover_checker``  301      277
 ``c_groups_2``                           ``hx_xeng_cover_checker``  50       50
 ``c_groups_3``                           ``hx_xeng_cover_checker``  4        4
-``c_index_wrap``                         ``hx_xeng_cover_checker``  34       28
-``c_integration_full``                   ``hx_xeng_cover_checker``  340      428
-``c_integration_partial``                ``hx_xeng_cover_checker``  303      144
-``c_interval_0``                         ``hx_xeng_cover_checker``  178      160
-``c_interval_1``                         ``hx_xeng_cover_checker``  83       81
-``c_interval_2``                         ``hx_xeng_cover_checker``  30       28
-``c_interval_change_at_boundary``        ``hx_xeng_cover_checker``  25       25
+``c_index_wrap``                         ``hx_xeng_cover_checker``  44       38
+``c_integration_full``                   ``hx_xeng_cover_checker``  380      507
+``c_integration_partial``                ``hx_xeng_cover_checker``  347      169
+``c_interval_0``                         ``hx_xeng_cover_checker``  213      195
+``c_interval_1``                         ``hx_xeng_cover_checker``  94       92
+``c_interval_2``                         ``hx_xeng_cover_checker``  41       39
+``c_interval_change_at_boundary``        ``hx_xeng_cover_checker``  35       35
 ``c_late_after_timeout``                 ``hx_xeng_cover_checker``  2        2
 ``c_memory_held_frame_dropped``          ``hx_xeng_cover_checker``  3        3
-``c_memory_held_frames_arrive``          ``hx_xeng_cover_checker``  9        14
+``c_memory_held_frames_arrive``          ``hx_xeng_cover_checker``  13       17
 ``c_mode_change_at_boundary``            ``hx_xeng_cover_checker``  10       10
-``c_new_subarray_half_0``                ``hx_xeng_cover_checker``  108      107
+``c_new_subarray_half_0``                ``hx_xeng_cover_checker``  133      132
 ``c_new_subarray_half_1``                ``hx_xeng_cover_checker``  1        1
-``c_real_autocorrelation``               ``hx_xeng_cover_checker``  157,708  92,191
-``c_record_accum_to_closing``            ``hx_xeng_cover_checker``  251      245
-``c_record_closing_to_readout``          ``hx_xeng_cover_checker``  250      244
-``c_record_free_to_accum``               ``hx_xeng_cover_checker``  254      248
-``c_record_readout_to_free``             ``hx_xeng_cover_checker``  296      272
-``c_region_0``                           ``hx_xeng_cover_checker``  185      173
-``c_region_1``                           ``hx_xeng_cover_checker``  113      101
-``c_reset_in_packet``                    ``hx_xeng_cover_checker``  1        1
+``c_real_autocorrelation``               ``hx_xeng_cover_checker``  173,981  103,980
+``c_record_accum_to_closing``            ``hx_xeng_cover_checker``  299      293
+``c_record_closing_to_readout``          ``hx_xeng_cover_checker``  298      292
+``c_record_free_to_accum``               ``hx_xeng_cover_checker``  303      297
+``c_record_readout_to_free``             ``hx_xeng_cover_checker``  355      331
+``c_region_0``                           ``hx_xeng_cover_checker``  223      211
+``c_region_1``                           ``hx_xeng_cover_checker``  134      122
+``c_reset_in_packet``                    ``hx_xeng_cover_checker``  2        2
 ``c_reset_in_readout``                   ``hx_xeng_cover_checker``  2        2
 ``c_saturation_8bit_long``               ``hx_xeng_cover_checker``  3        3
-``c_skip_engine_idle_in_round``          ``hx_xeng_cover_checker``  1,797    0
-``c_skip_engine_whole_frame``            ``hx_xeng_cover_checker``  25       0
-``c_skip_last_units_of_frame``           ``hx_xeng_cover_checker``  145      41
-``c_skip_round_left_out``                ``hx_xeng_cover_checker``  207      367
-``c_skip_tiles_between_subarrays``       ``hx_xeng_cover_checker``  59       51
-``c_skip_tiles_of_no_subarray``          ``hx_xeng_cover_checker``  48       48
+``c_skip_engine_idle_in_round``          ``hx_xeng_cover_checker``  2,081    0
+``c_skip_engine_whole_frame``            ``hx_xeng_cover_checker``  71       0
+``c_skip_last_units_of_frame``           ``hx_xeng_cover_checker``  191      85
+``c_skip_round_left_out``                ``hx_xeng_cover_checker``  240      444
+``c_skip_tiles_between_subarrays``       ``hx_xeng_cover_checker``  80       72
+``c_skip_tiles_of_no_subarray``          ``hx_xeng_cover_checker``  94       94
 ``c_start_refused_masks``                ``hx_xeng_cover_checker``  1        1
+``c_start_refused_walsh_step``           ``hx_xeng_cover_checker``  2        2
+``c_timed_commit_accepted``              ``hx_xeng_cover_checker``  4        4
 ``c_token_held_blocks_meet``             ``hx_xeng_cover_checker``  4,868    1,631
 ``c_token_held_new_subarray``            ``hx_xeng_cover_checker``  2,339    1,166
 ``c_token_held_other_mode``              ``hx_xeng_cover_checker``  8,904    6,586
