@@ -600,7 +600,16 @@ Assertion                  Rule
 
 Two cover points belong to the pipeline. ``c_weight_scaled`` is a weight beat
 sent for a record with K below 1,024, and ``c_weight_stalled`` is four beats
-in flight while ``m_axis_tready`` is low.
+in flight while ``m_axis_tready`` is low. Both output suites were run with
+``dv/run_tests.py --coverage``, as ``make test`` runs them, and the hits are
+listed below.
+
+====================  =====  =====
+Cover point           Large  Small
+====================  =====  =====
+``c_weight_scaled``   416    128
+``c_weight_stalled``  744    108
+====================  =====  =====
 
 The readout read rate was measured by ``test_read_ahead_rate`` (``make test``)
 with a behavioural read port that admits a burst while at most 104 beats are
