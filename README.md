@@ -128,9 +128,9 @@ Every figure below names the make target and the test that measured it.
 | Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`, `sk_*`, `walsh_*`) |
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
 | Hazard ordering of hx_lta | proved | bounded, depth 17 and 18 | `make formal` |
-| Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.96% (2,763 of 2,764), branches 99.5% (1,225 of 1,231), after 12 exclusions; the holes are in hx_readout (99.6% and 95.9%) | `make coverage` |
-| Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 99.8% (2,757 of 2,762), branches 99.2% (1,219 of 1,229), after 12 exclusions; the holes are in hx_readout (98.2% and 93.2%) | `make coverage` |
-| Cover points of the test plan | every one hit | every one of 111 hit, 106 of them on both builds; rule 3 applies only to the small build, the two idle-engine points need the large build's four engines, and the two SK threshold-equality points are reached by the `ingest_sk` bench, which is built for the small build only | `make coverage` |
+| Line and branch coverage of `rtl/*.v`, large build | 90% each | lines 99.97% (3,007 of 3,008), branches 99.6% (1,356 of 1,362), after 12 exclusions; the holes are in hx_readout (99.7% and 96.2%) | `make coverage` |
+| Line and branch coverage of `rtl/*.v`, small build | 90% each | lines 99.8% (3,001 of 3,006), branches 99.3% (1,350 of 1,360), after 12 exclusions; the holes are in hx_readout (98.3% and 93.8%) | `make coverage` |
+| Cover points of the test plan | every one hit | every one of 135 hit, 130 of them on both builds; rule 3 applies only to the small build, the two idle-engine points need the large build's four engines, and the two SK threshold-equality points are reached by the `ingest_sk` bench, which is built for the small build only | `make coverage` |
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
@@ -198,7 +198,12 @@ suites, each in order of measured cost (Build and Test, section 4.2).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
-24 GB machine. The release 1.2 run is of commit 88ff095, whose RTL, tests
+24 GB machine. The release 1.3 run is of commit 623fa20, whose RTL and
+tests are those of the release, on all 8 cores while `make synth
+BUILDS=large` (4 threads) and the build of the gate-level model (3 jobs) ran
+beside it, so its times are not those of an idle machine. It passed in 15.9
+minutes. No two-core run of release 1.3 was made (Known Issues). The
+release 1.2 run is of commit 88ff095, whose RTL, tests
 and scripts are those of the release, restricted with `taskset -c 0,1`
 while the other six cores were idle. It passed, and `.ci/run` took 85.8
 minutes in all (16:09:21 to 17:35:11), of which `make ci` took 5,144 s, within
@@ -214,13 +219,13 @@ the synthesis of both builds, the gate-level model build and the hx_lta
 layout on cores 2 to 7 beside it. The release 1.0 run is of commit f151675
 on two cores, with a layout on cores 2 to 7.
 
-| Stage | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
-|---|---|---|---|---|
-| `make lint` | 17 s, passed | 23 s, passed | 34 s, passed | 24 s, passed |
-| `make test` | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
-| `make formal` (beside the tests, nice 19) | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
-| `make coverage` | 8 s, passed | 4 s, passed | 7 s, passed | 5 s, passed |
-| `make mutants` | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
-| `.ci/run` in all | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
+| Stage | Release 1.3 (623fa20), 8 cores, shared | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
+|---|---|---|---|---|---|
+| `make lint` | 17 s, passed | 17 s, passed | 23 s, passed | 34 s, passed | 24 s, passed |
+| `make test` | 11.5 min, 653 passed, 0 failed | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 732 s, passed | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
+| `make formal` (beside the tests, nice 19) | 769 s, passed | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
+| `make coverage` | 4 s, passed | 8 s, passed | 4 s, passed | 7 s, passed | 5 s, passed |
+| `make mutants` | 3.9 min, 79 killed, 4 equivalent, 1 waived (84 rows) | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
+| `.ci/run` in all | **15.9 min** (`make ci` 15.8), passed | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
 
