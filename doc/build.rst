@@ -721,9 +721,9 @@ not judged.
 -----------
 
 The figures measured are given in the following table. The layouts are of
-the release 1.1 RTL, whose hx_tile and hx_lta release 1.2 did not change.
-Both synthesis rows are of the release 1.2 RTL (commit 88ff095), with
-``hx_ingest_sk``. Slack is the worst at the corner, in picoseconds, and each
+the release 1.1 RTL, whose hx_tile and hx_lta releases 1.2 and 1.3 did not
+change. Both synthesis rows are of the release 1.3 RTL (commit dcce3f9, whose
+RTL is that of the release), with Walsh demodulation. Slack is the worst at the corner, in picoseconds, and each
 row names the target that produced it. No array was cut with
 ``SYNTH_MOCK_LARGE_MEMORIES``.
 
@@ -732,12 +732,12 @@ Target                                     Cells      Area (um²)    WC setup  W
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 ``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
 ``make pnr DESIGN=hx_lta``                 61,775     7,709.9       25.9      64.7      444.1     20.2      0      pass
-``make synth BUILDS=small``                904,620    439,318.2     375.1     n/j       986.3     n/j       n/a    pass
-``make synth BUILDS=large``                2,599,828  1,229,762.1   378.7     n/j       995.6     n/j       n/a    pass
+``make synth BUILDS=small``                944,946    444,857.4     269.2     n/j       943.4     n/j       n/a    pass
+``make synth BUILDS=large``                2,666,126  1,238,897.2   315.4     n/j       960.1     n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged (the worst is -8.6 ps in the small build and -8.4 ps in the
+judged (the worst is -8.6 ps in the small build and -8.1 ps in the
 large build at WC, and -46.2 ps at BC in both). Every row is of the
 constraints of section 8.2, with the port delays referred to a register
 clock pin, and every port had both delays (1,175 data inputs and 1,311
@@ -749,9 +749,11 @@ with no DRC violation, at 49.2% utilization, and checked 121 data inputs and
 93 outputs for both port delays. The run took 1 hour 52 minutes with 6
 threads on a machine shared with other builds, of which detailed routing
 took 63 minutes and peaked at 10.9 GB. The small build's synthesis of the
-release 1.2 RTL took about 33 minutes with 6 threads on an otherwise idle machine, and the
-large build's about 51 minutes with 4 threads, beside the build of the
-gate-level model. Every ``hx_xeng`` build holds its tiles at
+release 1.3 RTL took about 30 minutes and the large build's about 33
+minutes, each with 4 threads on a machine shared with test runs, and the
+large one beside the build of the gate-level model. The release 1.2 RTL gave
+WC setup +375.1 ps (small, 904,620 cells) and +378.7 ps (large, 2,599,828
+cells). Every ``hx_xeng`` build holds its tiles at
 ``DIM`` = 16.
 
 The ``hx_lta`` layout (``make pnr DESIGN=hx_lta``, small build, one engine)
@@ -794,56 +796,65 @@ The ten worst setup path groups of each build at WC are given in the two
 tables below. A group holds the paths between one start register (or port)
 and one end register, with bit and array indices merged. The groups are
 formed by ``syn/report.py`` from the 20,000 worst endpoints. The small build
-comes first. In both builds the SK pipeline of ``hx_ingest_sk`` leads the
-list, with its power stage, its beat and channel sums and its threshold
-products, and the worst group of each build is above +375 ps, so no path
-needed a fix in the RTL. The hx_lta groups (ranks 6, 8 and 10 of the
-small build, rank 7 of the large) were not among the ten worst of the
-release 1.1 netlists, whose tenth groups had +837.8 ps (small) and
-+760.6 ps (large), although hx_lta has not changed; the cause was not
-looked into.
-
-=====  ========================================  ====================================  ==========  =====
-Rank   Start                                     End                                   Slack (ps)  Paths
-=====  ========================================  ====================================  ==========  =====
-1      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``            375.1       798
-2      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                401.0       57
-3      ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``        418.3       50
-4      ``ingest.u_sk.square_reg``                ``ingest.u_sk.upper_part_reg``        425.6       26
-5      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``        429.4       42
-6      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops      454.1       1,152
-7      ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``        456.7       24
-8      ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.u_wfifo`` flops      477.8       896
-9      ``ingest.u_sk.level1_s1_reg``             ``ingest.u_sk.level2_s2_reg``         482.3       135
-10     ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.sat_event_reg``      482.9       1
-=====  ========================================  ====================================  ==========  =====
-
-In the large build rank 1 runs from the write stage's data register of
-hx_ingest (the beat as it goes to the frame buffer) into the power stage of
-``hx_ingest_sk``, and rank 8 is the subtraction of the window anchor from
-the packet's t in the frame window's lookup stage. The weight bank groups
-that led the release 1.1 list (+497.7 ps) are no longer among the ten worst.
+comes first. The SK pipeline of ``hx_ingest_sk`` and the write FIFO of
+hx_lta still hold most of the list. Release 1.3 adds two groups: the frame
+counter of hx_tpg (``wait_reg`` to ``t_reg``), which leads the small build at
++269.2 ps, and the rule 11 check of timed commits in ``hx_ingest_config``
+(``check_reg`` to ``timed_late_reg``, rank 10 in both builds). The worst group
+of each build is above +260 ps, so no path needed a fix in the RTL. hx_lta
+has not changed since release 1.1, and its write FIFO groups moved again
+(+293.7 ps small, +349.4 ps large, against +454.1 ps and +474.9 ps in release
+1.2). The cause was not looked into.
 
 =====  ========================================  ============================================  ==========  =====
 Rank   Start                                     End                                           Slack (ps)  Paths
 =====  ========================================  ============================================  ==========  =====
-1      ``ingest.write_data_reg``                 ``ingest.u_sk.power_reg``                     378.7       267
-2      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    433.7       736
-3      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                        439.1       46
-4      ``ingest.u_sk.square_reg``                ``ingest.u_sk.upper_part_reg``                468.5       38
-5      ``ingest.u_sk.level1_s1_reg``             ``ingest.u_sk.level2_s2_reg``                 471.1       115
-6      ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``                474.7       22
-7      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              474.9       1,280
-8      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    478.7       16
-9      ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``                481.7       44
-10     ``ingest.u_sk.level3_s1_reg``             ``ingest.u_sk.beat_s2_reg``                   488.3       31
+1      ``tpg.wait_reg``                          ``tpg.t_reg``                                 269.2       32
+2      ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.u_wfifo`` flops              293.7       768
+3      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                        333.7       51
+4      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    358.4       776
+5      ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``                376.6       70
+6      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              378.2       1,280
+7      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    390.3       20
+8      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``                398.8       17
+9      ``ingest.u_sk.level2_s1_reg``             ``ingest.u_sk.level3_s2_reg``                 415.8       83
+10     ``ingest.u_config.check_reg``             ``ingest.u_config.timed_late_reg``            416.0       1
+=====  ========================================  ============================================  ==========  =====
+
+=====  ========================================  ============================================  ==========  =====
+Rank   Start                                     End                                           Slack (ps)  Paths
+=====  ========================================  ============================================  ==========  =====
+1      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                        315.4       44
+2      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    321.7       720
+3      ``tpg.wait_reg``                          ``tpg.t_reg``                                 335.6       32
+4      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              349.4       1,408
+5      ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``                391.1       27
+6      ``ingest.write_data_reg``                 ``ingest.u_sk.power_reg``                     401.7       308
+7      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    403.5       16
+8      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``                408.4       38
+9      ``ingest.u_sk.level1_s1_reg``             ``ingest.u_sk.level2_s2_reg``                 424.3       132
+10     ``ingest.u_config.check_reg``             ``ingest.u_config.timed_late_reg``            424.8       1
 =====  ========================================  ============================================  ==========  =====
 
 OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
--multiple_clock -loops -generated_clocks``, run by hand on the small build's
-netlist of the release 1.0 RTL and on both builds' netlists of earlier RTL,
-reported nothing, so the gated stage clocks of the tiles are timed and every
-endpoint is constrained. It was not run on the release 1.1 or 1.2 netlists.
+-multiple_clock -loops -generated_clocks`` was run on both netlists of the
+release 1.3 RTL, in the flow's ``run`` step with the design and constraints of
+``make synth`` and the false path from the reset sources that its report
+script sets. It found no unclocked register, no loop, no multiple clock and
+no generated clock fault in either build. It found 32 unconstrained endpoints
+in the small build, every one of them on the reset tree that the false path
+takes out of timing: the D pins of the 17 reset copies of the tile engine and
+the 11 unit copies of ``hx_reset_copy``, the second flop of
+``hx_reset_sync``, and the three outputs ``s_axis_tready``,
+``m_axi_rready`` and ``m_axi_bready``, which are high outside reset and so
+depend on the reset alone. The large build had 86 of the same kinds: 68
+engine reset copies (17 in each of four engines), 14 unit copies, the
+synchronizer flop and the same three outputs. The reset is asserted
+asynchronously and released through the synchronizer (Interface, section
+7.1), and before placement only data pins are timed. The check reported
+nothing on the release 1.0 netlist and earlier ones, in runs whose
+constraints were not recorded, and it was not run on the release 1.1 or 1.2
+netlists.
 
 The release 1.0 RTL gave WC setup slacks of +626.6 ps (small, 762,686 cells)
 and +560.6 ps (large, 2,438,102 cells), and its hx_tile layout +797.7 ps
