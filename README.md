@@ -134,8 +134,8 @@ Every figure below names the make target and the test that measured it.
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
-| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +375.1 ps, 904,620 cells, 147 macros | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +378.7 ps, 2,599,828 cells, 375 macros | `make synth BUILDS=large` |
+| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +269.2 ps, 944,946 cells, 147 macros | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +315.4 ps, 2,666,126 cells, 375 macros | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
 | Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets) and the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) passed | `make gate-test` |
