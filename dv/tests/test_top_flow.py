@@ -20,6 +20,7 @@ from hx_regs import IRQ_BITS  # noqa: E402
 from test_top import Session, check_all, frame_keys  # noqa: E402
 from top_flow_support import (  # noqa: E402
     STAGES, differences, hold_channels, hold_responses, power_monitors, powered_env, read_event, snapshot,
+    target1_errors,
 )
 
 LARGE_SHARES = [
@@ -175,17 +176,7 @@ async def target1_fixed_latency(dut, interval, offset):
     env.log.info(f"TARGET 1 ({build.name}, n = {interval}, read latency 256): engine busy "
                  f"{', '.join(f'{f:.2f}%' for f in figures)} over {window} cycles, computed load {target:.1f}%, "
                  f"dropped {counts['FRAME_DROPPED']}, late {counts['LATE']}, tready low {env.tready_low}")
-    errors = []
-    if counts["FRAME_DROPPED"] or counts["LATE"] or counts["FRAME_TIMEOUT"]:
-        errors.append(f"FRAME_DROPPED {counts['FRAME_DROPPED']}, LATE {counts['LATE']}, "
-                      f"FRAME_TIMEOUT {counts['FRAME_TIMEOUT']}, all must be 0")
-    if counts["FRAME_ACCEPTED"] != count:
-        errors.append(f"FRAME_ACCEPTED {counts['FRAME_ACCEPTED']}, sent {count}")
-    if env.tready_low:
-        errors.append(f"s_axis_tready low in {env.tready_low} cycles")
-    for engine, figure in enumerate(figures):
-        if abs(figure - target) > 3.0:
-            errors.append(f"engine {engine} busy {figure:.2f}%, load {target:.1f}%")
+    errors = target1_errors(env, counts, count, figures, target)
     for text in errors:
         env.log.error(text)
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"

@@ -24,7 +24,9 @@ from subarray_support import (  # noqa: E402
     SUBARRAYS, array_session, check_array, current_build, expect, lower_upper,
 )
 from test_top import FRAME_PERIOD, Session, check_all, frame_keys  # noqa: E402
-from top_flow_support import STAGES, differences, power_monitors, powered_env, snapshot  # noqa: E402
+from top_flow_support import (  # noqa: E402
+    STAGES, differences, power_monitors, powered_env, snapshot, target1_errors,
+)
 
 TESTS = ["test_sk_window_commit", "test_sk_enable_commit", "test_sk_target1", "test_sk_target3"]
 TIMEOUT_S = 1800
@@ -398,13 +400,8 @@ async def test_sk_target1(dut):
                  f"over {window} cycles, computed load {target:.1f}%, SK_FLAGGED {counts['SK_FLAGGED']}, "
                  f"dropped {counts['FRAME_DROPPED']}, late {counts['LATE']}, tready low {env.tready_low}")
     errors = []
-    expect(errors, env, not (counts["FRAME_DROPPED"] or counts["LATE"] or counts["FRAME_TIMEOUT"]),
-           f"FRAME_DROPPED {counts['FRAME_DROPPED']}, LATE {counts['LATE']}, "
-           f"FRAME_TIMEOUT {counts['FRAME_TIMEOUT']}, all must be 0")
-    expect(errors, env, counts["FRAME_ACCEPTED"] == count, f"FRAME_ACCEPTED {counts['FRAME_ACCEPTED']}, sent {count}")
-    expect(errors, env, not env.tready_low, f"s_axis_tready low in {env.tready_low} cycles")
-    for engine, figure in enumerate(figures):
-        expect(errors, env, abs(figure - target) <= 3.0, f"engine {engine} busy {figure:.2f}%, load {target:.1f}%")
+    for text in target1_errors(env, counts, count, figures, target):
+        expect(errors, env, False, text)
     await check_sk_flags(env, session, errors, planned)
     await checked_last(check_all(session), errors)
 

@@ -19,7 +19,9 @@ from hx_packets import DEFS  # noqa: E402
 from hx_regs import walsh_expected  # noqa: E402
 from test_model import visibility_matrix  # noqa: E402
 from test_top import Session, check_all, new_env  # noqa: E402
-from top_flow_support import STAGES, differences, power_monitors, powered_env, snapshot  # noqa: E402
+from top_flow_support import (  # noqa: E402
+    STAGES, differences, power_monitors, powered_env, snapshot, target1_errors,
+)
 from walsh_support import (  # noqa: E402
     FRAME_PERIOD, SEGMENT_GAP, WalshSession, computed_load, constant_frame, data_packets,
     demodulation_errors, first_cycle_access, limit_on_negative_steps, near_wrap, received_matrix,
@@ -314,17 +316,7 @@ async def test_walsh_target1(dut):
     env.log.info(f"TARGET 1 with demodulation ({build.name}, p = 3, B = 1): engine busy "
                  f"{', '.join(f'{f:.2f}%' for f in figures)} over {window} cycles, computed load {target:.1f}%, "
                  f"dropped {counts['FRAME_DROPPED']}, late {counts['LATE']}, tready low {env.tready_low}")
-    errors = []
-    if counts["FRAME_DROPPED"] or counts["LATE"] or counts["FRAME_TIMEOUT"]:
-        errors.append(f"FRAME_DROPPED {counts['FRAME_DROPPED']}, LATE {counts['LATE']}, "
-                      f"FRAME_TIMEOUT {counts['FRAME_TIMEOUT']}, all must be 0")
-    if counts["FRAME_ACCEPTED"] != TARGET1_FRAMES:
-        errors.append(f"FRAME_ACCEPTED {counts['FRAME_ACCEPTED']}, sent {TARGET1_FRAMES}")
-    if env.tready_low:
-        errors.append(f"s_axis_tready low in {env.tready_low} cycles")
-    for engine, figure in enumerate(figures):
-        if abs(figure - target) > 3.0:
-            errors.append(f"engine {engine} busy {figure:.2f}%, load {target:.1f}%")
+    errors = target1_errors(env, counts, TARGET1_FRAMES, figures, target)
     fail_on(errors, env.log)
 
 

@@ -128,3 +128,24 @@ def snapshot(monitors):
 def differences(before, after):
     return [{name: (b[name] - a[name]) & 0xFFFF_FFFF for name in MONITOR_COUNTERS}
             for a, b in zip(before, after)]
+
+
+# ----------------------------------------------------------------------------
+# Target 1 judgement
+# ----------------------------------------------------------------------------
+def target1_errors(env, counts, sent, figures, target):
+    """Failures of target 1: a frame dropped, late or timed out, a frame not
+    accepted, s_axis_tready low, or an engine's busy figure more than 3 points
+    from the computed load."""
+    errors = []
+    if counts["FRAME_DROPPED"] or counts["LATE"] or counts["FRAME_TIMEOUT"]:
+        errors.append(f"FRAME_DROPPED {counts['FRAME_DROPPED']}, LATE {counts['LATE']}, "
+                      f"FRAME_TIMEOUT {counts['FRAME_TIMEOUT']}, all must be 0")
+    if counts["FRAME_ACCEPTED"] != sent:
+        errors.append(f"FRAME_ACCEPTED {counts['FRAME_ACCEPTED']}, sent {sent}")
+    if env.tready_low:
+        errors.append(f"s_axis_tready low in {env.tready_low} cycles")
+    for engine, figure in enumerate(figures):
+        if abs(figure - target) > 3.0:
+            errors.append(f"engine {engine} busy {figure:.2f}%, load {target:.1f}%")
+    return errors
