@@ -997,7 +997,7 @@ simulator is missing. The macros are simulated by the project's models in
 ==================  ===============================================  =========
 Target              Check                                            Simulator
 ==================  ===============================================  =========
-``gate-test``       three top-level tests on the netlist (9.1),      Verilator
+``gate-test``       four top-level tests on the netlist (9.1),       Verilator
                     every output packet bit-exact against the model
 ``gate-reset``      reset from X, every control output known         Icarus
 ==================  ===============================================  =========
@@ -1007,10 +1007,10 @@ Target              Check                                            Simulator
 
 ``dv/gate/run_gate.py`` builds the netlist with the PDK models of the
 combinational cells into one Verilator model, compiled by ``GATE_JOBS``
-C++ jobs (2 unless set, ``make gate-test GATE_JOBS=4``), and runs the three
+C++ jobs (2 unless set, ``make gate-test GATE_JOBS=4``), and runs the four
 tests in the following table on it, one after the other. Each run uses the cocotb
 top-level testbench and the seed of the RTL suite named in the table, so the
-RTL and the netlist see the same stimulus. The target fails unless all three
+RTL and the netlist see the same stimulus. The target fails unless all four
 tests pass.
 
 ==========================================  ==================  ===========================================
@@ -1027,6 +1027,10 @@ Test                                        Seed of suite       Stimulus
                                                                 noise in one integration, with a tone on
                                                                 antenna 5 in the first and a burst on
                                                                 antenna 21 in the second
+``test_top_walsh.test_walsh_weights``       ``walsh_small``     Walsh demodulation at p = 3 with B = 7
+                                                                (K = 128), an antenna missing in one frame
+                                                                and one flagged by spectral kurtosis in
+                                                                the other
 ==========================================  ==================  ===========================================
 
 The subarray test was chosen because it is the shortest of the small
@@ -1090,35 +1094,41 @@ Outputs                                     Rule
 9.3 Results
 -----------
 
-The results on the small build's netlist of the release 1.2 RTL (904,620
-cells, 147 macros, from ``make synth BUILDS=small`` on a clone of commit
-88ff095, run from the same clone) are given in the following table.
+The results on the small build's netlist of the release 1.3 RTL (944,946
+cells, 147 macros, from ``make synth BUILDS=small`` on a copy of main at
+dcce3f9, whose RTL is that of the release, with the tests of the release) are
+given in the following table.
 
 ==================  ========================================================
 Target              Result
 ==================  ========================================================
 ``gate-test``       pass. ``test_top.test_random_g1_n0`` (three
                     integrations, six packets exact, 35,116 cycles) ran in
-                    62 s, ``test_top_subarray.test_commit_refusals`` (two
+                    21 s, ``test_top_subarray.test_commit_refusals`` (two
                     subarrays at n = 0 and n = 1, five records and ten
                     packets exact, the refused START and COMMIT, 32,479
-                    cycles) in 54 s, and
+                    cycles) in 17 s,
                     ``test_top_sk.test_sk_tone_burst_4bit`` (the tone and
                     the burst flagged, ``SK_STATUS``, the cause, ``irq``
                     and their W1C against the model, one integration
-                    exact, 8,911 cycles) in 17 s. The whole target took
-                    54 minutes, nearly all of it the model build with 3
-                    compile jobs (``GATE_JOBS=3``), beside the large
-                    build's synthesis.
+                    exact, 8,911 cycles) in 9 s, and
+                    ``test_top_walsh.test_walsh_weights`` (demodulation
+                    and blanking, weights times K = 128, 14,426 cycles)
+                    in 10 s. The whole target took about 41 minutes,
+                    nearly all of it the model build with 3 compile jobs
+                    (``GATE_JOBS=3``), beside the large build's synthesis
+                    and a ``.ci/run``.
 ``gate-reset``      pass. Every valid and ready was 0 from the first
                     sample in reset, ``irq`` was 0 from the first sample,
                     and all 13 outputs stayed known for the 256 cycles
-                    after release. The target took 3 minutes 25 s,
+                    after release. The target took about 2 minutes 35 s,
                     compile and run.
 ==================  ========================================================
 
 The SK test ran for 17,823 ns of simulated time on the netlist, as it did
-in the ``sk_small`` suite of the RTL. On the release 1.1 netlist (803,792
+in the ``sk_small`` suite of the RTL. On the release 1.2 netlist (904,620
+cells) the first three tests passed with the same cycle counts. On the
+release 1.1 netlist (803,792
 cells) the first two tests passed with 35,113 and 32,476 cycles, and
 ``gate-reset`` passed in the same way.
 

@@ -138,14 +138,17 @@ Every figure below names the make target and the test that measured it.
 | Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +315.4 ps, 2,666,126 cells, 375 macros | `make synth BUILDS=large` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
-| Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets) and the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) passed | `make gate-test` |
+| Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets), the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) and the Walsh `test_walsh_weights` (p = 3, B = 7, K = 128) passed | `make gate-test` |
 | Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
 The layout and the gate-level checks run outside CI. The synthesis and
-gate-level figures are of the release 1.2 RTL (commit 88ff095), and in both
-builds the worst setup groups are in the SK pipeline of `hx_ingest_sk`. The
-layouts are of the release 1.1 RTL, which neither laid-out unit has changed
-since. `hx_tile` is
+gate-level figures are of the release 1.3 RTL (commit dcce3f9), and the
+worst setup groups are the frame counter of `hx_tpg` (small build) and the
+SK pipeline of `hx_ingest_sk` (large build), all with positive slack. OpenSTA
+`check_setup` found no unclocked register, and its unconstrained endpoints
+(32 small, 86 large) all lie on the reset tree (Build and Test, section 8.5).
+The layouts are of the release 1.1 RTL, which neither laid-out unit has
+changed since. `hx_tile` is
 laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
 cell maps to 1,873 cells and `DIM` = 8 is already 128,597 cells. `hx_lta` is
 laid out whole at the small build's size (one engine, 44,845 cells after
