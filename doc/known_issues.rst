@@ -69,17 +69,25 @@ No test in ``dv/known_failures.txt`` fails at present.
        of the two-core run, short of the 15 minutes that were sought. The
        two-core ``.ci/run`` of release 1.3 has not been made, so its time is
        not known.
-   * - Unconstrained endpoints on the release 1.2 netlists
-     - OpenSTA ``check_setup`` for unconstrained endpoints, missing clocks and
-       loops was run by hand on the release 1.0 netlist and earlier ones,
-       not on the release 1.1 or 1.2 netlists (Build and Test, section 8.5).
-       ``syn/report.py`` still checks both port delays of every port.
-   * - hx_lta slack in the release 1.2 synthesis
-     - hx_lta has not changed since release 1.1, but its write FIFO groups,
-       outside the ten worst of the release 1.1 netlists (whose tenth had
-       +837.8 ps small and +760.6 ps large), had +454.1 ps (small build) and
-       +474.9 ps (large build) at WC in the release 1.2 synthesis. The slack is still
-       positive, and the cause was not looked into.
+   * - Unconstrained endpoints on the release 1.3 netlists
+     - OpenSTA ``check_setup`` on both netlists of the release 1.3 RTL
+       found no unclocked register and no loop, and 32 (small) and 86
+       (large) unconstrained endpoints, every one on the reset tree that
+       the false path from the reset sources takes out of timing: the D pins
+       of the reset copies, the synchronizer's second flop and the three
+       readies that depend on the reset alone (Build and Test, section 8.5).
+       It was not run on the release 1.1 or 1.2 netlists.
+   * - hx_lta slack in synthesis
+     - hx_lta has not changed since release 1.1, but its write FIFO groups
+       moved from outside the ten worst of the release 1.1 netlists (whose
+       tenth had +837.8 ps small and +760.6 ps large) to +454.1 ps and
+       +474.9 ps in release 1.2 and +293.7 ps (small) and +349.4 ps (large)
+       at WC in release 1.3. The slack is still positive, and the cause was
+       not looked into.
+   * - Gate-level and synthesis runs beside other work
+     - The release 1.3 synthesis, ``check_setup`` and gate-level runs
+       shared the machine with test runs and a ``.ci/run``, so their run
+       times are not those of an idle machine.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
        two engines, 18 at one, reduced sizes). PDR and k-induction at depth
