@@ -48,7 +48,11 @@ No test in ``dv/known_failures.txt`` fails at present.
        tests, now 50,000 and 20,000 cycles in place of 200,000
        (Verification, section 8.5). Rows m55 to m66 are on the SK lines of
        hx_ingest_sk, hx_ingest and hx_csr, and all 12 were killed in their
-       first run and again in this one.
+       first run and again in this one. Release 1.3 adds rows m67 to m90 on
+       the Walsh lines of hx_opnet, hx_ingest, hx_ftbuf, hx_readout, hx_tpg
+       and hx_csr (23 killed, m80 equivalent), and the 84 rows took 3.9
+       minutes of the shared eight-core ``.ci/run`` of 623fa20. Their
+       two-core time is not measured.
    * - Two-core CI time
      - ``.ci/run`` under ``taskset -c 0,1`` with the other six cores idle took
        85.8 minutes on commit 88ff095 (release 1.2) and passed, within the
