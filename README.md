@@ -201,12 +201,12 @@ suites, each in order of measured cost (Build and Test, section 4.2).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
-24 GB machine. The release 1.3 run is of commit 623fa20, whose RTL and
-tests are those of the release, on all 8 cores while `make synth
-BUILDS=large` (4 threads) and the build of the gate-level model (3 jobs) ran
-beside it, so its times are not those of an idle machine. It passed in 15.9
-minutes. No two-core run of release 1.3 was made (Known Issues). The
-release 1.2 run is of commit 88ff095, whose RTL, tests
+24 GB machine. The release 1.3 run is of commit df5e288, whose RTL and
+tests are those of the release (only documents changed after it), on all 8
+cores of the idle machine, and passed in 13.7 minutes. An earlier run of
+623fa20, with the same RTL, passed in 15.9 minutes beside `make synth
+BUILDS=large` and the build of the gate-level model. No two-core run of
+release 1.3 was made (Known Issues). The release 1.2 run is of commit 88ff095, whose RTL, tests
 and scripts are those of the release, restricted with `taskset -c 0,1`
 while the other six cores were idle. It passed, and `.ci/run` took 85.8
 minutes in all (16:09:21 to 17:35:11), of which `make ci` took 5,144 s, within
@@ -222,13 +222,13 @@ the synthesis of both builds, the gate-level model build and the hx_lta
 layout on cores 2 to 7 beside it. The release 1.0 run is of commit f151675
 on two cores, with a layout on cores 2 to 7.
 
-| Stage | Release 1.3 (623fa20), 8 cores, shared | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
+| Stage | Release 1.3 (df5e288), 8 cores, idle | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
 |---|---|---|---|---|---|
-| `make lint` | 17 s, passed | 17 s, passed | 23 s, passed | 34 s, passed | 24 s, passed |
-| `make test` | 11.5 min, 653 passed, 0 failed | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 732 s, passed | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
-| `make formal` (beside the tests, nice 19) | 769 s, passed | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
-| `make coverage` | 4 s, passed | 8 s, passed | 4 s, passed | 7 s, passed | 5 s, passed |
-| `make mutants` | 3.9 min, 79 killed, 4 equivalent, 1 waived (84 rows) | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
-| `.ci/run` in all | **15.9 min** (`make ci` 15.8), passed | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
+| `make lint` | 20 s, passed | 17 s, passed | 23 s, passed | 34 s, passed | 24 s, passed |
+| `make test` | 10.4 min, 653 passed, 0 failed | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 630 s, passed | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
+| `make formal` (beside the tests, nice 19) | 687 s, passed | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
+| `make coverage` | 3 s, passed | 8 s, passed | 4 s, passed | 7 s, passed | 5 s, passed |
+| `make mutants` | 2.8 min, 79 killed, 4 equivalent, 1 waived (84 rows) | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
+| `.ci/run` in all | **13.7 min** (`make ci` 13.6), passed | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
 
