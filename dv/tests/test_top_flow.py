@@ -19,8 +19,8 @@ from hx_packets import DEFS  # noqa: E402
 from hx_regs import IRQ_BITS  # noqa: E402
 from test_top import Session, check_all, frame_keys  # noqa: E402
 from top_flow_support import (  # noqa: E402
-    STAGES, differences, hold_channels, hold_responses, power_monitors, powered_env, read_event, snapshot,
-    target1_errors,
+    differences, hold_channels, hold_responses, power_monitors, powered_env, read_event, snapshot,
+    target1_errors, target3_errors,
 )
 
 LARGE_SHARES = [
@@ -113,29 +113,11 @@ async def test_target3_parallel_hand(dut):
 
     deltas = differences(before, after)
     load = TARGET3_PERIODS * rounds(build, mode) * CHANNELS * SAMPLES
-    errors = []
-    lowest = None
-    toggles = 0
-    for engine, delta in enumerate(deltas):
-        if delta["cycles"] != window:
-            errors.append(f"engine {engine}: monitor counted {delta['cycles']} cycles in a window of {window}")
-        toggles += delta["quiet_toggles"]
-        for stage in STAGES:
-            on = delta[f"{stage}_on"]
-            low = 1.0 - on / window
-            if lowest is None or low < lowest[0]:
-                lowest = (low, engine, stage)
-            env.log.info(f"engine {engine} {stage:10s} enable high {on} of {window} cycles, low {100 * low:.2f}%")
-            if low < 0.5:
-                errors.append(f"engine {engine} {stage}: enable low in {100 * low:.2f}% of cycles, target 50%")
-            if on != load:
-                errors.append(f"engine {engine} {stage}: enable high in {on} cycles, one per sample gives {load}")
+    errors, lowest, toggles = target3_errors(deltas, window, load, log=env.log.info)
     env.log.info(f"TARGET 3 ({build.name}): lowest clock-enable low fraction {100 * lowest[0]:.2f}% "
                  f"(engine {lowest[1]}, {lowest[2]} stage), multiplier operand toggles in idle or flagged "
                  f"cycles {toggles}, over {window} cycles in parallel hand at one frame per "
                  f"{FRAME_PERIOD} cycles with antennas {missing[0]} and {missing[1]} missing")
-    if toggles:
-        errors.append(f"{toggles} operand toggles in idle or flagged cycles, target 0")
     for text in errors:
         env.log.error(text)
     assert not errors, f"{len(errors)} errors, first: {errors[0]}"

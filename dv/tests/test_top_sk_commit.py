@@ -25,7 +25,7 @@ from subarray_support import (  # noqa: E402
 )
 from test_top import FRAME_PERIOD, Session, check_all, frame_keys  # noqa: E402
 from top_flow_support import (  # noqa: E402
-    STAGES, differences, power_monitors, powered_env, snapshot, target1_errors,
+    differences, power_monitors, powered_env, snapshot, target1_errors, target3_errors,
 )
 
 TESTS = ["test_sk_window_commit", "test_sk_enable_commit", "test_sk_target1", "test_sk_target3"]
@@ -442,22 +442,11 @@ async def test_sk_target3(dut):
     deltas = differences(before, after)
     load = TARGET3_PERIODS * rounds(build, PARALLEL) * CHANNELS * TIMES
     errors = []
-    lowest = None
-    toggles = 0
-    for engine, delta in enumerate(deltas):
-        expect(errors, env, delta["cycles"] == window,
-               f"engine {engine}: monitor counted {delta['cycles']} cycles in a window of {window}")
-        toggles += delta["quiet_toggles"]
-        for stage in STAGES:
-            on = delta[f"{stage}_on"]
-            low = 1.0 - on / window
-            if lowest is None or low < lowest[0]:
-                lowest = (low, engine, stage)
-            expect(errors, env, low >= 0.5, f"engine {engine} {stage}: enable low in {100 * low:.2f}%, target 50%")
-            expect(errors, env, on == load, f"engine {engine} {stage}: enable high in {on} cycles, expected {load}")
+    failures, lowest, toggles = target3_errors(deltas, window, load)
+    for text in failures:
+        expect(errors, env, False, text)
     env.log.info(f"TARGET 3 with SK ({build.name}): lowest clock-enable low fraction {100 * lowest[0]:.2f}% "
                  f"(engine {lowest[1]}, {lowest[2]} stage), operand toggles in idle or flagged cycles {toggles}, "
                  f"over {window} cycles with antennas {flagged[0]} and {flagged[1]} flagged by SK")
-    expect(errors, env, toggles == 0, f"{toggles} operand toggles in idle or flagged cycles, target 0")
     await check_sk_flags(env, session, errors, planned)
     await checked_last(check_all(session), errors)

@@ -20,7 +20,7 @@ from hx_regs import walsh_expected  # noqa: E402
 from test_model import visibility_matrix  # noqa: E402
 from test_top import Session, check_all, new_env  # noqa: E402
 from top_flow_support import (  # noqa: E402
-    STAGES, differences, power_monitors, powered_env, snapshot, target1_errors,
+    differences, power_monitors, powered_env, snapshot, target1_errors, target3_errors,
 )
 from walsh_support import (  # noqa: E402
     FRAME_PERIOD, SEGMENT_GAP, WalshSession, computed_load, constant_frame, data_packets,
@@ -350,27 +350,10 @@ async def test_walsh_target3(dut):
 
     deltas = differences(before, after)
     load = TARGET3_PERIODS * rounds(build, PARALLEL) * DEFS["HX_CH_PER_FRAME"] * TIMES
-    errors = []
-    lowest = None
-    toggles = 0
-    for engine, delta in enumerate(deltas):
-        if delta["cycles"] != window:
-            errors.append(f"engine {engine}: monitor counted {delta['cycles']} cycles in a window of {window}")
-        toggles += delta["quiet_toggles"]
-        for stage in STAGES:
-            on = delta[f"{stage}_on"]
-            low = 1.0 - on / window
-            if lowest is None or low < lowest[0]:
-                lowest = (low, engine, stage)
-            if low < 0.5:
-                errors.append(f"engine {engine} {stage}: enable low in {100 * low:.2f}% of cycles, target 50%")
-            if on != load:
-                errors.append(f"engine {engine} {stage}: enable high in {on} cycles, one per sample gives {load}")
+    errors, lowest, toggles = target3_errors(deltas, window, load)
     env.log.info(f"TARGET 3 with demodulation ({build.name}, p = 3, B = 1): lowest clock-enable low fraction "
                  f"{100 * lowest[0]:.2f}% (engine {lowest[1]}, {lowest[2]} stage), operand toggles in idle or "
                  f"flagged cycles {toggles}, over {window} cycles with antennas {missing[0]} and {missing[1]} missing")
-    if toggles:
-        errors.append(f"{toggles} operand toggles in idle or flagged cycles, target 0")
     fail_on(errors, env.log)
 
 

@@ -149,3 +149,35 @@ def target1_errors(env, counts, sent, figures, target):
         if abs(figure - target) > 3.0:
             errors.append(f"engine {engine} busy {figure:.2f}%, load {target:.1f}%")
     return errors
+
+
+# ----------------------------------------------------------------------------
+# Target 3 judgement
+# ----------------------------------------------------------------------------
+def target3_errors(deltas, window, load, log=None):
+    """Failures of target 3 over a window of monitor differences, with the
+    lowest enable-low fraction (fraction, engine, stage) and the operand
+    toggles. Every stage enable must be low in at least half the window and
+    high once per sample, and no operand may toggle in an idle or flagged
+    cycle. log, when given, takes one line per engine and stage."""
+    errors = []
+    lowest = None
+    toggles = 0
+    for engine, delta in enumerate(deltas):
+        if delta["cycles"] != window:
+            errors.append(f"engine {engine}: monitor counted {delta['cycles']} cycles in a window of {window}")
+        toggles += delta["quiet_toggles"]
+        for stage in STAGES:
+            on = delta[f"{stage}_on"]
+            low = 1.0 - on / window
+            if lowest is None or low < lowest[0]:
+                lowest = (low, engine, stage)
+            if log is not None:
+                log(f"engine {engine} {stage:10s} enable high {on} of {window} cycles, low {100 * low:.2f}%")
+            if low < 0.5:
+                errors.append(f"engine {engine} {stage}: enable low in {100 * low:.2f}% of cycles, target 50%")
+            if on != load:
+                errors.append(f"engine {engine} {stage}: enable high in {on} cycles, one per sample gives {load}")
+    if toggles:
+        errors.append(f"{toggles} operand toggles in idle or flagged cycles, target 0")
+    return errors, lowest, toggles
