@@ -847,13 +847,9 @@ async def test_zero_group(dut):
     assert len(bench.read_log) == 2 * tiles * BEATS_PER_TILE // BURST_BEATS
 
 
-@cocotb.test()
-async def test_full_rate(dut):
-    """No gap on the output stream inside a record while tready is high."""
-    bench = Bench(dut, seed=8, read_latency=(300, 340), rd_ready=1.0)
-    await bench.start(watchdog_cycles=200_000)
-    blocks = all_blocks()
-    record = Record(0, 0, 9, make_cfg(mode=1, interval=0, groups=2), blocks, [1, 1])
+async def expect_full_rate(dut, bench, record):
+    """Offers the record and checks that no idle cycle falls inside it after
+    its first two beats while tready is high."""
     bench.offer(record)
     await bench.wait_until(lambda: record.expected is not None, 1000, "record taken")
     total = sum(1 + fields["beats"] for fields, _ in record.expected)
@@ -867,6 +863,16 @@ async def test_full_rate(dut):
             gaps += 1
     await bench.expect([record])
     assert gaps == 0, f"{gaps} idle cycles inside the record"
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """No gap on the output stream inside a record while tready is high."""
+    bench = Bench(dut, seed=8, read_latency=(300, 340), rd_ready=1.0)
+    await bench.start(watchdog_cycles=200_000)
+    blocks = all_blocks()
+    record = Record(0, 0, 9, make_cfg(mode=1, interval=0, groups=2), blocks, [1, 1])
+    await expect_full_rate(dut, bench, record)
 
 
 @cocotb.test()
@@ -1020,19 +1026,7 @@ async def test_full_rate_scaled(dut):
     await bench.wait_updates()
     record = Record(0, 0, 9, make_cfg(mode=1, interval=0, groups=2), blocks, [1, 1],
                     walsh=(1, 8, 255, 0))
-    bench.offer(record)
-    await bench.wait_until(lambda: record.expected is not None, 1000, "record taken")
-    total = sum(1 + fields["beats"] for fields, _ in record.expected)
-    gaps = 0
-    beats = 0
-    while beats < total:
-        await RisingEdge(dut.clk)
-        if int(dut.m_axis_tvalid.value):
-            beats += 1
-        elif beats >= 2:
-            gaps += 1
-    await bench.expect([record])
-    assert gaps == 0, f"{gaps} idle cycles inside the record"
+    await expect_full_rate(dut, bench, record)
 
 
 # ----------------------------------------------------------------------------
