@@ -201,9 +201,11 @@ suites, each in order of measured cost (Build and Test, section 4.2).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
-24 GB machine. The release 1.3 run is of commit df5e288, whose RTL and
-tests are those of the release (only documents changed after it), on all 8
-cores of the idle machine, and passed in 13.7 minutes. An earlier run of
+24 GB machine. The release 1.3 run is of commit df5e288, whose RTL is that
+of the release, on all 8 cores of the idle machine, and passed in 13.7
+minutes. After it the target 1 and target 3 judgements of three top-level
+test files and the full-rate check of the output suite were moved into
+shared helpers, with the same checks. An earlier run of
 623fa20, with the same RTL, passed in 15.9 minutes beside `make synth
 BUILDS=large` and the build of the gate-level model. No two-core run of
 release 1.3 was made (Known Issues). The release 1.2 run is of commit 88ff095, whose RTL, tests
