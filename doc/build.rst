@@ -460,7 +460,12 @@ and 142 of ``hx_readout.v``).
 ``prove.py`` applies the same check. A row is killed when the test fails,
 including by an assertion or by the testbench's cycle watchdog. A build
 error, a simulation crash without results or a wall-clock time-out is not a
-kill and fails the run. A surviving row fails the run unless its status
+kill and fails the run, and so does any error of the runner on a row (a
+full disk while copying ``rtl/``, say), which is printed as the row's
+``not judged`` result with its text. Once a row is killed, its copy of
+``rtl/`` and its model are removed and its ``run_tests.log`` and
+``report.json`` kept, because a model per row took 12 GB of disk at the end
+of a run of 84 rows; the other results keep their folders. A surviving row fails the run unless its status
 records an equivalence proof (eqy or mcy) or a waiver. At most two rows may
 be waived, each with a reason. A row marked ``active`` may carry a note after
 a colon.

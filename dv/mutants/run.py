@@ -166,6 +166,27 @@ def check_line(row):
 
 
 def run_row(row, work, make_jobs):
+    """Result and reason of one row.
+
+    Any exception of the row itself (a full disk while copying rtl/, say) is
+    the row's result "not judged" with the exception's text, so the table is
+    still printed and the run still fails. A killed row's copy of rtl/ and its
+    model are removed once judged, keeping its log and report, so that the
+    table does not hold a whole model per row on the disk at its end; the
+    other rows keep theirs to be looked into.
+    """
+    try:
+        result, message = apply_row(row, work, make_jobs)
+    except Exception as error:  # noqa: BLE001 (reported as the row's result)
+        return "not judged", f"{type(error).__name__}: {error}"
+    if result == "killed":
+        folder = work / row["id"]
+        shutil.rmtree(folder / "rtl", ignore_errors=True)
+        shutil.rmtree(folder / "test", ignore_errors=True)
+    return result, message
+
+
+def apply_row(row, work, make_jobs):
     folder = work / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
