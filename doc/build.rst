@@ -528,7 +528,12 @@ In a two-core ``.ci/run`` of an earlier commit, with the 33 rows of that
 time, ``make mutants`` took 7.0 minutes of wall time. Its 41 builds took
 483 s of CPU time and their tests 248 s, and ccache served 398 of the 844
 compiles of the whole run. In the eight-core ``.ci/run`` it took 3.7
-minutes. The 49-row table has not been timed in ``.ci/run``.
+minutes. The 49-row table was not timed in ``.ci/run``. The 61 rows of
+release 1.2 took 14.7 minutes in the two-core ``.ci/run`` of 88ff095. The
+84 rows of release 1.3 (79 killed, 4 equivalent, 1 waived) took 8.9 minutes
+(533 s) in the two-core ``.ci/run`` of 640e52f, with all 35 baseline passes
+taken from ``make test``, and 2.8 minutes in the eight-core run of df5e288
+(README, CI time).
 
 6.2 Equivalence Proofs
 ----------------------

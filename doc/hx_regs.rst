@@ -403,17 +403,17 @@ The sign of a packet's beat is formed in two register stages ahead of the
 output stage, so no path is longer than the lane path. The stages are listed
 below.
 
-=====  =================================  =======================================================
-Stage  Registers                          Work
-=====  =================================  =======================================================
-A      ``next_index_reg``,                Index of ``ant_reg`` (0 with ENABLE clear) and the phase
-       ``next_base_reg``                  of time 0 of ``t_reg``, ``256 t + OFFSET`` mod 2^16,
-                                          every cycle
-B      ``packet_index_reg``,              Taken from stage A at a header decision, with the
-       ``packet_base_reg``, ``phase_reg``  phase of the first time of the next beat
-C      ``signs_reg``                      32 signs, one per time of the beat, each the parity of
-                                          the index AND bits 6:0 of (phase + m) >> STEP
-=====  =================================  =======================================================
+=====  ===================================  =======================================================
+Stage  Registers                            Work
+=====  ===================================  =======================================================
+A      ``next_index_reg``,                  Index of ``ant_reg`` (0 with ENABLE clear) and the phase
+       ``next_base_reg``                    of time 0 of ``t_reg``, ``256 t + OFFSET`` mod 2^16,
+                                            every cycle
+B      ``packet_index_reg``,                Taken from stage A at a header decision, with the
+       ``packet_base_reg``, ``phase_reg``   phase of the first time of the next beat
+C      ``signs_reg``                        32 signs, one per time of the beat, each the parity of
+                                            the index AND bits 6:0 of (phase + m) >> STEP
+=====  ===================================  =======================================================
 
 ``ant_reg`` and ``t_reg`` move to the next packet at each header decision and
 then hold for at least 33 cycles, and the first header of a run comes two

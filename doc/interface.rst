@@ -1244,27 +1244,27 @@ output of ``hx_reset_sync`` (7.1). Handshakes are valid/ready as in section 2.
 8.1 Frame token (hx_ingest to hx_dump)
 --------------------------------------
 
-=========================  =============  ====================================================
-Signal                     Width          Meaning
-=========================  =============  ====================================================
-``tok_valid/tok_ready``    1              Handshake
-``tok_stop``               1              Stop marker: no frame, sent after the last token of
-                                          a stop
-``tok_t``                  32             t
-``tok_group``              8              g
-``tok_slot``               3              Frame buffer slot (READY), times 0 to 127 at 8 bits
-``tok_slot2``              3              Second slot of an 8-bit frame (times 128 to 255);
-                                          equal to ``tok_slot`` at 4 bits
-``tok_mask``               ``NUM_ANT``    Valid bitmap: antennas present and passing the
-                                          spectral-kurtosis window (3.7)
-``tok_cfg``                ``HX_CFG_W``   Global configuration {groups, interval, width,
-                                          mode}; the interval field is subarray 0's
-``tok_blocks``             32             Block mask of subarray s in bits 8s+7:8s
-``tok_intervals``          16             Interval of subarray s in bits 4s+3:4s
-``tok_epochs``             4              Configuration epoch of subarray s in bit s (5.3)
-``tok_walsh``              ``HX_WALSH_W`` Walsh fields of the frame's configuration
-                                          {offset, blank, step, enable} (6.3)
-=========================  =============  ====================================================
+=========================  ==============  ====================================================
+Signal                     Width           Meaning
+=========================  ==============  ====================================================
+``tok_valid/tok_ready``    1               Handshake
+``tok_stop``               1               Stop marker: no frame, sent after the last token of
+                                           a stop
+``tok_t``                  32              t
+``tok_group``              8               g
+``tok_slot``               3               Frame buffer slot (READY), times 0 to 127 at 8 bits
+``tok_slot2``              3               Second slot of an 8-bit frame (times 128 to 255);
+                                           equal to ``tok_slot`` at 4 bits
+``tok_mask``               ``NUM_ANT``     Valid bitmap: antennas present and passing the
+                                           spectral-kurtosis window (3.7)
+``tok_cfg``                ``HX_CFG_W``    Global configuration {groups, interval, width,
+                                           mode}; the interval field is subarray 0's
+``tok_blocks``             32              Block mask of subarray s in bits 8s+7:8s
+``tok_intervals``          16              Interval of subarray s in bits 4s+3:4s
+``tok_epochs``             4               Configuration epoch of subarray s in bit s (5.3)
+``tok_walsh``              ``HX_WALSH_W``  Walsh fields of the frame's configuration
+                                           {offset, blank, step, enable} (6.3)
+=========================  ==============  ====================================================
 
 The subarray fields of a stop marker are don't care.
 

@@ -40,39 +40,6 @@ No test in ``dv/known_failures.txt`` fails at present.
 
    * - Figure
      - State
-   * - Mutant run time
-     - The 61 rows of the mutant table took 14.7 minutes of the two-core
-       ``.ci/run`` of 88ff095, against 3.4 minutes on eight cores (README,
-       CI time), because every row builds its own model. Rows m42 and m44
-       are killed only by the cycle watchdog of their ``hx_output_small``
-       tests, now 50,000 and 20,000 cycles in place of 200,000
-       (Verification, section 8.5). Rows m55 to m66 are on the SK lines of
-       hx_ingest_sk, hx_ingest and hx_csr, and all 12 were killed in their
-       first run and again in this one. Release 1.3 adds rows m67 to m90 on
-       the Walsh lines of hx_opnet, hx_ingest, hx_ftbuf, hx_readout, hx_tpg
-       and hx_csr (23 killed, m80 equivalent), and the 84 rows took 3.9
-       minutes of the shared eight-core ``.ci/run`` of 623fa20. Their
-       two-core time is not measured.
-   * - Two-core CI time
-     - ``.ci/run`` under ``taskset -c 0,1`` with the other six cores idle took
-       85.8 minutes on commit 88ff095 (release 1.2) and passed, within the
-       90-minute limit by 4.2 minutes (README, CI time). Its test stage is
-       bound by CPU time (6,690 s in 111 suites and 1,499 s in 29 model
-       builds on the two cores, 68.2 minutes), ``make formal`` ended 149 s
-       after the tests, and the 61 mutant rows took 14.7 minutes. The margin
-       is small: a two-core machine about 5% slower, or pip and apt installs
-       of more than about 4 minutes, would miss the limit. The release 1.1
-       figure of 100.8 minutes (commit 69e3899) was taken with a synthesis,
-       a layout and a model build on the other cores. Release 1.3 adds the
-       Walsh suites (about 4 CPU-minutes on the large build and 1.2 on the
-       small one, as measured on a loaded machine), 24 mutant rows and some
-       logic per simulated cycle. Against that, the runner now keeps only the
-       ports of ``hx_xeng`` public and rewrites the assertion-control calls
-       line by line, and coverage and the mutants start beside the tail of
-       elab and formal, which Verification 8.9 estimates at 7 to 8 minutes
-       of the two-core run, short of the 15 minutes that were sought. The
-       two-core ``.ci/run`` of release 1.3 has not been made, so its time is
-       not known.
    * - Unconstrained endpoints on the release 1.3 netlists
      - OpenSTA ``check_setup`` on both netlists of the release 1.3 RTL
        found no unclocked register and no loop, and 32 (small) and 86
@@ -110,6 +77,19 @@ reasoning, and have no failing test.
 
    * - Area
      - Weakness
+   * - Mutant stage on the CI machine
+     - The CI run of 0c4d127 on the CI machine (8 cores) passed lint, the
+       tests and coverage and stopped in ``make mutants`` with a Python
+       exception raised while a row ran. The log kept by CI ends inside the
+       traceback, before the exception's type and text, so the cause was not
+       seen. The runs here never raised it. Each row then kept its copy of
+       ``rtl/`` and its whole model (12 GB for 84 rows in a run here), so a
+       full disk is the likely cause, but it was not confirmed. The runner
+       now removes a killed row's copy and model (730 MB at the end of the
+       two-core run of 640e52f), prints any error of a row as its ``not
+       judged`` result, which fails the run with its text, and ``.ci/run``
+       prints the free disk. Whether the CI machine raises the same
+       exception again is not known until CI runs on it.
    * - Walsh index copies in hx_ingest
      - hx_ingest keeps five copies of the Walsh indices (old, new, the held
        commit, the values in force and the registered table write), 2,240

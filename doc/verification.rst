@@ -621,112 +621,112 @@ suites and the top-level suites both count them. The models of ``make test`` are
 hits in each build and fails if one was never hit (section 11). The points
 are given in the following table.
 
-=====================================  ============================================================
-Cover property                         Hit when
-=====================================  ============================================================
-``c_event_<name>`` (28 points)         Event ``<name>`` is counted, for each of events 0 to 27.
-                                       Events 0 to 14 are the packet outcomes of section 3.3 of the
-                                       Interface Specification. Events 23 to 25 count only after an
-                                       error response of their kind (write response, RMW read on ID
-                                       0, readout read on ID 1).
-``c_close_complete``                   A frame closes with every enabled antenna in it
-``c_close_timeout_missing_antenna``    A frame closes at its timeout with an antenna missing
-``c_close_forced_by_third_frame``      An open frame is closed by the first packet of a third frame
-``c_close_stop``                       A frame is closed by STOP
-``c_late_after_timeout``               A packet is LATE after a timeout close
-``c_interval_0`` to ``_2``             An integration at n = 0, 1 or 2 enters readout
-``c_groups_1`` to ``_3``               An integration of 1, 2 or 3 groups enters readout
-``c_region_0``, ``c_region_1``         An integration of region 0 or 1 enters readout
-``c_index_wrap``                       An integration's index is below the one before it (2^32
-                                       wrap)
-``c_mode_change_at_boundary``          Two integrations in a row differ in mode, after a commit
-``c_interval_change_at_boundary``      Two integrations in a row differ in interval, after a commit
-``c_commit_refused_while_pending``     A commit is refused while one is pending
-``c_commit_refused_rule_1`` to ``_6``  A commit is refused by that rule of the commit table alone,
-                                       with no commit pending
-``c_start_refused_masks``              A START is refused on rules 1 to 4
-``c_integration_full``                 A group is read out with 2^n frames
-``c_integration_partial``              A group is read out with between 1 and 2^n - 1 frames
-``c_group_without_frames``             A group is read out with no frame
-``c_group_saturated``                  A group is read out with its saturation flag set
-``c_saturation_8bit_long``             A word saturates in an 8-bit integration of n = 8 or more
-``c_frame_in_two_slots``               An 8-bit frame is acquired as a slot pair
-``c_memory_held_frames_arrive``        A frame is accepted while hx_lta has work and no AXI channel
-                                       has moved for 256 cycles
-``c_memory_held_frame_dropped``        A frame is dropped after such a frame, before hx_lta is idle
-``c_write_responses_held``             An RMW read is issued after 1,024 cycles without a write
-                                       response, while writes are outstanding
-``c_reset_in_packet``                  Reset rises in mid-packet while hx_lta has work
-``c_reset_in_readout``                 Reset rises while an integration is in readout
-``c_diagonal_tile``                    A diagonal tile (row block equal to column block) is issued
-``c_real_autocorrelation``             A diagonal cell of a diagonal tile drains with a zero
-                                       imaginary and a non-zero real part
-``c_hazard_hold``                      An hx_lta candidate burst is held by a tracker match for two
-                                       cycles
-``c_record_free_to_accum``             A record passes from FREE to ACCUM
-``c_record_accum_to_closing``          A record passes from ACCUM to CLOSING
-``c_record_closing_to_readout``        A record passes from CLOSING to READOUT
-``c_record_readout_to_free``           A record passes from READOUT to FREE
-``c_new_subarray_half_0``, ``_1``      A subarray without a current record opens a record in half 0
-                                       or 1
-``c_token_held_record_not_free``       hx_dump holds a token because a record it opens is not FREE
-``c_token_held_blocks_meet``           hx_dump holds a token because a record of another subarray,
-                                       not FREE, in the half of an opening shares a block with it
-``c_token_held_other_mode``            hx_dump holds a token because a record of another subarray,
-                                       not FREE, in the half of an opening has the other mode
-``c_token_held_new_subarray``          hx_dump holds a token because a subarray without a current
-                                       record can open in neither half
-``c_skip_engine_idle_in_round``        A unit is issued while an engine whose tile of that round is
-                                       skipped stays idle
-``c_skip_round_left_out``              A round whose tiles are all skipped is passed over
-``c_skip_last_units_of_frame``         A unit marked frame_last is issued on an engine whose later
-                                       tiles in the table are skipped
-``c_skip_engine_whole_frame``          An engine has no unit in a frame (``frame_skip``)
-``c_skip_tiles_between_subarrays``     A frame command has blocks in two or more subarrays, so the
-                                       tiles between them are skipped
-``c_skip_tiles_of_no_subarray``        A frame command leaves a block of the build in no subarray
-``c_sk_verdict_in_open_frame``         An SK verdict is written while its frame is open in the
-                                       window
-``c_sk_verdict_in_closed_frame``       An SK verdict is written while its frame is closed-waiting
-``c_sk_verdict_in_token_queue``        An SK verdict is written while its frame's token is queued
-``c_sk_token_held_for_verdict``        The head token is held because its frame's verdict is
-                                       pending
-``c_sk_pending_at_close_complete``     A frame with a pending verdict closes complete
-``c_sk_pending_at_close_third_frame``  A frame with a pending verdict, still open, is forced out
-                                       by a third frame
-``c_sk_pending_at_close_timeout``      A frame with a pending verdict times out
-``c_sk_pending_at_close_stop``         A frame with a pending verdict is closed by STOP
-``c_sk_verdict_at_close``              An SK verdict is written in the cycle in which its frame
-                                       closes (by timeout, a third frame or STOP)
-``c_sk_verdict_failed``                An SK verdict fails
-``c_sk_commit_sk_only``                A commit is taken whose named subarrays change their SK
-                                       enable or window and nothing else, with the global fields
-                                       and antenna enables unchanged
-``c_sk_active_keeps_old``              A token leaves with the older SK values of a subarray whose
-                                       newer values differ
-``c_sk_active_takes_new``              A leaving token changes the SK values in force
-``c_commit_refused_rule_7`` to ``_10``  A commit is refused by that Walsh rule alone, with no commit
-                                       pending or awaiting the ack of hx_ingest
-``c_commit_refused_rule_11``           hx_ingest refuses a timed commit (rule 11)
-``c_start_refused_walsh_step``         A START is refused on rule 7
-``c_timed_commit_accepted``            hx_ingest takes a timed commit
-``c_timed_accepted``,                  In ``hx_ingest_checker``: a timed commit is taken, refused as
-``c_timed_refused_late``,              late, refused as off the 2^m grid, or pending with no frame
-``c_timed_refused_multiple``,          opened since the start
+========================================  ============================================================
+Cover property                            Hit when
+========================================  ============================================================
+``c_event_<name>`` (28 points)            Event ``<name>`` is counted, for each of events 0 to 27.
+                                          Events 0 to 14 are the packet outcomes of section 3.3 of the
+                                          Interface Specification. Events 23 to 25 count only after an
+                                          error response of their kind (write response, RMW read on ID
+                                          0, readout read on ID 1).
+``c_close_complete``                      A frame closes with every enabled antenna in it
+``c_close_timeout_missing_antenna``       A frame closes at its timeout with an antenna missing
+``c_close_forced_by_third_frame``         An open frame is closed by the first packet of a third frame
+``c_close_stop``                          A frame is closed by STOP
+``c_late_after_timeout``                  A packet is LATE after a timeout close
+``c_interval_0`` to ``_2``                An integration at n = 0, 1 or 2 enters readout
+``c_groups_1`` to ``_3``                  An integration of 1, 2 or 3 groups enters readout
+``c_region_0``, ``c_region_1``            An integration of region 0 or 1 enters readout
+``c_index_wrap``                          An integration's index is below the one before it (2^32
+                                          wrap)
+``c_mode_change_at_boundary``             Two integrations in a row differ in mode, after a commit
+``c_interval_change_at_boundary``         Two integrations in a row differ in interval, after a commit
+``c_commit_refused_while_pending``        A commit is refused while one is pending
+``c_commit_refused_rule_1`` to ``_6``     A commit is refused by that rule of the commit table alone,
+                                          with no commit pending
+``c_start_refused_masks``                 A START is refused on rules 1 to 4
+``c_integration_full``                    A group is read out with 2^n frames
+``c_integration_partial``                 A group is read out with between 1 and 2^n - 1 frames
+``c_group_without_frames``                A group is read out with no frame
+``c_group_saturated``                     A group is read out with its saturation flag set
+``c_saturation_8bit_long``                A word saturates in an 8-bit integration of n = 8 or more
+``c_frame_in_two_slots``                  An 8-bit frame is acquired as a slot pair
+``c_memory_held_frames_arrive``           A frame is accepted while hx_lta has work and no AXI channel
+                                          has moved for 256 cycles
+``c_memory_held_frame_dropped``           A frame is dropped after such a frame, before hx_lta is idle
+``c_write_responses_held``                An RMW read is issued after 1,024 cycles without a write
+                                          response, while writes are outstanding
+``c_reset_in_packet``                     Reset rises in mid-packet while hx_lta has work
+``c_reset_in_readout``                    Reset rises while an integration is in readout
+``c_diagonal_tile``                       A diagonal tile (row block equal to column block) is issued
+``c_real_autocorrelation``                A diagonal cell of a diagonal tile drains with a zero
+                                          imaginary and a non-zero real part
+``c_hazard_hold``                         An hx_lta candidate burst is held by a tracker match for two
+                                          cycles
+``c_record_free_to_accum``                A record passes from FREE to ACCUM
+``c_record_accum_to_closing``             A record passes from ACCUM to CLOSING
+``c_record_closing_to_readout``           A record passes from CLOSING to READOUT
+``c_record_readout_to_free``              A record passes from READOUT to FREE
+``c_new_subarray_half_0``, ``_1``         A subarray without a current record opens a record in half 0
+                                          or 1
+``c_token_held_record_not_free``          hx_dump holds a token because a record it opens is not FREE
+``c_token_held_blocks_meet``              hx_dump holds a token because a record of another subarray,
+                                          not FREE, in the half of an opening shares a block with it
+``c_token_held_other_mode``               hx_dump holds a token because a record of another subarray,
+                                          not FREE, in the half of an opening has the other mode
+``c_token_held_new_subarray``             hx_dump holds a token because a subarray without a current
+                                          record can open in neither half
+``c_skip_engine_idle_in_round``           A unit is issued while an engine whose tile of that round is
+                                          skipped stays idle
+``c_skip_round_left_out``                 A round whose tiles are all skipped is passed over
+``c_skip_last_units_of_frame``            A unit marked frame_last is issued on an engine whose later
+                                          tiles in the table are skipped
+``c_skip_engine_whole_frame``             An engine has no unit in a frame (``frame_skip``)
+``c_skip_tiles_between_subarrays``        A frame command has blocks in two or more subarrays, so the
+                                          tiles between them are skipped
+``c_skip_tiles_of_no_subarray``           A frame command leaves a block of the build in no subarray
+``c_sk_verdict_in_open_frame``            An SK verdict is written while its frame is open in the
+                                          window
+``c_sk_verdict_in_closed_frame``          An SK verdict is written while its frame is closed-waiting
+``c_sk_verdict_in_token_queue``           An SK verdict is written while its frame's token is queued
+``c_sk_token_held_for_verdict``           The head token is held because its frame's verdict is
+                                          pending
+``c_sk_pending_at_close_complete``        A frame with a pending verdict closes complete
+``c_sk_pending_at_close_third_frame``     A frame with a pending verdict, still open, is forced out
+                                          by a third frame
+``c_sk_pending_at_close_timeout``         A frame with a pending verdict times out
+``c_sk_pending_at_close_stop``            A frame with a pending verdict is closed by STOP
+``c_sk_verdict_at_close``                 An SK verdict is written in the cycle in which its frame
+                                          closes (by timeout, a third frame or STOP)
+``c_sk_verdict_failed``                   An SK verdict fails
+``c_sk_commit_sk_only``                   A commit is taken whose named subarrays change their SK
+                                          enable or window and nothing else, with the global fields
+                                          and antenna enables unchanged
+``c_sk_active_keeps_old``                 A token leaves with the older SK values of a subarray whose
+                                          newer values differ
+``c_sk_active_takes_new``                 A leaving token changes the SK values in force
+``c_commit_refused_rule_7`` to ``_10``    A commit is refused by that Walsh rule alone, with no commit
+                                          pending or awaiting the ack of hx_ingest
+``c_commit_refused_rule_11``              hx_ingest refuses a timed commit (rule 11)
+``c_start_refused_walsh_step``            A START is refused on rule 7
+``c_timed_commit_accepted``               hx_ingest takes a timed commit
+``c_timed_accepted``,                     In ``hx_ingest_checker``: a timed commit is taken, refused as
+``c_timed_refused_late``,                 late, refused as off the 2^m grid, or pending with no frame
+``c_timed_refused_multiple``,             opened since the start
 ``c_timed_pending_no_frame``
-``c_step_0``, ``_1``, ``_3``, ``_8``   In ``hx_opnet_walsh_checker``: a sample is formed with
-                                       demodulation on at that step exponent
-``c_blanked``, ``c_unblanked``         A sample with demodulation on is blanked, or not
-``c_negated_minus_8``                  A 4-bit component of -8 on a negative step reaches a lane
-``c_negated_minus_128``                An 8-bit component of -128 on a negative step reaches a lane
-                                       (+8 in the high pass, 0 in the low pass)
-``c_weight_scaled``                    In ``hx_readout_checker``: a weight beat of a record with K
-                                       below 1,024 leaves
-``c_weight_stalled``                   Four weight beats are in the readout's multiply stages while
-                                       ``m_axis_tready`` is low
-``c_index_write``, ``c_index_read``,   In ``hx_ftbuf_checker``: a Walsh index entry is written, read,
-``c_index_refused``                    or an access of the wrong owner is refused (unit suites only)
-=====================================  ============================================================
+``c_step_0``, ``_1``, ``_3``, ``_8``      In ``hx_opnet_walsh_checker``: a sample is formed with
+                                          demodulation on at that step exponent
+``c_blanked``, ``c_unblanked``            A sample with demodulation on is blanked, or not
+``c_negated_minus_8``                     A 4-bit component of -8 on a negative step reaches a lane
+``c_negated_minus_128``                   An 8-bit component of -128 on a negative step reaches a lane
+                                          (+8 in the high pass, 0 in the low pass)
+``c_weight_scaled``                       In ``hx_readout_checker``: a weight beat of a record with K
+                                          below 1,024 leaves
+``c_weight_stalled``                      Four weight beats are in the readout's multiply stages while
+                                          ``m_axis_tready`` is low
+``c_index_write``, ``c_index_read``,      In ``hx_ftbuf_checker``: a Walsh index entry is written, read,
+``c_index_refused``                       or an access of the wrong owner is refused (unit suites only)
+========================================  ============================================================
 
 Every point of ``hx_xeng_cover_checker`` waits for the first reset, because
 the state before it is random. Events 23 to 25 are the memory error counters
@@ -2143,8 +2143,9 @@ cycle. The work of this section looked for at least 15 minutes of that time
 without removing any test, check, proof, mutant row or cover point. It
 found the three changes in the following table, which save an estimated 7
 to 8 minutes of the two-core run together. This is short of 15 minutes, so
-this section does not make the release 1.3 run safe within its 90-minute
-limit.
+by that estimate alone the release 1.3 run was not safe within its
+90-minute limit. The two-core run of release 1.3, made afterwards, took
+50.4 minutes (end of this section).
 
 =========================================  ==============================================  ============================
 Change                                     Effect                                          Saving
@@ -2323,6 +2324,20 @@ model's build, which took 442 s of CPU time cold. The missing time would
 therefore have to come mostly from simulated cycles of the top-level suites or
 from the per-cycle cost of the testbench in ``dv/tb``. The model time
 above was taken before the change to the public signals.
+
+The two-core ``.ci/run`` of release 1.3 was then made on a clean clone of
+640e52f with an empty ``HOME``, under ``taskset -c 0,1`` while the other six
+cores were idle, and passed in 50.4 minutes (README, CI time). The test
+stage took 41.0 minutes against 68.2 for release 1.2, its 128 suites 3,482 s
+and its 29 model builds 1,281 s of CPU time against 6,690 s and 1,499 s,
+``make formal`` ended about a minute after the tests, and the 84 mutant rows
+took 8.9 minutes against 14.7 for 61 rows. The run saved far more than the
+7 to 8 minutes estimated above. The suites' CPU times in this run are within
+a few percent of those of the eight-core run of 0c4d127 (for example
+``hx_compute_large`` 287 s against 278 s, ``top_small`` 214 s against
+210 s). How much of the difference from release 1.2 comes from the changes
+of this section and how much from the machine was not separated, because
+release 1.2 was not rerun on this machine.
 
 9 Formal Proofs
 ===============
@@ -2694,145 +2709,145 @@ are listed and judged in the same way. Every point of
 ``hx_xeng_cover_checker`` waits for the first reset, so no hit comes from
 the random state before it.
 
-=======================================  =========================  =======  =======
-Cover property                           Checker                    Large    Small
-=======================================  =========================  =======  =======
-``c_acquire``                            ``hx_ftbuf_checker``       1,247    1,219
-``c_acquire_pair``                       ``hx_ftbuf_checker``       387      382
-``c_index_read``                         ``hx_ftbuf_checker``       727      728
-``c_index_refused``                      ``hx_ftbuf_checker``       9        9
-``c_index_write``                        ``hx_ftbuf_checker``       738      739
-``c_refused``                            ``hx_ftbuf_checker``       3,006    3,037
-``c_release``                            ``hx_ftbuf_checker``       1,205    1,203
-``c_release_pair``                       ``hx_ftbuf_checker``       386      381
-``c_epoch_change``                       ``hx_ingest_checker``      61       61
-``c_partial_epoch_change``               ``hx_ingest_checker``      19       19
-``c_sk_active_keeps_old``                ``hx_ingest_checker``      5        5
-``c_sk_active_takes_new``                ``hx_ingest_checker``      4        4
-``c_sk_commit_sk_only``                  ``hx_ingest_checker``      5        5
-``c_sk_pending_at_close_complete``       ``hx_ingest_checker``      555      549
-``c_sk_pending_at_close_stop``           ``hx_ingest_checker``      10       10
-``c_sk_pending_at_close_third_frame``    ``hx_ingest_checker``      9        8
-``c_sk_pending_at_close_timeout``        ``hx_ingest_checker``      7        7
-``c_sk_token_held_for_verdict``          ``hx_ingest_checker``      11,135   10,914
-``c_sk_verdict_at_close``                ``hx_ingest_checker``      6        6
-``c_sk_verdict_failed``                  ``hx_ingest_checker``      247      157
-``c_sk_verdict_in_closed_frame``         ``hx_ingest_checker``      18       18
-``c_sk_verdict_in_open_frame``           ``hx_ingest_checker``      34,581   17,264
-``c_sk_verdict_in_token_queue``          ``hx_ingest_checker``      556      549
-``c_timed_accepted``                     ``hx_ingest_checker``      11       11
-``c_timed_pending_no_frame``             ``hx_ingest_checker``      2        2
-``c_timed_refused_late``                 ``hx_ingest_checker``      9        9
-``c_timed_refused_multiple``             ``hx_ingest_checker``      5        5
-``c_window_full``                        ``hx_ingest_checker``      368,755  314,989
-``c_back_to_back``                       ``hx_ingest_sk_checker``   25,440   13,234
-``c_lower_equal``                        ``hx_ingest_sk_checker``   0        56
-``c_pair_high``                          ``hx_ingest_sk_checker``   14,017   5,663
-``c_pair_low``                           ``hx_ingest_sk_checker``   249,273  127,795
-``c_pair_zero``                          ``hx_ingest_sk_checker``   5        406
-``c_upper_equal``                        ``hx_ingest_sk_checker``   0        56
-``c_verdict_fail``                       ``hx_ingest_sk_checker``   247      379
-``c_wide_packet``                        ``hx_ingest_sk_checker``   2,400    1,403
-``c_hazard_hold``                        ``hx_lta_issue_checker``   23,863   22,549
-``c_blanked``                            ``hx_opnet_walsh_checker``  97,857   109,227
-``c_negated_minus_128``                  ``hx_opnet_walsh_checker``  17,077   18,593
-``c_negated_minus_8``                    ``hx_opnet_walsh_checker``  196,386  204,777
-``c_step_0``                             ``hx_opnet_walsh_checker``  47,104   55,296
-``c_step_1``                             ``hx_opnet_walsh_checker``  76,770   82,390
-``c_step_3``                             ``hx_opnet_walsh_checker``  160,768  177,152
-``c_step_8``                             ``hx_opnet_walsh_checker``  118,784  135,168
-``c_unblanked``                          ``hx_opnet_walsh_checker``  327,073  362,283
-``c_weight_scaled``                      ``hx_readout_checker``     2,264    728
-``c_weight_stalled``                     ``hx_readout_checker``     3,714    840
-``c_close_complete``                     ``hx_xeng_cover_checker``  439      433
-``c_close_forced_by_third_frame``        ``hx_xeng_cover_checker``  34       32
-``c_close_stop``                         ``hx_xeng_cover_checker``  11       12
-``c_close_timeout_missing_antenna``      ``hx_xeng_cover_checker``  12       12
-``c_commit_refused_rule_1``              ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_10``             ``hx_xeng_cover_checker``  2        2
-``c_commit_refused_rule_11``             ``hx_xeng_cover_checker``  5        5
-``c_commit_refused_rule_2``              ``hx_xeng_cover_checker``  2        2
-``c_commit_refused_rule_3``              ``hx_xeng_cover_checker``  0        1
-``c_commit_refused_rule_4``              ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_5``              ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_6``              ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_rule_7``              ``hx_xeng_cover_checker``  3        3
-``c_commit_refused_rule_8``              ``hx_xeng_cover_checker``  2        2
-``c_commit_refused_rule_9``              ``hx_xeng_cover_checker``  1        1
-``c_commit_refused_while_pending``       ``hx_xeng_cover_checker``  2        2
-``c_diagonal_tile``                      ``hx_xeng_cover_checker``  188,821  114,778
-``c_event_bad_antenna``                  ``hx_xeng_cover_checker``  25       25
-``c_event_bad_group``                    ``hx_xeng_cover_checker``  103      55
-``c_event_bad_keep``                     ``hx_xeng_cover_checker``  5        5
-``c_event_bad_length``                   ``hx_xeng_cover_checker``  4        4
-``c_event_bad_magic``                    ``hx_xeng_cover_checker``  4        4
-``c_event_bad_version``                  ``hx_xeng_cover_checker``  4        4
-``c_event_bad_width``                    ``hx_xeng_cover_checker``  260      141
-``c_event_commit_refused``               ``hx_xeng_cover_checker``  24       25
-``c_event_dropped_pkt``                  ``hx_xeng_cover_checker``  768      320
-``c_event_duplicate``                    ``hx_xeng_cover_checker``  4        4
-``c_event_ext_discarded``                ``hx_xeng_cover_checker``  6        6
-``c_event_frame_accepted``               ``hx_xeng_cover_checker``  487      482
-``c_event_frame_dropped``                ``hx_xeng_cover_checker``  12       10
-``c_event_frame_incomplete``             ``hx_xeng_cover_checker``  48       49
-``c_event_frame_timeout``                ``hx_xeng_cover_checker``  12       12
-``c_event_integration_sent``             ``hx_xeng_cover_checker``  355      331
-``c_event_late``                         ``hx_xeng_cover_checker``  4        4
-``c_event_mem_read_error``               ``hx_xeng_cover_checker``  3        3
-``c_event_mem_rmw_error``                ``hx_xeng_cover_checker``  23       10
-``c_event_mem_write_error``              ``hx_xeng_cover_checker``  579      163
-``c_event_overlong``                     ``hx_xeng_cover_checker``  1        1
-``c_event_pkt_accepted``                 ``hx_xeng_cover_checker``  27,187   13,808
-``c_event_saturation``                   ``hx_xeng_cover_checker``  7        7
-``c_event_sk_flagged``                   ``hx_xeng_cover_checker``  208      120
-``c_event_stopped_pkt``                  ``hx_xeng_cover_checker``  9        12
-``c_event_token_held``                   ``hx_xeng_cover_checker``  55       53
-``c_event_truncated``                    ``hx_xeng_cover_checker``  6        6
-``c_event_unanchored``                   ``hx_xeng_cover_checker``  4        4
-``c_frame_in_two_slots``                 ``hx_xeng_cover_checker``  26       26
-``c_group_saturated``                    ``hx_xeng_cover_checker``  6        6
-``c_group_without_frames``               ``hx_xeng_cover_checker``  488      488
-``c_groups_1``                           ``hx_xeng_cover_checker``  301      277
-``c_groups_2``                           ``hx_xeng_cover_checker``  50       50
-``c_groups_3``                           ``hx_xeng_cover_checker``  4        4
-``c_index_wrap``                         ``hx_xeng_cover_checker``  44       38
-``c_integration_full``                   ``hx_xeng_cover_checker``  380      507
-``c_integration_partial``                ``hx_xeng_cover_checker``  347      169
-``c_interval_0``                         ``hx_xeng_cover_checker``  213      195
-``c_interval_1``                         ``hx_xeng_cover_checker``  94       92
-``c_interval_2``                         ``hx_xeng_cover_checker``  41       39
-``c_interval_change_at_boundary``        ``hx_xeng_cover_checker``  35       35
-``c_late_after_timeout``                 ``hx_xeng_cover_checker``  2        2
-``c_memory_held_frame_dropped``          ``hx_xeng_cover_checker``  3        3
-``c_memory_held_frames_arrive``          ``hx_xeng_cover_checker``  13       17
-``c_mode_change_at_boundary``            ``hx_xeng_cover_checker``  10       10
-``c_new_subarray_half_0``                ``hx_xeng_cover_checker``  133      132
-``c_new_subarray_half_1``                ``hx_xeng_cover_checker``  1        1
-``c_real_autocorrelation``               ``hx_xeng_cover_checker``  173,981  103,980
-``c_record_accum_to_closing``            ``hx_xeng_cover_checker``  299      293
-``c_record_closing_to_readout``          ``hx_xeng_cover_checker``  298      292
-``c_record_free_to_accum``               ``hx_xeng_cover_checker``  303      297
-``c_record_readout_to_free``             ``hx_xeng_cover_checker``  355      331
-``c_region_0``                           ``hx_xeng_cover_checker``  223      211
-``c_region_1``                           ``hx_xeng_cover_checker``  134      122
-``c_reset_in_packet``                    ``hx_xeng_cover_checker``  2        2
-``c_reset_in_readout``                   ``hx_xeng_cover_checker``  2        2
-``c_saturation_8bit_long``               ``hx_xeng_cover_checker``  3        3
-``c_skip_engine_idle_in_round``          ``hx_xeng_cover_checker``  2,081    0
-``c_skip_engine_whole_frame``            ``hx_xeng_cover_checker``  71       0
-``c_skip_last_units_of_frame``           ``hx_xeng_cover_checker``  191      85
-``c_skip_round_left_out``                ``hx_xeng_cover_checker``  240      444
-``c_skip_tiles_between_subarrays``       ``hx_xeng_cover_checker``  80       72
-``c_skip_tiles_of_no_subarray``          ``hx_xeng_cover_checker``  94       94
-``c_start_refused_masks``                ``hx_xeng_cover_checker``  1        1
-``c_start_refused_walsh_step``           ``hx_xeng_cover_checker``  2        2
-``c_timed_commit_accepted``              ``hx_xeng_cover_checker``  4        4
-``c_token_held_blocks_meet``             ``hx_xeng_cover_checker``  4,868    1,631
-``c_token_held_new_subarray``            ``hx_xeng_cover_checker``  2,339    1,166
-``c_token_held_other_mode``              ``hx_xeng_cover_checker``  8,904    6,586
-``c_token_held_record_not_free``         ``hx_xeng_cover_checker``  199,501  158,387
-``c_write_responses_held``               ``hx_xeng_cover_checker``  15       15
-=======================================  =========================  =======  =======
+=======================================  ============================  =======  =======
+Cover property                           Checker                       Large    Small
+=======================================  ============================  =======  =======
+``c_acquire``                            ``hx_ftbuf_checker``          1,247    1,219
+``c_acquire_pair``                       ``hx_ftbuf_checker``          387      382
+``c_index_read``                         ``hx_ftbuf_checker``          727      728
+``c_index_refused``                      ``hx_ftbuf_checker``          9        9
+``c_index_write``                        ``hx_ftbuf_checker``          738      739
+``c_refused``                            ``hx_ftbuf_checker``          3,006    3,037
+``c_release``                            ``hx_ftbuf_checker``          1,205    1,203
+``c_release_pair``                       ``hx_ftbuf_checker``          386      381
+``c_epoch_change``                       ``hx_ingest_checker``         61       61
+``c_partial_epoch_change``               ``hx_ingest_checker``         19       19
+``c_sk_active_keeps_old``                ``hx_ingest_checker``         5        5
+``c_sk_active_takes_new``                ``hx_ingest_checker``         4        4
+``c_sk_commit_sk_only``                  ``hx_ingest_checker``         5        5
+``c_sk_pending_at_close_complete``       ``hx_ingest_checker``         555      549
+``c_sk_pending_at_close_stop``           ``hx_ingest_checker``         10       10
+``c_sk_pending_at_close_third_frame``    ``hx_ingest_checker``         9        8
+``c_sk_pending_at_close_timeout``        ``hx_ingest_checker``         7        7
+``c_sk_token_held_for_verdict``          ``hx_ingest_checker``         11,135   10,914
+``c_sk_verdict_at_close``                ``hx_ingest_checker``         6        6
+``c_sk_verdict_failed``                  ``hx_ingest_checker``         247      157
+``c_sk_verdict_in_closed_frame``         ``hx_ingest_checker``         18       18
+``c_sk_verdict_in_open_frame``           ``hx_ingest_checker``         34,581   17,264
+``c_sk_verdict_in_token_queue``          ``hx_ingest_checker``         556      549
+``c_timed_accepted``                     ``hx_ingest_checker``         11       11
+``c_timed_pending_no_frame``             ``hx_ingest_checker``         2        2
+``c_timed_refused_late``                 ``hx_ingest_checker``         9        9
+``c_timed_refused_multiple``             ``hx_ingest_checker``         5        5
+``c_window_full``                        ``hx_ingest_checker``         368,755  314,989
+``c_back_to_back``                       ``hx_ingest_sk_checker``      25,440   13,234
+``c_lower_equal``                        ``hx_ingest_sk_checker``      0        56
+``c_pair_high``                          ``hx_ingest_sk_checker``      14,017   5,663
+``c_pair_low``                           ``hx_ingest_sk_checker``      249,273  127,795
+``c_pair_zero``                          ``hx_ingest_sk_checker``      5        406
+``c_upper_equal``                        ``hx_ingest_sk_checker``      0        56
+``c_verdict_fail``                       ``hx_ingest_sk_checker``      247      379
+``c_wide_packet``                        ``hx_ingest_sk_checker``      2,400    1,403
+``c_hazard_hold``                        ``hx_lta_issue_checker``      23,863   22,549
+``c_blanked``                            ``hx_opnet_walsh_checker``    97,857   109,227
+``c_negated_minus_128``                  ``hx_opnet_walsh_checker``    17,077   18,593
+``c_negated_minus_8``                    ``hx_opnet_walsh_checker``    196,386  204,777
+``c_step_0``                             ``hx_opnet_walsh_checker``    47,104   55,296
+``c_step_1``                             ``hx_opnet_walsh_checker``    76,770   82,390
+``c_step_3``                             ``hx_opnet_walsh_checker``    160,768  177,152
+``c_step_8``                             ``hx_opnet_walsh_checker``    118,784  135,168
+``c_unblanked``                          ``hx_opnet_walsh_checker``    327,073  362,283
+``c_weight_scaled``                      ``hx_readout_checker``        2,264    728
+``c_weight_stalled``                     ``hx_readout_checker``        3,714    840
+``c_close_complete``                     ``hx_xeng_cover_checker``     439      433
+``c_close_forced_by_third_frame``        ``hx_xeng_cover_checker``     34       32
+``c_close_stop``                         ``hx_xeng_cover_checker``     11       12
+``c_close_timeout_missing_antenna``      ``hx_xeng_cover_checker``     12       12
+``c_commit_refused_rule_1``              ``hx_xeng_cover_checker``     1        1
+``c_commit_refused_rule_10``             ``hx_xeng_cover_checker``     2        2
+``c_commit_refused_rule_11``             ``hx_xeng_cover_checker``     5        5
+``c_commit_refused_rule_2``              ``hx_xeng_cover_checker``     2        2
+``c_commit_refused_rule_3``              ``hx_xeng_cover_checker``     0        1
+``c_commit_refused_rule_4``              ``hx_xeng_cover_checker``     1        1
+``c_commit_refused_rule_5``              ``hx_xeng_cover_checker``     1        1
+``c_commit_refused_rule_6``              ``hx_xeng_cover_checker``     1        1
+``c_commit_refused_rule_7``              ``hx_xeng_cover_checker``     3        3
+``c_commit_refused_rule_8``              ``hx_xeng_cover_checker``     2        2
+``c_commit_refused_rule_9``              ``hx_xeng_cover_checker``     1        1
+``c_commit_refused_while_pending``       ``hx_xeng_cover_checker``     2        2
+``c_diagonal_tile``                      ``hx_xeng_cover_checker``     188,821  114,778
+``c_event_bad_antenna``                  ``hx_xeng_cover_checker``     25       25
+``c_event_bad_group``                    ``hx_xeng_cover_checker``     103      55
+``c_event_bad_keep``                     ``hx_xeng_cover_checker``     5        5
+``c_event_bad_length``                   ``hx_xeng_cover_checker``     4        4
+``c_event_bad_magic``                    ``hx_xeng_cover_checker``     4        4
+``c_event_bad_version``                  ``hx_xeng_cover_checker``     4        4
+``c_event_bad_width``                    ``hx_xeng_cover_checker``     260      141
+``c_event_commit_refused``               ``hx_xeng_cover_checker``     24       25
+``c_event_dropped_pkt``                  ``hx_xeng_cover_checker``     768      320
+``c_event_duplicate``                    ``hx_xeng_cover_checker``     4        4
+``c_event_ext_discarded``                ``hx_xeng_cover_checker``     6        6
+``c_event_frame_accepted``               ``hx_xeng_cover_checker``     487      482
+``c_event_frame_dropped``                ``hx_xeng_cover_checker``     12       10
+``c_event_frame_incomplete``             ``hx_xeng_cover_checker``     48       49
+``c_event_frame_timeout``                ``hx_xeng_cover_checker``     12       12
+``c_event_integration_sent``             ``hx_xeng_cover_checker``     355      331
+``c_event_late``                         ``hx_xeng_cover_checker``     4        4
+``c_event_mem_read_error``               ``hx_xeng_cover_checker``     3        3
+``c_event_mem_rmw_error``                ``hx_xeng_cover_checker``     23       10
+``c_event_mem_write_error``              ``hx_xeng_cover_checker``     579      163
+``c_event_overlong``                     ``hx_xeng_cover_checker``     1        1
+``c_event_pkt_accepted``                 ``hx_xeng_cover_checker``     27,187   13,808
+``c_event_saturation``                   ``hx_xeng_cover_checker``     7        7
+``c_event_sk_flagged``                   ``hx_xeng_cover_checker``     208      120
+``c_event_stopped_pkt``                  ``hx_xeng_cover_checker``     9        12
+``c_event_token_held``                   ``hx_xeng_cover_checker``     55       53
+``c_event_truncated``                    ``hx_xeng_cover_checker``     6        6
+``c_event_unanchored``                   ``hx_xeng_cover_checker``     4        4
+``c_frame_in_two_slots``                 ``hx_xeng_cover_checker``     26       26
+``c_group_saturated``                    ``hx_xeng_cover_checker``     6        6
+``c_group_without_frames``               ``hx_xeng_cover_checker``     488      488
+``c_groups_1``                           ``hx_xeng_cover_checker``     301      277
+``c_groups_2``                           ``hx_xeng_cover_checker``     50       50
+``c_groups_3``                           ``hx_xeng_cover_checker``     4        4
+``c_index_wrap``                         ``hx_xeng_cover_checker``     44       38
+``c_integration_full``                   ``hx_xeng_cover_checker``     380      507
+``c_integration_partial``                ``hx_xeng_cover_checker``     347      169
+``c_interval_0``                         ``hx_xeng_cover_checker``     213      195
+``c_interval_1``                         ``hx_xeng_cover_checker``     94       92
+``c_interval_2``                         ``hx_xeng_cover_checker``     41       39
+``c_interval_change_at_boundary``        ``hx_xeng_cover_checker``     35       35
+``c_late_after_timeout``                 ``hx_xeng_cover_checker``     2        2
+``c_memory_held_frame_dropped``          ``hx_xeng_cover_checker``     3        3
+``c_memory_held_frames_arrive``          ``hx_xeng_cover_checker``     13       17
+``c_mode_change_at_boundary``            ``hx_xeng_cover_checker``     10       10
+``c_new_subarray_half_0``                ``hx_xeng_cover_checker``     133      132
+``c_new_subarray_half_1``                ``hx_xeng_cover_checker``     1        1
+``c_real_autocorrelation``               ``hx_xeng_cover_checker``     173,981  103,980
+``c_record_accum_to_closing``            ``hx_xeng_cover_checker``     299      293
+``c_record_closing_to_readout``          ``hx_xeng_cover_checker``     298      292
+``c_record_free_to_accum``               ``hx_xeng_cover_checker``     303      297
+``c_record_readout_to_free``             ``hx_xeng_cover_checker``     355      331
+``c_region_0``                           ``hx_xeng_cover_checker``     223      211
+``c_region_1``                           ``hx_xeng_cover_checker``     134      122
+``c_reset_in_packet``                    ``hx_xeng_cover_checker``     2        2
+``c_reset_in_readout``                   ``hx_xeng_cover_checker``     2        2
+``c_saturation_8bit_long``               ``hx_xeng_cover_checker``     3        3
+``c_skip_engine_idle_in_round``          ``hx_xeng_cover_checker``     2,081    0
+``c_skip_engine_whole_frame``            ``hx_xeng_cover_checker``     71       0
+``c_skip_last_units_of_frame``           ``hx_xeng_cover_checker``     191      85
+``c_skip_round_left_out``                ``hx_xeng_cover_checker``     240      444
+``c_skip_tiles_between_subarrays``       ``hx_xeng_cover_checker``     80       72
+``c_skip_tiles_of_no_subarray``          ``hx_xeng_cover_checker``     94       94
+``c_start_refused_masks``                ``hx_xeng_cover_checker``     1        1
+``c_start_refused_walsh_step``           ``hx_xeng_cover_checker``     2        2
+``c_timed_commit_accepted``              ``hx_xeng_cover_checker``     4        4
+``c_token_held_blocks_meet``             ``hx_xeng_cover_checker``     4,868    1,631
+``c_token_held_new_subarray``            ``hx_xeng_cover_checker``     2,339    1,166
+``c_token_held_other_mode``              ``hx_xeng_cover_checker``     8,904    6,586
+``c_token_held_record_not_free``         ``hx_xeng_cover_checker``     199,501  158,387
+``c_write_responses_held``               ``hx_xeng_cover_checker``     15       15
+=======================================  ============================  =======  =======
 
 ``c_reset_in_packet`` was first never hit: ``test_reset_in_traffic`` sent
 its frames one per frame period and reset at a fixed cycle, and with paced
