@@ -245,7 +245,8 @@ every record, that a record opens only when FREE and enters ACCUM only by an
 open, that two records of one half that are not FREE never share a block or
 differ in mode, that a record leaves READOUT only at ``record_done`` as the
 oldest taken record, that no record is in READOUT with frames in flight, that
-frame commands name ACCUM records, that ``frame_done``, ``sat_event`` and
+frame commands name ACCUM records whose Walsh fields are the frame's own,
+that ``frame_done``, ``sat_event`` and
 ``err_valid`` arrive only where they can belong, that offers name READOUT
 records, and that every valid, ready and pulse is low in reset.
 ``hx_handshake_checker`` is bound to the frame command, the weight update and

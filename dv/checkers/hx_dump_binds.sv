@@ -57,6 +57,17 @@ bind hx_dump hx_dump_checker #(
     .m_frm_valid(m_frm_valid),
     .m_frm_halves(m_frm_halves),
     .m_frm_blocks(m_frm_blocks),
+    .m_frm_walsh(m_frm_walsh),
+    .record_walsh({
+      walsh_reg[7],
+      walsh_reg[6],
+      walsh_reg[5],
+      walsh_reg[4],
+      walsh_reg[3],
+      walsh_reg[2],
+      walsh_reg[1],
+      walsh_reg[0]
+    }),
     .m_update_valid(m_update_valid),
     .m_record_valid(m_record_valid),
     .m_record_ready(m_record_ready),

@@ -32,6 +32,8 @@ module hx_dump_checker #(
     input logic                                          m_frm_valid,
     input logic [                       `HX_NUM_SUB-1:0] m_frm_halves,
     input logic [                   `HX_SUB_MASKS_W-1:0] m_frm_blocks,
+    input logic [                       `HX_WALSH_W-1:0] m_frm_walsh,
+    input logic [       `HX_NUM_RECORDS*`HX_WALSH_W-1:0] record_walsh,
     input logic                                          m_update_valid,
     input logic                                          m_record_valid,
     input logic                                          m_record_ready,
@@ -71,6 +73,10 @@ module hx_dump_checker #(
 
   function automatic logic [1:0] state_of(logic [`HX_RECORD_W-1:0] record);
     return record_state[record*STATE_W+:STATE_W];
+  endfunction
+
+  function automatic logic [`HX_WALSH_W-1:0] walsh_of(logic [`HX_RECORD_W-1:0] record);
+    return record_walsh[record*`HX_WALSH_W+:`HX_WALSH_W];
   endfunction
 
   function automatic logic busy(logic [1:0] state);
@@ -198,6 +204,25 @@ module hx_dump_checker #(
         {sub[`HX_SUB_W-1:0], m_frm_halves[sub]}
     ) == `HX_REGION_ACCUM)
     else $error("frame command names a record of subarray %0d that is not ACCUM", sub);
+
+    // The frame is demodulated with its own Walsh fields, and the header
+    // and weights of its record are formed from the record's. They must be
+    // the same for every frame of a record, which the commit rules give.
+    a_frame_walsh :
+    assert property (@(posedge clk) disable iff (inactive)
+        m_frm_valid && m_frm_blocks[sub*BLOCKS+:BLOCKS] != '0 |->
+        walsh_of(
+        {sub[`HX_SUB_W-1:0], m_frm_halves[sub]}
+    ) == m_frm_walsh)
+    else
+      $error(
+          "frame command of subarray %0d with Walsh fields %h, its record has %h",
+          sub,
+          m_frm_walsh,
+          walsh_of(
+              {sub[`HX_SUB_W-1:0], m_frm_halves[sub]}
+          )
+      );
 
     a_frame_no_record :
     assert property (@(posedge clk) disable iff (inactive)
