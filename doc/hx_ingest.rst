@@ -797,6 +797,10 @@ B15   ``hx_ingest_config``  Index entry always from the low side       ``ingest_
                                                                        ``test_walsh_untimed_commits``
 B16   ``hx_ingest.v``       Timed commit resolved as an untimed one    ``ingest_small::test_timed_commit_accepted``
                             (``finding26_timed_commit_resolved``)      (checker ``a_timed_tc``)
+B17   ``hx_ingest_config``  A STOP keeps the wait of an untimed        ``ingest_small::test_commit_cancelled_in_wait``
+                            commit taken at a frame decision           (checker ``a_ack_owed``).
+                                                                       ``test_commit_decision_cycle`` and
+                                                                       ``test_timed_commit_cancelled`` pass
 ====  ====================  =========================================  ==============================================
 
 B1 is caught in simulation by the bound assertion ``a_pair_together``, which

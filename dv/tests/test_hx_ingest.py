@@ -1642,6 +1642,63 @@ async def test_timed_commit_cancelled(dut):
 
 
 @cocotb.test()
+async def test_commit_cancelled_in_wait(dut):
+    """A stop in the wait cycle of an untimed commit taken at a frame decision cancels it, with no ack."""
+    tb = await setup(dut, quorum=1, close_timeout=400000, use_source=False)
+    await tb.start()
+    await tb.frame(70)
+    await tb.idle(20)
+    old_walsh = tb.model.shadow.walsh
+    new_walsh = walsh_fields(1, 3, 5, 0x0F00)
+    tb.drive_shadow(tb.model.set_shadow(mode=1, walsh=new_walsh))
+    acks = len(tb.acks)
+    seen = {}
+
+    async def commit_then_stop():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.decide_debug.value):
+                break
+        await FallingEdge(dut.clk)
+        dut.commit.value = 1
+        tb.commit_cycles.append(tb.cycle)
+        await RisingEdge(dut.clk)
+        dut.commit.value = 0
+        dut.run_stop.value = 1
+        # The commit waits on the frame that opened, so it shows as pending
+        await ReadOnly()
+        seen["pending"] = int(dut.commit_pending.value)
+        await RisingEdge(dut.clk)
+        dut.run_stop.value = 0
+        seen["stop"] = tb.cycle
+
+    watcher = cocotb.start_soon(commit_then_stop())
+    await tb.send(tb.good(0, 71))
+    await watcher
+    tb.model.stop(seen["stop"])
+    await ClockCycles(dut.clk, 10)
+    assert seen["pending"] == 1, "commit taken at the decision did not wait"
+    assert len(tb.acks) == acks, "ack for a commit cancelled in its wait cycle"
+    assert int(dut.commit_pending.value) == 0, "cancelled commit still pending"
+    assert active_walsh(tb)[0] == old_walsh, "cancelled commit changed the Walsh fields in force"
+    await tb.drain()
+    tb.check()
+
+    # The next start applies the shadow values at once
+    await tb.start()
+    assert active_walsh(tb) == (new_walsh, tb.model.shadow.walsh_index)
+    await tb.frame(72)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    fields = token_walsh(tb)
+    assert fields[-1] == (72, 1, new_walsh), f"token after the restart {fields[-1]}"
+    assert all(mode == 0 and walsh == old_walsh for t, mode, walsh in fields[:-1]), \
+        f"tokens before the stop {fields[:-1]}"
+
+
+@cocotb.test()
 async def test_walsh_untimed_commits(dut):
     """Walsh values in force and on tokens through a start, an at-once and a resolved commit."""
     tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=600_000)
