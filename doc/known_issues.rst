@@ -98,10 +98,13 @@ reasoning, and have no failing test.
        counted. hx_tpg keeps its own copy of the START's values (477 flops),
        which rule 10 makes equal to hx_csr's held copy.
    * - Walsh fields of a record
-     - hx_dump keeps the Walsh fields of the token that opens a record and
-       never compares later tokens. With legal commits every token of a
-       record carries the same fields, so a design that kept the newest
-       token's fields would pass every test.
+     - hx_dump keeps the Walsh fields of the token that opens a record, and
+       the commit rules make every later token of the record carry the same
+       fields, so a design that kept the newest token's fields would pass
+       every test. ``a_frame_walsh`` of ``hx_dump_checker`` asserts in every
+       simulation that each frame command carries the Walsh fields of the
+       records it adds to, so a rule fault that let them differ would stop
+       the test (Verification, section 3.2).
    * - Walsh phase modulus
      - Only the phase bits up to p + 6 decide a sign or a blank, so a design
        that wrapped the phase at any power of two of 2^15 or more would give
@@ -118,11 +121,6 @@ reasoning, and have no failing test.
        while its cause and its count remain. No register master of the
        testbench writes that fast, so it is tested only by the hx_csr unit
        suites.
-   * - Untimed commit cancelled in its wait cycle
-     - An untimed commit cancelled by a STOP in the cycle in which hx_ingest
-       waits on a frame decision is not tested. Only the assertion of
-       ``hx_ingest_checker`` that every taken commit is acked would see a
-       wrong ack.
    * - Finding 25 test and checker names
      - ``test_reopen_held_drain`` finds the moment of the reopened slot
        through the bound checkers of hx_tsched and hx_ingest. A renamed

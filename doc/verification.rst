@@ -536,6 +536,11 @@ force from the high side for every token      ``ingest_large::test_sk_active_val
                                                                                                        expected
 hx_ingest_config takes the SK values in       ``ingest_small::test_sk_subarrays_and_commit``           ``a_sk_active_enable`` fails, with enables
 force from the low side for every token                                                                0b0001 in force where 0b0011 is expected
+hx_dump takes a new record's Walsh fields     ``walsh_commit_small``, the whole suite                  ``a_frame_walsh`` of ``hx_dump_checker`` stops
+from its token input port, the next token,                                                             ``test_reopen_held_drain`` at 1,777 ns with
+and not from the token that opens the record                                                           fields 0x9 on the frame and 0x50e388b in the
+                                                                                                       record. The simulation ends there, so the five
+                                                                                                       tests after it did not run
 ============================================  =======================================================  ================================================
 
 The four bugs of the verdict-at-close tests and of the SK values in force
