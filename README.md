@@ -210,12 +210,13 @@ because the packages were already installed on the machine. Its 128 suites
 took 3,482 s and its 29 model builds 1,281 s of CPU time, and `make formal`
 ended about a minute after the tests. Its mutant stage took all 35 baseline
 passes from the results of `make test`, and the mutant folders held 730 MB
-at its end. The eight-core release 1.3 run is of commit df5e288, whose RTL is that
-of the release, on all 8 cores of the idle machine, and passed in 13.7
-minutes. After it the target 1 and target 3 judgements of three top-level
-test files and the full-rate check of the output suite were moved into
-shared helpers, with the same checks, and the mutant runner was changed
-as Build and Test, section 6 gives. An earlier run of
+at its end. The eight-core release 1.3 run is of commit 411d109, which
+adds to 640e52f the assertion `a_frame_walsh` of `hx_dump_checker` and the
+hx_ingest test of a commit cancelled in its wait cycle (655 tests in place
+of 653), on all 8 cores of the idle machine, and passed in 13.4 minutes. Its
+coverage and mutant results are those of the two-core run. Earlier
+eight-core runs of df5e288 and 0c4d127, with the same RTL, passed in 13.7
+and 14.1 minutes on the idle machine. A run of
 623fa20, with the same RTL, passed in 15.9 minutes beside `make synth
 BUILDS=large` and the build of the gate-level model. The release 1.2 run is of commit 88ff095, whose RTL, tests
 and scripts are those of the release, restricted with `taskset -c 0,1`
@@ -233,13 +234,13 @@ the synthesis of both builds, the gate-level model build and the hx_lta
 layout on cores 2 to 7 beside it. The release 1.0 run is of commit f151675
 on two cores, with a layout on cores 2 to 7.
 
-| Stage | Release 1.3 (640e52f), 2 cores, idle | Release 1.3 (df5e288), 8 cores, idle | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
+| Stage | Release 1.3 (640e52f), 2 cores, idle | Release 1.3 (411d109), 8 cores, idle | Release 1.2 (88ff095), 2 cores, idle | Release 1.2 (afa3c57), 8 cores, idle | Release 1.1 (69e3899), 2 cores, shared | Release 1.0 (f151675), 2 cores, shared |
 |---|---|---|---|---|---|---|
 | `make lint` | 19 s, passed | 20 s, passed | 17 s, passed | 23 s, passed | 34 s, passed | 24 s, passed |
-| `make test` | 41.0 min, 653 passed, 0 failed | 10.4 min, 653 passed, 0 failed | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
-| `make elab` (beside the tests, nice 19) | 2,451 s, passed | 630 s, passed | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
-| `make formal` (beside the tests, nice 19) | 2,517 s, passed | 687 s, passed | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
+| `make test` | 41.0 min, 653 passed, 0 failed | 10.1 min, 655 passed, 0 failed | 68.2 min, 566 passed, 0 failed | 18.4 min, 566 passed, 0 failed | 85.3 min, 496 passed, 0 failed | 79.7 min, 397 passed, 0 failed |
+| `make elab` (beside the tests, nice 19) | 2,451 s, passed | 612 s, passed | 4,089 s, passed | 1,110 s, passed | 4,816 s, passed | 3,419 s, passed |
+| `make formal` (beside the tests, nice 19) | 2,517 s, passed | 665 s, passed | 4,238 s, passed | 1,198 s, passed | 497 s, passed | 1,483 s, passed |
 | `make coverage` | 6 s, passed | 3 s, passed | 8 s, passed | 4 s, passed | 7 s, passed | 5 s, passed |
-| `make mutants` | 8.9 min, 79 killed, 4 equivalent, 1 waived (84 rows) | 2.8 min, 79 killed, 4 equivalent, 1 waived (84 rows) | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
-| `.ci/run` in all | **50.4 min** (`make ci` 50.3), passed | **13.7 min** (`make ci` 13.6), passed | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
+| `make mutants` | 8.9 min, 79 killed, 4 equivalent, 1 waived (84 rows) | 2.9 min, the same rows | 14.7 min, 57 killed, 3 equivalent, 1 waived (61 rows) | 3.4 min, the same rows | 11.4 min, 45 killed, 3 equivalent, 1 waived (49 rows) | 6.9 min, 29 killed, 2 equivalent, 2 waived |
+| `.ci/run` in all | **50.4 min** (`make ci` 50.3), passed | **13.4 min** (`make ci` 13.3), passed | **85.8 min** (`make ci` 85.7), passed | **23.9 min** (`make ci` 23.8), passed | **100.8 min**, passed, limit missed | **89.3 min**, passed |
 
