@@ -1355,6 +1355,22 @@ async def test_commit_tokens_ahead(dut):
     assert tb.commit_done == 1
 
 
+async def commit_at_decision(tb):
+    """Pulses commit in the next cycle with a frame decision, returning after its edge."""
+    dut = tb.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.decide_debug.value):
+            break
+    await FallingEdge(dut.clk)
+    dut.commit.value = 1
+    # The monitor samples after the rising edge, so it cannot see this pulse
+    tb.commit_cycles.append(tb.cycle)
+    await RisingEdge(dut.clk)
+    dut.commit.value = 0
+
+
 @cocotb.test()
 async def test_commit_decision_cycle(dut):
     """A commit in the cycle of a frame decision counts the frame that opens."""
@@ -1364,21 +1380,7 @@ async def test_commit_decision_cycle(dut):
     await tb.idle(20)
     shadow = tb.model.set_shadow(mode=1)
     dut.cfg_shadow.value = shadow.cfg
-
-    async def commit_at_decision():
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.decide_debug.value):
-                break
-        await FallingEdge(dut.clk)
-        dut.commit.value = 1
-        # The monitor samples after the rising edge, so it cannot see this pulse
-        tb.commit_cycles.append(tb.cycle)
-        await RisingEdge(dut.clk)
-        dut.commit.value = 0
-
-    watcher = cocotb.start_soon(commit_at_decision())
+    watcher = cocotb.start_soon(commit_at_decision(tb))
     assert await tb.send(tb.good(0, 71)) == "PKT_ACCEPTED"
     await watcher
     assert tb.model.commit() == 72
@@ -1655,16 +1657,7 @@ async def test_commit_cancelled_in_wait(dut):
     seen = {}
 
     async def commit_then_stop():
-        while True:
-            await RisingEdge(dut.clk)
-            await ReadOnly()
-            if int(dut.decide_debug.value):
-                break
-        await FallingEdge(dut.clk)
-        dut.commit.value = 1
-        tb.commit_cycles.append(tb.cycle)
-        await RisingEdge(dut.clk)
-        dut.commit.value = 0
+        await commit_at_decision(tb)
         dut.run_stop.value = 1
         # The commit waits on the frame that opened, so it shows as pending
         await ReadOnly()
