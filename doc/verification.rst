@@ -512,7 +512,10 @@ The bug of finding 25                         ``walsh_commit_large_reopen_held_d
 hx_ingest resolves a timed commit as an       ``walsh_commit_small::test_timed_index_commit``,         ``a_timed_tc`` of ``hx_ingest_checker`` stops
 untimed one and ignores ``COMMIT_TIME``       ``test_timed_global_commit`` and                         the first test at 8,595 ns (pending t_c 10,
 (finding 26)                                  ``test_timed_refusals``                                  programmed 12), so all three are reported
-                                                                                                       failed. Not run without the checker
+                                                                                                       failed. On a copy of the testbench without that
+                                                                                                       checker's bind, all three run and fail on their
+                                                                                                       own checks, the first with ``COMMIT_TC`` reading
+                                                                                                       10 after the COMMIT
 hx_csr accepts a COMMIT that changes a Walsh  ``walsh_commit_small::test_tpg_walsh`` and               ``test_tpg_walsh`` fails: the index change of
 value while the pattern source is selected    ``test_walsh_refusals``                                  antenna 3 under the pattern source leaves
 (finding 27)                                                                                           STATUS 0x19 without COMMIT_REFUSED and with
