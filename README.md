@@ -214,7 +214,10 @@ at its end. The eight-core release 1.3 run is of commit 411d109, which
 adds to 640e52f the assertion `a_frame_walsh` of `hx_dump_checker` and the
 hx_ingest test of a commit cancelled in its wait cycle (655 tests in place
 of 653), on all 8 cores of the idle machine, and passed in 13.4 minutes. Its
-coverage and mutant results are those of the two-core run. Earlier
+coverage and mutant results are those of the two-core run. A later run of
+3e9cc3c, in which two hx_ingest tests share their decision-cycle stimulus
+and only documents changed otherwise, passed in 13.6 minutes with the same
+655 tests. Earlier
 eight-core runs of df5e288 and 0c4d127, with the same RTL, passed in 13.7
 and 14.1 minutes on the idle machine. A run of
 623fa20, with the same RTL, passed in 15.9 minutes beside `make synth
