@@ -1606,6 +1606,16 @@ async def test_timed_commit_decision_cycle(dut):
     assert [(t, mode) for t, mode, _ in token_walsh(tb)] == [(40, 0), (41, 0), (42, 0), (43, 1)]
 
 
+async def restart_with_shadow(tb, t, walsh):
+    """After a cancelled commit, the next start applies the shadow values at once."""
+    await tb.start()
+    assert active_walsh(tb) == (walsh, tb.model.shadow.walsh_index)
+    await tb.frame(t)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+
+
 @cocotb.test()
 async def test_timed_commit_cancelled(dut):
     """A stop in the cycle after a timed commit cancels it before it is taken, with no ack."""
@@ -1633,13 +1643,7 @@ async def test_timed_commit_cancelled(dut):
     await tb.drain()
     tb.check()
 
-    # The next start applies the shadow values at once
-    await tb.start()
-    assert active_walsh(tb) == (new_walsh, tb.model.shadow.walsh_index)
-    await tb.frame(51)
-    await tb.drain()
-    await tb.stop()
-    tb.check()
+    await restart_with_shadow(tb, 51, new_walsh)
     assert token_walsh(tb) == [(50, 0, old_walsh), (51, 1, new_walsh)]
 
 
@@ -1678,13 +1682,7 @@ async def test_commit_cancelled_in_wait(dut):
     await tb.drain()
     tb.check()
 
-    # The next start applies the shadow values at once
-    await tb.start()
-    assert active_walsh(tb) == (new_walsh, tb.model.shadow.walsh_index)
-    await tb.frame(72)
-    await tb.drain()
-    await tb.stop()
-    tb.check()
+    await restart_with_shadow(tb, 72, new_walsh)
     fields = token_walsh(tb)
     assert fields[-1] == (72, 1, new_walsh), f"token after the restart {fields[-1]}"
     assert all(mode == 0 and walsh == old_walsh for t, mode, walsh in fields[:-1]), \
