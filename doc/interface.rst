@@ -22,7 +22,9 @@ the block through an AXI4-Lite slave. Ingest judges every packet by the
 spectral kurtosis of its channels, and an antenna whose packet fails is left
 out of that frame as an absent antenna is. The samples of each antenna can be
 demodulated by a Walsh phase-switch function of its own before they are
-correlated (6.3).
+correlated (6.3). Up to four tied-array beams are formed from every frame in
+the frame buffer and leave on a third 512-bit AXI4-Stream port (6.4), without
+changing the correlator's compute, memory traffic or output.
 
 The whole block runs on one clock (``clk``, 480 MHz) with one reset
 (``rst_n``). This document gives everything that is visible at the ports and
@@ -208,6 +210,23 @@ value of the cycle in which its address is accepted. When a read and a write to
 one register are accepted in the same cycle, the read returns the old value.
 Byte enables apply to RW registers. Control (``CTRL``) and write-one-to-clear
 bits act only on bytes whose enable is set.
+
+2.6 Beam stream ``m_axis_beam``
+-------------------------------
+
+=======================  ===  =====  ==================================================
+Port                     Dir  Width  Description
+=======================  ===  =====  ==================================================
+``m_axis_beam_tdata``    out  512    Beam packet beat (section 4.3)
+``m_axis_beam_tkeep``    out  64     All ones
+``m_axis_beam_tlast``    out  1      Last beat of a packet
+``m_axis_beam_tvalid``   out  1      Beat valid
+``m_axis_beam_tready``   in   1      Any pattern of backpressure is allowed
+=======================  ===  =====  ==================================================
+
+Backpressure on ``m_axis_beam`` never holds a frame buffer slot, compute or
+ingest. A packet that finds no room in the beam FIFO when its frame's pass
+starts is dropped whole and counted (6.4), so only whole packets are sent.
 
 3 Input Packets
 ===============
@@ -532,6 +551,50 @@ beats) in the large build and 640 (40 beats) in the small one.
 The header of a weight packet repeats the data packet's fields, with TYPE 1 and
 its own BEATS.
 
+4.3 Beam packets
+----------------
+
+Every frame whose configuration enables at least one beam gives one beam
+packet on ``m_axis_beam``, in the order in which hx_tsched takes the frames,
+unless the packet is dropped (6.4). A packet is a header beat, then one beat
+for each channel i (0 to 3), each block u of 16 times (0 to 15) and each
+enabled beam b in ascending order, in that nesting, and a trailer beat with
+``tlast``. With E enabled beams a packet has 2 + 64E beats (258 with four).
+The header fields are listed below. Bits not listed are zero.
+
+==========  ========  ==================================================================
+Field       Bits      Value
+==========  ========  ==================================================================
+MAGIC       31:0      ``HX_BEAM_MAGIC`` = 0x4858_4246
+VERSION     39:32     1
+TYPE        47:40     2
+WIDTH       48        Sample width of the frame, 0 4-bit, 1 8-bit
+WALSH       49        Walsh demodulation enabled in the frame's configuration
+BANK        50        Weight bank of the frame's configuration
+STEP        55:52     Walsh step exponent p of the frame, as configured
+BLANK       63:56     Blanked spectra per step B of the frame, as configured
+GROUP       79:64     g
+ENABLE      83:80     Beam enables of the frame, bit b for beam b
+T           127:96    t
+SHIFTS      143:128   Shift of beam b in bits 128+4b+3:128+4b
+BEATS       159:144   Beats of the packet, header and trailer included (2 + 64E)
+SEQUENCE    191:160   Packet sequence number
+MASK        255:192   Antennas present in the frame (the token's mask), antenna a in
+                      bit 192+a; bits of antennas at or above ``NUM_ANT`` are zero
+ANTENNAS    263:256   ``NUM_ANT``
+==========  ========  ==================================================================
+
+In a data beat, sample m (0 to 15) of the block, time 16u + m of the channel,
+takes bytes 4m to 4m+3: X real, X imaginary, Y real, Y imaginary, each an
+8-bit two's complement value in -127 to 127 (6.4). The trailer holds in bits
+32b+31:32b the number of components of beam b in this packet that saturated
+(zero for a beam that is not enabled) and in bits 159:128 the packet's sequence
+number. Its other bits are zero.
+
+The sequence number is 32 bits, starts at zero after reset and wraps. It
+advances by one for every frame that enables a beam, sent or dropped, so a
+dropped packet shows as a gap. START and STOP do not change it.
+
 5 Registers
 ===========
 
@@ -547,12 +610,14 @@ zero and answer SLVERR. Writes to RO registers are ignored and answered OKAY.
 ==========  =========================  ======  ==================  ===============================================
 Address     Name                       Access  Reset               Fields
 ==========  =========================  ======  ==================  ===============================================
-0x000       ``ID``                     RO      0x4858_0103         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
+0x000       ``ID``                     RO      0x4858_0104         31:16 IDENT, 15:8 MAJOR, 7:0 MINOR
 0x004       ``BUILD``                  RO      build               7:0 antennas, 11:8 engines, 15:12 slots,
                                                                    23:16 tiles full, 31:24 tiles parallel
 0x008       ``CTRL``                   WO      0                   0 START, 1 STOP, 2 COMMIT, 3 CLEAR_COUNTERS,
                                                                    7:4 SUBARRAYS (named by a COMMIT, 5.3),
-                                                                   8 TIMED (the COMMIT is timed, 5.3)
+                                                                   8 TIMED (the COMMIT is timed, 5.3),
+                                                                   9 SWAP (the START or COMMIT swaps the
+                                                                   weight banks, 6.4)
 0x00C       ``STATUS``                 RO      0                   1:0 run state (0 stopped, 1 running,
                                                                    2 stopping), 2 SWEEP_BUSY, 3 COMMIT_PENDING,
                                                                    5:4 record 0 state, 7:6 record 1 state,
@@ -591,6 +656,9 @@ Address     Name                       Access  Reset               Fields
 0x0D0       ``SK_STATUS_LO``           RW1C    0                   Antennas 31:0 flagged by SK since cleared
 0x0D4       ``SK_STATUS_HI``           RW1C    0                   Antennas 63:32 flagged by SK since cleared (zero,
                                                                    small)
+0x0D8       ``BEAM_STATUS``            RO      0x0000_0001         0 SHADOW_BANK (bank that the window reaches),
+                                                                   1 SHADOW_BUSY (a window write would be refused),
+                                                                   2 BANK0_FRAMES, 3 BANK1_FRAMES (6.4)
 0x0E0       ``WALSH_CTRL``             RW      0                   0 ENABLE, 7:4 STEP (p), 15:8 BLANK (B) (shadow)
 0x0E4       ``WALSH_OFFSET``           RW      0                   15:0 OFFSET (shadow)
 0x0E8       ``ACTIVE_WALSH_CTRL``      RO      0                   Walsh settings in force, fields as ``WALSH_CTRL``
@@ -598,7 +666,11 @@ Address     Name                       Access  Reset               Fields
 0x0F0       ``COMMIT_TIME``            RW      0                   t_c of the next timed COMMIT (5.3)
 0x0F4       ``COMMIT_TC``              RO      0                   t_c of the pending commit, zero when none is
                                                                    pending (5.3)
-0x100+4e    ``COUNT[e]``               RO      0                   Event counter e, e = 0 to 27 (5.4)
+0x0F8       ``BEAM_CTRL``              RW      0                   3:0 ENABLE (bit b for beam b), 4b+7:4b+4 SHIFT
+                                                                   of beam b (shadow, 6.4)
+0x0FC       ``ACTIVE_BEAM_CTRL``       RO      0                   Beam settings in force, fields as ``BEAM_CTRL``,
+                                                                   20 BANK (weight bank in force)
+0x100+4e    ``COUNT[e]``               RO      0                   Event counter e, e = 0 to 31 (5.4)
 0x180       ``CYCLES``                 RO      0                   Cycles spent running or stopping
 0x184+4k    ``ENGINE_BUSY[k]``         RO      0                   Cycles in which engine k takes a sample,
                                                                    k = 0 to 3 (zero beyond ``NUM_ENG``)
@@ -606,6 +678,11 @@ Address     Name                       Access  Reset               Fields
                                                                    i = 0 to 15 (shadow)
 0x240+4i    ``ACTIVE_WALSH_INDEX[i]``  RO      0                   Walsh indices in force, fields as
                                                                    ``WALSH_INDEX[i]``
+0x800-FFF   ``BEAM_WINDOW``            RW      not reset           Weight window of the shadow bank (6.4): word
+                                                                   0x800 + 0x200 b + 8 a holds the gains of beam b,
+                                                                   antenna a (7:0 X real, 15:8 X imaginary, 23:16
+                                                                   Y real, 31:24 Y imaginary), word 0x804 + 0x200 b
+                                                                   + 8 a its slope in bits 15:0
 ==========  =========================  ======  ==================  ===============================================
 
 Record states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3. ``STATUS``
@@ -647,8 +724,25 @@ shadowed nor checked when written. ``COMMIT_TC`` holds the commit time t_c of
 the pending commit, timed or resolved by hx_ingest, while
 ``STATUS.COMMIT_PENDING`` is set, and reads zero otherwise.
 
+The beam registers follow the Walsh ones (6.4). ``BEAM_CTRL`` is a shadow
+register of global fields, applied by a START or COMMIT with the others. Every
+beam is off after reset. ``ACTIVE_BEAM_CTRL`` shows the values in force and
+changes together with ``ACTIVE_CONFIG``, and its BANK field is the bank of the
+newest token, or of the last START before the first token. ``BEAM_WINDOW``
+reaches the shadow bank, which is the bank that is not in force in the values
+that the last accepted START or COMMIT applied (``BEAM_STATUS.SHADOW_BANK``).
+A window write is answered SLVERR, ignored and counted as ``WINDOW_REFUSED``
+when that bank is in use (6.4), and ``BEAM_STATUS.SHADOW_BUSY`` shows whether it
+is. Window reads are never refused and return the shadow bank's word, a few
+cycles later than a register read. Bits 31:16 of a slope word read zero. In the
+small build the words of antennas 32 to 63 read zero, and writes to them are
+ignored and answered OKAY. Window words are not reset, so software writes a
+complete set (every word of every beam that it enables) before the bank is
+swapped in. BANK0_FRAMES and BANK1_FRAMES are set while a frame whose
+configuration names that bank holds a frame buffer slot.
+
 ``ID`` identifies the block and its version. MAJOR and MINOR give the release
-of the block, which is 1.3, and IDENT holds the characters "HX" in ASCII. The
+of the block, which is 1.4, and IDENT holds the characters "HX" in ASCII. The
 fields are constant in both builds. A write leaves them unchanged and is
 answered OKAY, as for every RO register. The fields of ``ID`` are listed below.
 
@@ -657,7 +751,7 @@ Bits   Field      Access  Value   Meaning
 =====  =========  ======  ======  ============================
 31:16  ``IDENT``  RO      0x4858  Block identifier ("HX")
 15:8   ``MAJOR``  RO      1       Major number of the release
-7:0    ``MINOR``  RO      3       Minor number of the release
+7:0    ``MINOR``  RO      4       Minor number of the release
 =====  =========  ======  ======  ============================
 
 5.2 Start and stop
@@ -665,8 +759,9 @@ Bits   Field      Access  Value   Meaning
 
 The block leaves reset stopped. Writing START while stopped, with no sweep in
 progress and a legal shadow configuration, copies ``CONFIG``, the antenna
-enables, every ``SUB_CONFIG``, ``SK_ENABLE``, every ``SK_WINDOW`` and the Walsh
-registers into the active configuration, invalidates
+enables, every ``SUB_CONFIG``, ``SK_ENABLE``, every ``SK_WINDOW``, the Walsh
+registers and ``BEAM_CTRL`` into the active configuration, swaps the weight
+banks when ``CTRL.SWAP`` is set with START, invalidates
 the high-water mark, the anchor and the candidate set, and starts the block. A
 START with an illegal shadow configuration (GROUPS 0 or above 256, or the
 INTERVAL of any subarray above 10) is refused and sets CONFIG_ERROR, which the
@@ -767,6 +862,9 @@ Rule  The COMMIT is refused when
 11    The COMMIT is timed and its t_c is not a multiple of 2^m, or a frame has
       opened since the start and t_c is not later than t_new (decided by
       hx_ingest, see below)
+12    ``BEAM_CTRL`` of the shadow differs from the value in force, or SWAP is
+      set with the COMMIT, while a subarray that is not named has a mask in
+      force that is not empty
 ====  ==========================================================================
 
 Rules 7 to 10 compare the register fields as written, whether ENABLE is set or
@@ -780,6 +878,14 @@ shadow masks, and against rule 7 (5.2). A COMMIT that names only subarrays whose
 before and after is legal when the rules hold, and takes effect with m = 0, so
 it changes only antenna enables of blocks in no subarray (and the global
 fields, if no subarray outside it has blocks).
+
+The beam fields (``BEAM_CTRL`` and the bank) are global fields. They take no
+part in t_c or in m, and rule 12 makes a change of them, or a swap, legal only
+when every subarray with blocks is named. A COMMIT with SWAP set makes the
+shadow bank the bank in force for frames at or after t_c, and a COMMIT without
+SWAP leaves the bank unchanged, whatever the window was written with. A swap
+commit stays pending by the rule above, whether or not a beam is enabled, and
+can be timed. A weight window write is never a configuration change.
 
 A COMMIT written with ``CTRL.TIMED`` set is timed. Its commit time is not
 resolved but taken from ``COMMIT_TIME`` as written in the cycle of the COMMIT
@@ -872,6 +978,10 @@ e     Name                      Counts
 26    ``COMMIT_REFUSED``        COMMIT writes refused while pending or by a rule (rule 11
                                 included), and START writes refused by a rule (5.2, 5.3)
 27    ``SK_FLAGGED``            Accepted packets that failed the spectral-kurtosis window (3.7)
+28    ``BEAM_PACKET``           Beam packets whose last beat was sent on ``m_axis_beam``
+29    ``BEAM_DROPPED``          Beam packets dropped for want of FIFO room at their pass start (6.4)
+30    ``BEAM_SATURATED``        Beam output components that saturated; a cycle can add up to 64
+31    ``WINDOW_REFUSED``        Weight window writes refused because the shadow bank was in use
 ====  ========================  ==============================================================
 
 5.5 Interrupt
@@ -894,6 +1004,7 @@ Bit  Name                  Set by
 6    ``COMMIT_REFUSED``    A COMMIT or START was refused by event 26's rules
 7    ``MEM_ERROR``         Any of events 23 to 25
 8    ``SK_FLAGGED``        ``SK_FLAGGED`` event
+9    ``BEAM_DROPPED``      ``BEAM_DROPPED`` event
 ===  ====================  ====================================================
 
 5.6 Test patterns
@@ -1110,6 +1221,97 @@ antenna contributes nothing, as without demodulation. With ENABLE clear no
 sample is negated or blanked, K is 1,024, and the products and weights are
 those of release 1.2.
 
+6.4 Tied-array beams
+--------------------
+
+A tied-array beam is the weighted coherent sum of the antennas' voltages. Beam
+b (0 to 3) in polarization p (0 X, 1 Y), at channel c and time k of a frame, is
+
+``B_bp(c, k) = sum over present antennas a of W_b(2a + p, c) * d_a(k) * x_(2a+p)(c, k)``
+
+with complex products (the sample is not conjugated). An antenna is present
+when its bit is set in the frame's mask (the token's mask, 8.1), so an absent,
+disabled or SK-flagged antenna adds nothing. d_a(k) is the Walsh factor of 6.3
+of the frame's own configuration: 0 on a blanked spectrum, the sign w_a
+otherwise, and 1 at every k when Walsh ENABLE is clear. c = 4g + i is the
+channel's number on the chip (0 to 1,023), for channel i of group g.
+
+The weight of beam b and signal s = 2a + p at channel c is formed from the
+gain G_b(s) (8-bit two's complement real and imaginary parts, -128 to 127) and
+the slope D_b(a) (16 bits, unsigned, in 2^-16 turns per channel) of the
+frame's bank. With
+
+``theta = (c * D_b(a)) mod 2^16``, ``j = theta >> 6``,
+
+the phasor R(j) has real part round(127 cos(2 pi j / 1024)) and imaginary
+part round(-127 sin(2 pi j / 1024)), rounded to the nearest integer (no value
+falls on a tie), and the weight is
+
+``W_b(s, c) = rnd(G_b(s) * R(j) / 128)``
+
+where the complex product is exact and rnd rounds each part to the nearest
+integer with ties away from zero: rnd(P / 128) = sign(P) * floor((abs(P) +
+64) / 128). Each part of W lies in -254 to 254.
+
+The sums are exact. For each component v of each beam, polarization and sample,
+the output is
+
+``y = sat(v)`` for shift S = 0, and ``y = sat(sign(v) * floor((abs(v) + 2^(S-1)) / 2^S))`` for S = 1 to 15
+
+where S is the beam's SHIFT in the frame's configuration and sat clamps to
+-127 to 127. Every component that sat changes counts once in the trailer of
+its beam and in ``BEAM_SATURATED``. At 8 bits the samples are the 8-bit
+components, and at 4 bits the 4-bit components, both with -8 and -128 allowed
+(a negated -128 is +128 exactly, as in 6.3).
+
+**Frames and passes.** hx_beam takes the frames in the order in which
+hx_tsched takes them for compute, each with the configuration it carries
+(enables, shifts, bank, width, Walsh fields, mask). A frame whose beam enables
+are all zero gives no packet and takes no sequence number. For every other
+frame hx_beam makes one pass, which starts when the previous pass has ended,
+and reads every word of the frame once through its own port of the frame
+buffer, where compute reads always have priority. At the start of a pass the
+FIFO's free space is compared with the frame's packet (2 + 64E beats). If it
+holds the whole packet, the space is reserved and the pass runs. Otherwise the
+frame's packet is dropped: ``BEAM_DROPPED`` is counted, the ``BEAM_DROPPED``
+interrupt cause is set, the sequence number advances, and the frame's slots
+are released to hx_beam at once. The FIFO holds 516 beats, two packets of four
+beams. A pass never waits for ``m_axis_beam``.
+
+A pass takes at most the cycles in the table below from its start to its
+release of the frame's slots (8.12), measured by the tests on every frame. A
+pass produces at most one data beat in 16 cycles in the large build and one
+in 8 cycles in the small build, so a consumer that takes a beat at least that
+often never causes a drop, even after a hold of the frame stream.
+
+=======================  =============  =============  =============  =============
+Figure                   Large, 4 bits  Large, 8 bits  Small, 4 bits  Small, 8 bits
+=======================  =============  =============  =============  =============
+Pass, cycles (at most)   4,864          10,496         2,688          6,272
+=======================  =============  =============  =============  =============
+
+A frame's slots return to FREE only when compute has released them and
+hx_beam has finished or dropped the frame, so a pass can outlast the frame's
+compute (a frame whose tiles are all skipped, or a small subarray) and hold its
+slots for that time. Without subarrays a pass ends before the frame's compute
+in every mode and width.
+
+**Weight banks.** The gains and slopes are held in two banks. Every frame
+carries the bank of its configuration from its opening. Bank k is *in use*
+while a configuration that hx_ingest can open frames with names it (the
+configuration in force, and also the new one while a swap commit is
+pending), or while a frame whose configuration names it holds a slot (from
+the frame's opening until its slots return to FREE, after hx_beam's pass).
+Software writes only the shadow bank, the bank not in force in the values of
+the last accepted START or COMMIT. A window write is refused (SLVERR, counted
+as ``WINDOW_REFUSED``, no change) when the shadow bank is in use, that is while
+a COMMIT with SWAP is between its acceptance and the first token at or after
+its t_c, or while a frame of the shadow bank holds a slot. After a swap the
+older bank becomes writable when the commit is no longer pending and the last
+frame of that bank has returned its slots. It still holds the older weights, so
+software writes a complete set before the next swap. A stop, a cancelled commit
+or a swap never changes weights that a frame in flight still reads.
+
 7 Reset, Ordering and Contention
 ================================
 
@@ -1124,7 +1326,8 @@ its control and drain, one per row of cells), so no reset flop drives the whole
 block.
 
 The ports are gated by the reset. Every valid and ready that the block drives
-(``s_axis_tready``, ``m_axis_tvalid``, every ``m_axi`` valid, ``m_axi_bready``,
+(``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_beam_tvalid``, every ``m_axi``
+valid, ``m_axi_bready``,
 ``m_axi_rready``, every ``s_axil`` ready and valid) and ``irq`` are low
 whenever ``rst_n`` is low, from time 0 and before any clock edge, and stay low
 while the unit behind the port is still in reset. The gate is the OR of
@@ -1143,6 +1346,8 @@ Port                                  Unit behind it            First edge with 
 ``m_axis``                            hx_readout                4th (no valid before a
                                                                 start)
 ``m_axi``                             hx_lta                    4th (no valid before a
+                                                                start)
+``m_axis_beam``                       hx_beam                   4th (no valid before a
                                                                 start)
 ``s_axil``                            hx_csr                    4th
 ``irq``                               hx_csr                    low until a cause is set
@@ -1197,6 +1402,25 @@ SK verdict and its frame's close in one cycle  The frame closes, and the verdict
 Pending SK verdict and its frame's token       The token waits at the head of the queue until the verdict
                                                is written
 START and STOP in one write                    STOP wins
+Compute read and beam read of one macro        The compute read is served, the beam read is not granted in
+in one cycle                                   that cycle and is offered again (8.12)
+Compute release of a slot still owed to        The slot stays in COMPUTE until hx_beam releases it, and
+hx_beam                                        returns to FREE in the cycle after the later release
+Window write to the shadow bank while a        Refused (SLVERR, ``WINDOW_REFUSED``), weights unchanged
+frame of that bank holds a slot
+Window write after a swap COMMIT is accepted   Refused until the first token at or after t_c has left
+and before it takes effect                     hx_ingest and the older bank's frames have returned their
+                                               slots
+STOP or reset cancelling a pending swap        Frames already opened with the new bank keep it and keep
+                                               that bank in use until their slots are FREE; the window
+                                               still reaches the bank not in force, so writes to it are
+                                               refused while such a frame holds a slot
+Window write and the COMMIT that swaps         Register writes are taken one at a time, so the write
+                                               reaches the bank that was shadow before the COMMIT
+Window read while hx_beam reads the same bank  The window read waits for the weight fill and returns the
+                                               shadow bank's word
+Beam FIFO without room at a pass start         The frame's packet is dropped whole and counted; frames
+                                               later in the queue are judged at their own pass start
 =============================================  ============================================================
 
 7.3 Memory errors
@@ -1264,6 +1488,8 @@ Signal                     Width           Meaning
 ``tok_epochs``             4               Configuration epoch of subarray s in bit s (5.3)
 ``tok_walsh``              ``HX_WALSH_W``  Walsh fields of the frame's configuration
                                            {offset, blank, step, enable} (6.3)
+``tok_beam``               ``HX_BEAM_W``   Beam fields of the frame's configuration {bank,
+                                           shifts, enables}, as ``ACTIVE_BEAM_CTRL`` (6.4)
 =========================  ==============  ====================================================
 
 The subarray fields of a stop marker are don't care.
@@ -1272,7 +1498,7 @@ The subarray fields of a stop marker are don't care.
 ----------------------------------------
 
 The frame token fields ``slot``, ``slot2``, ``t``, ``group``, ``mask``,
-``cfg``, ``blocks`` and ``walsh``, renamed ``frm_*``, plus ``frm_halves`` (4 bits, bit s the half of
+``cfg``, ``blocks``, ``walsh`` and ``beam``, renamed ``frm_*``, plus ``frm_halves`` (4 bits, bit s the half of
 subarray s's current record) and ``frm_firsts`` (4 bits, bit s set when the
 frame is the first of its group in subarray s's record), with handshake
 ``frm_valid/frm_ready``. Bits of subarrays without blocks are zero. hx_tsched
@@ -1346,6 +1572,8 @@ Signal                                               Width  Meaning
 ===================================================  =====  ======================================================
 ``acquire``, ``acquire_slot``                        1, 3   READY to COMPUTE; must be the oldest READY frame
 ``acquire_pair``, ``acquire_slot2``                  1, 3   Second slot of an 8-bit frame, acquired together
+``acquire_beam``                                     1      With ``acquire``: the frame enables a beam, so its
+                                                            slots are owed to hx_beam (8.12)
 ``rd_valid``                                         1      Read four words
 ``rd_slot``                                          3      Slot (COMPUTE)
 ``rd_quad``                                          4      Antennas 4q to 4q+3
@@ -1354,7 +1582,8 @@ Signal                                               Width  Meaning
 ``rd_data``                                          1024   Word of antenna 4q+i in bits 256i+255:256i,
                                                             ``HX_FTBUF_RD_LATENCY`` (2) cycles after ``rd_valid``
 ``rd_data_valid``                                    1      ``rd_valid`` delayed by the latency
-``release_valid``, ``release_slot``                  1, 3   COMPUTE to FREE
+``release_valid``, ``release_slot``                  1, 3   Compute's release (COMPUTE to FREE, or to FREE
+                                                            after hx_beam's release when owed)
 ``release_pair``, ``release_slot2``                  1, 3   Second slot, released together
 ``index_rd_valid``, ``index_rd_slot``                1, 3   Read the Walsh index entry of a COMPUTE slot
 ``index_rd_data``                                    7N     The entry, ``HX_FTBUF_RD_LATENCY`` cycles after
@@ -1583,6 +1812,13 @@ Signal                         Width             From, to                     Me
 ``commit_late``                1                 hx_ingest to hx_csr          Valid with ``commit_ack``: refused by rule 11
 ``commit_tc``                  32                hx_ingest to hx_csr          t_c of the pending commit, valid while
                                                                               ``commit_pending``
+``beam_shadow``                ``HX_BEAM_W``     hx_csr to hx_ingest          Beam fields that a start or commit applies,
+                                                                              held as ``cfg_shadow``; BANK already chosen
+                                                                              (flipped when SWAP was set)
+``beam_active``                ``HX_BEAM_W``     hx_ingest to hx_csr          Beam fields in force, changing with
+                                                                              ``cfg_active``
+``bank_frames``                2                 hx_ingest to hx_csr          Registered: bit k high while a frame opened
+                                                                              with bank k holds a slot that is not FREE
 =============================  ================  ===========================  ================================================
 
 hx_csr pulses ``commit`` once per COMMIT that it accepts, and gets exactly one
@@ -1650,3 +1886,103 @@ registers, ``walsh_shadow`` and ``walsh_index_shadow`` (8.8), and ``running``
 
 The interface between hx_tsched and hx_opnet is internal to that unit pair and
 is described in its own section.
+
+8.11 Beam frame hand-off (hx_tsched to hx_beam)
+-----------------------------------------------
+
+When hx_tsched takes a frame whose ``frm_beam`` enables at least one beam, it
+pulses ``beam_frm_valid`` in the cycle of the frame's ``acquire`` (with
+``acquire_beam`` high), also for a frame all of whose tiles are skipped. The
+signals are registered in hx_tsched. There is no ready, because hx_beam
+queues one entry per slot and every queued frame owns at least one slot.
+
+==========================  ==============  ===================================================
+Signal                      Width           Meaning
+==========================  ==============  ===================================================
+``beam_frm_valid``          1               Pulse: a frame that enables a beam is taken
+``beam_frm_slot``           3               First slot (times 0 to 127 at 8 bits)
+``beam_frm_slot2``          3               Second slot at 8 bits, equal to ``beam_frm_slot``
+                                            at 4 bits
+``beam_frm_t``              32              t
+``beam_frm_group``          8               g
+``beam_frm_mask``           ``NUM_ANT``     Antennas present (``frm_mask``)
+``beam_frm_width``          1               Sample width (``frm_cfg`` WIDTH)
+``beam_frm_walsh``          ``HX_WALSH_W``  Walsh fields (``frm_walsh``)
+``beam_frm_beam``           ``HX_BEAM_W``   Beam fields (``frm_beam``)
+==========================  ==============  ===================================================
+
+8.12 Beam read port (hx_beam to hx_ftbuf)
+-----------------------------------------
+
+hx_beam reads one 256-bit word (one antenna, one channel, one chunk, 8.3) per
+granted request. It works on one chunk pair (2m, 2m+1) of a slot and channel at
+a time and offers one request for each chunk of the pair every cycle. The
+request signals are registers of hx_beam. hx_ftbuf grants at most one of them
+in the same cycle: a request is *free* when no compute read of that cycle
+(``rd_valid``) reaches its macro, that is unless ``rd_slot`` equals
+``beam_rd_slot``, ``rd_chunk[0]`` equals the request's parity and, in the large
+build, ``rd_quad[3]`` equals bit 5 of the request's antenna. The preferred
+request is granted when it is free, and the other one otherwise when it is
+free. The grant depends only on registers of hx_beam and hx_opnet, and hx_beam
+uses it only to advance its request registers and to mark the returning data.
+
+==================================  =============  ==================================================
+Signal                              Width          Meaning
+==================================  =============  ==================================================
+``beam_rd_req``                     2              Bit 0 requests chunk 2m, bit 1 chunk 2m+1
+``beam_rd_slot``                    3              Slot of the pair (COMPUTE, owed)
+``beam_rd_ch``                      2              Channel
+``beam_rd_pair``                    3              m; the chunks are 2m and 2m+1 of the slot
+``beam_rd_ant0``, ``beam_rd_ant1``  6, 6           Antenna of the chunk 2m and chunk 2m+1 requests
+``beam_rd_prefer``                  1              1 prefers chunk 2m+1 when both are free
+``beam_rd_grant``                   2              Combinational: the request granted this cycle
+``beam_rd_data``                    256            The granted word, ``HX_FTBUF_RD_LATENCY`` (2)
+                                                   cycles after the grant
+``beam_rd_data_valid``              1              The grant delayed by the latency
+``beam_index_rd_valid``             1              Read the Walsh index entry of an owed slot
+``beam_index_rd_slot``              3              Its slot (the frame's first slot)
+``beam_index_rd_data``              7N             The entry, ``HX_FTBUF_RD_LATENCY`` cycles later
+``beam_done_valid``                 1              hx_beam releases a frame (pass finished or dropped)
+``beam_done_slot``                  3              The frame's first slot
+``beam_done_pair``                  1              High for an 8-bit frame, both slots together
+``beam_done_slot2``                 3              Second slot of an 8-bit frame
+``slot_owed``                       6              Slots owed to hx_beam
+==================================  =============  ==================================================
+
+A slot is *owed* from the ``acquire`` with ``acquire_beam`` high until
+``beam_done_valid`` names it. A slot in COMPUTE that compute has released and
+that is still owed stays in COMPUTE, and goes to FREE in the cycle after the
+later of the two releases. A beam read, an index read or a release by hx_beam
+of a slot that is not owed and in COMPUTE is an access error, as is a compute
+read of a slot that compute has released. No macro serves a compute read and a
+beam read in one cycle, and an owed slot never goes FREE.
+
+8.13 Weight window port (hx_csr to hx_beam)
+-------------------------------------------
+
+hx_csr forwards each accepted ``BEAM_WINDOW`` access of an antenna that the
+build has to hx_beam, which holds the two weight banks on single-port macros.
+hx_csr has decided a refusal before it forwards a write, so hx_beam never
+refuses. ``win_valid`` and the fields are held from hx_csr's registers until
+``win_done``, and a new access starts at the earliest in the cycle after
+``win_done``. hx_beam gives its own weight fill priority at the bank's port.
+
+=====================  =====  ==========================================================
+Signal                 Width  Meaning
+=====================  =====  ==========================================================
+``win_valid``          1      An access is offered
+``win_write``          1      1 write, 0 read
+``win_bank``           1      Bank (the shadow bank)
+``win_beam``           2      b
+``win_ant``            6      a
+``win_word``           1      0 gains, 1 slope (``HX_BEAM_WORD_*``)
+``win_wdata``          32     Write data, as the window word
+``win_done``           1      Registered pulse: the access is done
+``win_rdata``          32     Read data with ``win_done`` (zero for a write)
+=====================  =====  ==========================================================
+
+hx_beam's events reach hx_csr as ``beam_packet`` (pulse per packet whose last
+beat is sent), ``beam_dropped`` (pulse per dropped packet) and
+``beam_sat_count`` (``HX_BEAM_SAT_COUNT_W`` bits, the components that saturated
+in one output beat, in the cycle the beat is written to the FIFO), all
+registered.

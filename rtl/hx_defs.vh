@@ -314,7 +314,11 @@
 `define HX_EV_MEM_READ_ERROR   25
 `define HX_EV_COMMIT_REFUSED   26
 `define HX_EV_SK_FLAGGED       27
-`define HX_NUM_EVENTS          28
+`define HX_EV_BEAM_PACKET      28
+`define HX_EV_BEAM_DROPPED     29
+`define HX_EV_BEAM_SATURATED   30
+`define HX_EV_WINDOW_REFUSED   31
+`define HX_NUM_EVENTS          32
 
 // ----------------------------------------------------------------------------
 // Spectral-kurtosis flagging at ingest
@@ -365,5 +369,90 @@
 
 // Weight factor K = 1024 - (B << (10 - p)), 4 to 1024
 `define HX_WALSH_K_W           11
+
+// ----------------------------------------------------------------------------
+// Tied-array beams
+// ----------------------------------------------------------------------------
+// Beam fields {bank, shift[3] .. shift[0], enable[3:0]}, laid out as
+// ACTIVE_BEAM_CTRL and carried by tokens, frame commands and the beam hand-off
+`define HX_NUM_BEAMS           4
+`define HX_BEAM_IDX_W          2
+`define HX_BEAM_ENABLE_LSB     0
+`define HX_BEAM_SHIFT_LSB      4
+`define HX_BEAM_SHIFT_W        4
+`define HX_BEAM_BANK_LSB       20
+`define HX_BEAM_W              21
+`define HX_BEAM_BANKS          2
+
+// Weights: 8-bit gain parts per signal, 16-bit slope per antenna in 2^-16
+// turns per channel, 1,024-entry phasor of 8-bit parts, 9-bit weight parts
+`define HX_BEAM_GAIN_W         8
+`define HX_BEAM_SLOPE_W        16
+`define HX_BEAM_THETA_W        16
+`define HX_BEAM_PHASOR_ENTRIES 1024
+`define HX_BEAM_PHASOR_IDX_W   10
+`define HX_BEAM_PHASOR_W       8
+`define HX_BEAM_PHASOR_MAX     127
+`define HX_BEAM_WEIGHT_W       9
+`define HX_BEAM_CHANNEL_W      10
+
+// Window word of beam b, antenna a: 0x800 + 0x200 b + 8 a + 4 w, w = 0 gains
+// {Y im, Y re, X im, X re}, w = 1 slope in bits 15:0
+`define HX_BEAM_WINDOW_BASE    12'h800
+`define HX_BEAM_WINDOW_BEAM_W  9
+`define HX_BEAM_WORD_GAINS     1'b0
+`define HX_BEAM_WORD_SLOPE     1'b1
+
+// Lanes, products and sums
+`define HX_BEAM_LANES          32
+`define HX_BEAM_ACC_W          23
+`define HX_BEAM_OUT_W          8
+`define HX_BEAM_OUT_MAX        127
+`define HX_BEAM_SAT_COUNT_W    7
+
+// Packets on m_axis_beam: header, one beat per channel, 16-time block and
+// enabled beam, trailer; the FIFO holds two packets of four beams
+`define HX_BEAM_BLOCKS_PER_CH  16
+`define HX_BEAM_BEATS_PER_BEAM 64
+`define HX_BEAM_PACKET_MAX     258
+`define HX_BEAM_FIFO_BEATS     516
+`define HX_BEAM_FIFO_W         10
+`define HX_BEAM_SEQ_W          32
+
+// Beam packet header (beat 0)
+`define HX_BEAM_MAGIC          32'h4858_4246
+`define HX_BEAM_VERSION        8'h01
+`define HX_BEAM_TYPE           8'h02
+`define HX_BH_MAGIC_LSB        0
+`define HX_BH_VERSION_LSB      32
+`define HX_BH_TYPE_LSB         40
+`define HX_BH_WIDTH_LSB        48
+`define HX_BH_WALSH_LSB        49
+`define HX_BH_BANK_LSB         50
+`define HX_BH_STEP_LSB         52
+`define HX_BH_STEP_W           4
+`define HX_BH_BLANK_LSB        56
+`define HX_BH_BLANK_W          8
+`define HX_BH_GROUP_LSB        64
+`define HX_BH_GROUP_W          16
+`define HX_BH_ENABLE_LSB       80
+`define HX_BH_ENABLE_W         4
+`define HX_BH_T_LSB            96
+`define HX_BH_T_W              32
+`define HX_BH_SHIFTS_LSB       128
+`define HX_BH_SHIFTS_W         16
+`define HX_BH_BEATS_LSB        144
+`define HX_BH_BEATS_W          16
+`define HX_BH_SEQ_LSB          160
+`define HX_BH_SEQ_W            32
+`define HX_BH_MASK_LSB         192
+`define HX_BH_MASK_W           64
+`define HX_BH_NUM_ANT_LSB      256
+`define HX_BH_NUM_ANT_W        8
+
+// Beam packet trailer (last beat): saturated components of beam b in bits
+// 32b+31:32b, sequence number in bits 159:128
+`define HX_BT_SAT_W            32
+`define HX_BT_SEQ_LSB          128
 
 `endif
