@@ -2,9 +2,9 @@
 .. hx_beam.rst : tied-array beamformer datasheet
 .. ============================================================================
 
-============================
+===============================
 Tied-Array Beamformer (hx_beam)
-============================
+===============================
 
 1 Design
 ========
