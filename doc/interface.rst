@@ -1411,10 +1411,13 @@ frame of that bank holds a slot
 Window write after a swap COMMIT is accepted   Refused until the first token at or after t_c has left
 and before it takes effect                     hx_ingest and the older bank's frames have returned their
                                                slots
-STOP or reset cancelling a pending swap        Frames already opened with the new bank keep it and keep
-                                               that bank in use until their slots are FREE; the window
-                                               still reaches the bank not in force, so writes to it are
-                                               refused while such a frame holds a slot
+STOP cancelling a pending swap                 Frames already opened with either bank keep it and keep it
+                                               in use until their slots are FREE. The swap stays in the
+                                               values of the last accepted COMMIT, so the window reaches
+                                               the older bank (refused while a frame of it holds a slot)
+                                               and the next START without SWAP applies the newer bank
+Reset                                          Bank 0 is in force and bank 1 is the shadow bank; the
+                                               banks' contents are not reset
 Window write and the COMMIT that swaps         Register writes are taken one at a time, so the write
                                                reaches the bank that was shadow before the COMMIT
 Window read while hx_beam reads the same bank  The window read waits for the weight fill and returns the
