@@ -39,6 +39,8 @@ SK_PAIRS = DEFS["HX_SK_PAIRS"]
 SK_THRESH_MAX = (1 << DEFS["HX_SK_THRESH_W"]) - 1
 SK_WINDOW_RESET = (DEFS["HX_SK_LOWER_RESET"], DEFS["HX_SK_UPPER_RESET"])
 SK_LATENCY = DEFS["HX_SK_LATENCY"]
+BEAMS = DEFS["HX_NUM_BEAMS"]
+BEAM_SHIFT_MASK = (1 << DEFS["HX_BEAM_SHIFT_W"]) - 1
 ERROR_EVENTS = {"write": "MEM_WRITE_ERROR", "rmw": "MEM_RMW_ERROR", "readout": "MEM_READ_ERROR"}
 
 EVENTS = [
@@ -164,6 +166,11 @@ class Config:
     subarrays 1 to 3. sk_enable holds SK_ENABLE (bit s for subarray s) and
     sk_windows the (lower, upper) thresholds of each subarray. walsh_index
     holds one Walsh index per antenna of the build, None for all zero.
+
+    beam_enable and beam_shift are the BEAM_CTRL fields and beam_bank the
+    weight bank in force. beam_swap is CTRL.SWAP of the START or COMMIT that
+    applies these values, and the model keeps it clear in a configuration in
+    force, whose bank already holds the swap.
     """
     mode: int = DEFS["HX_MODE_FULL"]
     bits: int = 4
@@ -179,6 +186,10 @@ class Config:
     walsh_blank: int = 0
     walsh_offset: int = 0
     walsh_index: tuple = None
+    beam_enable: int = 0
+    beam_shift: tuple = (0,) * BEAMS
+    beam_bank: int = 0
+    beam_swap: int = 0
 
     @property
     def width_code(self):
@@ -211,7 +222,9 @@ class Config:
                       sk_enable=self.sk_enable, sk_windows=tuple(self.sk_windows),
                       walsh_enable=self.walsh_enable, walsh_step=self.walsh_step,
                       walsh_blank=self.walsh_blank, walsh_offset=self.walsh_offset,
-                      walsh_index=None if self.walsh_index is None else tuple(self.walsh_index))
+                      walsh_index=None if self.walsh_index is None else tuple(self.walsh_index),
+                      beam_enable=self.beam_enable, beam_shift=tuple(self.beam_shift),
+                      beam_bank=self.beam_bank, beam_swap=self.beam_swap)
         values.update(changes)
         return Config(**values)
 
@@ -298,6 +311,27 @@ class Config:
                 return sub, lower, upper
         return None
 
+    # Tied-array beams
+    def beam_ctrl_register(self):
+        value = self.beam_enable & ((1 << BEAMS) - 1)
+        for beam, shift in enumerate(self.beam_shift):
+            value |= (shift & BEAM_SHIFT_MASK) << (DEFS["HX_BEAM_SHIFT_LSB"] + DEFS["HX_BEAM_SHIFT_W"] * beam)
+        return value
+
+    def active_beam_register(self):
+        """ACTIVE_BEAM_CTRL: BEAM_CTRL fields with the bank in force."""
+        return self.beam_ctrl_register() | (self.beam_bank << DEFS["HX_BEAM_BANK_LSB"])
+
+    def beam_list(self):
+        """Enabled beams in ascending order."""
+        return [beam for beam in range(BEAMS) if (self.beam_enable >> beam) & 1]
+
+    def with_beams(self, enable=None, shift=None, swap=None):
+        """Copy with the given beam enables, shifts (one per beam) or swap bit."""
+        return self.copy(beam_enable=self.beam_enable if enable is None else enable,
+                         beam_shift=self.beam_shift if shift is None else tuple(int(s) for s in shift),
+                         beam_swap=self.beam_swap if swap is None else int(swap))
+
     def with_subarray(self, build, sub, blocks, interval):
         """Copy with subarray sub set to blocks and interval."""
         masks = list(self.masks(build))
@@ -326,7 +360,9 @@ def merge_commit(build, in_force, shadow, named):
     return merged.copy(mode=shadow.mode, bits=shadow.bits, groups=shadow.groups, enable=shadow.enable,
                        walsh_enable=shadow.walsh_enable, walsh_step=shadow.walsh_step,
                        walsh_blank=shadow.walsh_blank, walsh_offset=shadow.walsh_offset,
-                       walsh_index=shadow.walsh_index)
+                       walsh_index=shadow.walsh_index, beam_enable=shadow.beam_enable,
+                       beam_shift=tuple(shadow.beam_shift), beam_bank=in_force.beam_bank ^ shadow.beam_swap,
+                       beam_swap=0)
 
 
 def mask_rules(build, mode, masks):
@@ -363,7 +399,7 @@ def start_rules(build, shadow):
 
 
 def commit_rules(build, in_force, shadow, named, tpg=False):
-    """Rules 1 to 10 of the commit table that a COMMIT of shadow, naming named, breaks.
+    """Rules 1 to 10 and 12 of the commit table that a COMMIT of shadow, naming named, breaks.
 
     tpg is TPG_CTRL.ENABLE at the COMMIT. Rule 11 is hx_ingest's and is
     decided in IngestModel.commit.
@@ -395,6 +431,9 @@ def commit_rules(build, in_force, shadow, named, tpg=False):
         broken.append(9)
     if tpg and (globals_changed or moved):
         broken.append(10)
+    beams_changed = shadow.beam_ctrl_register() != in_force.beam_ctrl_register()
+    if others and (beams_changed or shadow.beam_swap):
+        broken.append(12)
     return broken
 
 
@@ -619,7 +658,8 @@ class IngestModel:
     between a COMMIT and the token that completes a pending one.
 
     bitmap is a frame's arrival bitmap and valid its valid bitmap, which the
-    token carries as its mask. The SK verdict of an accepted packet is
+    token carries as its mask. bank is the weight bank in force in the values
+    of the last accepted START or COMMIT, which a STOP does not undo. The SK verdict of an accepted packet is
     applied at its last beat. The design writes it HX_SK_LATENCY edges later
     and holds the frame's token until then, so tokens, masks and counts come
     out the same.
@@ -654,6 +694,7 @@ class IngestModel:
         self.sk_flags = []
         self.commit_refused = False
         self.config_error = False
+        self.bank = 0
 
     # Control
     def start(self, cycle, config):
@@ -674,6 +715,8 @@ class IngestModel:
         self.commit_refused = False
         self.config_error = False
         self._cancel(cycle)
+        self.bank = self.bank ^ config.beam_swap
+        config = config.copy(beam_bank=self.bank, beam_swap=0)
         self.running = True
         self.config = config
         self.active = config
@@ -764,6 +807,7 @@ class IngestModel:
         self.config_error = False
         merged = merge_commit(self.build, self.config, config, named)
         record.config = merged
+        self.bank = merged.beam_bank
         if self.newest_t is None and record.timed is None:
             record.outcome = "at_once"
             record.done_cycle = cycle

@@ -3,6 +3,7 @@
 # test_model.py : self-check of the transaction model
 # ============================================================================
 
+import math
 import sys
 from fractions import Fraction
 from pathlib import Path
@@ -13,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 
 from hx_model import (  # noqa: E402
-    CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config, IngestModel,
+    BEAMS, CELLS, CHANNELS, LTA_MAX, LTA_MIN, POLS, SAT, TIMES, Build, Config, IngestModel,
     InPacket, IntegrationModel, Token, Undetermined, commit_rules, commit_time, frame_products,
     merge_commit, pair_weights, run_model, sk_sums, sk_verdict,
 )
@@ -21,6 +22,10 @@ from hx_packets import (  # noqa: E402
     DEFS, input_packet, output_header, parse_output_header, payload_bytes, unpack_payload,
 )
 from hx_walsh import SIGNS, blanked, legal, parity_sign, phases, steps, weight_factor  # noqa: E402
+from hx_beam_model import (  # noqa: E402
+    PHASORS, beam_frame, beam_frames, beam_sums, channel_weights, expected_beam_counts, frame_packet,
+    group_weights, packet_errors, parse_packet, requantize, round_scaled, stream_errors,
+)
 
 # The runner collects nothing here; test_top runs these checks in its first test
 SUITES = []
@@ -1115,6 +1120,249 @@ def check_register_table():
     assert not wrong, f"register addresses that differ from the register map: {wrong}"
 
 
+# ----------------------------------------------------------------------------
+# Tied-array beams
+# ----------------------------------------------------------------------------
+def nearest_away(value):
+    """Nearest integer to a Fraction, ties away from zero."""
+    magnitude = math.floor(abs(value) + Fraction(1, 2))
+    return magnitude if value >= 0 else -magnitude
+
+
+def complex_product(a, b):
+    return a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0]
+
+
+def direct_weight(gain, slope, channel):
+    """W from the phasor definition, one weight in Python integers."""
+    theta = (channel * slope) % (1 << 16)
+    angle = 2 * math.pi * (theta >> 6) / 1024
+    phasor = (round(127 * math.cos(angle)), round(-127 * math.sin(angle)))
+    real, imag = complex_product(gain, phasor)
+    return nearest_away(Fraction(real, 128)), nearest_away(Fraction(imag, 128))
+
+
+def random_weights(rng, build):
+    gains = rng.integers(-128, 128, size=(BEAMS, build.signals, 2))
+    slopes = rng.integers(0, 1 << 16, size=(BEAMS, build.num_ant))
+    return gains, slopes
+
+
+def check_beam_phasors():
+    """Phasor table against math.cos and math.sin, and the quarter turns."""
+    for j in range(DEFS["HX_BEAM_PHASOR_ENTRIES"]):
+        angle = 2 * math.pi * j / 1024
+        want = (round(127 * math.cos(angle)), round(-127 * math.sin(angle)))
+        assert tuple(int(v) for v in PHASORS[j]) == want, (j, PHASORS[j], want)
+    quarters = {0: (127, 0), 256: (0, -127), 512: (-127, 0), 768: (0, 127)}
+    for j, want in quarters.items():
+        assert tuple(int(v) for v in PHASORS[j]) == want, (j, PHASORS[j])
+    assert np.array_equal(PHASORS[1:, 0], PHASORS[:0:-1, 0])
+    assert np.array_equal(PHASORS[1:, 1], -PHASORS[:0:-1, 1])
+
+
+def check_beam_weights(rng, build):
+    """Weights against the definition, ties of the rounding and the extreme gains."""
+    assert [int(v) for v in round_scaled([64, -64, 63, -63, 192, -192, 0, 127 * 127, -128 * 127])] == \
+        [1, -1, 0, 0, 2, -2, 0, 126, -127]
+    gains, slopes = random_weights(rng, build)
+    gains[0, :4] = [(-128, -128), (127, 127), (-128, 127), (127, -128)]
+    for channel in (0, 1, 3, 511, 1020, 1023):
+        weights = channel_weights(gains, slopes, channel)
+        picks = [(0, signal) for signal in range(4)]
+        picks += [(int(rng.integers(0, BEAMS)), int(rng.integers(0, build.signals))) for _ in range(24)]
+        for beam, signal in picks:
+            gain = tuple(int(v) for v in gains[beam, signal])
+            want = direct_weight(gain, int(slopes[beam, signal // POLS]), channel)
+            assert tuple(int(v) for v in weights[beam, signal]) == want, (channel, beam, signal)
+        assert np.abs(weights).max() <= 254
+    grouped = group_weights(gains, slopes, 255)
+    for channel in range(CHANNELS):
+        flat = channel_weights(gains, slopes, 1020 + channel).reshape(BEAMS, build.num_ant, POLS, 2)
+        assert np.array_equal(grouped[:, :, channel], flat)
+
+
+def direct_beam(samples, mask, config, t, group, gains, slopes, beam, channel, time, pol):
+    """One beam value from integer arithmetic, the parity rule and the phase formula."""
+    real = imag = 0
+    indices = config.walsh_index or (0,) * samples.shape[0]
+    for antenna in range(samples.shape[0]):
+        if not (mask >> antenna) & 1:
+            continue
+        sign = 1
+        if config.walsh_enable:
+            phase = (256 * t + time + config.walsh_offset) % PHASE_SPAN
+            if phase % (1 << config.walsh_step) < config.walsh_blank:
+                continue
+            sign = parity_sign(indices[antenna], (phase >> config.walsh_step) % 128)
+        signal = POLS * antenna + pol
+        weight = direct_weight(tuple(int(v) for v in gains[beam, signal]), int(slopes[beam, antenna]),
+                               4 * group + channel)
+        sample = tuple(sign * int(v) for v in samples[antenna, channel, time, pol])
+        part_re, part_im = complex_product(weight, sample)
+        real += part_re
+        imag += part_im
+    return real, imag
+
+
+def direct_output(value, shift):
+    """Shift with ties away from zero, then clamp to 127; second value 1 when clamped."""
+    scaled = nearest_away(Fraction(value, 1 << shift))
+    return max(-127, min(127, scaled)), int(abs(scaled) > 127)
+
+
+def check_beam_requantize(rng):
+    values = [0, 1, -1, 2, -2, 3, -3, 127, -127, 128, -128, 255, 256, -256, 257, 32767, -32768, 4_161_536,
+              -4_161_536] + [int(v) for v in rng.integers(-1 << 22, 1 << 22, 200)]
+    for shift in range(16):
+        out, count = requantize(np.array(values), shift)
+        want = [direct_output(value, shift) for value in values]
+        assert [int(v) for v in out] == [w[0] for w in want], shift
+        assert count == sum(w[1] for w in want), shift
+    ties = requantize(np.array([2, -2, 6, -6, 1, -1, 3, -3]), 2)[0]
+    assert [int(v) for v in ties] == [1, -1, 2, -2, 0, 0, 1, -1]
+
+
+def check_beam_sums(rng, build, bits, walsh):
+    """Beam sums of a frame against direct arithmetic at random points, absent antennas left out."""
+    samples = random_frame(rng, build, bits)
+    limit = 8 if bits == 4 else 128
+    samples[0] = -limit
+    gains, slopes = random_weights(rng, build)
+    mask = build.all_antennas & ~((1 << 3) | (1 << (build.num_ant - 1)))
+    config = Config(bits=bits, groups=256, enable=build.all_antennas).with_beams(0b1111, (0, 1, 7, 15))
+    if walsh:
+        config = walsh_config(build, rng, 3, 1).copy(bits=bits, groups=256).with_beams(0b1111, (0, 1, 7, 15))
+    t, group = 0x89AB_CDEF, 255
+    sums = beam_sums(build, samples, mask, config, t, group, gains, slopes)
+    points = [(0, 0, 0, 0), (3, 3, 255, 1)]
+    points += [(int(rng.integers(0, BEAMS)), int(rng.integers(0, CHANNELS)), int(rng.integers(0, TIMES)),
+                int(rng.integers(0, POLS))) for _ in range(10)]
+    for beam, channel, time, pol in points:
+        want = direct_beam(samples, mask, config, t, group, gains, slopes, beam, channel, time, pol)
+        assert tuple(int(v) for v in sums[beam, channel, time, pol]) == want, (beam, channel, time, pol)
+
+    # Absent antennas add nothing, whatever they hold
+    changed = samples.copy()
+    changed[3] = rng.integers(-limit, limit, size=changed[3].shape)
+    assert np.array_equal(sums, beam_sums(build, changed, mask, config, t, group, gains, slopes))
+    if walsh:
+        assert not np.array_equal(sums, beam_sums(build, samples, mask, config.copy(walsh_enable=0), t, group,
+                                                  gains, slopes))
+
+
+def check_beam_packet(rng, build):
+    """Packet layout from the byte rule, the round trip and the mismatch report."""
+    samples = random_frame(rng, build, 8)
+    gains, slopes = random_weights(rng, build)
+    config = Config(bits=8, groups=4, enable=build.all_antennas).with_beams(0b1010, (3, 9, 0, 12))
+    config = config.copy(beam_bank=1)
+    mask = build.all_antennas & ~0b100
+    frame = beam_frame(build, samples, mask, config, 0xFFFF_FFFE, 3, gains, slopes, 0xFFFF_FFFF)
+    beats = frame_packet(frame)
+    enabled = [1, 3]
+    assert len(beats) == 2 + 64 * len(enabled) == frame.beats
+    header = beats[0]
+    assert header & 0xFFFF_FFFF == 0x4858_4246
+    assert (header >> 32) & 0xFF == 1 and (header >> 40) & 0xFF == 2
+    assert (header >> 48) & 1 == 1 and (header >> 50) & 1 == 1 and (header >> 49) & 1 == 0
+    assert (header >> 64) & 0xFFFF == 3 and (header >> 80) & 0xF == 0b1010
+    assert (header >> 96) & 0xFFFF_FFFF == 0xFFFF_FFFE
+    assert (header >> 128) & 0xFFFF == 0xC093
+    assert (header >> 144) & 0xFFFF == 130 and (header >> 160) & 0xFFFF_FFFF == 0xFFFF_FFFF
+    assert (header >> 192) & ((1 << 64) - 1) == mask and (header >> 256) & 0xFF == build.num_ant
+    assert header >> 264 == 0
+    for _ in range(20):
+        channel, time, position = int(rng.integers(0, 4)), int(rng.integers(0, 256)), int(rng.integers(0, 2))
+        beat = beats[1 + (16 * channel + time // 16) * len(enabled) + position]
+        m = time % 16
+        for pol in range(2):
+            for part in range(2):
+                byte = (beat >> (8 * (4 * m + 2 * pol + part))) & 0xFF
+                assert byte == int(frame.outputs[position, channel, time, pol, part]) & 0xFF
+    trailer = beats[-1]
+    assert trailer & 0xFFFF_FFFF == 0 and (trailer >> 96) & 0xFFFF_FFFF == 0
+    assert (trailer >> 32) & 0xFFFF_FFFF == frame.saturated[1] and (trailer >> 64) & 0xFFFF_FFFF == frame.saturated[3]
+    assert (trailer >> 128) & 0xFFFF_FFFF == 0xFFFF_FFFF and trailer >> 160 == 0
+    parsed = parse_packet(beats)
+    assert np.array_equal(parsed.outputs, frame.outputs) and parsed.sequence == frame.sequence
+    assert not packet_errors(beats, frame)
+    broken = list(beats)
+    broken[5] ^= 1 << 17
+    errors = packet_errors(broken, frame)
+    assert len(errors) == 1 and "beam 1 channel 0 time 32 pol Y re" in errors[0], errors
+    assert packet_errors(beats[:-1], frame)
+    assert packet_errors(beats[:1] + beats[2:] + beats[-1:], frame)
+    wrong_header = [beats[0] ^ (1 << 300)] + beats[1:]
+    assert packet_errors(wrong_header, frame)
+
+
+def check_beam_configs(build):
+    """BEAM_CTRL layout, rule 12, and the bank of STARTs, COMMITs and STOPs."""
+    config = Config(groups=1, enable=build.all_antennas).with_beams(0b0101, (1, 2, 3, 15))
+    assert config.beam_ctrl_register() == 0xF321_5
+    assert config.copy(beam_bank=1).active_beam_register() == 0x1F_3215
+    split = config.with_subarray(build, 0, 0b01, 0).with_subarray(build, 1, 0b10, 0)
+    assert 12 in commit_rules(build, split, split.with_beams(enable=0b0001), frozenset({0}))
+    assert 12 in commit_rules(build, split, split.with_beams(swap=1), frozenset({0}))
+    assert 12 not in commit_rules(build, split, split.with_beams(enable=0b0001), frozenset({0, 1}))
+    assert 12 not in commit_rules(build, split, split.with_beams(swap=1), frozenset(range(4)))
+    assert 12 not in commit_rules(build, split, split, frozenset({0}))
+    merged = merge_commit(build, config.copy(beam_bank=1), config.with_beams(0b0010, swap=1), frozenset(range(4)))
+    assert (merged.beam_bank, merged.beam_enable, merged.beam_swap) == (0, 0b0010, 0)
+
+    # Swap at START, a pending swap COMMIT cancelled by STOP, START without SWAP
+    ingest = IngestModel(build, 50_000, 4, 1)
+    ingest.start(10, config.with_beams(swap=1))
+    assert ingest.config.beam_bank == 1 and ingest.config.beam_swap == 0
+    ingest.packet(InPacket(0, 0, 5, np.zeros((CHANNELS, TIMES, POLS, 2), dtype=np.int64), start=200, end=233))
+    record = ingest.commit(1000, config.with_beams(swap=1))
+    assert record.outcome == "pending" and record.config.beam_bank == 0 and ingest.bank == 0
+    assert ingest.config.beam_bank == 1
+    ingest.stop(2000)
+    ingest.start(3000, config)
+    assert ingest.config.beam_bank == 0
+
+
+def check_beam_frames(rng, build):
+    """Frames that enable a beam get packets and sequence numbers in token order, with their own bank."""
+    data = {t: random_frame(rng, build) for t in (4, 5, 6)}
+    packets = []
+    for index, t in enumerate(data):
+        packets += frame_packets(build, t, 0, data[t], 1000 + 5000 * index)
+    beams = Config(groups=1, enable=build.all_antennas).with_beams(0b0011, (6, 7, 0, 0))
+    off = beams.with_beams(enable=0)
+    controls = [(10, "start", beams.with_beams(swap=1)), (6500, "commit", off), (30_000, "stop", None),
+                (31_000, "start", beams), (40_000, "stop", None)]
+    more = frame_packets(build, 9, 0, data[4], 32_000)
+    ingest, _ = run_model(build, packets + more, controls, 50_000, 4, 1)
+    weights = {0: random_weights(rng, build), 1: random_weights(rng, build)}
+    frames = beam_frames(build, ingest.tokens, lambda token: weights[token.config.beam_bank], 7)
+    assert [(f.t, f.sequence, f.config.beam_bank) for f in frames] == [(4, 7, 1), (5, 8, 1), (9, 9, 1)]
+    again = beam_frame(build, data[4], build.all_antennas, frames[0].config, 4, 0, *weights[1], 7)
+    assert np.array_equal(frames[0].outputs, again.outputs)
+    counts = expected_beam_counts(frames, dropped={8})
+    assert counts["BEAM_PACKET"] == 2 and counts["BEAM_DROPPED"] == 1
+    assert counts["BEAM_SATURATED"] == sum(frames[0].saturated) + sum(frames[2].saturated)
+    assert not stream_errors([frame_packet(f) for f in frames], frames)
+    assert stream_errors([frame_packet(f) for f in frames[:2]], frames)
+
+
+def run_beams(seed=1):
+    rng = np.random.default_rng(seed)
+    check_beam_phasors()
+    check_beam_requantize(rng)
+    for name in ("small", "large"):
+        build = Build(name)
+        check_beam_weights(rng, build)
+        check_beam_sums(rng, build, 4, False)
+        check_beam_sums(rng, build, 8, True)
+        check_beam_packet(rng, build)
+        check_beam_configs(build)
+        check_beam_frames(rng, build)
+    return True
+
+
 def run_all(seed=1):
     rng = np.random.default_rng(seed)
     check_register_table()
@@ -1158,6 +1406,7 @@ def run_all(seed=1):
         check_walsh_crosstalk(rng, build)
         check_walsh_weights(rng, build)
         check_walsh_run(rng, build)
+    run_beams(seed)
     return True
 
 
