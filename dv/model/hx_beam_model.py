@@ -370,7 +370,9 @@ def expected_beam_counts(frames, dropped=()):
     }
 
 
-def beam_power(frame):
-    """Mean power of every enabled beam over both polarizations, in beam order."""
+def beam_power(frame, channels=None):
+    """Mean power of every enabled beam over both polarizations and the given channels of the group."""
     out = frame.outputs.astype(np.float64)
+    if channels is not None:
+        out = out[:, list(channels)]
     return {beam: float((out[position] ** 2).sum(axis=-1).mean()) for position, beam in enumerate(frame.beams)}

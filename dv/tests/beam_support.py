@@ -17,15 +17,15 @@ from hx_beam_model import (  # noqa: E402
     stream_errors,
 )
 from hx_model import BEAMS, CHANNELS, POLS, TIMES, T_MASK  # noqa: E402
-from hx_regs import CTRL_START, CTRL_SWAP, RESP_OKAY  # noqa: E402
+from hx_regs import (  # noqa: E402
+    BEAM_STATUS_SHADOW_BANK, BEAM_STATUS_SHADOW_BUSY, CTRL_START, CTRL_SWAP, RESP_OKAY,
+)
 from hx_top_config import STATUS_COMMIT_REFUSED, STATUS_CONFIG_ERROR  # noqa: E402
 from test_top import check_all  # noqa: E402
 from walsh_support import SEGMENT_GAP, WalshSession  # noqa: E402
 
 GAIN_LIMIT = 128
 SLOPE_SPAN = 1 << 16
-BEAM_STATUS_SHADOW_BANK = 1 << 0
-BEAM_STATUS_SHADOW_BUSY = 1 << 1
 PACKET_WAIT = 40_000
 
 
@@ -195,6 +195,10 @@ class BeamSession(WalshSession):
             return loads[-1].pair()
         return lookup
 
+    def weights_for(self, item):
+        """(gains, slopes) that a token or an expected frame reads."""
+        return self.weights_of(self.first_packets())(item)
+
     def beam_frames(self, ingest):
         return beam_frames(self.env.build, ingest.tokens, self.weights_of(self.first_packets()))
 
@@ -252,9 +256,9 @@ async def check_beam_run(session, dropped=(), window_refused=0, least_frames=1, 
     return ingest, integration, frames
 
 
-def power_errors(frame, steered, ratio):
-    """The steered beam's mean power must exceed every other beam's by ratio."""
-    power = beam_power(frame)
+def power_errors(frame, steered, ratio, channels=None):
+    """The steered beam's mean power over the channels must exceed every other beam's by ratio."""
+    power = beam_power(frame, channels)
     errors = []
     for beam, value in power.items():
         if beam != steered and not power[steered] > ratio * value:
