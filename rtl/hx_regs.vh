@@ -6,7 +6,7 @@
 `define HX_REGS_VH
 
 `define HX_REG_ID                         12'h000
-`define HX_ID_RESET                         32'h48580103
+`define HX_ID_RESET                         32'h48580104
 `define HX_ID_MINOR_LSB                   0
 `define HX_ID_MINOR_W                     8
 `define HX_ID_MAJOR_LSB                   8
@@ -38,6 +38,8 @@
 `define HX_CTRL_SUBARRAYS_W               4
 `define HX_CTRL_TIMED_LSB                 8
 `define HX_CTRL_TIMED_W                   1
+`define HX_CTRL_SWAP_LSB                  9
+`define HX_CTRL_SWAP_W                    1
 `define HX_REG_STATUS                     12'h00C
 `define HX_STATUS_RESET                     32'h00000000
 `define HX_STATUS_RUN_STATE_LSB           0
@@ -112,6 +114,8 @@
 `define HX_IRQ_STATUS_MEM_ERROR_W         1
 `define HX_IRQ_STATUS_SK_FLAGGED_LSB      8
 `define HX_IRQ_STATUS_SK_FLAGGED_W        1
+`define HX_IRQ_STATUS_BEAM_DROPPED_LSB    9
+`define HX_IRQ_STATUS_BEAM_DROPPED_W      1
 `define HX_REG_IRQ_ENABLE                 12'h044
 `define HX_IRQ_ENABLE_RESET                 32'h00000000
 `define HX_IRQ_ENABLE_INTEGRATION_SENT_LSB 0
@@ -132,6 +136,8 @@
 `define HX_IRQ_ENABLE_MEM_ERROR_W         1
 `define HX_IRQ_ENABLE_SK_FLAGGED_LSB      8
 `define HX_IRQ_ENABLE_SK_FLAGGED_W        1
+`define HX_IRQ_ENABLE_BEAM_DROPPED_LSB    9
+`define HX_IRQ_ENABLE_BEAM_DROPPED_W      1
 `define HX_REG_TPG_CTRL                   12'h050
 `define HX_TPG_CTRL_RESET                   32'h00010000
 `define HX_TPG_CTRL_ENABLE_LSB            0
@@ -283,6 +289,16 @@
 `define HX_SK_STATUS_LO_RESET               32'h00000000
 `define HX_REG_SK_STATUS_HI               12'h0D4
 `define HX_SK_STATUS_HI_RESET               32'h00000000
+`define HX_REG_BEAM_STATUS                12'h0D8
+`define HX_BEAM_STATUS_RESET                32'h00000001
+`define HX_BEAM_STATUS_SHADOW_BANK_LSB    0
+`define HX_BEAM_STATUS_SHADOW_BANK_W      1
+`define HX_BEAM_STATUS_SHADOW_BUSY_LSB    1
+`define HX_BEAM_STATUS_SHADOW_BUSY_W      1
+`define HX_BEAM_STATUS_BANK0_FRAMES_LSB   2
+`define HX_BEAM_STATUS_BANK0_FRAMES_W     1
+`define HX_BEAM_STATUS_BANK1_FRAMES_LSB   3
+`define HX_BEAM_STATUS_BANK1_FRAMES_W     1
 `define HX_REG_WALSH_CTRL                 12'h0E0
 `define HX_WALSH_CTRL_RESET                 32'h00000000
 `define HX_WALSH_CTRL_ENABLE_LSB          0
@@ -311,6 +327,32 @@
 `define HX_COMMIT_TIME_RESET                32'h00000000
 `define HX_REG_COMMIT_TC                  12'h0F4
 `define HX_COMMIT_TC_RESET                  32'h00000000
+`define HX_REG_BEAM_CTRL                  12'h0F8
+`define HX_BEAM_CTRL_RESET                  32'h00000000
+`define HX_BEAM_CTRL_ENABLE_LSB           0
+`define HX_BEAM_CTRL_ENABLE_W             4
+`define HX_BEAM_CTRL_SHIFT0_LSB           4
+`define HX_BEAM_CTRL_SHIFT0_W             4
+`define HX_BEAM_CTRL_SHIFT1_LSB           8
+`define HX_BEAM_CTRL_SHIFT1_W             4
+`define HX_BEAM_CTRL_SHIFT2_LSB           12
+`define HX_BEAM_CTRL_SHIFT2_W             4
+`define HX_BEAM_CTRL_SHIFT3_LSB           16
+`define HX_BEAM_CTRL_SHIFT3_W             4
+`define HX_REG_ACTIVE_BEAM_CTRL           12'h0FC
+`define HX_ACTIVE_BEAM_CTRL_RESET           32'h00000000
+`define HX_ACTIVE_BEAM_CTRL_ENABLE_LSB    0
+`define HX_ACTIVE_BEAM_CTRL_ENABLE_W      4
+`define HX_ACTIVE_BEAM_CTRL_SHIFT0_LSB    4
+`define HX_ACTIVE_BEAM_CTRL_SHIFT0_W      4
+`define HX_ACTIVE_BEAM_CTRL_SHIFT1_LSB    8
+`define HX_ACTIVE_BEAM_CTRL_SHIFT1_W      4
+`define HX_ACTIVE_BEAM_CTRL_SHIFT2_LSB    12
+`define HX_ACTIVE_BEAM_CTRL_SHIFT2_W      4
+`define HX_ACTIVE_BEAM_CTRL_SHIFT3_LSB    16
+`define HX_ACTIVE_BEAM_CTRL_SHIFT3_W      4
+`define HX_ACTIVE_BEAM_CTRL_BANK_LSB      20
+`define HX_ACTIVE_BEAM_CTRL_BANK_W        1
 `define HX_REG_COUNT_PKT_ACCEPTED         12'h100
 `define HX_COUNT_PKT_ACCEPTED_RESET         32'h00000000
 `define HX_REG_COUNT_BAD_MAGIC            12'h104
@@ -367,6 +409,14 @@
 `define HX_COUNT_COMMIT_REFUSED_RESET       32'h00000000
 `define HX_REG_COUNT_SK_FLAGGED           12'h16C
 `define HX_COUNT_SK_FLAGGED_RESET           32'h00000000
+`define HX_REG_COUNT_BEAM_PACKET          12'h170
+`define HX_COUNT_BEAM_PACKET_RESET          32'h00000000
+`define HX_REG_COUNT_BEAM_DROPPED         12'h174
+`define HX_COUNT_BEAM_DROPPED_RESET         32'h00000000
+`define HX_REG_COUNT_BEAM_SATURATED       12'h178
+`define HX_COUNT_BEAM_SATURATED_RESET       32'h00000000
+`define HX_REG_COUNT_WINDOW_REFUSED       12'h17C
+`define HX_COUNT_WINDOW_REFUSED_RESET       32'h00000000
 `define HX_REG_CYCLES                     12'h180
 `define HX_CYCLES_RESET                     32'h00000000
 `define HX_REG_ENGINE_BUSY0               12'h184
@@ -697,5 +747,17 @@
 `define HX_ACTIVE_WALSH_INDEX15_ANT2_W    7
 `define HX_ACTIVE_WALSH_INDEX15_ANT3_LSB  24
 `define HX_ACTIVE_WALSH_INDEX15_ANT3_W    7
+`define HX_REG_BEAM_WINDOW_GAINS          12'h800
+`define HX_BEAM_WINDOW_GAINS_X_REAL_LSB   0
+`define HX_BEAM_WINDOW_GAINS_X_REAL_W     8
+`define HX_BEAM_WINDOW_GAINS_X_IMAG_LSB   8
+`define HX_BEAM_WINDOW_GAINS_X_IMAG_W     8
+`define HX_BEAM_WINDOW_GAINS_Y_REAL_LSB   16
+`define HX_BEAM_WINDOW_GAINS_Y_REAL_W     8
+`define HX_BEAM_WINDOW_GAINS_Y_IMAG_LSB   24
+`define HX_BEAM_WINDOW_GAINS_Y_IMAG_W     8
+`define HX_REG_BEAM_WINDOW_SLOPE          12'h804
+`define HX_BEAM_WINDOW_SLOPE_SLOPE_LSB    0
+`define HX_BEAM_WINDOW_SLOPE_SLOPE_W      16
 
 `endif

@@ -5,9 +5,9 @@
 #ifndef HX_XENG_REGS_H
 #define HX_XENG_REGS_H
 
-/* Block identifier and version 1.3 (RO) */
+/* Block identifier and version 1.4 (RO) */
 #define HX_ID                           0x000u
-#define HX_ID_RESET                     0x48580103u
+#define HX_ID_RESET                     0x48580104u
 #define HX_ID_MINOR_SHIFT               0u
 #define HX_ID_MINOR_MASK                0x000000FFu
 #define HX_ID_MAJOR_SHIFT               8u
@@ -28,7 +28,7 @@
 #define HX_BUILD_TILES_PARALLEL_SHIFT   24u
 #define HX_BUILD_TILES_PARALLEL_MASK    0xFF000000u
 
-/* Control pulses, the subarrays a commit names and its timing (WO) */
+/* Control pulses, the subarrays a commit names, its timing and the weight bank swap (WO) */
 #define HX_CTRL                         0x008u
 #define HX_CTRL_RESET                   0x00000000u
 #define HX_CTRL_START_SHIFT             0u
@@ -43,6 +43,8 @@
 #define HX_CTRL_SUBARRAYS_MASK          0x000000F0u
 #define HX_CTRL_TIMED_SHIFT             8u
 #define HX_CTRL_TIMED_MASK              0x00000100u
+#define HX_CTRL_SWAP_SHIFT              9u
+#define HX_CTRL_SWAP_MASK               0x00000200u
 
 /* Run state, commit and states of records 0 and 1 (RO) */
 #define HX_STATUS                       0x00Cu
@@ -141,6 +143,8 @@
 #define HX_IRQ_STATUS_MEM_ERROR_MASK    0x00000080u
 #define HX_IRQ_STATUS_SK_FLAGGED_SHIFT  8u
 #define HX_IRQ_STATUS_SK_FLAGGED_MASK   0x00000100u
+#define HX_IRQ_STATUS_BEAM_DROPPED_SHIFT 9u
+#define HX_IRQ_STATUS_BEAM_DROPPED_MASK 0x00000200u
 
 /* Interrupt enables (RW) */
 #define HX_IRQ_ENABLE                   0x044u
@@ -163,6 +167,8 @@
 #define HX_IRQ_ENABLE_MEM_ERROR_MASK    0x00000080u
 #define HX_IRQ_ENABLE_SK_FLAGGED_SHIFT  8u
 #define HX_IRQ_ENABLE_SK_FLAGGED_MASK   0x00000100u
+#define HX_IRQ_ENABLE_BEAM_DROPPED_SHIFT 9u
+#define HX_IRQ_ENABLE_BEAM_DROPPED_MASK 0x00000200u
 
 /* Test pattern source control (RWS) */
 #define HX_TPG_CTRL                     0x050u
@@ -377,6 +383,18 @@
 #define HX_SK_STATUS_HI                 0x0D4u
 #define HX_SK_STATUS_HI_RESET           0x00000000u
 
+/* Weight bank that the window reaches and the use of both banks (RO) */
+#define HX_BEAM_STATUS                  0x0D8u
+#define HX_BEAM_STATUS_RESET            0x00000001u
+#define HX_BEAM_STATUS_SHADOW_BANK_SHIFT 0u
+#define HX_BEAM_STATUS_SHADOW_BANK_MASK 0x00000001u
+#define HX_BEAM_STATUS_SHADOW_BUSY_SHIFT 1u
+#define HX_BEAM_STATUS_SHADOW_BUSY_MASK 0x00000002u
+#define HX_BEAM_STATUS_BANK0_FRAMES_SHIFT 2u
+#define HX_BEAM_STATUS_BANK0_FRAMES_MASK 0x00000004u
+#define HX_BEAM_STATUS_BANK1_FRAMES_SHIFT 3u
+#define HX_BEAM_STATUS_BANK1_FRAMES_MASK 0x00000008u
+
 /* Shadow Walsh demodulation enable, step exponent and blanked spectra (RW) */
 #define HX_WALSH_CTRL                   0x0E0u
 #define HX_WALSH_CTRL_RESET             0x00000000u
@@ -416,6 +434,36 @@
 /* Commit time of the pending commit, zero when none is pending (RO) */
 #define HX_COMMIT_TC                    0x0F4u
 #define HX_COMMIT_TC_RESET              0x00000000u
+
+/* Shadow beam enables and output shifts (RW) */
+#define HX_BEAM_CTRL                    0x0F8u
+#define HX_BEAM_CTRL_RESET              0x00000000u
+#define HX_BEAM_CTRL_ENABLE_SHIFT       0u
+#define HX_BEAM_CTRL_ENABLE_MASK        0x0000000Fu
+#define HX_BEAM_CTRL_SHIFT0_SHIFT       4u
+#define HX_BEAM_CTRL_SHIFT0_MASK        0x000000F0u
+#define HX_BEAM_CTRL_SHIFT1_SHIFT       8u
+#define HX_BEAM_CTRL_SHIFT1_MASK        0x00000F00u
+#define HX_BEAM_CTRL_SHIFT2_SHIFT       12u
+#define HX_BEAM_CTRL_SHIFT2_MASK        0x0000F000u
+#define HX_BEAM_CTRL_SHIFT3_SHIFT       16u
+#define HX_BEAM_CTRL_SHIFT3_MASK        0x000F0000u
+
+/* Beam settings and weight bank in force (RO) */
+#define HX_ACTIVE_BEAM_CTRL             0x0FCu
+#define HX_ACTIVE_BEAM_CTRL_RESET       0x00000000u
+#define HX_ACTIVE_BEAM_CTRL_ENABLE_SHIFT 0u
+#define HX_ACTIVE_BEAM_CTRL_ENABLE_MASK 0x0000000Fu
+#define HX_ACTIVE_BEAM_CTRL_SHIFT0_SHIFT 4u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT0_MASK 0x000000F0u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT1_SHIFT 8u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT1_MASK 0x00000F00u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT2_SHIFT 12u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT2_MASK 0x0000F000u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT3_SHIFT 16u
+#define HX_ACTIVE_BEAM_CTRL_SHIFT3_MASK 0x000F0000u
+#define HX_ACTIVE_BEAM_CTRL_BANK_SHIFT  20u
+#define HX_ACTIVE_BEAM_CTRL_BANK_MASK   0x00100000u
 
 /* Packets whose antenna bit was set (RO) */
 #define HX_COUNT_PKT_ACCEPTED           0x100u
@@ -528,6 +576,22 @@
 /* Accepted packets that failed the spectral-kurtosis window (RO) */
 #define HX_COUNT_SK_FLAGGED             0x16Cu
 #define HX_COUNT_SK_FLAGGED_RESET       0x00000000u
+
+/* Beam packets sent (RO) */
+#define HX_COUNT_BEAM_PACKET            0x170u
+#define HX_COUNT_BEAM_PACKET_RESET      0x00000000u
+
+/* Beam packets dropped for want of FIFO room (RO) */
+#define HX_COUNT_BEAM_DROPPED           0x174u
+#define HX_COUNT_BEAM_DROPPED_RESET     0x00000000u
+
+/* Beam output components that saturated (RO) */
+#define HX_COUNT_BEAM_SATURATED         0x178u
+#define HX_COUNT_BEAM_SATURATED_RESET   0x00000000u
+
+/* Weight window writes refused while the shadow bank is in use (RO) */
+#define HX_COUNT_WINDOW_REFUSED         0x17Cu
+#define HX_COUNT_WINDOW_REFUSED_RESET   0x00000000u
 
 /* Cycles spent running or stopping (RO) */
 #define HX_CYCLES                       0x180u
@@ -932,5 +996,21 @@
 #define HX_ACTIVE_WALSH_INDEX15_ANT2_MASK 0x007F0000u
 #define HX_ACTIVE_WALSH_INDEX15_ANT3_SHIFT 24u
 #define HX_ACTIVE_WALSH_INDEX15_ANT3_MASK 0x7F000000u
+
+/* Gains of beam 0, antenna 0 in the shadow bank, not reset (beam b, antenna a at +0x200 b + 8 a) (RW) */
+#define HX_BEAM_WINDOW_GAINS            0x800u
+#define HX_BEAM_WINDOW_GAINS_X_REAL_SHIFT 0u
+#define HX_BEAM_WINDOW_GAINS_X_REAL_MASK 0x000000FFu
+#define HX_BEAM_WINDOW_GAINS_X_IMAG_SHIFT 8u
+#define HX_BEAM_WINDOW_GAINS_X_IMAG_MASK 0x0000FF00u
+#define HX_BEAM_WINDOW_GAINS_Y_REAL_SHIFT 16u
+#define HX_BEAM_WINDOW_GAINS_Y_REAL_MASK 0x00FF0000u
+#define HX_BEAM_WINDOW_GAINS_Y_IMAG_SHIFT 24u
+#define HX_BEAM_WINDOW_GAINS_Y_IMAG_MASK 0xFF000000u
+
+/* Delay slope of beam 0, antenna 0 in the shadow bank, not reset (beam b, antenna a at +0x200 b + 8 a) (RW) */
+#define HX_BEAM_WINDOW_SLOPE            0x804u
+#define HX_BEAM_WINDOW_SLOPE_SLOPE_SHIFT 0u
+#define HX_BEAM_WINDOW_SLOPE_SLOPE_MASK 0x0000FFFFu
 
 #endif
