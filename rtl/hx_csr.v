@@ -62,6 +62,21 @@ module hx_csr #(
     input  wire                                 commit_ack,
     input  wire                                 commit_late,
     input  wire [                  `HX_T_W-1:0] commit_tc,
+    // tied-array beams
+    output wire [               `HX_BEAM_W-1:0] beam_shadow,
+    input  wire [               `HX_BEAM_W-1:0] beam_active,
+    input  wire [           `HX_BEAM_BANKS-1:0] bank_frames,
+    input  wire [     `HX_BEAM_SAT_COUNT_W-1:0] beam_sat_count,
+    // weight window
+    output wire                                 win_valid,
+    output wire                                 win_write,
+    output wire                                 win_bank,
+    output wire [           `HX_BEAM_IDX_W-1:0] win_beam,
+    output wire [                `HX_ANT_W-1:0] win_ant,
+    output wire                                 win_word,
+    output wire [          `HX_AXIL_DATA_W-1:0] win_wdata,
+    input  wire                                 win_done,
+    input  wire [          `HX_AXIL_DATA_W-1:0] win_rdata,
     // spectral-kurtosis flags
     input  wire                                 sk_flag,
     input  wire [                `HX_ANT_W-1:0] sk_flag_ant,
@@ -148,6 +163,12 @@ module hx_csr #(
   localparam INDEX_WORDS_BUILT = NUM_ANT / STRB_W;
   localparam INDEX_SEL_W = 4;
 
+  // Weight window word {beam, antenna, word} below BEAM_WINDOW_BASE
+  localparam [`HX_AXIL_ADDR_W-1:0] WINDOW_BASE = `HX_BEAM_WINDOW_BASE;
+  localparam BEAM_CTRL_W = `HX_BEAM_BANK_LSB;
+  localparam WIN_SEL_W = `HX_BEAM_IDX_W + `HX_ANT_W + 1;
+  localparam [`HX_ANT_W:0] ANT_LIMIT = NUM_ANT;
+
   // Subarray 0 holds every block of the build after reset
   localparam NUM_BLOCKS = NUM_ANT / `HX_ANT_PER_BLOCK;
   localparam [BLOCKS-1:0] BUILD_BLOCKS = (1 << NUM_BLOCKS) - 1;
@@ -163,6 +184,8 @@ module hx_csr #(
   reg  [     STRB_W-1:0] w_strb_reg;
   reg                    bvalid_reg;
   reg  [            1:0] bresp_reg;
+  reg                    wwin_wait_reg;
+  wire                   wwin_done;
 
   wire                   aw_take = s_axil_awvalid && s_axil_awready;
   wire                   w_take = s_axil_wvalid && s_axil_wready;
@@ -176,8 +199,8 @@ module hx_csr #(
     end
   endgenerate
 
-  assign s_axil_awready = !rst && !aw_held_reg && !bvalid_reg;
-  assign s_axil_wready  = !rst && !w_held_reg && !bvalid_reg;
+  assign s_axil_awready = !rst && !aw_held_reg && !bvalid_reg && !wwin_wait_reg;
+  assign s_axil_wready  = !rst && !w_held_reg && !bvalid_reg && !wwin_wait_reg;
   assign s_axil_bvalid  = bvalid_reg;
   assign s_axil_bresp   = bresp_reg;
 
@@ -205,6 +228,10 @@ module hx_csr #(
   wire wr_walsh_ctrl = write_fire && (wr_addr == `HX_REG_WALSH_CTRL);
   wire wr_walsh_offset = write_fire && (wr_addr == `HX_REG_WALSH_OFFSET);
   wire wr_commit_time = write_fire && (wr_addr == `HX_REG_COMMIT_TIME);
+  wire wr_beam_ctrl = write_fire && (wr_addr == `HX_REG_BEAM_CTRL);
+  wire wr_window_addr = (wr_addr >= WINDOW_BASE);
+  wire [WIN_SEL_W-1:0] wr_window_sel = wr_addr[2+:WIN_SEL_W];
+  wire wr_window_built = ({1'b0, wr_window_sel[1+:`HX_ANT_W]} < ANT_LIMIT);
   wire [`HX_AXIL_ADDR_W-1:0] wr_index_offset = wr_addr - INDEX_BASE;
   wire wr_index_addr = (wr_addr >= INDEX_BASE) && (wr_addr < INDEX_BASE + 4 * INDEX_WORDS);
   wire wr_index = write_fire && wr_index_addr;
@@ -221,7 +248,8 @@ module hx_csr #(
       (wr_addr == `HX_REG_ACTIVE_SK_ENABLE) ||
       ((wr_addr >= ACTIVE_SK_BASE) && (wr_addr < ACTIVE_SK_BASE + 4 * NUM_SUB)) ||
       (wr_addr == `HX_REG_ACTIVE_WALSH_CTRL) || (wr_addr == `HX_REG_ACTIVE_WALSH_OFFSET) ||
-      (wr_addr == `HX_REG_COMMIT_TC) ||
+      (wr_addr == `HX_REG_COMMIT_TC) || (wr_addr == `HX_REG_BEAM_STATUS) ||
+      (wr_addr == `HX_REG_ACTIVE_BEAM_CTRL) ||
       ((wr_addr >= ACTIVE_INDEX_BASE) && (wr_addr < ACTIVE_INDEX_BASE + 4 * INDEX_WORDS)) ||
       ((wr_addr >= ACTIVE_SUB_BASE) && (wr_addr < ACTIVE_SUB_BASE + 4 * NUM_SUB)) ||
       ((wr_addr >= SUB_SENT_BASE) && (wr_addr < SUB_SENT_BASE + 4 * NUM_SUB)) ||
@@ -233,13 +261,17 @@ module hx_csr #(
       (wr_addr == `HX_REG_SK_ENABLE) || wr_sk_window_addr ||
       (wr_addr == `HX_REG_SK_STATUS_LO) || (wr_addr == `HX_REG_SK_STATUS_HI) ||
       (wr_addr == `HX_REG_WALSH_CTRL) || (wr_addr == `HX_REG_WALSH_OFFSET) ||
-      (wr_addr == `HX_REG_COMMIT_TIME) || wr_index_addr;
+      (wr_addr == `HX_REG_COMMIT_TIME) || wr_index_addr || (wr_addr == `HX_REG_BEAM_CTRL) ||
+      wr_window_addr;
 
   reg [1:0] run_state_reg;
   wire stopped = (run_state_reg == RUN_STOPPED);
   wire wr_static = write_fire && wr_static_addr && stopped;
-  wire [1:0] write_resp = (wr_rw_addr || wr_ro_addr || (wr_static_addr && stopped)) ?
-      RESP_OKAY : RESP_SLVERR;
+  wire shadow_busy;
+  wire window_refusal = write_fire && wr_window_addr && wr_window_built && shadow_busy;
+  wire window_forward = write_fire && wr_window_addr && wr_window_built && !shadow_busy;
+  wire [1:0] write_resp = ((wr_rw_addr || wr_ro_addr || (wr_static_addr && stopped)) &&
+                           !window_refusal) ? RESP_OKAY : RESP_SLVERR;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -263,8 +295,11 @@ module hx_csr #(
       if (write_fire) begin
         aw_held_reg <= 1'b0;
         w_held_reg  <= 1'b0;
-        bvalid_reg  <= 1'b1;
+        bvalid_reg  <= !window_forward;
         bresp_reg   <= write_resp;
+      end else if (wwin_done) begin
+        bvalid_reg <= 1'b1;
+        bresp_reg  <= RESP_OKAY;
       end else if (bvalid_reg && s_axil_bready) begin
         bvalid_reg <= 1'b0;
       end
@@ -279,6 +314,7 @@ module hx_csr #(
   wire ctrl_commit = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_COMMIT_LSB];
   wire ctrl_clear = wr_ctrl && w_strb_reg[0] && w_data_reg[`HX_CTRL_CLEAR_COUNTERS_LSB];
   wire ctrl_timed = wr_ctrl && w_strb_reg[1] && w_data_reg[`HX_CTRL_TIMED_LSB];
+  wire ctrl_swap = wr_ctrl && w_strb_reg[1] && w_data_reg[`HX_CTRL_SWAP_LSB];
 
   // --------------------------------------------------------------------------
   // Shadow and static registers
@@ -517,6 +553,22 @@ module hx_csr #(
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Beam shadow register
+  // --------------------------------------------------------------------------
+  localparam [DATA_W-1:0] BEAM_CTRL_MASK = (1 << BEAM_CTRL_W) - 1;
+
+  reg  [DATA_W-1:0] beam_ctrl_reg;
+  wire [DATA_W-1:0] beam_ctrl_next = merge(beam_ctrl_reg, BEAM_CTRL_MASK);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beam_ctrl_reg <= {DATA_W{1'b0}};
+    end else if (wr_beam_ctrl) begin
+      beam_ctrl_reg <= beam_ctrl_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Run state
   // --------------------------------------------------------------------------
   wire [`HX_CONFIG_GROUPS_W-1:0] shadow_groups =
@@ -538,10 +590,10 @@ module hx_csr #(
   // Subarrays named by the write, all four for a START or SUBARRAYS of 0
   wire [NUM_SUB-1:0] ctrl_subs = w_data_reg[`HX_CTRL_SUBARRAYS_LSB+:`HX_CTRL_SUBARRAYS_W];
   wire [NUM_SUB-1:0] named = (ctrl_start || (ctrl_subs == 0)) ? {NUM_SUB{1'b1}} : ctrl_subs;
-  wire [9:0] rule_broken;
+  wire [10:0] rule_broken;
 
   // A START is held to the mask rules 1 to 4 and to rule 7 only. Rules 5, 6,
-  // 8 and 9 cannot break with all four named, but rule 10 can.
+  // 8, 9 and 12 cannot break with all four named, but rule 10 can.
   wire start_broken = (|rule_broken[3:0]) || rule_broken[6];
   wire commit_broken = |rule_broken;
 
@@ -586,6 +638,9 @@ module hx_csr #(
   reg [INDICES_W-1:0] index_shadow_reg;
   reg commit_timed_reg;
   reg [`HX_T_W-1:0] commit_time_held_reg;
+  reg [`HX_BEAM_W-1:0] beam_shadow_reg;
+  reg swap_commit_reg;
+  wire applied_bank;
   wire [NUM_ANT-1:0] ant_enable_value;
 
   wire [`HX_CFG_W-1:0] config_as_cfg;
@@ -614,6 +669,8 @@ module hx_csr #(
       index_shadow_reg         <= {INDICES_W{1'b0}};
       commit_timed_reg         <= 1'b0;
       commit_time_held_reg     <= {`HX_T_W{1'b0}};
+      beam_shadow_reg          <= {`HX_BEAM_W{1'b0}};
+      swap_commit_reg          <= 1'b0;
     end else begin
       run_start_reg <= start_accept;
       run_stop_reg  <= stop_accept;
@@ -640,6 +697,14 @@ module hx_csr #(
         index_shadow_reg         <= walsh_index_reg;
         commit_timed_reg         <= commit_accept && ctrl_timed;
         commit_time_held_reg     <= commit_time_reg;
+        beam_shadow_reg          <= {applied_bank ^ ctrl_swap, beam_ctrl_reg[BEAM_CTRL_W-1:0]};
+      end
+
+      // A swap COMMIT keeps the older bank in use until it is no longer pending
+      if (commit_accept) begin
+        swap_commit_reg <= ctrl_swap;
+      end else if (start_accept || stop_accept || ingest_refuse) begin
+        swap_commit_reg <= 1'b0;
       end
 
       // A refusal in the cycle of the ingest decision stays flagged
@@ -673,6 +738,7 @@ module hx_csr #(
   assign walsh_index_shadow = index_shadow_reg;
   assign commit_timed = commit_timed_reg;
   assign commit_time = commit_time_held_reg;
+  assign beam_shadow = beam_shadow_reg;
 
   // A START takes force from the held copy in the cycle after its write.
   // The next write cannot reach the rules before the cycle after that,
@@ -689,15 +755,132 @@ module hx_csr #(
       .shadow_walsh (walsh_value),
       .shadow_index (walsh_index_reg),
       .tpg_enable   (tpg_ctrl_reg[`HX_TPG_CTRL_ENABLE_LSB]),
+      .shadow_beam  (beam_ctrl_reg[BEAM_CTRL_W-1:0]),
+      .swap         (ctrl_swap),
       .held_named   (commit_subs_reg),
       .held_blocks  (sub_blocks_shadow_reg),
       .held_cfg     (cfg_shadow_reg),
       .held_enable  (ant_shadow_reg),
       .held_walsh   (walsh_shadow_reg),
       .held_index   (index_shadow_reg),
+      .held_beam    (beam_shadow_reg),
       .apply        (run_start_reg || ingest_accept),
+      .applied_bank (applied_bank),
       .broken       (rule_broken)
   );
+
+  // --------------------------------------------------------------------------
+  // Weight window
+  // --------------------------------------------------------------------------
+  // The shadow bank is in use while a swap COMMIT waits for its ack or is
+  // pending, or while a frame of that bank holds a slot.
+  wire shadow_bank = !applied_bank;
+  wire swap_busy = swap_commit_reg && (ack_wait_reg || commit_pending);
+
+  assign shadow_busy = swap_busy || bank_frames[shadow_bank];
+
+  // Accesses wait in their channel until hx_beam answers, so at most one
+  // write and one read are queued. The write goes first.
+  reg                  wwin_queued_reg;
+  reg                  wwin_bank_reg;
+  reg  [WIN_SEL_W-1:0] wwin_sel_reg;
+  reg  [   DATA_W-1:0] wwin_data_reg;
+  reg                  rwin_wait_reg;
+  reg                  rwin_queued_reg;
+  reg                  rwin_bank_reg;
+  reg  [WIN_SEL_W-1:0] rwin_sel_reg;
+  reg                  win_valid_reg;
+  reg                  win_write_reg;
+  reg                  win_bank_reg;
+  reg  [WIN_SEL_W-1:0] win_sel_reg;
+  reg  [   DATA_W-1:0] win_wdata_reg;
+  wire                 rwin_start;
+  wire                 rwin_done;
+  wire                 win_answer = win_valid_reg && win_done;
+  wire                 wwin_start = wwin_queued_reg && !win_valid_reg;
+  wire                 rd_window_forward;
+  wire [WIN_SEL_W-1:0] rd_window_sel;
+
+  assign rwin_start = rwin_queued_reg && !win_valid_reg && !wwin_queued_reg;
+  assign wwin_done  = win_answer && win_write_reg;
+  assign rwin_done  = win_answer && !win_write_reg;
+
+  // Bits 31:16 of a slope word are not stored
+  localparam [DATA_W-1:0] SLOPE_MASK = (1 << `HX_BEAM_SLOPE_W) - 1;
+
+  function [DATA_W-1:0] window_word;
+    input [DATA_W-1:0] value;
+    input slope;
+    begin
+      window_word = slope ? (value & SLOPE_MASK) : value;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wwin_wait_reg   <= 1'b0;
+      wwin_queued_reg <= 1'b0;
+      rwin_wait_reg   <= 1'b0;
+      rwin_queued_reg <= 1'b0;
+      win_valid_reg   <= 1'b0;
+      win_write_reg   <= 1'b0;
+    end else begin
+      if (window_forward) begin
+        wwin_wait_reg   <= 1'b1;
+        wwin_queued_reg <= 1'b1;
+      end else if (wwin_start) begin
+        wwin_queued_reg <= 1'b0;
+      end else if (wwin_done) begin
+        wwin_wait_reg <= 1'b0;
+      end
+
+      if (rd_window_forward) begin
+        rwin_wait_reg   <= 1'b1;
+        rwin_queued_reg <= 1'b1;
+      end else if (rwin_start) begin
+        rwin_queued_reg <= 1'b0;
+      end else if (rwin_done) begin
+        rwin_wait_reg <= 1'b0;
+      end
+
+      if (wwin_start || rwin_start) begin
+        win_valid_reg <= 1'b1;
+        win_write_reg <= wwin_start;
+      end else if (win_answer) begin
+        win_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Byte enables do not apply, since the banks take whole words
+  always @(posedge clk) begin
+    if (window_forward) begin
+      wwin_bank_reg <= shadow_bank;
+      wwin_sel_reg  <= wr_window_sel;
+      wwin_data_reg <= window_word(w_data_reg, wr_window_sel[0]);
+    end
+    if (rd_window_forward) begin
+      rwin_bank_reg <= shadow_bank;
+      rwin_sel_reg  <= rd_window_sel;
+    end
+    if (wwin_start) begin
+      win_bank_reg  <= wwin_bank_reg;
+      win_sel_reg   <= wwin_sel_reg;
+      win_wdata_reg <= wwin_data_reg;
+    end else if (rwin_start) begin
+      win_bank_reg  <= rwin_bank_reg;
+      win_sel_reg   <= rwin_sel_reg;
+      win_wdata_reg <= {DATA_W{1'b0}};
+    end
+  end
+
+  assign win_valid = win_valid_reg;
+  assign win_write = win_write_reg;
+  assign win_bank  = win_bank_reg;
+  assign win_beam  = win_sel_reg[1+`HX_ANT_W+:`HX_BEAM_IDX_W];
+  assign win_ant   = win_sel_reg[1+:`HX_ANT_W];
+  assign win_word  = win_sel_reg[0];
+  assign win_wdata = win_wdata_reg;
 
   // Active configuration as the CONFIG register lays it out
   wire [DATA_W-1:0] active_config_value =
@@ -745,37 +928,52 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   // Events are registered once before counting to keep the unit outputs off
   // the 32-bit increment path.
+  localparam SAT_W = `HX_BEAM_SAT_COUNT_W;
+
+  // hx_csr counts the saturated beam components and the refused window
+  // writes itself, so those two event inputs are not used
+  localparam [`HX_NUM_EVENTS-1:0] UNIT_EVENTS = ~((1 << `HX_EV_BEAM_SATURATED) |
+                                                   (1 << `HX_EV_WINDOW_REFUSED));
+
   reg  [`HX_NUM_EVENTS-1:0] events_reg;
   reg  [               1:0] refusals_reg;
+  reg  [         SAT_W-1:0] sat_count_reg;
+  reg                       window_refused_reg;
   reg  [     `HX_SUB_W-1:0] sent_sub_reg;
   reg  [       NUM_ENG-1:0] busy_reg;
   reg                       clear_reg;
-  reg  [        DATA_W-1:0] sent_count_reg[     0:NUM_SUB-1];
+  reg  [        DATA_W-1:0] sent_count_reg     [     0:NUM_SUB-1];
   wire [`HX_NUM_EVENTS-1:0] counted;
-  reg  [        DATA_W-1:0] count_reg     [0:NUM_COUNTERS-1];
-  reg  [        DATA_W-1:0] busy_count_reg[     0:NUM_ENG-1];
+  reg  [        DATA_W-1:0] count_reg          [0:NUM_COUNTERS-1];
+  reg  [        DATA_W-1:0] busy_count_reg     [     0:NUM_ENG-1];
   reg  [        DATA_W-1:0] cycles_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      events_reg   <= {`HX_NUM_EVENTS{1'b0}};
-      refusals_reg <= 2'd0;
-      sent_sub_reg <= {`HX_SUB_W{1'b0}};
-      busy_reg     <= {NUM_ENG{1'b0}};
-      clear_reg    <= 1'b0;
+      events_reg         <= {`HX_NUM_EVENTS{1'b0}};
+      refusals_reg       <= 2'd0;
+      sat_count_reg      <= {SAT_W{1'b0}};
+      window_refused_reg <= 1'b0;
+      sent_sub_reg       <= {`HX_SUB_W{1'b0}};
+      busy_reg           <= {NUM_ENG{1'b0}};
+      clear_reg          <= 1'b0;
     end else begin
-      events_reg   <= events;
-      refusals_reg <= {1'b0, write_refusal} + {1'b0, ingest_refuse};
-      sent_sub_reg <= integration_sent_sub;
-      busy_reg     <= engine_busy;
-      clear_reg    <= ctrl_clear;
+      events_reg         <= events & UNIT_EVENTS;
+      refusals_reg       <= {1'b0, write_refusal} + {1'b0, ingest_refuse};
+      sat_count_reg      <= beam_sat_count;
+      window_refused_reg <= window_refusal;
+      sent_sub_reg       <= integration_sent_sub;
+      busy_reg           <= engine_busy;
+      clear_reg          <= ctrl_clear;
     end
   end
 
   // Own refusals join the event 26 pulse of the units. A refused COMMIT
   // write and a late commit can meet in one cycle and are counted twice.
-  assign counted = events_reg | ({{(`HX_NUM_EVENTS - 1) {1'b0}}, |refusals_reg}
-                                 << `HX_EV_COMMIT_REFUSED);
+  assign counted = events_reg |
+      ({{(`HX_NUM_EVENTS - 1) {1'b0}}, |refusals_reg} << `HX_EV_COMMIT_REFUSED) |
+      ({{(`HX_NUM_EVENTS - 1) {1'b0}}, |sat_count_reg} << `HX_EV_BEAM_SATURATED) |
+      ({{(`HX_NUM_EVENTS - 1) {1'b0}}, window_refused_reg} << `HX_EV_WINDOW_REFUSED);
 
   genvar e;
   generate
@@ -788,6 +986,14 @@ module hx_csr #(
             count_reg[e] <= {DATA_W{1'b0}};
           end else if (counted[e]) begin
             count_reg[e] <= count_reg[e] + {{(DATA_W - 2) {1'b0}}, increment};
+          end
+        end
+      end else if (e == `HX_EV_BEAM_SATURATED) begin : g_saturated
+        always @(posedge clk) begin
+          if (rst || clear_reg) begin
+            count_reg[e] <= {DATA_W{1'b0}};
+          end else if (counted[e]) begin
+            count_reg[e] <= count_reg[e] + {{(DATA_W - SAT_W) {1'b0}}, sat_count_reg};
           end
         end
       end else begin : g_single
@@ -876,7 +1082,7 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   // Interrupt
   // --------------------------------------------------------------------------
-  localparam IRQ_W = `HX_IRQ_STATUS_SK_FLAGGED_LSB + 1;
+  localparam IRQ_W = `HX_IRQ_STATUS_BEAM_DROPPED_LSB + 1;
 
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_enable_reg;
@@ -898,6 +1104,7 @@ module hx_csr #(
   assign irq_set[`HX_IRQ_STATUS_COMMIT_REFUSED_LSB] = counted[`HX_EV_COMMIT_REFUSED];
   assign irq_set[`HX_IRQ_STATUS_MEM_ERROR_LSB] = |events_reg[`HX_EV_MEM_READ_ERROR:`HX_EV_MEM_WRITE_ERROR];
   assign irq_set[`HX_IRQ_STATUS_SK_FLAGGED_LSB] = events_reg[`HX_EV_SK_FLAGGED];
+  assign irq_set[`HX_IRQ_STATUS_BEAM_DROPPED_LSB] = events_reg[`HX_EV_BEAM_DROPPED];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -939,6 +1146,12 @@ module hx_csr #(
   wire [`HX_AXIL_ADDR_W-1:0] index_offset = rd_addr - INDEX_BASE;
   wire [`HX_AXIL_ADDR_W-3:0] index_index = index_offset[`HX_AXIL_ADDR_W-1:2];
   wire [         DATA_W-1:0] status_value;
+  wire                       rd_window_addr = (rd_addr >= WINDOW_BASE);
+  wire                       rd_window_built;
+
+  assign rd_window_sel = rd_addr[2+:WIN_SEL_W];
+  assign rd_window_built = ({1'b0, rd_window_sel[1+:`HX_ANT_W]} < ANT_LIMIT);
+  assign rd_window_forward = ar_take && rd_window_addr && rd_window_built;
 
   assign status_value =
       ({{(DATA_W - 1) {1'b0}}, commit_refused_reg} << `HX_STATUS_COMMIT_REFUSED_LSB) |
@@ -994,6 +1207,12 @@ module hx_csr #(
     {(DATA_W - `HX_WALSH_OFFSET_W) {1'b0}}, walsh_active[`HX_WALSH_OFFSET_LSB+:`HX_WALSH_OFFSET_W]
   } << `HX_WALSH_OFFSET_OFFSET_LSB;
   wire [DATA_W-1:0] commit_tc_value = commit_pending ? commit_tc : {DATA_W{1'b0}};
+  wire [DATA_W-1:0] active_beam_value = {{(DATA_W - `HX_BEAM_W) {1'b0}}, beam_active};
+  wire [DATA_W-1:0] beam_status_value =
+      ({{(DATA_W - 1) {1'b0}}, bank_frames[1]} << `HX_BEAM_STATUS_BANK1_FRAMES_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, bank_frames[0]} << `HX_BEAM_STATUS_BANK0_FRAMES_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, shadow_busy} << `HX_BEAM_STATUS_SHADOW_BUSY_LSB) |
+      ({{(DATA_W - 1) {1'b0}}, shadow_bank} << `HX_BEAM_STATUS_SHADOW_BANK_LSB);
 
   wire count_hit = (count_index < NUM_COUNTERS);
   wire busy_hit = (busy_index < MAX_ENG);
@@ -1005,39 +1224,44 @@ module hx_csr #(
     read_value = {DATA_W{1'b0}};
     read_hit   = 1'b1;
     case (rd_addr)
-      `HX_REG_ID:            read_value = ID_VALUE;
-      `HX_REG_BUILD:         read_value = BUILD_VALUE;
-      `HX_REG_CTRL:          read_value = {DATA_W{1'b0}};
-      `HX_REG_STATUS:        read_value = status_value;
-      `HX_REG_CONFIG:        read_value = config_reg;
+      `HX_REG_ID: read_value = ID_VALUE;
+      `HX_REG_BUILD: read_value = BUILD_VALUE;
+      `HX_REG_CTRL: read_value = {DATA_W{1'b0}};
+      `HX_REG_STATUS: read_value = status_value;
+      `HX_REG_CONFIG: read_value = config_reg;
       `HX_REG_ANT_ENABLE_LO: read_value = ant_lo_reg;
       `HX_REG_ANT_ENABLE_HI: read_value = ant_hi_reg;
       `HX_REG_ACTIVE_CONFIG: read_value = active_config_value;
       `HX_REG_ACTIVE_ANT_LO: read_value = active_ant_lo_value;
       `HX_REG_ACTIVE_ANT_HI: read_value = active_ant_hi_value;
-      `HX_REG_REGION0_BASE:  read_value = region0_reg;
-      `HX_REG_REGION1_BASE:  read_value = region1_reg;
+      `HX_REG_REGION0_BASE: read_value = region0_reg;
+      `HX_REG_REGION1_BASE: read_value = region1_reg;
       `HX_REG_CLOSE_TIMEOUT: read_value = timeout_reg;
-      `HX_REG_WINDOW:        read_value = window_reg;
-      `HX_REG_TPG_CTRL:      read_value = tpg_ctrl_reg;
-      `HX_REG_TPG_PERIOD:    read_value = tpg_period_reg;
-      `HX_REG_TPG_SEED:      read_value = tpg_seed_reg;
-      `HX_REG_TPG_T0:        read_value = tpg_t0_reg;
-      `HX_REG_TPG_ANT_LO:    read_value = tpg_ant_lo_reg;
-      `HX_REG_TPG_ANT_HI:    read_value = tpg_ant_hi_reg;
-      `HX_REG_IRQ_STATUS:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_reg};
-      `HX_REG_IRQ_ENABLE:    read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
-      `HX_REG_CYCLES:        read_value = cycles_reg;
-      `HX_REG_RECORD_STATE:  read_value = {{(DATA_W - 2 * `HX_NUM_RECORDS) {1'b0}}, record_state};
-      `HX_REG_SK_ENABLE:     read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_reg};
-      `HX_REG_SK_STATUS_LO:  read_value = sk_status_lo_value;
-      `HX_REG_SK_STATUS_HI:  read_value = sk_status_hi_value;
-      `HX_REG_WALSH_CTRL:    read_value = walsh_ctrl_reg;
-      `HX_REG_WALSH_OFFSET:  read_value = walsh_offset_reg;
-      `HX_REG_COMMIT_TIME:   read_value = commit_time_reg;
-      `HX_REG_COMMIT_TC:     read_value = commit_tc_value;
+      `HX_REG_WINDOW: read_value = window_reg;
+      `HX_REG_TPG_CTRL: read_value = tpg_ctrl_reg;
+      `HX_REG_TPG_PERIOD: read_value = tpg_period_reg;
+      `HX_REG_TPG_SEED: read_value = tpg_seed_reg;
+      `HX_REG_TPG_T0: read_value = tpg_t0_reg;
+      `HX_REG_TPG_ANT_LO: read_value = tpg_ant_lo_reg;
+      `HX_REG_TPG_ANT_HI: read_value = tpg_ant_hi_reg;
+      `HX_REG_IRQ_STATUS: read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_status_reg};
+      `HX_REG_IRQ_ENABLE: read_value = {{(DATA_W - IRQ_W) {1'b0}}, irq_enable_reg};
+      `HX_REG_CYCLES: read_value = cycles_reg;
+      `HX_REG_RECORD_STATE: read_value = {{(DATA_W - 2 * `HX_NUM_RECORDS) {1'b0}}, record_state};
+      `HX_REG_SK_ENABLE: read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_reg};
+      `HX_REG_SK_STATUS_LO: read_value = sk_status_lo_value;
+      `HX_REG_SK_STATUS_HI: read_value = sk_status_hi_value;
+      `HX_REG_WALSH_CTRL: read_value = walsh_ctrl_reg;
+      `HX_REG_WALSH_OFFSET: read_value = walsh_offset_reg;
+      `HX_REG_COMMIT_TIME: read_value = commit_time_reg;
+      `HX_REG_COMMIT_TC: read_value = commit_tc_value;
+      `HX_REG_BEAM_STATUS: read_value = beam_status_value;
+      `HX_REG_BEAM_CTRL: read_value = beam_ctrl_reg;
+      `HX_REG_ACTIVE_BEAM_CTRL: read_value = active_beam_value;
       default: begin
-        if (sub_hit) begin
+        if (rd_window_addr) begin
+          read_value = {DATA_W{1'b0}};
+        end else if (sub_hit) begin
           read_value = sub_value;
         end else if (rd_addr == `HX_REG_ACTIVE_SK_ENABLE) begin
           read_value = {{(DATA_W - NUM_SUB) {1'b0}}, sk_enable_active};
@@ -1060,7 +1284,7 @@ module hx_csr #(
     endcase
   end
 
-  assign s_axil_arready = !rst && !rvalid_reg;
+  assign s_axil_arready = !rst && !rvalid_reg && !rwin_wait_reg;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = rresp_reg;
@@ -1071,9 +1295,13 @@ module hx_csr #(
       rdata_reg  <= {DATA_W{1'b0}};
       rresp_reg  <= RESP_OKAY;
     end else if (ar_take) begin
-      rvalid_reg <= 1'b1;
+      rvalid_reg <= !rd_window_forward;
       rdata_reg  <= read_value;
       rresp_reg  <= read_hit ? RESP_OKAY : RESP_SLVERR;
+    end else if (rwin_done) begin
+      rvalid_reg <= 1'b1;
+      rdata_reg  <= window_word(win_rdata, win_sel_reg[0]);
+      rresp_reg  <= RESP_OKAY;
     end else if (rvalid_reg && s_axil_rready) begin
       rvalid_reg <= 1'b0;
     end
@@ -1084,7 +1312,8 @@ module hx_csr #(
                        irq_enable_next[DATA_W-1:IRQ_W], count_offset[1:0], busy_offset[1:0],
                        sub_offset[1:0], wr_sub_offset, sub_config_next, sk_offset[1:0],
                        wr_sk_offset, sk_enable_next, sk_status_hi_clear, sk_status_lo_clear,
-                       index_offset[1:0], wr_index_offset,
+                       index_offset[1:0], wr_index_offset, beam_ctrl_next[DATA_W-1:BEAM_CTRL_W],
+                       events[`HX_EV_WINDOW_REFUSED:`HX_EV_BEAM_SATURATED],
                        cfg_active[`HX_CFG_INTERVAL_LSB+:`HX_INTERVAL_W]};
 
 endmodule

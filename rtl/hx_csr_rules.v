@@ -16,6 +16,8 @@ module hx_csr_rules #(
     input  wire [              `HX_WALSH_W-1:0] shadow_walsh,
     input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] shadow_index,
     input  wire                                 tpg_enable,
+    input  wire [        `HX_BEAM_BANK_LSB-1:0] shadow_beam,
+    input  wire                                 swap,
     // Copies held from the last accepted START or COMMIT
     input  wire [              `HX_NUM_SUB-1:0] held_named,
     input  wire [          `HX_SUB_MASKS_W-1:0] held_blocks,
@@ -23,10 +25,14 @@ module hx_csr_rules #(
     input  wire [                  NUM_ANT-1:0] held_enable,
     input  wire [              `HX_WALSH_W-1:0] held_walsh,
     input  wire [`HX_WALSH_INDEX_W*NUM_ANT-1:0] held_index,
+    input  wire [               `HX_BEAM_W-1:0] held_beam,
     // The held copies take force
     input  wire                                 apply,
-    // Broken rules 1 to 10 in bits 0 to 9
-    output wire [                          9:0] broken
+    // Weight bank in force
+    output wire                                 applied_bank,
+    // Broken rules 1 to 10 in bits 0 to 9 and rule 12 in bit 10, since
+    // hx_ingest decides rule 11
+    output wire [                         10:0] broken
 );
 
   localparam NUM_SUB = `HX_NUM_SUB;
@@ -40,6 +46,7 @@ module hx_csr_rules #(
   localparam INDICES_W = INDEX_W * NUM_ANT;
   localparam STEP_W = `HX_WALSH_STEP_W;
   localparam BLANK_W = `HX_WALSH_BLANK_W;
+  localparam BEAM_CTRL_W = `HX_BEAM_BANK_LSB;
 
   localparam [BLOCKS-1:0] BUILD_BLOCKS = (1 << NUM_BLOCKS) - 1;
   localparam [MASKS_W-1:0] BLOCKS_RESET = {{(MASKS_W - BLOCKS) {1'b0}}, BUILD_BLOCKS};
@@ -68,6 +75,8 @@ module hx_csr_rules #(
   reg [NUM_ANT-1:0] applied_enable_reg;
   reg [WALSH_W-1:0] applied_walsh_reg;
   reg [INDICES_W-1:0] applied_index_reg;
+  reg [BEAM_CTRL_W-1:0] applied_beam_reg;
+  reg applied_bank_reg;
 
   wire [MASKS_W-1:0] held_result;
 
@@ -86,14 +95,20 @@ module hx_csr_rules #(
       applied_enable_reg <= {NUM_ANT{1'b1}};
       applied_walsh_reg  <= {WALSH_W{1'b0}};
       applied_index_reg  <= {INDICES_W{1'b0}};
+      applied_beam_reg   <= {BEAM_CTRL_W{1'b0}};
+      applied_bank_reg   <= 1'b0;
     end else if (apply) begin
       applied_blocks_reg <= held_result;
       applied_global_reg <= held_global;
       applied_enable_reg <= held_enable;
       applied_walsh_reg  <= held_walsh;
       applied_index_reg  <= held_index;
+      applied_beam_reg   <= held_beam[BEAM_CTRL_W-1:0];
+      applied_bank_reg   <= held_beam[`HX_BEAM_BANK_LSB];
     end
   end
+
+  assign applied_bank = applied_bank_reg;
 
   // --------------------------------------------------------------------------
   // Masks after the commit
@@ -165,6 +180,7 @@ module hx_csr_rules #(
   assign broken[7] = walsh_changed && |kept_blocks;
   assign broken[8] = |(index_changed & kept_antennas);
   assign broken[9] = tpg_enable && (walsh_changed || |index_changed);
+  assign broken[10] = ((shadow_beam != applied_beam_reg) || swap) && |kept_blocks;
 
   // Intervals take no part in the rules
   wire unused_interval = ^{

@@ -77,6 +77,14 @@ module hx_tpg_harness #(
   wire                                 commit_timed;
   wire [                  `HX_T_W-1:0] commit_time;
   reg                                  commit_ack_reg;
+  wire [               `HX_BEAM_W-1:0] beam_shadow;
+  wire                                 win_valid;
+  wire                                 win_write;
+  wire                                 win_bank;
+  wire [           `HX_BEAM_IDX_W-1:0] win_beam;
+  wire [                `HX_ANT_W-1:0] win_ant;
+  wire                                 win_word;
+  wire [          `HX_AXIL_DATA_W-1:0] win_wdata;
 
   // Stands in for hx_ingest, which takes every commit one cycle after it
   always @(posedge clk) begin
@@ -147,6 +155,19 @@ module hx_tpg_harness #(
       .commit_ack          (commit_ack_reg),
       .commit_late         (1'b0),
       .commit_tc           ({`HX_T_W{1'b0}}),
+      .beam_shadow         (beam_shadow),
+      .beam_active         (beam_shadow),
+      .bank_frames         ({`HX_BEAM_BANKS{1'b0}}),
+      .beam_sat_count      ({`HX_BEAM_SAT_COUNT_W{1'b0}}),
+      .win_valid           (win_valid),
+      .win_write           (win_write),
+      .win_bank            (win_bank),
+      .win_beam            (win_beam),
+      .win_ant             (win_ant),
+      .win_word            (win_word),
+      .win_wdata           (win_wdata),
+      .win_done            (win_valid),
+      .win_rdata           ({`HX_AXIL_DATA_W{1'b0}}),
       .sk_flag             (1'b0),
       .sk_flag_ant         ({`HX_ANT_W{1'b0}}),
       .region0_base        (region0_base),
@@ -215,7 +236,13 @@ module hx_tpg_harness #(
     region1_base,
     close_timeout,
     ahead_limit,
-    quorum
+    quorum,
+    win_write,
+    win_bank,
+    win_beam,
+    win_ant,
+    win_word,
+    win_wdata
   };
 
 endmodule
