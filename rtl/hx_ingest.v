@@ -27,6 +27,7 @@ module hx_ingest #(
     input  wire [     `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
     input  wire [          `HX_WALSH_W-1:0] walsh_shadow,
     input  wire [              INDEX_W-1:0] walsh_index_shadow,
+    input  wire [           `HX_BEAM_W-1:0] beam_shadow,
     input  wire                             commit_timed,
     input  wire [              `HX_T_W-1:0] commit_time,
     input  wire [                     31:0] close_timeout,
@@ -46,6 +47,8 @@ module hx_ingest #(
     output wire                             commit_ack,
     output wire                             commit_late,
     output wire [              `HX_T_W-1:0] commit_tc,
+    output wire [           `HX_BEAM_W-1:0] beam_active,
+    output wire [       `HX_BEAM_BANKS-1:0] bank_frames,
     output wire                             sk_flag,
     output wire [            `HX_ANT_W-1:0] sk_flag_ant,
     // Frame buffer
@@ -81,6 +84,7 @@ module hx_ingest #(
     output wire [  `HX_SUB_INTERVALS_W-1:0] m_tok_intervals,
     output wire [          `HX_NUM_SUB-1:0] m_tok_epochs,
     output wire [          `HX_WALSH_W-1:0] m_tok_walsh,
+    output wire [           `HX_BEAM_W-1:0] m_tok_beam,
     // Event pulses
     output wire [`HX_EV_FRAME_INCOMPLETE:0] events
 );
@@ -94,8 +98,10 @@ module hx_ingest #(
   localparam CFG_W = `HX_CFG_W;
   localparam SUB_CFG_W = `HX_SUB_MASKS_W + `HX_SUB_INTERVALS_W + `HX_NUM_SUB;
   localparam WALSH_W = `HX_WALSH_W;
+  localparam BEAM_W = `HX_BEAM_W;
+  localparam BANKS = `HX_BEAM_BANKS;
   localparam TOKEN_W = 1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + CFG_W + SUB_CFG_W + NUM_ANT +
-      WALSH_W;
+      WALSH_W + BEAM_W;
   localparam TOKEN_DEPTH = 8;
   localparam NUM_SUB = `HX_NUM_SUB;
   localparam NUM_SLOTS = `HX_NUM_SLOTS;
@@ -185,6 +191,9 @@ module hx_ingest #(
   wire [         WALSH_W-1:0] low_walsh;
   wire [         WALSH_W-1:0] high_walsh;
   wire [         WALSH_W-1:0] header_walsh;
+  wire [          BEAM_W-1:0] low_beam;
+  wire [          BEAM_W-1:0] high_beam;
+  wire [          BEAM_W-1:0] header_beam;
   reg                         reject;
   reg  [         EVENT_W-1:0] reject_event;
 
@@ -226,6 +235,7 @@ module hx_ingest #(
   assign header_enable    = side ? high_enable : low_enable;
   assign header_sub       = side ? high_sub : low_sub;
   assign header_walsh     = side ? high_walsh : low_walsh;
+  assign header_beam      = side ? high_beam : low_beam;
 
   // SK enable and window of the subarray that holds the antenna's block
   function [SK_PICK_W-1:0] sk_pick;
@@ -295,6 +305,7 @@ module hx_ingest #(
   reg [SUB_CFG_W-1:0] beat_sub_reg;
   reg [SK_PICK_W-1:0] beat_sk_reg;
   reg [  WALSH_W-1:0] beat_walsh_reg;
+  reg [   BEAM_W-1:0] beat_beam_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -318,6 +329,7 @@ module hx_ingest #(
     beat_sub_reg     <= header_sub;
     beat_sk_reg      <= header_sk;
     beat_walsh_reg   <= header_walsh;
+    beat_beam_reg    <= header_beam;
   end
 
   // --------------------------------------------------------------------------
@@ -352,6 +364,7 @@ module hx_ingest #(
   wire                   anchor_update;
   wire [    `HX_T_W-1:0] anchor_next_t;
   wire [    WALSH_W-1:0] push_walsh;
+  wire [     BEAM_W-1:0] push_beam;
   wire                   frame_accepted;
   wire                   frame_dropped;
   wire                   frame_timeout;
@@ -401,6 +414,7 @@ module hx_ingest #(
       .decide_enable    (beat_enable_reg),
       .decide_sub       (beat_sub_reg),
       .decide_walsh     (beat_walsh_reg),
+      .decide_beam      (beat_beam_reg),
       .decide_accept    (decide_accept),
       .decide_late      (decide_late),
       .decide_duplicate (decide_duplicate),
@@ -433,6 +447,7 @@ module hx_ingest #(
       .push_enable      (push_enable),
       .push_sub         (push_sub),
       .push_walsh       (push_walsh),
+      .push_beam        (push_beam),
       .frame_accepted   (frame_accepted),
       .frame_dropped    (frame_dropped),
       .frame_timeout    (frame_timeout),
@@ -455,6 +470,7 @@ module hx_ingest #(
   reg                  fill_done_pair_reg;
   reg [`HX_SLOT_W-1:0] fill_done_slot2_reg;
   reg [   NUM_SUB-1:0] fill_start_epochs_reg;
+  reg                  fill_start_bank_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -478,6 +494,7 @@ module hx_ingest #(
   // Epochs of the opened frame, which pick its Walsh index entry
   always @(posedge clk) begin
     fill_start_epochs_reg <= beat_sub_reg[0+:NUM_SUB];
+    fill_start_bank_reg   <= beat_beam_reg[`HX_BEAM_BANK_LSB];
   end
 
   assign buf_fill_start       = fill_start_reg;
@@ -488,6 +505,38 @@ module hx_ingest #(
   assign buf_fill_start_slot2 = fill_start_slot2_reg;
   assign buf_fill_done_pair   = fill_done_pair_reg;
   assign buf_fill_done_slot2  = fill_done_slot2_reg;
+
+  // --------------------------------------------------------------------------
+  // Weight banks in use
+  // --------------------------------------------------------------------------
+  // A frame counts from its decision, ahead of its slot leaving FREE, so a
+  // window write that follows a STOP already sees the frames opened before it.
+  reg  [NUM_SLOTS-1:0] slot_bank_reg;
+  reg  [    BANKS-1:0] bank_frames_reg;
+  wire [NUM_SLOTS-1:0] slot_held = ~buf_slot_free;
+  wire                 decide_bank = beat_beam_reg[`HX_BEAM_BANK_LSB];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      slot_bank_reg <= {NUM_SLOTS{1'b0}};
+    end else if (fill_start_reg) begin
+      slot_bank_reg[fill_start_slot_reg] <= fill_start_bank_reg;
+      if (fill_start_pair_reg) slot_bank_reg[fill_start_slot2_reg] <= fill_start_bank_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bank_frames_reg <= {BANKS{1'b0}};
+    end else begin
+      bank_frames_reg[0] <= |(slot_held & ~slot_bank_reg) ||
+          (fill_start_reg && !fill_start_bank_reg) || (fill_start && !decide_bank);
+      bank_frames_reg[1] <= |(slot_held & slot_bank_reg) ||
+          (fill_start_reg && fill_start_bank_reg) || (fill_start && decide_bank);
+    end
+  end
+
+  assign bank_frames = bank_frames_reg;
 
   // --------------------------------------------------------------------------
   // Payload checks
@@ -704,6 +753,7 @@ module hx_ingest #(
     push_cfg,
     push_sub,
     push_walsh,
+    push_beam,
     push_enable
   };
 
@@ -725,7 +775,7 @@ module hx_ingest #(
   );
 
   assign {head_stop, m_tok_t, m_tok_group, head_slot, m_tok_slot2, m_tok_cfg, m_tok_blocks,
-          m_tok_intervals, m_tok_epochs, m_tok_walsh, head_enable} = head_token;
+          m_tok_intervals, m_tok_epochs, m_tok_walsh, m_tok_beam, head_enable} = head_token;
 
   // Hold the head while its frame waits for a verdict. Both sides of the
   // compare are registers, so m_tok_ready reaches only the queue's pop.
@@ -757,6 +807,7 @@ module hx_ingest #(
       .sk_windows_shadow   (sk_windows_shadow),
       .walsh_shadow        (walsh_shadow),
       .walsh_index_shadow  (walsh_index_shadow),
+      .beam_shadow         (beam_shadow),
       .commit_timed        (commit_timed),
       .commit_time         (commit_time),
       .decide              (decide),
@@ -776,6 +827,8 @@ module hx_ingest #(
       .high_sk             (high_sk),
       .low_walsh           (low_walsh),
       .high_walsh          (high_walsh),
+      .low_beam            (low_beam),
+      .high_beam           (high_beam),
       .open_valid          (fill_start_reg),
       .open_slot           (fill_start_slot_reg),
       .open_epochs         (fill_start_epochs_reg),
@@ -792,6 +845,7 @@ module hx_ingest #(
       .pop_enable          (head_enable),
       .pop_sub             ({m_tok_blocks, m_tok_intervals, m_tok_epochs}),
       .pop_walsh           (m_tok_walsh),
+      .pop_beam            (m_tok_beam),
       .commit_pending      (commit_pending),
       .commit_done         (commit_done),
       .cfg_active          (cfg_active),
@@ -802,6 +856,7 @@ module hx_ingest #(
       .sk_windows_active   (sk_windows_active),
       .walsh_active        (walsh_active),
       .walsh_index_active  (walsh_index_active),
+      .beam_active         (beam_active),
       .commit_ack          (commit_ack),
       .commit_late         (commit_late),
       .commit_tc           (commit_tc)

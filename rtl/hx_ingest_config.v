@@ -25,6 +25,7 @@ module hx_ingest_config #(
     input  wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_shadow,
     input  wire [        `HX_WALSH_W-1:0] walsh_shadow,
     input  wire [            INDEX_W-1:0] walsh_index_shadow,
+    input  wire [         `HX_BEAM_W-1:0] beam_shadow,
     input  wire                           commit_timed,
     input  wire [            `HX_T_W-1:0] commit_time,
     // Window state
@@ -46,6 +47,8 @@ module hx_ingest_config #(
     output wire [           SK_CFG_W-1:0] high_sk,
     output wire [        `HX_WALSH_W-1:0] low_walsh,
     output wire [        `HX_WALSH_W-1:0] high_walsh,
+    output wire [         `HX_BEAM_W-1:0] low_beam,
+    output wire [         `HX_BEAM_W-1:0] high_beam,
     // Index entry of an opened frame
     input  wire                           open_valid,
     input  wire [         `HX_SLOT_W-1:0] open_slot,
@@ -64,6 +67,7 @@ module hx_ingest_config #(
     input  wire [            NUM_ANT-1:0] pop_enable,
     input  wire [          SUB_CFG_W-1:0] pop_sub,
     input  wire [        `HX_WALSH_W-1:0] pop_walsh,
+    input  wire [         `HX_BEAM_W-1:0] pop_beam,
     // Status
     output wire                           commit_pending,
     output wire                           commit_done,
@@ -75,6 +79,7 @@ module hx_ingest_config #(
     output wire [   `HX_SK_WINDOWS_W-1:0] sk_windows_active,
     output wire [        `HX_WALSH_W-1:0] walsh_active,
     output wire [            INDEX_W-1:0] walsh_index_active,
+    output wire [         `HX_BEAM_W-1:0] beam_active,
     output wire                           commit_ack,
     output wire                           commit_late,
     output wire [            `HX_T_W-1:0] commit_tc
@@ -92,6 +97,7 @@ module hx_ingest_config #(
   localparam WINDOW_W = `HX_SK_WINDOW_W;
   localparam WINDOWS_W = `HX_SK_WINDOWS_W;
   localparam WALSH_W = `HX_WALSH_W;
+  localparam BEAM_W = `HX_BEAM_W;
 
   // Reset values of CONFIG, the antenna enables and the subarrays
   localparam [CFG_W-1:0] CFG_RESET = 1 << `HX_CFG_GROUPS_LSB;
@@ -148,6 +154,8 @@ module hx_ingest_config #(
   reg  [    WALSH_W-1:0] high_walsh_reg;
   reg  [    INDEX_W-1:0] low_index_reg;
   reg  [    INDEX_W-1:0] high_index_reg;
+  reg  [     BEAM_W-1:0] low_beam_reg;
+  reg  [     BEAM_W-1:0] high_beam_reg;
   reg                    boundary_valid_reg;
   reg  [        T_W-1:0] boundary_last_reg;
 
@@ -161,6 +169,7 @@ module hx_ingest_config #(
   reg  [   SK_CFG_W-1:0] shadow_sk_reg;
   reg  [    WALSH_W-1:0] shadow_walsh_reg;
   reg  [    INDEX_W-1:0] shadow_index_reg;
+  reg  [     BEAM_W-1:0] shadow_beam_reg;
   reg                    check_reg;
   reg  [        T_W-1:0] timed_t_reg;
   reg  [        T_W-1:0] timed_last_reg;
@@ -178,6 +187,7 @@ module hx_ingest_config #(
   reg  [   SK_CFG_W-1:0] active_sk_reg;
   reg  [    WALSH_W-1:0] active_walsh_reg;
   reg  [    INDEX_W-1:0] active_index_reg;
+  reg  [     BEAM_W-1:0] active_beam_reg;
 
   wire [    MASKS_W-1:0] high_blocks = high_sub_reg[SUB_CFG_W-1-:MASKS_W];
   wire [INTERVALS_W-1:0] high_intervals = high_sub_reg[NUM_SUB+:INTERVALS_W];
@@ -210,6 +220,7 @@ module hx_ingest_config #(
   wire [   SK_CFG_W-1:0] shadow_sk_now;
   wire [    WALSH_W-1:0] shadow_walsh_now;
   wire [    INDEX_W-1:0] shadow_index_now;
+  wire [     BEAM_W-1:0] shadow_beam_now;
   wire [        T_W-1:0] boundary_last_now;
   wire                   boundary_valid_now;
   wire [        T_W-1:0] header_diff;
@@ -233,6 +244,7 @@ module hx_ingest_config #(
   assign shadow_sk_now = held ? shadow_sk_reg : {sk_windows_shadow, sk_enable_shadow};
   assign shadow_walsh_now = held ? shadow_walsh_reg : walsh_shadow;
   assign shadow_index_now = held ? shadow_index_reg : walsh_index_shadow;
+  assign shadow_beam_now = held ? shadow_beam_reg : beam_shadow;
 
   // Named subarrays take their shadow values, the others keep theirs
   wire [    MASKS_W-1:0] merged_blocks;
@@ -319,6 +331,8 @@ module hx_ingest_config #(
   assign high_sk = resolve ? merged_sk : high_sk_reg;
   assign low_walsh = resolve ? high_walsh_reg : low_walsh_reg;
   assign high_walsh = resolve ? shadow_walsh_now : high_walsh_reg;
+  assign low_beam = resolve ? high_beam_reg : low_beam_reg;
+  assign high_beam = resolve ? shadow_beam_now : high_beam_reg;
 
   // Start: every value from the shadow, every epoch toggled
   wire [    CFG_W-1:0] start_cfg = with_interval(cfg_shadow, sub_intervals_shadow[0+:INTERVAL_W]);
@@ -339,6 +353,8 @@ module hx_ingest_config #(
       high_walsh_reg     <= {WALSH_W{1'b0}};
       low_index_reg      <= {INDEX_W{1'b0}};
       high_index_reg     <= {INDEX_W{1'b0}};
+      low_beam_reg       <= {BEAM_W{1'b0}};
+      high_beam_reg      <= {BEAM_W{1'b0}};
       boundary_valid_reg <= 1'b0;
       boundary_last_reg  <= {T_W{1'b0}};
       pending_reg        <= 1'b0;
@@ -357,6 +373,8 @@ module hx_ingest_config #(
       high_walsh_reg     <= walsh_shadow;
       low_index_reg      <= walsh_index_shadow;
       high_index_reg     <= walsh_index_shadow;
+      low_beam_reg       <= beam_shadow;
+      high_beam_reg      <= beam_shadow;
       boundary_valid_reg <= 1'b0;
       pending_reg        <= 1'b0;
       wait_reg           <= 1'b0;
@@ -383,6 +401,8 @@ module hx_ingest_config #(
         high_walsh_reg     <= shadow_walsh_now;
         low_index_reg      <= shadow_index_now;
         high_index_reg     <= shadow_index_now;
+        low_beam_reg       <= shadow_beam_now;
+        high_beam_reg      <= shadow_beam_now;
         boundary_valid_reg <= 1'b0;
       end else if (resolve) begin
         low_cfg_reg        <= high_cfg_reg;
@@ -397,6 +417,8 @@ module hx_ingest_config #(
         high_walsh_reg     <= shadow_walsh_now;
         low_index_reg      <= high_index_reg;
         high_index_reg     <= shadow_index_now;
+        low_beam_reg       <= high_beam_reg;
+        high_beam_reg      <= shadow_beam_now;
         boundary_valid_reg <= 1'b1;
         boundary_last_reg  <= boundary_last_now;
         pending_reg        <= 1'b1;
@@ -418,6 +440,7 @@ module hx_ingest_config #(
       shadow_sk_reg        <= {sk_windows_shadow, sk_enable_shadow};
       shadow_walsh_reg     <= walsh_shadow;
       shadow_index_reg     <= walsh_index_shadow;
+      shadow_beam_reg      <= beam_shadow;
     end
   end
 
@@ -511,6 +534,7 @@ module hx_ingest_config #(
       active_sk_reg        <= SK_RESET;
       active_walsh_reg     <= {WALSH_W{1'b0}};
       active_index_reg     <= {INDEX_W{1'b0}};
+      active_beam_reg      <= {BEAM_W{1'b0}};
     end else begin
       done_reg <= (at_once || leaves) && !run_start && !run_stop;
       if (run_start) begin
@@ -521,6 +545,7 @@ module hx_ingest_config #(
         active_sk_reg        <= start_sk;
         active_walsh_reg     <= walsh_shadow;
         active_index_reg     <= walsh_index_shadow;
+        active_beam_reg      <= beam_shadow;
       end else if (at_once) begin
         active_cfg_reg       <= merged_cfg;
         active_enable_reg    <= shadow_enable_now;
@@ -529,6 +554,7 @@ module hx_ingest_config #(
         active_sk_reg        <= merged_sk;
         active_walsh_reg     <= shadow_walsh_now;
         active_index_reg     <= shadow_index_now;
+        active_beam_reg      <= shadow_beam_now;
       end else if (pop_valid && !pop_stop) begin
         active_cfg_reg       <= pop_cfg;
         active_enable_reg    <= pop_enable;
@@ -537,6 +563,7 @@ module hx_ingest_config #(
         active_sk_reg        <= pop_sk;
         active_walsh_reg     <= pop_walsh;
         active_index_reg     <= pop_index;
+        active_beam_reg      <= pop_beam;
       end
     end
   end
@@ -551,6 +578,7 @@ module hx_ingest_config #(
   assign sk_windows_active    = active_sk_reg[NUM_SUB+:WINDOWS_W];
   assign walsh_active         = active_walsh_reg;
   assign walsh_index_active   = active_index_reg;
+  assign beam_active          = active_beam_reg;
   assign commit_ack           = ack_reg;
   assign commit_late          = ack_late_reg;
   assign commit_tc            = boundary_last_reg + T_ONE;

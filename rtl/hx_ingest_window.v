@@ -31,6 +31,7 @@ module hx_ingest_window #(
     input  wire [        NUM_ANT-1:0] decide_enable,
     input  wire [      SUB_CFG_W-1:0] decide_sub,
     input  wire [    `HX_WALSH_W-1:0] decide_walsh,
+    input  wire [     `HX_BEAM_W-1:0] decide_beam,
     output wire                       decide_accept,
     output wire                       decide_late,
     output wire                       decide_duplicate,
@@ -66,6 +67,7 @@ module hx_ingest_window #(
     output wire [        NUM_ANT-1:0] push_enable,
     output wire [      SUB_CFG_W-1:0] push_sub,
     output wire [    `HX_WALSH_W-1:0] push_walsh,
+    output wire [     `HX_BEAM_W-1:0] push_beam,
     // Frame events
     output wire                       frame_accepted,
     output wire                       frame_dropped,
@@ -79,6 +81,7 @@ module hx_ingest_window #(
   localparam NUM_SLOTS = `HX_NUM_SLOTS;
   localparam CFG_W = `HX_CFG_W;
   localparam WALSH_W = `HX_WALSH_W;
+  localparam BEAM_W = `HX_BEAM_W;
   localparam QUORUM_W = 7;
   localparam LIMIT_W = 8;
 
@@ -110,6 +113,7 @@ module hx_ingest_window #(
   reg     [  NUM_ANT-1:0] entry_enable_reg       [0:1];
   reg     [SUB_CFG_W-1:0] entry_sub_reg          [0:1];
   reg     [  WALSH_W-1:0] entry_walsh_reg        [0:1];
+  reg     [   BEAM_W-1:0] entry_beam_reg         [0:1];
   reg     [         31:0] timer_reg              [0:1];
   reg     [          1:0] timer_done_reg;
   reg                     oldest_reg;
@@ -339,6 +343,7 @@ module hx_ingest_window #(
   assign push_enable = entry_enable_reg[retire_entry];
   assign push_sub = entry_sub_reg[retire_entry];
   assign push_walsh = entry_walsh_reg[retire_entry];
+  assign push_beam = entry_beam_reg[retire_entry];
 
   // Both slots of an 8-bit frame are named together
   assign fill_done = retire_token;
@@ -403,6 +408,7 @@ module hx_ingest_window #(
         entry_enable_reg[new_entry] <= decide_enable;
         entry_sub_reg[new_entry]    <= decide_sub;
         entry_walsh_reg[new_entry]  <= decide_walsh;
+        entry_beam_reg[new_entry]   <= decide_beam;
         bitmap_reg[new_entry]       <= {NUM_ANT{1'b0}};
         timer_reg[new_entry]        <= close_timeout;
         timer_done_reg[new_entry]   <= (close_timeout == 32'd0);

@@ -137,7 +137,7 @@ bind hx_ingest hx_ingest_checker #(
 
 bind hx_ingest hx_handshake_checker #(
     .WIDTH(1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W +
-           `HX_SUB_INTERVALS_W + `HX_NUM_SUB + `HX_WALSH_W)
+           `HX_SUB_INTERVALS_W + `HX_NUM_SUB + `HX_WALSH_W + `HX_BEAM_W)
 ) u_token_checker (
     .clk(clk),
     .rst(rst),
@@ -154,6 +154,7 @@ bind hx_ingest hx_handshake_checker #(
       m_tok_blocks,
       m_tok_intervals,
       m_tok_epochs,
-      m_tok_walsh
+      m_tok_walsh,
+      m_tok_beam
     })
 );
