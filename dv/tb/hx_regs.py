@@ -32,12 +32,15 @@ REGISTERS = {
     "ACTIVE_SK_ENABLE": 0x0A8,
     "SK_STATUS_LO":   0x0D0,
     "SK_STATUS_HI":   0x0D4,
+    "BEAM_STATUS":    0x0D8,
     "WALSH_CTRL":     0x0E0,
     "WALSH_OFFSET":   0x0E4,
     "ACTIVE_WALSH_CTRL": 0x0E8,
     "ACTIVE_WALSH_OFFSET": 0x0EC,
     "COMMIT_TIME":    0x0F0,
     "COMMIT_TC":      0x0F4,
+    "BEAM_CTRL":      0x0F8,
+    "ACTIVE_BEAM_CTRL": 0x0FC,
     "CYCLES":         0x180,
 }
 ARRAYS = {
@@ -61,19 +64,29 @@ CTRL_COMMIT = 1 << 2
 CTRL_CLEAR_COUNTERS = 1 << 3
 CTRL_SUBARRAYS_LSB = 4
 CTRL_TIMED = 1 << 8
+CTRL_SWAP = 1 << 9
 
 RUN_STOPPED = 0
 RUN_RUNNING = 1
 RUN_STOPPING = 2
 
 IRQ_BITS = {"INTEGRATION_SENT": 0, "FRAME_DROPPED": 1, "BAD_PACKET": 2, "SATURATION": 3, "STOPPED": 4,
-            "COMMIT_DONE": 5, "COMMIT_REFUSED": 6, "MEM_ERROR": 7, "SK_FLAGGED": 8}
+            "COMMIT_DONE": 5, "COMMIT_REFUSED": 6, "MEM_ERROR": 7, "SK_FLAGGED": 8, "BEAM_DROPPED": 9}
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
 
-# ID of release 1.3, IDENT "HX"
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 3}
+# ID of release 1.4, IDENT "HX"
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 4}
+
+# Weight window of the shadow bank: gains word (X real, X imaginary, Y real,
+# Y imaginary, a byte each) and slope word (bits 15:0) of beam b, antenna a
+BEAM_WINDOW_BASE = 0x800
+BEAM_WORD_GAINS = 0
+BEAM_WORD_SLOPE = 1
+BEAM_STATUS_SHADOW_BANK = 1 << 0
+BEAM_STATUS_SHADOW_BUSY = 1 << 1
+BEAM_STATUS_BANK_FRAMES_LSB = 2
 
 
 def address_of(name):
@@ -83,9 +96,27 @@ def address_of(name):
     return REGISTERS[name]
 
 
-def ctrl_commit(subarrays=0, timed=False):
-    """CTRL value of a COMMIT naming the subarrays in the bit mask (0 names all), TIMED if asked."""
-    return CTRL_COMMIT | (subarrays << CTRL_SUBARRAYS_LSB) | (CTRL_TIMED if timed else 0)
+def ctrl_commit(subarrays=0, timed=False, swap=False):
+    """CTRL value of a COMMIT naming the subarrays in the bit mask (0 names all), TIMED and SWAP if asked."""
+    return (CTRL_COMMIT | (subarrays << CTRL_SUBARRAYS_LSB) | (CTRL_TIMED if timed else 0)
+            | (CTRL_SWAP if swap else 0))
+
+
+def beam_window_address(beam, ant, word):
+    """Byte address of window word (0 gains, 1 slope) of beam b, antenna a."""
+    return BEAM_WINDOW_BASE + 0x200 * beam + 8 * ant + 4 * word
+
+
+def gains_word(gains, beam, ant):
+    """Gains word of antenna a from gains[b][s] = (re, im), s = 2a + p."""
+    x_re, x_im = gains[beam][2 * ant]
+    y_re, y_im = gains[beam][2 * ant + 1]
+    return ((x_re & 0xFF) | ((x_im & 0xFF) << 8) | ((y_re & 0xFF) << 16) | ((y_im & 0xFF) << 24))
+
+
+def beam_ctrl_value(enables, shifts):
+    """BEAM_CTRL value of the beam enable mask and the four shifts."""
+    return (enables & 0xF) | sum((shift & 0xF) << (4 + 4 * beam) for beam, shift in enumerate(shifts))
 
 
 def regmap_mismatches(events):
@@ -169,6 +200,34 @@ class Registers:
 
     async def status(self):
         return Status(await self.read("STATUS"))
+
+    # Weight window
+
+    async def write_window(self, beam, ant, word, value):
+        """Writes one window word and returns the write response (RESP_OKAY or RESP_SLVERR)."""
+        data = (value & 0xFFFFFFFF).to_bytes(4, "little")
+        response = await self.master.write(beam_window_address(beam, ant, word), data)
+        return int(response.resp)
+
+    async def read_window(self, beam, ant, word):
+        response = await self.master.read(beam_window_address(beam, ant, word), 4)
+        return int.from_bytes(response.data, "little")
+
+    async def write_weights(self, gains, slopes, num_ant):
+        """Writes the gains and slope words of beams 0 to 3 and antennas 0 to num_ant - 1.
+
+        gains[b][s] is (re, im) for signal s = 2a + p and slopes[b][a] an int.
+        Returns the number of writes refused with SLVERR.
+        """
+        refused = 0
+        for beam in range(4):
+            for ant in range(num_ant):
+                words = ((BEAM_WORD_GAINS, gains_word(gains, beam, ant)),
+                         (BEAM_WORD_SLOPE, slopes[beam][ant] & 0xFFFF))
+                for word, value in words:
+                    if await self.write_window(beam, ant, word, value) != RESP_OKAY:
+                        refused += 1
+        return refused
 
     async def counts(self):
         return [await self.read(f"COUNT[{index}]") for index in range(DEFS["HX_NUM_EVENTS"])]
