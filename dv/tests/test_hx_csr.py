@@ -32,7 +32,10 @@ SUITES = [
     for build in ("large", "small")
 ]
 
-EVENTS = 28
+EVENTS = 32
+# Events 30 and 31 are counted by hx_csr itself, from beam_sat_count and its
+# own window refusals, so the events input drives only 0 to 29
+UNIT_EVENTS = 30
 NUM_SUB = 4
 WATCHDOG_CYCLES = 200_000
 
@@ -63,9 +66,9 @@ def field_layout(register):
 
 REGS = load_regmap()
 
-# ID of release 1.3, IDENT "HX" (interface section 5.1)
-ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 3}
-ID_VALUE = 0x4858_0103
+# ID of release 1.4, IDENT "HX" (interface section 5.1)
+ID_FIELDS = {"IDENT": 0x4858, "MAJOR": 1, "MINOR": 4}
+ID_VALUE = 0x4858_0104
 
 
 def addr(name):
@@ -103,6 +106,14 @@ class Env:
             getattr(dut, name).value = 0
         dut.walsh_active.value = 0
         dut.walsh_index_active.value = 0
+        for name in ("beam_active", "bank_frames", "beam_sat_count", "win_done", "win_rdata"):
+            getattr(dut, name).value = 0
+        # hx_beam stand-in on the window port: both banks as a dictionary,
+        # every access answered after the next delay of win_delays (2 when empty)
+        self.banks = {}
+        self.win_delays = []
+        self.win_accesses = []
+        self.win_answer = True
         # hx_ingest's configuration in force leaves reset at the CONFIG reset values
         dut.cfg_active.value = cfg_bits(int(REGS["CONFIG"][2], 16))
         dut.ant_enable_active.value = (1 << self.num_ant) - 1
@@ -116,6 +127,7 @@ class Env:
         cocotb.start_soon(self._count_pulses())
         cocotb.start_soon(self._ingest())
         cocotb.start_soon(self._watchdog())
+        cocotb.start_soon(self._window())
 
     def attach_master(self):
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(self.dut, "s_axil"), self.dut.clk, self.dut.rst)
@@ -123,6 +135,38 @@ class Env:
     async def _watchdog(self):
         await ClockCycles(self.dut.clk, WATCHDOG_CYCLES)
         raise AssertionError("cycle watchdog expired")
+
+    async def _window(self):
+        """Answers window accesses with win_done and win_rdata (section 8.13) and checks that
+        the fields hold from win_valid until win_done."""
+        dut = self.dut
+        fields = ("win_write", "win_bank", "win_beam", "win_ant", "win_word", "win_wdata")
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.rst.value == 1 or dut.win_valid.value != 1 or not self.win_answer:
+                continue
+            held = tuple(int(getattr(dut, name).value) for name in fields)
+            delay = self.win_delays.pop(0) if self.win_delays else 2
+            for _ in range(delay):
+                await RisingEdge(dut.clk)
+                await ReadOnly()
+                assert dut.win_valid.value == 1, "win_valid fell before win_done"
+                now = tuple(int(getattr(dut, name).value) for name in fields)
+                assert now == held, f"window fields moved from {held} to {now}"
+            write, bank, beam, ant, word, wdata = held
+            key = (bank, beam, ant, word)
+            self.win_accesses.append((write, bank, beam, ant, word, wdata))
+            await RisingEdge(dut.clk)
+            if write:
+                self.banks[key] = wdata
+                dut.win_rdata.value = 0
+            else:
+                dut.win_rdata.value = self.banks.get(key, 0)
+            dut.win_done.value = 1
+            await RisingEdge(dut.clk)
+            dut.win_done.value = 0
+            dut.win_rdata.value = 0
 
     async def _ingest(self):
         """Takes or refuses each commit one to three cycles after its pulse (section 8.8)."""
@@ -161,7 +205,7 @@ class Env:
                 (dut.cfg_active.value, dut.ant_enable_active.value, dut.sub_blocks_active.value,
                  dut.sub_intervals_active.value, dut.sk_enable_active.value,
                  dut.sk_windows_active.value, dut.walsh_active.value,
-                 dut.walsh_index_active.value) = apply
+                 dut.walsh_index_active.value, dut.beam_active.value) = apply
                 apply = None
             await ReadOnly()
             self.cycle += 1
@@ -198,7 +242,7 @@ class Env:
                 apply = (int(dut.cfg_shadow.value), int(dut.ant_enable_shadow.value),
                          int(dut.sub_blocks_shadow.value), int(dut.sub_intervals_shadow.value),
                          sk_now[0], sk_now[1], int(dut.walsh_shadow.value),
-                         int(dut.walsh_index_shadow.value))
+                         int(dut.walsh_index_shadow.value), int(dut.beam_shadow.value))
 
     async def reset(self, cycles=5):
         self.dut.rst.value = 1
@@ -310,6 +354,8 @@ async def reset_values(dut):
     await ClockCycles(dut.clk, 2)
     env.attach_master()
     for name in REGS:
+        if name.startswith("BEAM_WINDOW_"):
+            continue  # window words are not reset (section 5.1)
         value = await env.read(name)
         assert value == expected_reset(env, name), f"{name}: read {value:#x}"
 
@@ -346,8 +392,7 @@ async def read_write_masks(dut):
     assert await env.write("ID", 0) == AxiResp.OKAY
     assert await env.read("ID") == ID_VALUE
     # Unmapped addresses answer SLVERR and read zero
-    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0AC, 0x0D8, 0x0F8, 0x0FC, 0x170, 0x17C, 0x194, 0x1FC,
-              0x280, 0x2FC, 0xFFC):
+    for a in (0x01C, 0x04C, 0x068, 0x06C, 0x0AC, 0x0DC, 0x194, 0x1FC, 0x280, 0x2FC, 0x7FC):
         assert await env.write(a, 0xFFFFFFFF) == AxiResp.SLVERR
         value, resp = await env.read_resp(a)
         assert resp == AxiResp.SLVERR and value == 0, f"address {a:#x}"
@@ -355,7 +400,7 @@ async def read_write_masks(dut):
 
 @cocotb.test()
 async def id_fields(dut):
-    """ID reads IDENT "HX" and release 1.3 by field, and ignores writes with OKAY."""
+    """ID reads IDENT "HX" and release 1.4 by field, and ignores writes with OKAY."""
     env = Env(dut)
     await env.reset()
     layout = field_layout("ID")
@@ -468,7 +513,7 @@ async def counters_and_interrupt(dut):
     rng = random.Random(5)
     expected = [0] * EVENTS
     for _ in range(60):
-        index = rng.randrange(EVENTS)
+        index = rng.randrange(UNIT_EVENTS)
         cycles = rng.randint(1, 3)
         await env.event(index, cycles)
         expected[index] += cycles
@@ -476,18 +521,18 @@ async def counters_and_interrupt(dut):
     assert len(names) == EVENTS
     for index, name in enumerate(sorted(names, key=addr)):
         assert await env.read(name) == expected[index], name
-    # Simultaneous events in one cycle are each counted
+    # Simultaneous events in one cycle are each counted; inputs 30 and 31 are not used
     dut.events.value = (1 << EVENTS) - 1
     await RisingEdge(dut.clk)
     dut.events.value = 0
     await ClockCycles(dut.clk, 3)
     for index, name in enumerate(sorted(names, key=addr)):
-        assert await env.read(name) == expected[index] + 1, name
-    # Causes 0 to 3 and 6 to 8 (section 5.5); STOPPED and COMMIT_DONE have no event
+        assert await env.read(name) == expected[index] + (index < UNIT_EVENTS), name
+    # Causes 0 to 3 and 6 to 9 (section 5.5); STOPPED and COMMIT_DONE have no event
     status = await env.read("IRQ_STATUS")
-    assert status == 0x1CF, f"IRQ_STATUS {status:#x}"
+    assert status == 0x3CF, f"IRQ_STATUS {status:#x}"
     await env.write("IRQ_STATUS", 0x5)
-    assert await env.read("IRQ_STATUS") == 0x1CA
+    assert await env.read("IRQ_STATUS") == 0x3CA
     await env.write("CTRL", 0x8)
     await ClockCycles(dut.clk, 2)
     for name in names + ["CYCLES", "ENGINE_BUSY0"]:
@@ -530,7 +575,9 @@ async def irq_cause_per_event(dut):
         expected[event[name]] = 1 << cause_bit["MEM_ERROR"]
     expected[event["COMMIT_REFUSED"]] = 1 << cause_bit["COMMIT_REFUSED"]
     expected[event["SK_FLAGGED"]] = 1 << cause_bit["SK_FLAGGED"]
+    expected[event["BEAM_DROPPED"]] = 1 << cause_bit["BEAM_DROPPED"]
     assert event["SK_FLAGGED"] == 27 and cause_bit["SK_FLAGGED"] == 8
+    assert event["BEAM_DROPPED"] == 29 and cause_bit["BEAM_DROPPED"] == 9
 
     await env.write("IRQ_ENABLE", sum(1 << bit for bit in cause_bit.values()))
     for index in range(EVENTS):
@@ -1637,8 +1684,9 @@ async def sk_interrupt_and_counter(dut):
             flagged |= 1 << a
     assert await env.read("COUNT_SK_FLAGGED") == total
     assert await env.read(0x100 + 4 * EVENT_SK_FLAGGED) == total
-    for index in range(EVENTS - 1):
-        assert await env.read(0x100 + 4 * index) == 0, f"COUNT[{index}]"
+    for index in range(EVENTS):
+        if index != EVENT_SK_FLAGGED:
+            assert await env.read(0x100 + 4 * index) == 0, f"COUNT[{index}]"
 
     # Cause set, irq low while disabled
     assert await env.read("IRQ_STATUS") == IRQ_SK_FLAGGED
@@ -1666,7 +1714,7 @@ async def sk_interrupt_and_counter(dut):
     assert dut.irq.value == 0
     await RisingEdge(dut.clk)
     await env.write("IRQ_ENABLE", 0xFFFF_FFFF)
-    assert await env.read("IRQ_ENABLE") == 0x1FF
+    assert await env.read("IRQ_ENABLE") == 0x3FF
     await env.write("IRQ_STATUS", IRQ_SK_FLAGGED)
     assert await env.read("IRQ_STATUS") == 0
     await ClockCycles(dut.clk, 2)
