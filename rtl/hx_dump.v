@@ -21,6 +21,7 @@ module hx_dump #(
     input  wire [`HX_SUB_INTERVALS_W-1:0] s_tok_intervals,
     input  wire [        `HX_NUM_SUB-1:0] s_tok_epochs,
     input  wire [        `HX_WALSH_W-1:0] s_tok_walsh,
+    input  wire [         `HX_BEAM_W-1:0] s_tok_beam,
     output wire                           m_frm_valid,
     input  wire                           m_frm_ready,
     output wire [         `HX_SLOT_W-1:0] m_frm_slot,
@@ -33,6 +34,7 @@ module hx_dump #(
     output wire [        `HX_NUM_SUB-1:0] m_frm_firsts,
     output wire [            `HX_T_W-1:0] m_frm_t,
     output wire [        `HX_WALSH_W-1:0] m_frm_walsh,
+    output wire [         `HX_BEAM_W-1:0] m_frm_beam,
     input  wire                           frame_done,
     input  wire                           sat_event,
     input  wire                           sat_region,
@@ -138,6 +140,7 @@ module hx_dump #(
   reg [`HX_SUB_INTERVALS_W-1:0] token_intervals_reg;
   reg [SUBS-1:0] token_epochs_reg;
   reg [`HX_WALSH_W-1:0] token_walsh_reg;
+  reg [`HX_BEAM_W-1:0] token_beam_reg;
 
   wire token_accept = s_tok_valid && s_tok_ready;
   wire token_pop;
@@ -165,6 +168,7 @@ module hx_dump #(
       token_intervals_reg <= s_tok_intervals;
       token_epochs_reg    <= s_tok_epochs;
       token_walsh_reg     <= s_tok_walsh;
+      token_beam_reg      <= s_tok_beam;
     end
   end
 
@@ -796,6 +800,7 @@ module hx_dump #(
   assign m_frm_firsts     = firsts_reg;
   assign m_frm_t          = token_t_reg;
   assign m_frm_walsh      = token_walsh_reg;
+  assign m_frm_beam       = token_beam_reg;
 
   assign m_update_valid   = update_valid_reg && !rst;
   assign m_update_group   = token_group_reg;

@@ -25,16 +25,15 @@ module hx_tsched #(
     input  wire [       `HX_SUB_MASKS_W-1:0] s_frm_blocks,
     input  wire [           `HX_NUM_SUB-1:0] s_frm_halves,
     input  wire [           `HX_NUM_SUB-1:0] s_frm_firsts,
-    // Only t mod 256 reaches the Walsh phase
-    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [               `HX_T_W-1:0] s_frm_t,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           `HX_WALSH_W-1:0] s_frm_walsh,
+    input  wire [            `HX_BEAM_W-1:0] s_frm_beam,
     // Frame buffer slots
     output wire                              acquire,
     output wire [            `HX_SLOT_W-1:0] acquire_slot,
     output wire                              acquire_pair,
     output wire [            `HX_SLOT_W-1:0] acquire_slot2,
+    output wire                              acquire_beam,
     output wire                              release_valid,
     output wire [            `HX_SLOT_W-1:0] release_slot,
     output wire                              release_pair,
@@ -82,7 +81,17 @@ module hx_tsched #(
     // Engines without a unit in a frame
     output wire [               NUM_ENG-1:0] frame_skip,
     output wire [             2*NUM_ENG-1:0] frame_skip_units,
-    output wire [               NUM_ENG-1:0] engine_busy
+    output wire [               NUM_ENG-1:0] engine_busy,
+    // Beam frame hand-off
+    output wire                              beam_frm_valid,
+    output wire [            `HX_SLOT_W-1:0] beam_frm_slot,
+    output wire [            `HX_SLOT_W-1:0] beam_frm_slot2,
+    output wire [               `HX_T_W-1:0] beam_frm_t,
+    output wire [           `HX_GROUP_W-1:0] beam_frm_group,
+    output wire [               NUM_ANT-1:0] beam_frm_mask,
+    output wire                              beam_frm_width,
+    output wire [           `HX_WALSH_W-1:0] beam_frm_walsh,
+    output wire [            `HX_BEAM_W-1:0] beam_frm_beam
 );
 
   // --------------------------------------------------------------------------
@@ -140,6 +149,8 @@ module hx_tsched #(
   reg  [ENTRIES*`HX_SUB_W-1:0] next_sub_reg;
   reg  [`HX_WALSH_PHASE_W-1:0] next_phase_reg;
   reg  [      `HX_WALSH_W-1:0] next_walsh_reg;
+  reg  [          `HX_T_W-1:0] next_t_reg;
+  reg  [       `HX_BEAM_W-1:0] next_beam_reg;
 
   wire [          ENTRIES-1:0] command_member;
   wire [ENTRIES*`HX_SUB_W-1:0] command_sub;
@@ -177,6 +188,8 @@ module hx_tsched #(
       next_sub_reg    <= command_sub;
       next_phase_reg  <= frame_phase;
       next_walsh_reg  <= s_frm_walsh;
+      next_t_reg      <= s_frm_t;
+      next_beam_reg   <= s_frm_beam;
     end
   end
 
@@ -194,6 +207,8 @@ module hx_tsched #(
   reg frame_started_reg;
   reg [PHASE_W-1:0] frame_phase_reg;
   reg [`HX_WALSH_W-1:0] frame_walsh_reg;
+  reg [`HX_T_W-1:0] frame_t_reg;
+  reg [`HX_BEAM_W-1:0] frame_beam_reg;
 
   reg [ROUND_W-1:0] round_reg;
   reg [`HX_CH_W-1:0] ch_reg;
@@ -265,6 +280,8 @@ module hx_tsched #(
       frame_firsts_reg <= next_firsts_reg;
       frame_phase_reg  <= next_phase_reg;
       frame_walsh_reg  <= next_walsh_reg;
+      frame_t_reg      <= next_t_reg;
+      frame_beam_reg   <= next_beam_reg;
     end
   end
 
@@ -501,27 +518,29 @@ module hx_tsched #(
   // The slots of a frame are acquired with its first command and released in
   // the cycle after the read that carries rd_final. That read is in the
   // second slot of an 8-bit frame, and the first comes back as rd_partner.
-  reg                  acquire_reg;
-  reg [`HX_SLOT_W-1:0] acquire_slot_reg;
-  reg                  acquire_pair_reg;
-  reg [`HX_SLOT_W-1:0] acquire_slot2_reg;
-  reg                  release_reg;
-  reg [`HX_SLOT_W-1:0] release_slot_reg;
-  reg                  release_pair_reg;
-  reg [`HX_SLOT_W-1:0] release_slot2_reg;
+  reg                   acquire_reg;
+  reg  [`HX_SLOT_W-1:0] acquire_slot_reg;
+  reg                   acquire_pair_reg;
+  reg  [`HX_SLOT_W-1:0] acquire_slot2_reg;
+  reg                   release_reg;
+  reg  [`HX_SLOT_W-1:0] release_slot_reg;
+  reg                   release_pair_reg;
+  reg  [`HX_SLOT_W-1:0] release_slot2_reg;
+
+  wire                  frame_acquire = cmd_load & ~frame_started_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       acquire_reg <= 1'b0;
       release_reg <= 1'b0;
     end else begin
-      acquire_reg <= cmd_load & ~frame_started_reg;
+      acquire_reg <= frame_acquire;
       release_reg <= rd_valid & rd_final;
     end
   end
 
   always @(posedge clk) begin
-    if (cmd_load & ~frame_started_reg) begin
+    if (frame_acquire) begin
       acquire_slot_reg  <= frame_slot_reg;
       acquire_pair_reg  <= frame_width_reg;
       acquire_slot2_reg <= frame_width_reg ? frame_slot2_reg : frame_slot_reg;
@@ -544,12 +563,62 @@ module hx_tsched #(
   assign release_slot2 = release_slot2_reg;
 
   // --------------------------------------------------------------------------
+  // Beam frame hand-off
+  // --------------------------------------------------------------------------
+  // A frame that enables a beam is handed to hx_beam with its acquire. A frame
+  // whose tiles are all skipped still walks its first round and is acquired
+  // here, so hx_beam sees every such frame.
+  wire                   frame_beams = |frame_beam_reg[`HX_BEAM_ENABLE_LSB+:`HX_NUM_BEAMS];
+
+  reg                    beam_valid_reg;
+  reg  [ `HX_SLOT_W-1:0] beam_slot_reg;
+  reg  [ `HX_SLOT_W-1:0] beam_slot2_reg;
+  reg  [    `HX_T_W-1:0] beam_t_reg;
+  reg  [`HX_GROUP_W-1:0] beam_group_reg;
+  reg  [    NUM_ANT-1:0] beam_mask_reg;
+  reg                    beam_width_reg;
+  reg  [`HX_WALSH_W-1:0] beam_walsh_reg;
+  reg  [ `HX_BEAM_W-1:0] beam_fields_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      beam_valid_reg <= 1'b0;
+    end else begin
+      beam_valid_reg <= frame_acquire & frame_beams;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (frame_acquire) begin
+      beam_slot_reg   <= frame_slot_reg;
+      beam_slot2_reg  <= frame_width_reg ? frame_slot2_reg : frame_slot_reg;
+      beam_t_reg      <= frame_t_reg;
+      beam_group_reg  <= frame_group_reg;
+      beam_mask_reg   <= frame_mask_reg;
+      beam_width_reg  <= frame_width_reg;
+      beam_walsh_reg  <= frame_walsh_reg;
+      beam_fields_reg <= frame_beam_reg;
+    end
+  end
+
+  assign acquire_beam   = beam_valid_reg;
+  assign beam_frm_valid = beam_valid_reg;
+  assign beam_frm_slot  = beam_slot_reg;
+  assign beam_frm_slot2 = beam_slot2_reg;
+  assign beam_frm_t     = beam_t_reg;
+  assign beam_frm_group = beam_group_reg;
+  assign beam_frm_mask  = beam_mask_reg;
+  assign beam_frm_width = beam_width_reg;
+  assign beam_frm_walsh = beam_walsh_reg;
+  assign beam_frm_beam  = beam_fields_reg;
+
+  // --------------------------------------------------------------------------
   // Head flow control
   // --------------------------------------------------------------------------
   // Both flags come from flops in hx_tile and hx_lta. They reach only the
   // head of the operand network, never a stage enable.
-  assign head_open     = drain_tail & drain_room;
-  assign drain_reserve = head_reserve;
+  assign head_open      = drain_tail & drain_room;
+  assign drain_reserve  = head_reserve;
 
   // --------------------------------------------------------------------------
   // Stage enables

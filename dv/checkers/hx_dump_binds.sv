@@ -80,7 +80,7 @@ bind hx_dump hx_dump_checker #(
 
 bind hx_dump hx_handshake_checker #(
     .WIDTH(2 * `HX_SLOT_W + `HX_GROUP_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W + 2 * `HX_NUM_SUB +
-           `HX_T_W + `HX_WALSH_W)
+           `HX_T_W + `HX_WALSH_W + `HX_BEAM_W)
 ) u_frame_handshake (
     .clk(clk),
     .rst(rst),
@@ -96,7 +96,8 @@ bind hx_dump hx_handshake_checker #(
       m_frm_halves,
       m_frm_firsts,
       m_frm_t,
-      m_frm_walsh
+      m_frm_walsh,
+      m_frm_beam
     })
 );
 
