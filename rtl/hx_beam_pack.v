@@ -90,8 +90,9 @@ module hx_beam_pack #(
   assign request_total = {1'b0, committed_reg} + {1'b0, request_beats};
 
   // A request waits while the previous header is unwritten, because the
-  // header registers hold one packet.
-  assign decide = request_reg && !header_pending_reg;
+  // header registers hold one packet. They can be reloaded in the cycle that
+  // writes the old header.
+  assign decide = request_reg && (!header_pending_reg || header_write);
   assign fits = (request_total <= {1'b0, FIFO_SPACE});
   assign grant_now = decide && fits;
 
