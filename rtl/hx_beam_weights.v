@@ -225,15 +225,18 @@ module hx_beam_weights #(
   // --------------------------------------------------------------------------
   // Generator pipeline
   // --------------------------------------------------------------------------
-  // Stage tags {last, beam, antenna} follow every entry through the stages.
+  // Tags {last, beam, antenna} follow every entry through the stages. Stage 0
+  // is the cycle in which the bank output is valid.
   localparam TAG_W = 1 + `HX_BEAM_IDX_W + ANT_W;
 
+  reg             valid0_reg;
   reg             valid1_reg;
   reg             valid2_reg;
   reg             valid3_reg;
   reg             valid4_reg;
   reg             valid5_reg;
   reg             valid6_reg;
+  reg [TAG_W-1:0] tag0_reg;
   reg [TAG_W-1:0] tag1_reg;
   reg [TAG_W-1:0] tag2_reg;
   reg [TAG_W-1:0] tag3_reg;
@@ -245,6 +248,7 @@ module hx_beam_weights #(
 
   always @(posedge clk) begin
     if (rst) begin
+      valid0_reg    <= 1'b0;
       valid1_reg    <= 1'b0;
       valid2_reg    <= 1'b0;
       valid3_reg    <= 1'b0;
@@ -254,7 +258,8 @@ module hx_beam_weights #(
       valid7_reg    <= 1'b0;
       fill_done_reg <= 1'b0;
     end else begin
-      valid1_reg    <= reading_reg;
+      valid0_reg    <= reading_reg;
+      valid1_reg    <= valid0_reg;
       valid2_reg    <= valid1_reg;
       valid3_reg    <= valid2_reg;
       valid4_reg    <= valid3_reg;
@@ -266,7 +271,8 @@ module hx_beam_weights #(
   end
 
   always @(posedge clk) begin
-    tag1_reg       <= {read_last, read_entry};
+    tag0_reg       <= {read_last, read_entry};
+    tag1_reg       <= tag0_reg;
     fill_bank1_reg <= bank_reg;
     tag2_reg       <= tag1_reg;
     tag3_reg       <= tag2_reg;
