@@ -28,3 +28,5 @@ dv/checkers/hx_xeng_cover_checker.sv
 dv/checkers/hx_xeng_binds.sv
 dv/checkers/hx_dump_checker.sv
 dv/checkers/hx_dump_binds.sv
+dv/checkers/hx_beam_checker.sv
+dv/checkers/hx_beam_binds.sv
