@@ -128,10 +128,17 @@ module hx_beam_reader #(
   wire [PAIR_W-1:0] begin_pair_index = pair_finished ? next_pair : pair_reg;
   wire [`HX_CH_W-1:0] begin_channel = pair_finished ? next_channel : channel_reg;
 
-  // The chunk with more reads left is preferred, alternating on a tie
-  wire tie = (req_after == 2'b11) & (ant0_after == ant1_after);
-  wire prefer_after = (req_after == 2'b10) | ((req_after == 2'b11) & (ant1_after < ant0_after)) |
-      (tie & ~tie_reg);
+  // The chunk with more reads left is preferred, alternating on a tie. The
+  // compares are formed from the registers for each grant outcome, so the
+  // grant only selects among them.
+  wire [ANT_W-1:0] ant0_plus = ant0_reg + 1'b1;
+  wire [ANT_W-1:0] ant1_plus = ant1_reg + 1'b1;
+  wire odd_ahead = grant[0] ? (ant1_reg <= ant0_reg) : grant[1] ? (ant1_plus < ant0_reg) :
+                                                                  (ant1_reg < ant0_reg);
+  wire even_odd_equal = grant[0] ? (ant1_reg == ant0_plus) : grant[1] ? (ant1_plus == ant0_reg) :
+                                                                        (ant1_reg == ant0_reg);
+  wire tie = (req_after == 2'b11) & even_odd_equal;
+  wire prefer_after = (req_after == 2'b10) | ((req_after == 2'b11) & odd_ahead) | (tie & ~tie_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -304,9 +311,9 @@ module hx_beam_reader #(
   // Walsh steps of the pair's times
   // --------------------------------------------------------------------------
   // Two sets, one per pair in flight, so the last words of a pair keep their
-  // steps while the next pair's are formed. The phase of a chunk's first
-  // time is loaded with the pair and its per-time steps one cycle later,
-  // before any word of the pair reaches the sign stage.
+  // steps while the next pair's are formed. The phase of each chunk's first
+  // time is formed in the pair's first request cycle and its per-time steps
+  // in the next, in time for the sign stage of the pair's first word.
   wire walsh_enable = frame_walsh[`HX_WALSH_ENABLE_LSB];
   wire [STEP_W-1:0] walsh_step = frame_walsh[`HX_WALSH_STEP_LSB+:STEP_W];
   wire [BLANK_W-1:0] walsh_blank = frame_walsh[`HX_WALSH_BLANK_LSB+:BLANK_W];
@@ -314,27 +321,30 @@ module hx_beam_reader #(
   wire [BLANK_W-1:0] blank_mask = ~({BLANK_W{1'b1}} << walsh_step);
 
   // First time of chunk 2m + c is 16 (2m + c) at 4 bits and 8 (2m + c) at 8
-  wire [  `HX_TIME_W-1:0] chunk_time0 = frame_width ? {begin_pair_index, 1'b0, 3'b000} :
-                                                      {begin_pair_index[PAIR_W-2:0], 1'b0, 4'b0000};
-  wire [  `HX_TIME_W-1:0] chunk_time1 = frame_width ? {begin_pair_index, 1'b1, 3'b000} :
-                                                      {begin_pair_index[PAIR_W-2:0], 1'b1, 4'b0000};
+  wire [`HX_TIME_W-1:0] chunk_time0 = frame_width ? {pair_reg, 1'b0, 3'b000} :
+                                                    {pair_reg[PAIR_W-2:0], 1'b0, 4'b0000};
+  wire [`HX_TIME_W-1:0] chunk_time1 = frame_width ? {pair_reg, 1'b1, 3'b000} :
+                                                    {pair_reg[PAIR_W-2:0], 1'b1, 4'b0000};
 
-  reg [PHASE_W-1:0] phase0_reg[0:1];
-  reg [PHASE_W-1:0] phase1_reg[0:1];
+  reg [PHASE_W-1:0] phase0_reg;
+  reg [PHASE_W-1:0] phase1_reg;
+  reg phase_due_reg;
   reg steps_due_reg;
 
   always @(posedge clk) begin
-    if (begin_pair) begin
-      phase0_reg[~pair_buffer_reg] <= {frame_t[`HX_TIME_W-1:0], chunk_time0} + walsh_offset;
-      phase1_reg[~pair_buffer_reg] <= {frame_t[`HX_TIME_W-1:0], chunk_time1} + walsh_offset;
+    if (rst) begin
+      phase_due_reg <= 1'b0;
+      steps_due_reg <= 1'b0;
+    end else begin
+      phase_due_reg <= begin_pair;
+      steps_due_reg <= phase_due_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (rst) begin
-      steps_due_reg <= 1'b0;
-    end else begin
-      steps_due_reg <= begin_pair;
+    if (phase_due_reg) begin
+      phase0_reg <= {frame_t[`HX_TIME_W-1:0], chunk_time0} + walsh_offset;
+      phase1_reg <= {frame_t[`HX_TIME_W-1:0], chunk_time1} + walsh_offset;
     end
   end
 
@@ -349,7 +359,7 @@ module hx_beam_reader #(
       localparam CHUNK = m / TIMES;
       localparam [PHASE_W-1:0] TIME = m % TIMES;
 
-      wire [PHASE_W-1:0] base = (CHUNK != 0) ? phase1_reg[pair_buffer_reg] : phase0_reg[pair_buffer_reg];
+      wire [PHASE_W-1:0] base = (CHUNK != 0) ? phase1_reg : phase0_reg;
       wire [PHASE_W-1:0] phase = base + TIME;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PHASE_W-1:0] shifted = phase >> walsh_step;

@@ -599,7 +599,7 @@ async def test_extremes(dut):
     """Samples of -8 and -128 with the largest weights, negated by Walsh, with
     saturation and the smallest and largest shifts."""
     bench = Bench(dut, suite_seed(3))
-    await bench.start(compute=(128, 256, 16))
+    await bench.start(compute=(256, 256, 16))
 
     async def body():
         num_ant = bench.num_ant
