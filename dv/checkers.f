@@ -30,3 +30,5 @@ dv/checkers/hx_dump_checker.sv
 dv/checkers/hx_dump_binds.sv
 dv/checkers/hx_beam_checker.sv
 dv/checkers/hx_beam_binds.sv
+dv/checkers/hx_beam_pack_checker.sv
+dv/checkers/hx_beam_pack_binds.sv
