@@ -2282,3 +2282,391 @@ async def commit_ack_held_values(dut):
     sub.index[16] = 0x55
     await sub.control(0x4, 0b0001, expect={9})
     await sub.control(0x4, 0b0011, expect=set())
+
+
+# ----------------------------------------------------------------------------
+# Beam registers, weight banks and the window (sections 5.1 to 5.5, 6.4, 8.13)
+# ----------------------------------------------------------------------------
+CTRL_SWAP = 1 << 9
+BEAM_CTRL_MASK = 0xFFFFF
+BANK_LSB = 20
+SHADOW_BANK = 1 << 0
+SHADOW_BUSY = 1 << 1
+EVENT_BEAM_PACKET = 28
+EVENT_BEAM_DROPPED = 29
+EVENT_BEAM_SATURATED = 30
+EVENT_WINDOW_REFUSED = 31
+IRQ_BEAM_DROPPED = 1 << 9
+WINDOW_BASE = 0x800
+
+
+def window_address(beam, ant, word):
+    return WINDOW_BASE + 0x200 * beam + 8 * ant + 4 * word
+
+
+def window_stored(word, value):
+    """What the bank keeps of a window word: a slope word keeps bits 15:0."""
+    return value & 0xFFFF if word else value & 0xFFFF_FFFF
+
+
+async def beam_status(env):
+    return await env.read("BEAM_STATUS")
+
+
+async def window_write(env, beam, ant, word, value):
+    return await env.write(window_address(beam, ant, word), value)
+
+
+async def refused_writes(env):
+    return await env.read(0x100 + 4 * EVENT_WINDOW_REFUSED)
+
+
+async def stop_and_finish(env):
+    await env.write("CTRL", 0x2)
+    env.dut.stop_done.value = 1
+    await RisingEdge(env.dut.clk)
+    env.dut.stop_done.value = 0
+    await ClockCycles(env.dut.clk, 2)
+    assert (await env.read("STATUS")) & 0x3 == 0
+
+
+@cocotb.test()
+async def beam_registers(dut):
+    """BEAM_CTRL keeps bits 19:0 by byte, ACTIVE_BEAM_CTRL shows beam_active, a START applies BEAM_CTRL with bank 0."""
+    env = Env(dut)
+    await env.reset()
+    assert await beam_status(env) == SHADOW_BANK
+    rng = random.Random(41)
+    for _ in range(6):
+        value = rng.getrandbits(32)
+        assert await env.write("BEAM_CTRL", value) == AxiResp.OKAY
+        assert await env.read("BEAM_CTRL") == value & BEAM_CTRL_MASK
+    await env.write("BEAM_CTRL", 0)
+    await env.write("BEAM_CTRL", 0xFFFF_FFFF, strobe_bytes=(1, 2))
+    assert await env.read("BEAM_CTRL") == 0xFF00
+    for _ in range(4):
+        active = rng.getrandbits(21)
+        dut.beam_active.value = active
+        assert await env.read("ACTIVE_BEAM_CTRL") == active
+        assert await env.write("ACTIVE_BEAM_CTRL", 0) == AxiResp.OKAY
+    dut.beam_active.value = 0
+
+    ctrl = 0xA5C3F
+    await env.write("BEAM_CTRL", ctrl)
+    await env.write("CTRL", 0x1)
+    assert int(dut.beam_shadow.value) == ctrl
+    assert await env.read("ACTIVE_BEAM_CTRL") == ctrl
+    assert await beam_status(env) == SHADOW_BANK
+    # Later writes do not reach the applied copy
+    await env.write("BEAM_CTRL", 0x12345)
+    assert int(dut.beam_shadow.value) == ctrl
+
+
+@cocotb.test()
+async def swap_at_start(dut):
+    """A START with SWAP applies the other bank, a START without SWAP keeps the bank in force."""
+    env = Env(dut)
+    await env.reset()
+    await env.write("BEAM_CTRL", 0x00031)
+    await env.write("CTRL", 0x1 | CTRL_SWAP)
+    assert int(dut.beam_shadow.value) == (1 << BANK_LSB) | 0x00031
+    assert await env.read("ACTIVE_BEAM_CTRL") == (1 << BANK_LSB) | 0x00031
+    assert await beam_status(env) == 0, "shadow bank after a swap at START"
+    await stop_and_finish(env)
+    await env.write("CTRL", 0x1)
+    assert int(dut.beam_shadow.value) >> BANK_LSB == 1
+    assert await beam_status(env) == 0
+    await stop_and_finish(env)
+    await env.write("CTRL", 0x1 | CTRL_SWAP)
+    assert int(dut.beam_shadow.value) >> BANK_LSB == 0
+    assert await beam_status(env) == SHADOW_BANK
+
+
+@cocotb.test()
+async def swap_at_commit(dut):
+    """Untimed and timed swap COMMITs: the bank flips at the ack, the shadow bank is busy until the commit is no longer pending."""
+    env = await running_env(dut)
+    env.auto_ack = False
+    await env.write("BEAM_CTRL", 0x00F0F)
+    refusals = 0
+
+    # Untimed: pulse, ack, pending
+    await env.write("CTRL", 0x4 | CTRL_SWAP)
+    assert env.pulses["commit"] == 1
+    assert int(dut.beam_shadow.value) == (1 << BANK_LSB) | 0x00F0F
+    assert await beam_status(env) == SHADOW_BANK | SHADOW_BUSY
+    assert await window_write(env, 0, 0, 0, 0x11) == AxiResp.SLVERR
+    refusals += 1
+    await env.pulse_ack(0)
+    dut.commit_pending.value = 1
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == SHADOW_BUSY, "bank 1 in force and bank 0 busy while pending"
+    assert await window_write(env, 1, 2, 1, 0x22) == AxiResp.SLVERR
+    refusals += 1
+    dut.commit_pending.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == 0
+    assert env.win_accesses == []
+    assert await window_write(env, 1, 2, 1, 0x1_2233) == AxiResp.OKAY
+    assert env.win_accesses[-1] == (1, 0, 1, 2, 1, 0x2233), env.win_accesses
+    assert await refused_writes(env) == refusals
+
+    # Timed, acked late by rule 11: nothing changes and the bank is free again
+    await env.write("COMMIT_TIME", 0x40)
+    await env.write("CTRL", 0x4 | CTRL_TIMED | CTRL_SWAP)
+    assert int(dut.commit_timed.value) == 1
+    assert int(dut.beam_shadow.value) >> BANK_LSB == 0
+    assert await beam_status(env) == SHADOW_BUSY
+    await env.pulse_ack(1)
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == 0, "refused swap left the bank busy or flipped"
+    assert await window_write(env, 0, 0, 0, 0x33) == AxiResp.OKAY
+
+    # Timed and accepted: bank 0 in force again
+    await env.write("CTRL", 0x4 | CTRL_TIMED | CTRL_SWAP)
+    await ClockCycles(dut.clk, 2)
+    await env.pulse_ack(0)
+    dut.commit_pending.value = 1
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == SHADOW_BANK | SHADOW_BUSY
+    assert await window_write(env, 0, 0, 0, 0x44) == AxiResp.SLVERR
+    refusals += 1
+    dut.commit_pending.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == SHADOW_BANK
+    assert await refused_writes(env) == refusals
+
+    # A COMMIT without SWAP never changes the bank, whatever the window got
+    await env.write("BEAM_CTRL", 0x00001)
+    await env.write("CTRL", 0x4)
+    assert int(dut.beam_shadow.value) == 0x00001
+    await env.pulse_ack(0)
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == SHADOW_BANK
+
+
+@cocotb.test()
+async def swap_with_beams_off(dut):
+    """A swap COMMIT with every beam off is taken like any commit, and the next COMMIT is accepted once it is no longer pending."""
+    env = await running_env(dut)
+    env.auto_ack = False
+    await env.write("BEAM_CTRL", 0)
+    await env.write("CTRL", 0x4 | CTRL_SWAP)
+    assert env.pulses["commit"] == 1
+    await env.pulse_ack(0)
+    dut.commit_pending.value = 1
+    await ClockCycles(dut.clk, 4)
+    dut.commit_pending.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == 0
+    await env.write("CTRL", 0x4)
+    assert env.pulses["commit"] == 2
+    assert not (await env.read("STATUS")) & STATUS_REFUSED
+
+
+@cocotb.test()
+async def beam_rule_12(dut):
+    """Rule 12 refuses a BEAM_CTRL change or a SWAP that leaves a subarray with blocks unnamed; a window write never does."""
+    env, _sub = await sub_running(dut)
+    dut.sub_blocks_active.value = 0b1100 << 8 | 0b0011
+
+    async def commit(bits, named):
+        commits = env.pulses["commit"]
+        refused = await env.read("COUNT_COMMIT_REFUSED")
+        await env.write("IRQ_STATUS", 0x3FF)
+        await env.write("CTRL", 0x4 | bits | (named << 4))
+        await ClockCycles(dut.clk, 4)
+        taken = env.pulses["commit"] - commits
+        counted = await env.read("COUNT_COMMIT_REFUSED") - refused
+        status = await env.read("STATUS")
+        assert taken + counted == 1, f"commit {bits:#x} named {named:#b}: {taken} taken, {counted} refused"
+        if counted:
+            assert status & STATUS_REFUSED and (await env.read("IRQ_STATUS")) & IRQ_COMMIT_REFUSED
+        return bool(taken)
+
+    # BEAM_CTRL changed, subarray 1 not named
+    await env.write("BEAM_CTRL", 0x00011)
+    assert not await commit(0, 0b0001)
+    assert not await commit(0, 0b0010)
+    assert await commit(0, 0b0011)
+    assert int(dut.beam_shadow.value) == 0x00011
+    # SWAP with BEAM_CTRL unchanged
+    assert not await commit(CTRL_SWAP, 0b0001)
+    assert await commit(CTRL_SWAP, 0)
+    assert int(dut.beam_shadow.value) == (1 << BANK_LSB) | 0x00011
+    assert await beam_status(env) == 0
+
+    # A window write, then a commit naming subarray 1 only: accepted, bank unchanged
+    assert await window_write(env, 0, 1, 0, 0x7F01_7F01) == AxiResp.OKAY
+    assert env.win_accesses[-1][:2] == (1, 0)
+    await env.write("SUB_CONFIG1", sub_config(0b1100, 3))
+    assert await commit(0, 0b0010)
+    assert int(dut.beam_shadow.value) == (1 << BANK_LSB) | 0x00011
+    assert await beam_status(env) == 0
+
+    # A START is not held to rule 12
+    await stop_and_finish(env)
+    await env.write("BEAM_CTRL", 0x00022)
+    starts = env.pulses["run_start"]
+    await env.write("CTRL", 0x1 | CTRL_SWAP)
+    assert env.pulses["run_start"] == starts + 1
+    assert int(dut.beam_shadow.value) == 0x00022
+
+
+@cocotb.test()
+async def window_refused_by_frames(dut):
+    """A window write is refused while a frame of the shadow bank holds a slot, never for frames of the bank in force; reads are never refused."""
+    env = await running_env(dut)
+    assert await window_write(env, 2, 5, 0, 0xDEAD_BEEF) == AxiResp.OKAY
+    dut.bank_frames.value = 0b10
+    await ClockCycles(dut.clk, 1)
+    assert await beam_status(env) == SHADOW_BANK | SHADOW_BUSY | (1 << 3)
+    assert await window_write(env, 2, 5, 0, 0x1234_5678) == AxiResp.SLVERR
+    assert await window_write(env, 3, 0, 1, 0x1234) == AxiResp.SLVERR
+    assert await refused_writes(env) == 2
+    assert await env.read(window_address(2, 5, 0)) == 0xDEAD_BEEF
+    assert len([a for a in env.win_accesses if a[0]]) == 1
+    dut.bank_frames.value = 0b01
+    await ClockCycles(dut.clk, 1)
+    assert await beam_status(env) == SHADOW_BANK | (1 << 2)
+    assert await window_write(env, 2, 5, 0, 0x1234_5678) == AxiResp.OKAY
+    assert await env.read(window_address(2, 5, 0)) == 0x1234_5678
+    assert await refused_writes(env) == 2
+    # Refusals set no interrupt cause
+    assert await env.read("IRQ_STATUS") == 0
+
+
+@cocotb.test()
+async def window_across_stop(dut):
+    """A STOP that cancels a pending swap: the swap stays applied, the older bank stays refused while its frames hold slots; a STOP before the ack leaves the bank."""
+    env = await running_env(dut)
+    env.auto_ack = False
+    await env.write("CTRL", 0x4 | CTRL_SWAP)
+    await env.pulse_ack(0)
+    dut.commit_pending.value = 1
+    dut.bank_frames.value = 0b11
+    await ClockCycles(dut.clk, 2)
+    await env.write("CTRL", 0x2)
+    dut.commit_pending.value = 0
+    await ClockCycles(dut.clk, 2)
+    status = await beam_status(env)
+    assert status & (SHADOW_BANK | SHADOW_BUSY) == SHADOW_BUSY, f"BEAM_STATUS {status:#x}"
+    assert await window_write(env, 0, 0, 0, 0x55) == AxiResp.SLVERR
+    dut.bank_frames.value = 0b10
+    await ClockCycles(dut.clk, 1)
+    assert await window_write(env, 0, 0, 0, 0x55) == AxiResp.OKAY
+    assert env.win_accesses[-1] == (1, 0, 0, 0, 0, 0x55), "window write did not reach the older bank"
+    dut.stop_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.stop_done.value = 0
+    dut.bank_frames.value = 0
+    await env.write("CTRL", 0x1)
+    assert int(dut.beam_shadow.value) >> BANK_LSB == 1, "START without SWAP left the newer bank"
+
+    # STOP before the ack: the commit never applies and its swap with it
+    await env.write("CTRL", 0x4 | CTRL_SWAP)
+    assert await beam_status(env) == SHADOW_BUSY
+    await env.write("CTRL", 0x2)
+    await env.pulse_ack(0)
+    await ClockCycles(dut.clk, 2)
+    assert await beam_status(env) == 0
+    assert await window_write(env, 1, 1, 1, 0x66) == AxiResp.OKAY
+    assert env.win_accesses[-1][:2] == (1, 0)
+    assert await refused_writes(env) == 1
+
+
+@cocotb.test()
+async def beam_counters(dut):
+    """Counters 28 and 29 count their events, 30 adds beam_sat_count each cycle, 31 counts refused window writes; cause 9 follows event 29."""
+    env = await running_env(dut)
+    await env.write("IRQ_ENABLE", 0x3FF)
+    await env.event(EVENT_BEAM_PACKET, 3)
+    assert await env.read("IRQ_STATUS") == 0
+    await env.event(EVENT_BEAM_DROPPED, 2)
+    assert await env.read("IRQ_STATUS") == IRQ_BEAM_DROPPED
+    await ReadOnly()
+    assert dut.irq.value == 1
+    await RisingEdge(dut.clk)
+    rng = random.Random(3)
+    counts = [64, 1, 0, 37, 64, 64, 5] + [rng.randrange(65) for _ in range(20)]
+    for count in counts:
+        dut.beam_sat_count.value = count
+        await RisingEdge(dut.clk)
+    dut.beam_sat_count.value = 0
+    dut.bank_frames.value = 0b10
+    for _ in range(3):
+        assert await window_write(env, 0, 0, 0, 0) == AxiResp.SLVERR
+    dut.bank_frames.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert await env.read("COUNT_BEAM_PACKET") == 3
+    assert await env.read("COUNT_BEAM_DROPPED") == 2
+    assert await env.read("COUNT_BEAM_SATURATED") == sum(counts)
+    assert await env.read("COUNT_WINDOW_REFUSED") == 3
+    # Inputs 30 and 31 are not counted
+    await env.event(EVENT_BEAM_SATURATED, 4)
+    await env.event(EVENT_WINDOW_REFUSED, 4)
+    assert await env.read("COUNT_BEAM_SATURATED") == sum(counts)
+    assert await env.read("COUNT_WINDOW_REFUSED") == 3
+    await env.write("CTRL", 0x8)
+    await ClockCycles(dut.clk, 2)
+    for name in ("COUNT_BEAM_PACKET", "COUNT_BEAM_DROPPED", "COUNT_BEAM_SATURATED", "COUNT_WINDOW_REFUSED"):
+        assert await env.read(name) == 0, name
+
+
+@cocotb.test()
+async def window_forwarding(dut):
+    """Window writes reach the shadow bank with their beam, antenna and word, reads return the bank word, one access at a time."""
+    env = await running_env(dut)
+    rng = random.Random(17)
+    stored = {}
+    for _ in range(40):
+        beam, ant, word = rng.randrange(4), rng.randrange(env.num_ant), rng.randrange(2)
+        data = rng.getrandbits(32)
+        env.win_delays.append(rng.randint(1, 6))
+        count = len(env.win_accesses)
+        assert await window_write(env, beam, ant, word, data) == AxiResp.OKAY
+        assert env.win_accesses[count:] == [(1, 1, beam, ant, word, window_stored(word, data))]
+        stored[(beam, ant, word)] = window_stored(word, data)
+    for (beam, ant, word), data in stored.items():
+        env.win_delays.append(rng.randint(1, 6))
+        value, resp = await env.read_resp(window_address(beam, ant, word))
+        assert resp == AxiResp.OKAY and value == data, f"beam {beam} antenna {ant} word {word}: {value:#x}"
+
+    # A read and a write issued together are both served, one after the other
+    count = len(env.win_accesses)
+    write = cocotb.start_soon(window_write(env, 3, env.num_ant - 1, 0, 0x0102_0304))
+    read = cocotb.start_soon(env.read_resp(window_address(1, 0, 1)))
+    assert await write == AxiResp.OKAY
+    value, resp = await read
+    assert resp == AxiResp.OKAY and value == stored.get((1, 0, 1), 0)
+    assert len(env.win_accesses) == count + 2
+
+    # A register write behind a window write waits for it
+    env.win_delays.append(20)
+    write = cocotb.start_soon(window_write(env, 0, 0, 0, 0xAA))
+    config = cocotb.start_soon(env.write("BEAM_CTRL", 0x00077))
+    assert await write == AxiResp.OKAY
+    assert await config == AxiResp.OKAY
+    assert await env.read("BEAM_CTRL") == 0x00077
+
+
+@cocotb.test()
+async def window_absent_antennas(dut):
+    """Window words of antennas the build lacks read zero and ignore writes with OKAY, without reaching hx_beam."""
+    env = await running_env(dut)
+    count = len(env.win_accesses)
+    for ant in range(env.num_ant, 64):
+        for word in (0, 1):
+            assert await window_write(env, ant % 4, ant, word, 0xFFFF_FFFF) == AxiResp.OKAY
+            value, resp = await env.read_resp(window_address(ant % 4, ant, word))
+            assert resp == AxiResp.OKAY and value == 0
+    assert len(env.win_accesses) == count
+    # The last antenna of the build is forwarded
+    assert await window_write(env, 3, env.num_ant - 1, 1, 0x1_ABCD) == AxiResp.OKAY
+    assert env.win_accesses[count:] == [(1, 1, 3, env.num_ant - 1, 1, 0xABCD)]
+    # Even a busy shadow bank does not refuse a missing antenna
+    if env.num_ant < 64:
+        dut.bank_frames.value = 0b10
+        await ClockCycles(dut.clk, 1)
+        assert await window_write(env, 0, 63, 0, 1) == AxiResp.OKAY
+        assert await refused_writes(env) == 0
