@@ -176,16 +176,28 @@ def walsh_indices(indices):
     return sum((index & ((1 << width) - 1)) << (width * a) for a, index in enumerate(indices))
 
 
+def beam_fields(enables=0, shifts=(0, 0, 0, 0), bank=0):
+    """Beam fields as carried by tokens, {bank, shift[3] .. shift[0], enables}."""
+    value = enables << D["HX_BEAM_ENABLE_LSB"] | bank << D["HX_BEAM_BANK_LSB"]
+    for beam, shift in enumerate(shifts):
+        value |= shift << (D["HX_BEAM_SHIFT_LSB"] + D["HX_BEAM_SHIFT_W"] * beam)
+    return value
+
+
+def beam_bank(beam):
+    return beam >> D["HX_BEAM_BANK_LSB"] & 1
+
+
 class Config:
     """One set of shadowed values: mode, width, groups, enables, the masks,
-    intervals, SK enables and SK windows of the subarrays, and the Walsh
-    fields and indices. After reset subarray 0 holds every block and takes
+    intervals, SK enables and SK windows of the subarrays, the Walsh
+    fields and indices, and the beam fields. After reset subarray 0 holds every block and takes
     the interval, the others are empty, and every SK enable and Walsh value
     is clear (section 5.1)."""
 
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
                  blocks=None, intervals=None, sk_enable=0, sk_windows=SK_WINDOWS_RESET,
-                 walsh=0, walsh_index=0):
+                 walsh=0, walsh_index=0, beam=0):
         self.groups = groups
         self.wide = wide
         self.mode = mode
@@ -196,6 +208,7 @@ class Config:
         self.sk_windows = sk_windows
         self.walsh = walsh
         self.walsh_index = walsh_index
+        self.beam = beam
         self.enabled = set(range(num_ant)) if ant_enable is None else {
             a for a in range(num_ant) if (ant_enable >> a) & 1}
         self.cfg = ((groups << D["HX_CFG_GROUPS_LSB"]) |
@@ -212,7 +225,7 @@ class Config:
 
     def merged(self, shadow, named, num_ant):
         """The values after a commit naming the subarrays in bit mask named:
-        global fields (the Walsh values among them) from the shadow, named
+        global fields (the Walsh and beam values among them) from the shadow, named
         subarrays from the shadow, the others unchanged."""
         blocks = [shadow.blocks[s] if named >> s & 1 else self.blocks[s] for s in range(NUM_SUB)]
         intervals = [shadow.intervals[s] if named >> s & 1 else self.intervals[s]
@@ -226,7 +239,7 @@ class Config:
         return Config(num_ant, shadow.groups, shadow.wide, shadow.mode,
                       ant_enable=shadow.enable_mask, blocks=blocks, intervals=intervals,
                       sk_enable=sk_enable, sk_windows=sk_windows, walsh=shadow.walsh,
-                      walsh_index=shadow.walsh_index)
+                      walsh_index=shadow.walsh_index, beam=shadow.beam)
 
     def sk_window(self, ant):
         """SK window that judges antenna ant, or None when its packets pass unjudged."""
@@ -270,10 +283,10 @@ class Entry:
 class IngestRef:
     def __init__(self, num_ant, groups=1, wide=0, mode=0, interval=0, ant_enable=None,
                  close_timeout=24576, ahead_limit=4, quorum=2, num_slots=None, blocks=None,
-                 intervals=None, walsh=0, walsh_index=0):
+                 intervals=None, walsh=0, walsh_index=0, beam=0):
         self.num_ant = num_ant
         self.shadow = Config(num_ant, groups, wide, mode, interval, ant_enable, blocks, intervals,
-                             walsh=walsh, walsh_index=walsh_index)
+                             walsh=walsh, walsh_index=walsh_index, beam=beam)
         self.close_timeout = close_timeout
         self.ahead_limit = ahead_limit
         self.quorum = quorum
@@ -314,9 +327,10 @@ class IngestRef:
         return self.shadow.enable_mask
 
     def set_shadow(self, **kw):
-        """New shadow values; the Walsh registers keep theirs unless given."""
+        """New shadow values; the Walsh and beam registers keep theirs unless given."""
         kw.setdefault("walsh", self.shadow.walsh)
         kw.setdefault("walsh_index", self.shadow.walsh_index)
+        kw.setdefault("beam", self.shadow.beam)
         self.shadow = Config(self.num_ant, **kw)
         return self.shadow
 
@@ -444,7 +458,7 @@ class IngestRef:
                                 "mask": mask, "cfg": entry.config.cfg,
                                 "blocks": entry.config.blocks_word,
                                 "intervals": entry.config.intervals_word, "epochs": entry.epoch,
-                                "walsh": entry.config.walsh})
+                                "walsh": entry.config.walsh, "beam": entry.config.beam})
             self.events["FRAME_ACCEPTED"] += 1
             if not entry.config.enabled <= entry.bitmap:
                 self.events["FRAME_INCOMPLETE"] += 1

@@ -16,8 +16,8 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSource
 
 from ingest_ref import (ALL_SUBS, D, Config, EVENT_NAMES, KEEP_ALL, SK_WINDOW_RESET, SK_WINDOWS_RESET,
-                        IngestRef, Packet, build_blocks, sk_fails, t_at_or_after, walsh_fields,
-                        walsh_indices)
+                        IngestRef, Packet, beam_bank, beam_fields, build_blocks, sk_fails,
+                        t_at_or_after, walsh_fields, walsh_indices)
 from unit_ports import NamedPorts, Waiters
 
 HARNESS_SOURCES = [
@@ -68,6 +68,9 @@ WORD_MASK = (1 << WORD_W) - 1
 T_MOD = 1 << D["HX_T_W"]
 SLOT_W = D["HX_SLOT_W"]
 SLOT_MASK = (1 << SLOT_W) - 1
+NUM_SLOTS = D["HX_NUM_SLOTS"]
+SLOT_STATE_W = D["HX_SLOT_STATE_W"]
+SLOT_FREE = 0
 
 
 def frame_cycles(num_ant):
@@ -182,6 +185,12 @@ class Tb:
         self.index_reads = []
         self.index_checks = 0
         self.decide_cycles = []
+        self.slot_banks = {}
+        self.free_before = False
+        self.fill_start_before = False
+        self.bank_checks = 0
+        self.bank_frames_seen = 0
+        self._held_before = {}
 
         # Reset from time zero, before any checker samples the random state
         dut.rst.value = 1
@@ -233,6 +242,7 @@ class Tb:
         data."""
         kw.setdefault("walsh", self.random_walsh())
         kw.setdefault("walsh_index", self.random_indices())
+        kw.setdefault("beam", self.random_beam())
         self.model = IngestRef(self.num_ant, **kw)
         dut = self.dut
         self.drive_shadow(self.model.shadow)
@@ -245,6 +255,10 @@ class Tb:
         step = self.rng.randrange(D["HX_WALSH_MAX_STEP"] + 1)
         return walsh_fields(1, step, self.rng.randrange(1 << step),
                             self.rng.getrandbits(D["HX_WALSH_OFFSET_W"]))
+
+    def random_beam(self):
+        return beam_fields(self.rng.getrandbits(4), [self.rng.getrandbits(4) for _ in range(4)],
+                           self.rng.getrandbits(1))
 
     def random_indices(self):
         return walsh_indices([self.rng.randrange(D["HX_WALSH_STEPS"])
@@ -263,6 +277,7 @@ class Tb:
         dut.sk_windows_shadow.value = self.sk_windows
         dut.walsh_shadow.value = shadow.walsh
         dut.walsh_index_shadow.value = shadow.walsh_index
+        dut.beam_shadow.value = shadow.beam
 
     async def _clock(self):
         # The first edge comes after reset is driven, so no checker samples
@@ -292,6 +307,11 @@ class Tb:
             self.cycle += 1
             rst = read("rst")
             tready = read("s_axis_tready")
+            if rst:
+                self.slot_banks = {}
+                self._held_before = {}
+                self.free_before = False
+                self.fill_start_before = False
             if rst and tready:
                 self.failures.append(f"cycle {self.cycle}: tready high in reset")
             if not rst and not tready:
@@ -310,6 +330,7 @@ class Tb:
                 self.sk_flags.append(read("sk_flag_ant"))
             self.pending_seen += read("commit_pending")
             self._track_commits()
+            self._check_bank_frames()
             if self.track_closes:
                 self._track_closes()
             if read("m_tok_valid") and read("m_tok_ready"):
@@ -319,8 +340,11 @@ class Tb:
                                  mask=read("m_tok_mask"), cfg=read("m_tok_cfg"),
                                  blocks=read("m_tok_blocks"),
                                  intervals=read("m_tok_intervals"),
-                                 epochs=read("m_tok_epochs"), walsh=read("m_tok_walsh"))
+                                 epochs=read("m_tok_epochs"), walsh=read("m_tok_walsh"),
+                                 beam=read("m_tok_beam"))
                     slots = (read("m_tok_slot"), read("m_tok_slot2"))
+                    for slot in slots:
+                        self.slot_banks[slot] = beam_bank(token["beam"])
                     self._check_token_index(token, slots[0])
                     wide = (token["cfg"] >> D["HX_CFG_WIDTH_LSB"]) & 1
                     if (slots[0] != slots[1]) != bool(wide):
@@ -355,6 +379,35 @@ class Tb:
             if got != want:
                 self.failures.append(f"cycle {self.cycle}: index entry of frame {key} read "
                                      f"{got:#x}, expected {want:#x}")
+
+    def _check_bank_frames(self):
+        """bank_frames (section 8.8) against the slot states of the cycle before: a slot
+        that has left its token keeps its frame's bank set, and with every slot FREE and no
+        fill_start in this cycle or the one before, no bank is set."""
+        read = self.read
+        banks = read("bank_frames")
+        self.bank_frames_seen |= banks
+        states = read("slot_state")
+        fill_start = read("fill_start_debug")
+        state = [(states >> (SLOT_STATE_W * slot)) & ((1 << SLOT_STATE_W) - 1)
+                 for slot in range(NUM_SLOTS)]
+        held = [slot for slot in range(NUM_SLOTS) if state[slot] != SLOT_FREE]
+        for slot in range(NUM_SLOTS):
+            if state[slot] == SLOT_FREE:
+                self.slot_banks.pop(slot, None)
+        if self.free_before and not self.fill_start_before and not fill_start:
+            self.bank_checks += 1
+            if banks:
+                self.failures.append(f"cycle {self.cycle}: bank_frames {banks:#b} with every slot FREE")
+        for slot, bank in self._held_before.items():
+            self.bank_checks += 1
+            if not banks >> bank & 1:
+                self.failures.append(f"cycle {self.cycle}: bank_frames {banks:#b} while slot {slot} "
+                                     f"of bank {bank} is held")
+        # Slots whose token has left are held with a known bank, checked next cycle
+        self._held_before = {slot: self.slot_banks[slot] for slot in held if slot in self.slot_banks}
+        self.free_before = not held
+        self.fill_start_before = bool(fill_start)
 
     def _check_token_index(self, token, slot):
         """The newest index write to the token's first slot holds its frame's indices."""
@@ -641,6 +694,8 @@ class Tb:
         assert value(self.dut.walsh_index_active) == self.model.active.walsh_index, \
             f"Walsh indices in force {value(self.dut.walsh_index_active):#x}, " \
             f"model {self.model.active.walsh_index:#x}"
+        assert value(self.dut.beam_active) == self.model.active.beam, \
+            f"beam fields in force {value(self.dut.beam_active):#x}, model {self.model.active.beam:#x}"
         self.check_acks()
         self.check_index_writes()
         if expect_reads:
@@ -1720,6 +1775,106 @@ async def test_walsh_untimed_commits(dut):
     assert token_walsh(tb) == [(5, 0, second_walsh), (6, 0, third_walsh), (7, 0, third_walsh)]
     assert active_walsh(tb) == (third_walsh, third_index)
     assert tb.commit_done == 2
+
+
+# ----------------------------------------------------------------------------
+# Beam fields and weight banks
+# ----------------------------------------------------------------------------
+def token_beam(tb):
+    return [(t["t"], t["beam"]) for t in tb.tokens if not t["stop"]]
+
+
+@cocotb.test()
+async def test_beam_timed_commit(dut):
+    """Beam fields and bank of a timed commit: tokens before t_c keep the old ones, beam_active follows the token at t_c."""
+    old = beam_fields(0b0101, (1, 2, 3, 4), 0)
+    new = beam_fields(0b1010, (15, 0, 7, 9), 1)
+    tb = await setup(dut, quorum=1, interval=2, close_timeout=400000, watchdog_cycles=400_000, beam=old)
+    await tb.start()
+    assert value(dut.beam_active) == old
+    await tb.frame(9)
+    assert await tb.commit_timed(16, interval=2, beam=new) == "accepted"
+    for t in (11, 15):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 1
+    assert value(dut.beam_active) == old
+    for t in (16, 17):
+        assert await tb.frame(t) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.drain()
+    assert int(dut.commit_pending.value) == 0
+    assert value(dut.beam_active) == new
+    await tb.stop()
+    tb.check()
+    assert token_beam(tb) == [(9, old), (11, old), (15, old), (16, new), (17, new)], token_beam(tb)
+
+
+@cocotb.test()
+async def test_beam_untimed_commits(dut):
+    """Beam fields through a start, a commit at once and a commit resolved at t_c = 6."""
+    first = beam_fields(0b0001, (3, 0, 0, 0), 0)
+    second = beam_fields(0b1111, (0, 5, 10, 15), 1)
+    third = beam_fields(0b0000, (2, 2, 2, 2), 0)
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=600_000, beam=first)
+    await tb.start()
+    assert value(dut.beam_active) == first
+    assert await tb.commit(beam=second) is None
+    await ClockCycles(dut.clk, 2)
+    assert value(dut.beam_active) == second
+    await tb.frame(5)
+    await tb.drain()
+    assert await tb.commit(beam=third) == 6
+    assert value(dut.beam_active) == second
+    await tb.frame(6)
+    await tb.frame(7)
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert token_beam(tb) == [(5, second), (6, third), (7, third)], token_beam(tb)
+    assert value(dut.beam_active) == third
+
+
+async def bank_frames_after(tb, cycles=4):
+    await ClockCycles(tb.dut.clk, cycles)
+    await ReadOnly()
+    banks = value(tb.dut.bank_frames)
+    await RisingEdge(tb.dut.clk)
+    return banks
+
+
+@cocotb.test()
+async def test_bank_frames(dut):
+    """bank_frames follows the bank of every frame from its opening until its slots are FREE again."""
+    bank0 = beam_fields(0b0001, (0, 0, 0, 0), 0)
+    bank1 = beam_fields(0b0001, (0, 0, 0, 0), 1)
+    tb = await setup(dut, quorum=1, close_timeout=400000, watchdog_cycles=400_000, beam=bank0)
+    await tb.start()
+    assert await bank_frames_after(tb) == 0
+
+    # An open frame (one antenna so far) holds its slot in FILL
+    tb.compute_enabled = False
+    await tb.frame(3, ants=[0], wait=True)
+    assert await bank_frames_after(tb, 20) == 0b01
+    await tb.frame(3, ants=range(1, tb.num_ant), wait=True)
+    await ClockCycles(dut.clk, 100)
+    assert len(tb.tokens) == 1
+    assert await bank_frames_after(tb) == 0b01
+
+    # A commit that swaps to bank 1 at t_c = 4, with frames of both banks held
+    assert await tb.commit(beam=bank1) == 4
+    await tb.frame(4, wait=True)
+    await ClockCycles(dut.clk, 100)
+    assert len(tb.tokens) == 2
+    assert await bank_frames_after(tb) == 0b11
+
+    # Compute releases both slots
+    tb.compute_enabled = True
+    await tb.drain()
+    assert await bank_frames_after(tb) == 0
+    await tb.stop()
+    tb.check()
+    assert token_beam(tb) == [(3, bank0), (4, bank1)]
+    assert tb.bank_checks > 0 and tb.bank_frames_seen == 0b11
 
 
 # ----------------------------------------------------------------------------
