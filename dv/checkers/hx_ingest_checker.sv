@@ -91,7 +91,9 @@ module hx_ingest_checker #(
     input logic                             timed_misaligned,
     input logic                             anchor_valid,
     input logic                             index_wr_valid,
-    input logic [           `HX_SLOT_W-1:0] index_wr_slot
+    input logic [           `HX_SLOT_W-1:0] index_wr_slot,
+    input logic [           `HX_BEAM_W-1:0] tok_beam,
+    input logic [       `HX_BEAM_BANKS-1:0] bank_frames
 );
 
   // State is random until a reset has been seen at two edges, because the
@@ -613,6 +615,19 @@ module hx_ingest_checker #(
   cover property (@(posedge clk) disable iff (inactive)
       tok_valid && tok_ready && !tok_stop && last_valid && tok_epochs != last_epochs &&
       tok_epochs != ~last_epochs);
+
+  // A frame waiting at the queue head holds its slot, so its bank is in use
+  a_token_bank :
+  assert property (@(posedge clk) disable iff (inactive)
+      tok_valid && !tok_stop |-> bank_frames[tok_beam[`HX_BEAM_BANK_LSB]])
+  else $error("token of bank %0d without its bank_frames bit", tok_beam[`HX_BEAM_BANK_LSB]);
+
+  a_bank_frames_reset :
+  assert property (@(posedge clk) disable iff (!reset_seen) $past(rst) |-> bank_frames == '0)
+  else $error("bank_frames set in the cycle after reset");
+
+  c_both_banks :
+  cover property (@(posedge clk) disable iff (inactive) bank_frames == 2'b11);
 
   c_window_full :
   cover property (@(posedge clk) disable iff (inactive) entry_valid == 2'b11);

@@ -132,7 +132,9 @@ bind hx_ingest hx_ingest_checker #(
     .timed_misaligned    (u_config.timed_misaligned_reg),
     .anchor_valid        (anchor_valid),
     .index_wr_valid      (index_wr_valid),
-    .index_wr_slot       (index_wr_slot)
+    .index_wr_slot       (index_wr_slot),
+    .tok_beam            (m_tok_beam),
+    .bank_frames         (bank_frames)
 );
 
 bind hx_ingest hx_handshake_checker #(
