@@ -2547,15 +2547,16 @@ async def window_across_stop(dut):
     dut.bank_frames.value = 0b11
     await ClockCycles(dut.clk, 2)
     await env.write("CTRL", 0x2)
-    dut.commit_pending.value = 0
     await ClockCycles(dut.clk, 2)
     status = await beam_status(env)
     assert status & (SHADOW_BANK | SHADOW_BUSY) == SHADOW_BUSY, f"BEAM_STATUS {status:#x}"
     assert await window_write(env, 0, 0, 0, 0x55) == AxiResp.SLVERR
+    # The STOP ends the swap itself, even while commit_pending is still seen high
     dut.bank_frames.value = 0b10
     await ClockCycles(dut.clk, 1)
     assert await window_write(env, 0, 0, 0, 0x55) == AxiResp.OKAY
     assert env.win_accesses[-1] == (1, 0, 0, 0, 0, 0x55), "window write did not reach the older bank"
+    dut.commit_pending.value = 0
     dut.stop_done.value = 1
     await RisingEdge(dut.clk)
     dut.stop_done.value = 0
