@@ -432,7 +432,12 @@ module hx_ftbuf #(
   // --------------------------------------------------------------------------
   // Slot macros
   // --------------------------------------------------------------------------
-  wire [WORD_W-1:0] macro_rdata[0:NUM_SLOTS*MACROS-1];
+  wire [          WORD_W-1:0] macro_rdata[0:NUM_SLOTS*MACROS-1];
+  // Macro enables of each reader, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_SLOTS*MACROS-1:0] macro_read;
+  wire [NUM_SLOTS*MACROS-1:0] macro_beam;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar slot_index;
   genvar macro_index;
@@ -460,6 +465,8 @@ module hx_ftbuf #(
         assign addr = write_hit ? write_addr : beam_hit ? (INDEX[0] ? beam_addr1 : beam_addr0) :
             read_addr;
         assign wdata = INDEX[0] ? wr_data[WORD_W+:WORD_W] : wr_data[0+:WORD_W];
+        assign macro_read[slot_index*MACROS+macro_index] = read_hit;
+        assign macro_beam[slot_index*MACROS+macro_index] = beam_hit;
 
         hx_ram_sp #(
             .WIDTH(WORD_W),

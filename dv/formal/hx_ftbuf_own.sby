@@ -2,7 +2,7 @@
 # Paths are relative to the repository root, where make formal runs sby
 [options]
 mode prove
-depth 3
+depth 7
 
 [engines]
 smtbmc bitwuzla

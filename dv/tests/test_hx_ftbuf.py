@@ -74,6 +74,8 @@ class Tb:
         self.read_issue = []
         self.index_log = []
         self.index_issue = []
+        self.beam_log = []
+        self.beam_index_log = []
         # Reset from time zero, before any checker samples the random state
         dut.rst.value = 1
         cocotb.start_soon(self._clock())
@@ -84,7 +86,11 @@ class Tb:
                      "fill_start_slot2", "fill_done_slot2", "acquire_slot2", "release_slot2",
                      "wr_slot", "wr_ant", "wr_ch", "wr_pair", "wr_data", "rd_slot", "rd_quad",
                      "rd_ch", "rd_chunk", "index_wr_valid", "index_wr_slot", "index_wr_data",
-                     "index_rd_valid", "index_rd_slot"):
+                     "index_rd_valid", "index_rd_slot", "acquire_beam", "beam_rd_req",
+                     "beam_rd_slot", "beam_rd_ch", "beam_rd_pair", "beam_rd_ant0",
+                     "beam_rd_ant1", "beam_rd_prefer", "beam_index_rd_valid",
+                     "beam_index_rd_slot", "beam_done_valid", "beam_done_slot",
+                     "beam_done_pair", "beam_done_slot2"):
             getattr(dut, name).value = 0
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._watchdog(watchdog_cycles))
@@ -116,6 +122,10 @@ class Tb:
                                    if dut.index_rd_data.value.is_resolvable else None))
             if int(dut.index_rd_valid.value):
                 self.index_issue.append(self.cycle)
+            if int(dut.beam_rd_data_valid.value):
+                self.beam_log.append((self.cycle, dut.beam_rd_data.value.to_unsigned()))
+            self.beam_index_log.append((self.cycle, dut.beam_index_rd_data.value.to_unsigned()
+                                        if dut.beam_index_rd_data.value.is_resolvable else None))
 
     async def reset(self):
         self.dut.rst.value = 1
@@ -683,3 +693,492 @@ async def test_index_wrong_owner(dut):
     # Once released, the entry is no longer readable
     await tb.expect_ok("release_valid", 2, FREE)
     await refused_read(2)
+
+
+# ----------------------------------------------------------------------------
+# Beam reader: owed slots, grant, data and index port
+# ----------------------------------------------------------------------------
+BEAM_INPUTS = ("beam_rd_req", "beam_rd_slot", "beam_rd_ch", "beam_rd_pair", "beam_rd_ant0",
+               "beam_rd_ant1", "beam_rd_prefer")
+
+
+def owed_slots(dut):
+    word = dut.slot_owed.value.to_unsigned()
+    return [s for s in range(NUM_SLOTS) if word >> s & 1]
+
+
+async def take_frame(tb, slot, beam, pair=0, slot2=0, salt=None):
+    """FREE to COMPUTE for one frame, its words and index entry written in FILL."""
+    await tb.expect_ok("fill_start", slot, FILL, pair, slot2)
+    if salt is not None:
+        await tb.fill(slot, salt)
+        if pair:
+            await tb.fill(slot2, salt + 1)
+    await tb.write_index(slot, tb.entry(slot, salt or 0))
+    await tb.expect_ok("fill_done", slot, READY, pair, slot2)
+    tb.dut.acquire_beam.value = beam
+    await tb.expect_ok("acquire", slot, COMPUTE, pair, slot2)
+    tb.dut.acquire_beam.value = 0
+
+
+async def release_at_edge(tb, name, slot, pair=0, slot2=0):
+    """Pulse a release and return the states seen just after its edge."""
+    await FallingEdge(tb.dut.clk)
+    tb.drive(name, slot, pair, slot2)
+    await RisingEdge(tb.dut.clk)
+    await ReadOnly()
+    states = tb.states()
+    owed = owed_slots(tb.dut)
+    await FallingEdge(tb.dut.clk)
+    getattr(tb.dut, name).value = 0
+    return states, owed
+
+
+async def release_both_at_edge(tb, slot, pair=0, slot2=0):
+    await FallingEdge(tb.dut.clk)
+    tb.drive("release_valid", slot, pair, slot2)
+    tb.drive("beam_done_valid", slot, pair, slot2)
+    await RisingEdge(tb.dut.clk)
+    await ReadOnly()
+    states = tb.states()
+    await FallingEdge(tb.dut.clk)
+    tb.dut.release_valid.value = 0
+    tb.dut.beam_done_valid.value = 0
+    return states
+
+
+async def refused_compute_read(tb, slot):
+    before = len(tb.errors)
+    tb.drive_read(slot, 0, 0, 0)
+    await RisingEdge(tb.dut.clk)
+    tb.dut.rd_valid.value = 0
+    await ClockCycles(tb.dut.clk, LATENCY + 2)
+    assert len(tb.errors) == before + 1, f"compute read of released slot {slot} not flagged"
+    assert tb.read_log == [], "a refused compute read returned data"
+    tb.read_issue.clear()
+
+
+async def beam_request(tb, slot, req=0b01, ant0=0, ant1=0, ch=0, pair=0, prefer=0):
+    """One cycle of beam requests; returns the grant seen in that cycle."""
+    dut = tb.dut
+    await FallingEdge(dut.clk)
+    dut.beam_rd_req.value = req
+    dut.beam_rd_slot.value = slot
+    dut.beam_rd_ch.value = ch
+    dut.beam_rd_pair.value = pair
+    dut.beam_rd_ant0.value = ant0
+    dut.beam_rd_ant1.value = ant1
+    dut.beam_rd_prefer.value = prefer
+    await ReadOnly()
+    grant = dut.beam_rd_grant.value.to_unsigned()
+    await FallingEdge(dut.clk)
+    dut.beam_rd_req.value = 0
+    return grant
+
+
+def drive_read_at_fall(tb, *step):
+    """A compute read driven after a falling edge, logged as drive_read logs one
+    driven in the cycle of the rising edge before it."""
+    tb.drive_read(*step)
+    issued, *fields = tb.read_issue[-1]
+    tb.read_issue[-1] = (tb.cycle - 1, *fields)
+
+
+async def refused_beam_access(tb, slot):
+    """A beam read, an index read and a release of a slot that is not owed are flagged."""
+    dut = tb.dut
+    states = tb.states()
+    before = len(tb.errors)
+    words = len(tb.beam_log)
+    grant = await beam_request(tb, slot, req=0b11)
+    await ClockCycles(dut.clk, 2)
+    assert grant == 0, f"beam read of slot {slot} granted although not owed"
+    assert len(tb.errors) == before + 1, f"beam read of slot {slot} not flagged"
+    held = tb.beam_index_log[-1][1]
+    await FallingEdge(dut.clk)
+    dut.beam_index_rd_valid.value = 1
+    dut.beam_index_rd_slot.value = slot
+    await FallingEdge(dut.clk)
+    dut.beam_index_rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    assert len(tb.errors) == before + 2, f"beam index read of slot {slot} not flagged"
+    assert tb.beam_index_log[-1][1] == held, "a refused beam index read changed the output"
+    await release_at_edge(tb, "beam_done_valid", slot)
+    await ClockCycles(dut.clk, 2)
+    assert len(tb.errors) == before + 3, f"beam release of slot {slot} not flagged"
+    assert tb.states() == states and len(tb.beam_log) == words
+
+
+@cocotb.test()
+async def test_owed_compute_first(dut):
+    """Compute releases an owed slot first: it stays in COMPUTE until hx_beam releases it."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 2, beam=1, salt=11)
+    assert owed_slots(dut) == [2] and tb.errors == []
+
+    states, owed = await release_at_edge(tb, "release_valid", 2)
+    assert states[2] == COMPUTE and owed == [2], f"compute release moved the owed slot: {states}"
+    await ClockCycles(dut.clk, 20)
+    assert tb.states()[2] == COMPUTE and tb.errors == []
+
+    # Compute may no longer read the slot or its index entry, nor release it again
+    await refused_compute_read(tb, 2)
+    before = len(tb.errors)
+    await tb.read_index([2])
+    assert len(tb.errors) == before + 1, "compute index read after the release not flagged"
+    await tb.expect_error("release_valid", 2)
+
+    # hx_beam still reads it, and no request may fill it
+    grant = await beam_request(tb, 2, req=0b01, ant0=5, ch=1, pair=3)
+    await ClockCycles(dut.clk, LATENCY + 2)
+    assert grant == 0b01
+    assert tb.beam_log[-1][1] == tb.word(2, 5, 1, 6, 11)
+    await tb.expect_error("fill_start", 2)
+
+    # The later release frees it in the cycle after
+    errors = len(tb.errors)
+    states, owed = await release_at_edge(tb, "beam_done_valid", 2)
+    assert states[2] == FREE and owed == [], f"slot not FREE after the later release: {states}"
+    await ClockCycles(dut.clk, 2)
+    assert len(tb.errors) == errors
+    await refused_beam_access(tb, 2)
+
+
+@cocotb.test()
+async def test_owed_beam_first(dut):
+    """hx_beam releases first: compute keeps the slot and frees it with its own release."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 0, beam=1, salt=12)
+    states, owed = await release_at_edge(tb, "beam_done_valid", 0)
+    assert states[0] == COMPUTE and owed == [], f"beam release moved the slot: {states}"
+    await ClockCycles(dut.clk, 2)
+    assert tb.errors == []
+
+    # No longer owed: beam accesses are refused, compute reads go on
+    await refused_beam_access(tb, 0)
+    for step in tb.read_steps(0)[:32]:
+        tb.drive_read(*step)
+        await RisingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    tb.check_reads({0: 12})
+
+    errors = len(tb.errors)
+    states, _ = await release_at_edge(tb, "release_valid", 0)
+    assert states[0] == FREE, f"slot not FREE after compute's release: {states}"
+    await ClockCycles(dut.clk, 2)
+    assert len(tb.errors) == errors
+
+
+@cocotb.test()
+async def test_owed_both_same_cycle(dut):
+    """Both releases in one cycle free the slot in the next; a frame without beams is never owed."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 5, beam=1)
+    states = await release_both_at_edge(tb, 5)
+    assert states[5] == FREE
+    await ClockCycles(dut.clk, 2)
+    assert tb.errors == [] and owed_slots(dut) == []
+
+    # Beams off: compute's release alone frees the slot, hx_beam may not touch it
+    await take_frame(tb, 3, beam=0)
+    assert owed_slots(dut) == []
+    await refused_beam_access(tb, 3)
+    states, _ = await release_at_edge(tb, "release_valid", 3)
+    assert states[3] == FREE
+
+
+@cocotb.test()
+async def test_owed_pairs(dut):
+    """The two slots of an owed 8-bit frame stay together and are released only together."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 1, beam=1, pair=1, slot2=4, salt=13)
+    assert owed_slots(dut) == [1, 4]
+
+    # Either release must name the whole frame
+    await tb.expect_error("beam_done_valid", 1)
+    await tb.expect_error("beam_done_valid", 4)
+    await tb.expect_error("beam_done_valid", 1, pair=1, slot2=0)
+    await tb.expect_ok("release_valid", 4, COMPUTE, pair=1, slot2=1)
+    assert tb.states()[1] == COMPUTE and owed_slots(dut) == [1, 4]
+
+    # The second slot is read by hx_beam after compute's release
+    grant = await beam_request(tb, 4, req=0b10, ant1=3, ch=2, pair=7)
+    await ClockCycles(dut.clk, LATENCY + 2)
+    assert grant == 0b10 and tb.beam_log[-1][1] == tb.word(4, 3, 2, 15, 14)
+
+    states, owed = await release_at_edge(tb, "beam_done_valid", 1, 1, 4)
+    assert states[1] == FREE and states[4] == FREE and owed == []
+    assert len(tb.errors) == 3
+
+    # Released by hx_beam first, then by compute
+    await take_frame(tb, 4, beam=1, pair=1, slot2=2)
+    await tb.expect_ok("beam_done_valid", 4, COMPUTE, pair=1, slot2=2)
+    assert tb.states()[2] == COMPUTE and owed_slots(dut) == []
+    states, _ = await release_at_edge(tb, "release_valid", 2, 1, 4)
+    assert states[2] == FREE and states[4] == FREE
+
+
+def expected_grant(num_ant, req, prefer, rd_valid, same_slot, rd_chunk, rd_quad, ants):
+    """Grant rule of the beam read port, from the interface specification."""
+    free = []
+    for parity in range(2):
+        conflict = rd_valid and same_slot and (rd_chunk & 1) == parity
+        if num_ant > 32:
+            conflict = conflict and (rd_quad >> 3 & 1) == (ants[parity] >> 5 & 1)
+        free.append(not conflict)
+    offer = [bool(req >> parity & 1) and free[parity] for parity in range(2)]
+    if offer[prefer]:
+        return 1 << prefer
+    if offer[1 - prefer]:
+        return 1 << (1 - prefer)
+    return 0
+
+
+@cocotb.test()
+async def test_grant_rule(dut):
+    """Every conflict case of a compute read and the two beam requests, with the preference."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 1, beam=1, salt=21)
+    await take_frame(tb, 3, beam=1, salt=22)
+    highs = (0, 1) if tb.num_ant > 32 else (0,)
+    quads = tb.num_ant // READ_ANTS
+    cases = 0
+    for rd_valid in (0, 1):
+        for rd_slot in (1, 3):
+            for rd_chunk in (4, 9):
+                for quad_high in highs:
+                    for high0 in highs:
+                        for high1 in highs:
+                            for req in range(4):
+                                for prefer in (0, 1):
+                                    rd_quad = (quad_high << 3) | tb.rng.randrange(min(quads, 8))
+                                    ants = [(high0 << 5) | tb.rng.randrange(32),
+                                            (high1 << 5) | tb.rng.randrange(32)]
+                                    await FallingEdge(dut.clk)
+                                    dut.rd_valid.value = rd_valid
+                                    dut.rd_slot.value = rd_slot
+                                    dut.rd_quad.value = rd_quad
+                                    dut.rd_ch.value = 1
+                                    dut.rd_chunk.value = rd_chunk
+                                    if rd_valid:
+                                        tb.read_issue.append((tb.cycle - 1, rd_slot, rd_quad,
+                                                              1, rd_chunk))
+                                    dut.beam_rd_req.value = req
+                                    dut.beam_rd_slot.value = 1
+                                    dut.beam_rd_ch.value = 2
+                                    dut.beam_rd_pair.value = 5
+                                    dut.beam_rd_ant0.value = ants[0]
+                                    dut.beam_rd_ant1.value = ants[1]
+                                    dut.beam_rd_prefer.value = prefer
+                                    await ReadOnly()
+                                    got = dut.beam_rd_grant.value.to_unsigned()
+                                    want = expected_grant(tb.num_ant, req, prefer, rd_valid,
+                                                          rd_slot == 1, rd_chunk, rd_quad, ants)
+                                    assert got == want, (
+                                        f"grant {got:02b}, expected {want:02b}: rd_valid "
+                                        f"{rd_valid} slot {rd_slot} chunk {rd_chunk} quad "
+                                        f"{rd_quad} req {req:02b} ants {ants} prefer {prefer}")
+                                    cases += 1
+    await FallingEdge(dut.clk)
+    dut.rd_valid.value = 0
+    dut.beam_rd_req.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    tb.check_reads({1: 21, 3: 22})
+    assert tb.errors == []
+    assert cases == 2 * 2 * 2 * len(highs) ** 3 * 4 * 2
+
+
+async def beam_pass(tb, slots, compute_slot, salts, width):
+    """Read every word of a frame through the beam port, one chunk pair at a time.
+
+    A compute stream reads compute_slot (possibly the same slot) in most
+    cycles with random quads and chunks, so beam requests meet compute reads on
+    every macro. Without compute_slot no compute read is made. Returns the
+    words granted, in grant order, with their grant cycles.
+    """
+    dut = tb.dut
+    rng = tb.rng
+    chunks = 2 * CHUNKS if width == 8 else CHUNKS
+    expected = []
+    cycles = []
+    compute_steps = tb.read_steps(compute_slot) if compute_slot is not None else []
+    rng.shuffle(compute_steps)
+    for ch in range(CHANNELS):
+        for chunk_pair in range(chunks // 2):
+            slot = slots[0] if chunk_pair < CHUNKS // 2 else slots[1]
+            pair = chunk_pair % (CHUNKS // 2)
+            queues = [list(range(tb.num_ant)), list(range(tb.num_ant))]
+            while queues[0] or queues[1]:
+                await FallingEdge(dut.clk)
+                if compute_steps and rng.random() < 0.8:
+                    drive_read_at_fall(tb, *compute_steps.pop())
+                else:
+                    dut.rd_valid.value = 0
+                req = (int(bool(queues[0]))) | (int(bool(queues[1])) << 1)
+                dut.beam_rd_req.value = req
+                dut.beam_rd_slot.value = slot
+                dut.beam_rd_ch.value = ch
+                dut.beam_rd_pair.value = pair
+                dut.beam_rd_ant0.value = queues[0][0] if queues[0] else 0
+                dut.beam_rd_ant1.value = queues[1][0] if queues[1] else 0
+                dut.beam_rd_prefer.value = rng.randrange(2)
+                await ReadOnly()
+                grant = dut.beam_rd_grant.value.to_unsigned()
+                assert grant in (0, 1, 2), f"grant {grant:02b}"
+                if grant:
+                    parity = grant >> 1
+                    ant = queues[parity].pop(0)
+                    expected.append(tb.word(slot, ant, ch, 2 * pair + parity, salts[slot]))
+                    cycles.append(tb.cycle)
+    await FallingEdge(dut.clk)
+    dut.beam_rd_req.value = 0
+    dut.rd_valid.value = 0
+    await ClockCycles(dut.clk, LATENCY + 2)
+    return expected, cycles
+
+
+def check_beam_words(tb, expected, cycles):
+    assert len(tb.beam_log) == len(expected), \
+        f"{len(tb.beam_log)} beam words for {len(expected)} grants"
+    for index, ((seen, data), want, granted) in enumerate(zip(tb.beam_log, expected, cycles)):
+        assert seen - granted == LATENCY, f"beam word {index}: latency {seen - granted}"
+        assert data == want, f"beam word {index} differs from the word written"
+    tb.beam_log.clear()
+
+
+@cocotb.test()
+async def test_beam_data_4bit(dut):
+    """Every word of a 4-bit frame read back through the beam port under compute reads."""
+    tb = Tb(dut, watchdog_cycles=200_000)
+    await tb.reset()
+    await take_frame(tb, 2, beam=1, salt=31)
+    await take_frame(tb, 5, beam=0, salt=32)
+    # Compute reads of the beam's own slot, then of another slot
+    expected, cycles = await beam_pass(tb, (2, 2), 2, {2: 31}, 4)
+    check_beam_words(tb, expected, cycles)
+    tb.check_reads({2: 31, 5: 32})
+    expected, cycles = await beam_pass(tb, (2, 2), 5, {2: 31}, 4)
+    check_beam_words(tb, expected, cycles)
+    tb.check_reads({2: 31, 5: 32})
+    assert tb.errors == []
+
+
+@cocotb.test()
+async def test_beam_data_8bit(dut):
+    """Every word of an 8-bit frame, chunks 0 to 15 in the first slot and 16 to 31 in the second."""
+    tb = Tb(dut, watchdog_cycles=200_000)
+    await tb.reset()
+    await take_frame(tb, 3, beam=1, pair=1, slot2=0, salt=41)
+    expected, cycles = await beam_pass(tb, (3, 0), 0, {3: 41, 0: 42}, 8)
+    check_beam_words(tb, expected, cycles)
+    tb.check_reads({0: 42})
+    # After compute's release the beam pass runs alone
+    await tb.expect_ok("release_valid", 3, COMPUTE, pair=1, slot2=0)
+    expected, cycles = await beam_pass(tb, (3, 0), None, {3: 41, 0: 42}, 8)
+    check_beam_words(tb, expected, cycles)
+    assert tb.errors == []
+
+
+@cocotb.test()
+async def test_beam_index_port(dut):
+    """The second index port reads owed slots only, two cycles after the read, beside compute's."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 0, beam=1, salt=51)
+    await take_frame(tb, 4, beam=0, salt=52)
+    await take_frame(tb, 2, beam=1, pair=1, slot2=5, salt=53)
+
+    async def both_reads(beam_slot, compute_slot):
+        issued = len(tb.beam_index_log)
+        await FallingEdge(dut.clk)
+        dut.beam_index_rd_valid.value = 1
+        dut.beam_index_rd_slot.value = beam_slot
+        dut.index_rd_valid.value = 1
+        dut.index_rd_slot.value = compute_slot
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        first = tb.cycle
+        await FallingEdge(dut.clk)
+        dut.beam_index_rd_valid.value = 0
+        dut.index_rd_valid.value = 0
+        await ClockCycles(dut.clk, LATENCY + 2)
+        beam = dict(tb.beam_index_log)
+        compute = dict(tb.index_log)
+        assert len(tb.beam_index_log) > issued
+        return beam[first + LATENCY - 1], compute[first + LATENCY - 1]
+
+    beam, compute = await both_reads(0, 4)
+    assert beam == tb.entry(0, 51) and compute == tb.entry(4, 52)
+    beam, compute = await both_reads(2, 2)
+    assert beam == tb.entry(2, 53) and compute == tb.entry(2, 53)
+    assert tb.errors == []
+
+    # After compute's release the entry stays readable by hx_beam and
+    # cannot be rewritten
+    await tb.expect_ok("release_valid", 0, COMPUTE)
+    before = len(tb.errors)
+    await tb.write_index(0, tb.entry(0, 99))
+    await ClockCycles(dut.clk, 2)
+    assert len(tb.errors) == before + 1, "index write to an owed slot not flagged"
+    beam, _ = await both_reads(0, 4)
+    assert beam == tb.entry(0, 51)
+
+    # Not owed or not COMPUTE: refused
+    await refused_beam_access(tb, 4)
+    await tb.expect_ok("fill_start", 1, FILL)
+    await refused_beam_access(tb, 1)
+    await tb.expect_ok("beam_done_valid", 0, FREE)
+
+
+@cocotb.test()
+async def test_reset_with_owed(dut):
+    """Reset with owed slots, one released by compute: all FREE, nothing owed, ports quiet."""
+    tb = Tb(dut)
+    await tb.reset()
+    await take_frame(tb, 0, beam=1, salt=61)
+    await take_frame(tb, 1, beam=1, pair=1, slot2=2, salt=62)
+    await tb.expect_ok("release_valid", 0, COMPUTE)
+    assert owed_slots(dut) == [0, 1, 2]
+
+    # Reset with a beam read and a beam index read in flight
+    await FallingEdge(dut.clk)
+    dut.beam_rd_req.value = 0b11
+    dut.beam_rd_slot.value = 1
+    dut.beam_rd_ant0.value = 1
+    dut.beam_rd_ant1.value = 2
+    dut.beam_index_rd_valid.value = 1
+    dut.beam_index_rd_slot.value = 1
+    await RisingEdge(dut.clk)
+    dut.rst.value = 1
+    await FallingEdge(dut.clk)
+    dut.beam_rd_req.value = 0
+    dut.beam_index_rd_valid.value = 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert tb.states() == [FREE] * NUM_SLOTS and owed_slots(dut) == []
+    assert int(dut.beam_rd_data_valid.value) == 0 and int(dut.access_error.value) == 0
+    await RisingEdge(dut.clk)
+    dut.rst.value = 0
+    tb.beam_log.clear()
+
+    # First cycle after reset: a fill start is taken and a beam request is refused
+    errors = len(tb.errors)
+    await FallingEdge(dut.clk)
+    dut.fill_start.value = 1
+    dut.fill_start_slot.value = 1
+    dut.beam_rd_req.value = 0b01
+    dut.beam_rd_slot.value = 0
+    await ReadOnly()
+    assert dut.beam_rd_grant.value.to_unsigned() == 0
+    await FallingEdge(dut.clk)
+    dut.fill_start.value = 0
+    dut.beam_rd_req.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert tb.states()[1] == FILL and tb.beam_log == []
+    assert len(tb.errors) == errors + 1, "beam request after reset not flagged"
