@@ -22,6 +22,12 @@ module hx_xeng #(
     output wire                         m_axis_tlast,
     output wire                         m_axis_tvalid,
     input  wire                         m_axis_tready,
+    // Beam packets
+    output wire [       `HX_AXIS_W-1:0] m_axis_beam_tdata,
+    output wire [  `HX_AXIS_KEEP_W-1:0] m_axis_beam_tkeep,
+    output wire                         m_axis_beam_tlast,
+    output wire                         m_axis_beam_tvalid,
+    input  wire                         m_axis_beam_tready,
     // External memory
     output wire [     `HX_AXI_ID_W-1:0] m_axi_awid,
     output wire [   `HX_AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -108,7 +114,8 @@ module hx_xeng #(
   localparam RESET_OPNET = 7;
   localparam RESET_LTA = 8;
   localparam RESET_READOUT = 9;
-  localparam RESET_ENGINE = 10;
+  localparam RESET_BEAM = 10;
+  localparam RESET_ENGINE = 11;
   localparam RESET_COPIES = RESET_ENGINE + NUM_ENG;
 
   wire                    rst;
@@ -139,6 +146,7 @@ module hx_xeng #(
   wire               opnet_rst = unit_rst[RESET_OPNET];
   wire               lta_rst = unit_rst[RESET_LTA];
   wire               readout_rst = unit_rst[RESET_READOUT];
+  wire               beam_rst = unit_rst[RESET_BEAM];
   wire [NUM_ENG-1:0] engine_rst = unit_rst[RESET_ENGINE+:NUM_ENG];
 
   // --------------------------------------------------------------------------
@@ -151,6 +159,7 @@ module hx_xeng #(
   wire               input_open = rst_n & ~rst & ~tpg_rst & ~ingest_rst;
   wire               output_open = rst_n & ~rst & ~readout_rst;
   wire               memory_open = rst_n & ~rst & ~lta_rst;
+  wire               beam_open = rst_n & ~rst & ~beam_rst;
 
   // Register port
   wire               s_axil_awvalid_unit = s_axil_awvalid & axil_open;
@@ -183,6 +192,12 @@ module hx_xeng #(
   wire m_axis_tready_unit = m_axis_tready & output_open;
 
   assign m_axis_tvalid = m_axis_tvalid_unit & output_open;
+
+  // Beam stream
+  wire m_axis_beam_tvalid_unit;
+  wire m_axis_beam_tready_unit = m_axis_beam_tready & beam_open;
+
+  assign m_axis_beam_tvalid = m_axis_beam_tvalid_unit & beam_open;
 
   // Memory port
   wire m_axi_awvalid_unit;
@@ -295,6 +310,23 @@ module hx_xeng #(
   wire [                    `HX_SLOT_W-1:0] index_rd_slot;
   wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] index_rd_data;
 
+  // Beam configuration, weight window and events
+  wire [                    `HX_BEAM_W-1:0] beam_shadow;
+  wire [                    `HX_BEAM_W-1:0] beam_active;
+  wire [                `HX_BEAM_BANKS-1:0] bank_frames;
+  wire                                      win_valid;
+  wire                                      win_write;
+  wire                                      win_bank;
+  wire [                `HX_BEAM_IDX_W-1:0] win_beam;
+  wire [                     `HX_ANT_W-1:0] win_ant;
+  wire                                      win_word;
+  wire [               `HX_AXIL_DATA_W-1:0] win_wdata;
+  wire                                      win_done;
+  wire [               `HX_AXIL_DATA_W-1:0] win_rdata;
+  wire                                      beam_packet;
+  wire                                      beam_dropped;
+  wire [          `HX_BEAM_SAT_COUNT_W-1:0] beam_sat_count;
+
   // Frame tokens
   wire                                      tok_valid;
   wire                                      tok_ready;
@@ -309,6 +341,7 @@ module hx_xeng #(
   wire [           `HX_SUB_INTERVALS_W-1:0] tok_intervals;
   wire [                   `HX_NUM_SUB-1:0] tok_epochs;
   wire [                   `HX_WALSH_W-1:0] tok_walsh;
+  wire [                    `HX_BEAM_W-1:0] tok_beam;
 
   // Frame commands
   wire                                      frm_valid;
@@ -323,12 +356,14 @@ module hx_xeng #(
   wire [                   `HX_NUM_SUB-1:0] frm_firsts;
   wire [                       `HX_T_W-1:0] frm_t;
   wire [                   `HX_WALSH_W-1:0] frm_walsh;
+  wire [                    `HX_BEAM_W-1:0] frm_beam;
 
   // Frame buffer compute port
   wire                                      acquire;
   wire [                    `HX_SLOT_W-1:0] acquire_slot;
   wire                                      acquire_pair;
   wire [                    `HX_SLOT_W-1:0] acquire_slot2;
+  wire                                      acquire_beam;
   wire                                      release_valid;
   wire [                    `HX_SLOT_W-1:0] release_slot;
   wire                                      release_pair;
@@ -343,6 +378,35 @@ module hx_xeng #(
   wire [                    `HX_SLOT_W-1:0] rd_partner;
   wire [`HX_READ_ANTS*`HX_FTBUF_WORD_W-1:0] rd_data;
   wire                                      rd_data_valid;
+
+  // Beam hand-off and read port
+  wire                                      beam_frm_valid;
+  wire [                    `HX_SLOT_W-1:0] beam_frm_slot;
+  wire [                    `HX_SLOT_W-1:0] beam_frm_slot2;
+  wire [                       `HX_T_W-1:0] beam_frm_t;
+  wire [                   `HX_GROUP_W-1:0] beam_frm_group;
+  wire [                       NUM_ANT-1:0] beam_frm_mask;
+  wire                                      beam_frm_width;
+  wire [                   `HX_WALSH_W-1:0] beam_frm_walsh;
+  wire [                    `HX_BEAM_W-1:0] beam_frm_beam;
+  wire [                               1:0] beam_rd_req;
+  wire [                    `HX_SLOT_W-1:0] beam_rd_slot;
+  wire [                      `HX_CH_W-1:0] beam_rd_ch;
+  wire [                   `HX_CHUNK_W-2:0] beam_rd_pair;
+  wire [                     `HX_ANT_W-1:0] beam_rd_ant0;
+  wire [                     `HX_ANT_W-1:0] beam_rd_ant1;
+  wire                                      beam_rd_prefer;
+  wire [                               1:0] beam_rd_grant;
+  wire [              `HX_FTBUF_WORD_W-1:0] beam_rd_data;
+  wire                                      beam_rd_data_valid;
+  wire                                      beam_index_rd_valid;
+  wire [                    `HX_SLOT_W-1:0] beam_index_rd_slot;
+  wire [     `HX_WALSH_INDEX_W*NUM_ANT-1:0] beam_index_rd_data;
+  wire                                      beam_done_valid;
+  wire [                    `HX_SLOT_W-1:0] beam_done_slot;
+  wire                                      beam_done_pair;
+  wire [                    `HX_SLOT_W-1:0] beam_done_slot2;
+  wire [                 `HX_NUM_SLOTS-1:0] slot_owed;
 
   // Scheduler to operand network
   wire                                      chunk_valid;
@@ -518,6 +582,19 @@ module hx_xeng #(
       .commit_ack          (commit_ack),
       .commit_late         (commit_late),
       .commit_tc           (commit_tc),
+      .beam_shadow         (beam_shadow),
+      .beam_active         (beam_active),
+      .bank_frames         (bank_frames),
+      .win_valid           (win_valid),
+      .win_write           (win_write),
+      .win_bank            (win_bank),
+      .win_beam            (win_beam),
+      .win_ant             (win_ant),
+      .win_word            (win_word),
+      .win_wdata           (win_wdata),
+      .win_done            (win_done),
+      .win_rdata           (win_rdata),
+      .beam_sat_count      (beam_sat_count),
       .region0_base        (region0_base),
       .region1_base        (region1_base),
       .close_timeout       (close_timeout),
@@ -612,6 +689,9 @@ module hx_xeng #(
       .commit_time         (commit_time),
       .commit_ack          (commit_ack),
       .commit_late         (commit_late),
+      .beam_shadow         (beam_shadow),
+      .beam_active         (beam_active),
+      .bank_frames         (bank_frames),
       .index_wr_valid      (index_wr_valid),
       .index_wr_slot       (index_wr_slot),
       .index_wr_data       (index_wr_data),
@@ -645,56 +725,76 @@ module hx_xeng #(
       .m_tok_intervals     (tok_intervals),
       .m_tok_epochs        (tok_epochs),
       .m_tok_walsh         (tok_walsh),
+      .m_tok_beam          (tok_beam),
       .events              (events[`HX_EV_FRAME_INCOMPLETE:0])
   );
 
   hx_ftbuf #(
       .NUM_ANT(NUM_ANT)
   ) ftbuf (
-      .clk             (clk),
-      .rst             (ftbuf_rst),
-      .fill_start      (buf_fill_start),
-      .fill_start_slot (buf_fill_start_slot),
-      .fill_start_pair (buf_fill_start_pair),
-      .fill_start_slot2(buf_fill_start_slot2),
-      .fill_done       (buf_fill_done),
-      .fill_done_slot  (buf_fill_done_slot),
-      .fill_done_pair  (buf_fill_done_pair),
-      .fill_done_slot2 (buf_fill_done_slot2),
-      .wr_valid        (buf_wr_valid),
-      .wr_slot         (buf_wr_slot),
-      .wr_ant          (buf_wr_ant),
-      .wr_ch           (buf_wr_ch),
-      .wr_pair         (buf_wr_pair),
-      .wr_data         (buf_wr_data),
-      .slot_free       (buf_slot_free),
-      .acquire         (acquire),
-      .acquire_slot    (acquire_slot),
-      .acquire_pair    (acquire_pair),
-      .acquire_slot2   (acquire_slot2),
-      .rd_valid        (rd_valid),
-      .rd_slot         (rd_slot),
-      .rd_quad         (rd_quad),
-      .rd_ch           (rd_ch),
-      .rd_chunk        (rd_chunk),
-      .rd_data         (rd_data),
-      .rd_data_valid   (rd_data_valid),
-      .release_valid   (release_valid),
-      .release_slot    (release_slot),
-      .release_pair    (release_pair),
-      .release_slot2   (release_slot2),
-      .slot_state      (slot_state),
-      .ready_valid     (slot_ready_valid),
-      .ready_head      (slot_ready_head),
-      .ready_pair      (slot_ready_pair),
-      .ready_head2     (slot_ready_head2),
-      .index_wr_valid  (index_wr_valid),
-      .index_wr_slot   (index_wr_slot),
-      .index_wr_data   (index_wr_data),
-      .index_rd_valid  (index_rd_valid),
-      .index_rd_slot   (index_rd_slot),
-      .index_rd_data   (index_rd_data),
-      .access_error    (slot_access_error)
+      .clk                (clk),
+      .rst                (ftbuf_rst),
+      .fill_start         (buf_fill_start),
+      .fill_start_slot    (buf_fill_start_slot),
+      .fill_start_pair    (buf_fill_start_pair),
+      .fill_start_slot2   (buf_fill_start_slot2),
+      .fill_done          (buf_fill_done),
+      .fill_done_slot     (buf_fill_done_slot),
+      .fill_done_pair     (buf_fill_done_pair),
+      .fill_done_slot2    (buf_fill_done_slot2),
+      .wr_valid           (buf_wr_valid),
+      .wr_slot            (buf_wr_slot),
+      .wr_ant             (buf_wr_ant),
+      .wr_ch              (buf_wr_ch),
+      .wr_pair            (buf_wr_pair),
+      .wr_data            (buf_wr_data),
+      .slot_free          (buf_slot_free),
+      .acquire            (acquire),
+      .acquire_slot       (acquire_slot),
+      .acquire_pair       (acquire_pair),
+      .acquire_slot2      (acquire_slot2),
+      .acquire_beam       (acquire_beam),
+      .rd_valid           (rd_valid),
+      .rd_slot            (rd_slot),
+      .rd_quad            (rd_quad),
+      .rd_ch              (rd_ch),
+      .rd_chunk           (rd_chunk),
+      .rd_data            (rd_data),
+      .rd_data_valid      (rd_data_valid),
+      .release_valid      (release_valid),
+      .release_slot       (release_slot),
+      .release_pair       (release_pair),
+      .release_slot2      (release_slot2),
+      .slot_state         (slot_state),
+      .ready_valid        (slot_ready_valid),
+      .ready_head         (slot_ready_head),
+      .ready_pair         (slot_ready_pair),
+      .ready_head2        (slot_ready_head2),
+      .index_wr_valid     (index_wr_valid),
+      .index_wr_slot      (index_wr_slot),
+      .index_wr_data      (index_wr_data),
+      .index_rd_valid     (index_rd_valid),
+      .index_rd_slot      (index_rd_slot),
+      .index_rd_data      (index_rd_data),
+      .beam_rd_req        (beam_rd_req),
+      .beam_rd_slot       (beam_rd_slot),
+      .beam_rd_ch         (beam_rd_ch),
+      .beam_rd_pair       (beam_rd_pair),
+      .beam_rd_ant0       (beam_rd_ant0),
+      .beam_rd_ant1       (beam_rd_ant1),
+      .beam_rd_prefer     (beam_rd_prefer),
+      .beam_rd_grant      (beam_rd_grant),
+      .beam_rd_data       (beam_rd_data),
+      .beam_rd_data_valid (beam_rd_data_valid),
+      .beam_index_rd_valid(beam_index_rd_valid),
+      .beam_index_rd_slot (beam_index_rd_slot),
+      .beam_index_rd_data (beam_index_rd_data),
+      .beam_done_valid    (beam_done_valid),
+      .beam_done_slot     (beam_done_slot),
+      .beam_done_pair     (beam_done_pair),
+      .beam_done_slot2    (beam_done_slot2),
+      .slot_owed          (slot_owed),
+      .access_error       (slot_access_error)
   );
 
   // --------------------------------------------------------------------------
@@ -718,6 +818,7 @@ module hx_xeng #(
       .s_tok_intervals (tok_intervals),
       .s_tok_epochs    (tok_epochs),
       .s_tok_walsh     (tok_walsh),
+      .s_tok_beam      (tok_beam),
       .m_frm_valid     (frm_valid),
       .m_frm_ready     (frm_ready),
       .m_frm_slot      (frm_slot),
@@ -730,6 +831,7 @@ module hx_xeng #(
       .m_frm_firsts    (frm_firsts),
       .m_frm_t         (frm_t),
       .m_frm_walsh     (frm_walsh),
+      .m_frm_beam      (frm_beam),
       .frame_done      (frame_done),
       .sat_event       (sat_event),
       .sat_region      (sat_region),
@@ -816,10 +918,21 @@ module hx_xeng #(
       .s_frm_firsts      (frm_firsts),
       .s_frm_t           (frm_t),
       .s_frm_walsh       (frm_walsh),
+      .s_frm_beam        (frm_beam),
       .acquire           (acquire),
       .acquire_slot      (acquire_slot),
       .acquire_pair      (acquire_pair),
       .acquire_slot2     (acquire_slot2),
+      .acquire_beam      (acquire_beam),
+      .beam_frm_valid    (beam_frm_valid),
+      .beam_frm_slot     (beam_frm_slot),
+      .beam_frm_slot2    (beam_frm_slot2),
+      .beam_frm_t        (beam_frm_t),
+      .beam_frm_group    (beam_frm_group),
+      .beam_frm_mask     (beam_frm_mask),
+      .beam_frm_width    (beam_frm_width),
+      .beam_frm_walsh    (beam_frm_walsh),
+      .beam_frm_beam     (beam_frm_beam),
       .release_valid     (release_valid),
       .release_slot      (release_slot),
       .release_pair      (release_pair),
@@ -1080,6 +1193,60 @@ module hx_xeng #(
   );
 
   // --------------------------------------------------------------------------
+  // Tied-array beams
+  // --------------------------------------------------------------------------
+  hx_beam #(
+      .NUM_ANT(NUM_ANT),
+      .BEAMS  (`HX_NUM_BEAMS)
+  ) beam (
+      .clk                (clk),
+      .rst                (beam_rst),
+      .beam_frm_valid     (beam_frm_valid),
+      .beam_frm_slot      (beam_frm_slot),
+      .beam_frm_slot2     (beam_frm_slot2),
+      .beam_frm_t         (beam_frm_t),
+      .beam_frm_group     (beam_frm_group),
+      .beam_frm_mask      (beam_frm_mask),
+      .beam_frm_width     (beam_frm_width),
+      .beam_frm_walsh     (beam_frm_walsh),
+      .beam_frm_beam      (beam_frm_beam),
+      .beam_rd_req        (beam_rd_req),
+      .beam_rd_slot       (beam_rd_slot),
+      .beam_rd_ch         (beam_rd_ch),
+      .beam_rd_pair       (beam_rd_pair),
+      .beam_rd_ant0       (beam_rd_ant0),
+      .beam_rd_ant1       (beam_rd_ant1),
+      .beam_rd_prefer     (beam_rd_prefer),
+      .beam_rd_grant      (beam_rd_grant),
+      .beam_rd_data       (beam_rd_data),
+      .beam_rd_data_valid (beam_rd_data_valid),
+      .beam_index_rd_valid(beam_index_rd_valid),
+      .beam_index_rd_slot (beam_index_rd_slot),
+      .beam_index_rd_data (beam_index_rd_data),
+      .beam_done_valid    (beam_done_valid),
+      .beam_done_slot     (beam_done_slot),
+      .beam_done_pair     (beam_done_pair),
+      .beam_done_slot2    (beam_done_slot2),
+      .win_valid          (win_valid),
+      .win_write          (win_write),
+      .win_bank           (win_bank),
+      .win_beam           (win_beam),
+      .win_ant            (win_ant),
+      .win_word           (win_word),
+      .win_wdata          (win_wdata),
+      .win_done           (win_done),
+      .win_rdata          (win_rdata),
+      .m_axis_beam_tdata  (m_axis_beam_tdata),
+      .m_axis_beam_tkeep  (m_axis_beam_tkeep),
+      .m_axis_beam_tlast  (m_axis_beam_tlast),
+      .m_axis_beam_tvalid (m_axis_beam_tvalid_unit),
+      .m_axis_beam_tready (m_axis_beam_tready_unit),
+      .beam_packet        (beam_packet),
+      .beam_dropped       (beam_dropped),
+      .beam_sat_count     (beam_sat_count)
+  );
+
+  // --------------------------------------------------------------------------
   // Events
   // --------------------------------------------------------------------------
   assign events[`HX_EV_SATURATION]       = sat_event;
@@ -1091,9 +1258,16 @@ module hx_xeng #(
   assign events[`HX_EV_MEM_READ_ERROR]   = mem_errors[2];
   assign events[`HX_EV_COMMIT_REFUSED]   = 1'b0;
   assign events[`HX_EV_SK_FLAGGED]       = sk_flag;
+  assign events[`HX_EV_BEAM_PACKET]      = beam_packet;
+  assign events[`HX_EV_BEAM_DROPPED]     = beam_dropped;
+
+  // hx_csr counts saturated components and refused window writes itself
+  assign events[`HX_EV_BEAM_SATURATED]   = 1'b0;
+  assign events[`HX_EV_WINDOW_REFUSED]   = 1'b0;
 
   // Status outputs used only by the bound checkers and the tests
   wire unused_status = ^{ingest_running, lta_idle, slot_state, slot_ready_valid, slot_ready_head,
-                         slot_ready_pair, slot_ready_head2, slot_access_error, commit_tc};
+                         slot_ready_pair, slot_ready_head2, slot_access_error, commit_tc,
+                         slot_owed};
 
 endmodule

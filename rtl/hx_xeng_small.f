@@ -32,4 +32,9 @@ rtl/hx_lta_datapath.v
 rtl/hx_lta_axi.v
 rtl/hx_lta.v
 rtl/hx_readout.v
+rtl/hx_beam_phasor.v
+rtl/hx_beam_weights.v
+rtl/hx_beam_mac.v
+rtl/hx_beam_pack.v
+rtl/hx_beam.v
 rtl/hx_xeng.v
