@@ -4,6 +4,8 @@ dv/checkers/hx_reg_slice_checker.sv
 dv/checkers/hx_ram_sp_checker.sv
 dv/checkers/hx_reset_sync_checker.sv
 dv/checkers/hx_port_reset_checker.sv
+dv/checkers/hx_beam_top_checker.sv
+dv/checkers/hx_beam_monitor.sv
 dv/checkers/hx_clock_gate_checker.sv
 dv/checkers/hx_common_binds.sv
 dv/checkers/hx_top_binds.sv

@@ -11,8 +11,10 @@ module hx_port_reset_checker (
     input logic ingest_rst,
     input logic lta_rst,
     input logic readout_rst,
+    input logic beam_rst,
     input logic s_axis_tready,
     input logic m_axis_tvalid,
+    input logic m_axis_beam_tvalid,
     input logic m_axi_awvalid,
     input logic m_axi_wvalid,
     input logic m_axi_bready,
@@ -31,16 +33,18 @@ module hx_port_reset_checker (
   // --------------------------------------------------------------------------
   logic input_active;
   logic output_active;
+  logic beam_active;
   logic memory_active;
   logic register_active;
   logic any_active;
 
   assign input_active = s_axis_tready;
   assign output_active = m_axis_tvalid;
+  assign beam_active = m_axis_beam_tvalid;
   assign memory_active = m_axi_awvalid | m_axi_wvalid | m_axi_bready | m_axi_arvalid | m_axi_rready;
   assign register_active = s_axil_awready | s_axil_wready | s_axil_bvalid | s_axil_arready |
       s_axil_rvalid | irq;
-  assign any_active = input_active | output_active | memory_active | register_active;
+  assign any_active = input_active | output_active | beam_active | memory_active | register_active;
 
   // --------------------------------------------------------------------------
   // rst_n low
@@ -78,6 +82,10 @@ module hx_port_reset_checker (
   a_quiet_output :
   assert property (@(posedge clk) readout_rst |-> !output_active)
   else $error("m_axis_tvalid high while hx_readout is in reset");
+
+  a_quiet_beam :
+  assert property (@(posedge clk) beam_rst |-> !beam_active)
+  else $error("m_axis_beam_tvalid high while hx_beam is in reset");
 
   a_quiet_memory :
   assert property (@(posedge clk) lta_rst |-> !memory_active)

@@ -105,5 +105,16 @@ bind hx_xeng hx_xeng_cover_checker #(
     .drain_re(drain_re),
     .drain_im(drain_im),
     .drain_cell(drain_cell),
-    .drain_tag(drain_tag)
+    .drain_tag(drain_tag),
+    .tok_valid(tok_valid),
+    .tok_ready(tok_ready),
+    .tok_stop(tok_stop),
+    .tok_beam(tok_beam),
+    .beam_frm_valid(beam_frm_valid),
+    .beam_frm_width(beam_frm_width),
+    .beam_frm_beam(beam_frm_beam),
+    .counted_window_refused(csr.counted[`HX_EV_WINDOW_REFUSED]),
+    .beam_rd_req(beam_rd_req),
+    .beam_rd_grant(beam_rd_grant),
+    .rd_valid(rd_valid)
 );

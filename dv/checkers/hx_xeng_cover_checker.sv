@@ -91,7 +91,18 @@ module hx_xeng_cover_checker #(
     input logic [             NUM_ENG*`HX_LTA_W-1:0] drain_re,
     input logic [             NUM_ENG*`HX_LTA_W-1:0] drain_im,
     input logic [        NUM_ENG*`HX_CELL_IDX_W-1:0] drain_cell,
-    input logic [            NUM_ENG*`HX_UTAG_W-1:0] drain_tag
+    input logic [            NUM_ENG*`HX_UTAG_W-1:0] drain_tag,
+    input logic                                      tok_valid,
+    input logic                                      tok_ready,
+    input logic                                      tok_stop,
+    input logic [                    `HX_BEAM_W-1:0] tok_beam,
+    input logic                                      beam_frm_valid,
+    input logic                                      beam_frm_width,
+    input logic [                    `HX_BEAM_W-1:0] beam_frm_beam,
+    input logic                                      counted_window_refused,
+    input logic [                               1:0] beam_rd_req,
+    input logic [                               1:0] beam_rd_grant,
+    input logic                                      rd_valid
 );
 
   localparam TILE_W = 6;
@@ -671,6 +682,55 @@ module hx_xeng_cover_checker #(
   cover property (@(posedge clk) disable iff (inactive) frame_issue && masks_filled >= 2);
   c_skip_tiles_of_no_subarray :
   cover property (@(posedge clk) disable iff (inactive) frame_issue && owned != BUILD_BLOCKS);
+
+  // ==========================================================================
+  // Tied-array beams
+  // ==========================================================================
+  wire [2:0] handoff_beams = 3'($countones(beam_frm_beam[`HX_BEAM_ENABLE_LSB+:`HX_NUM_BEAMS]));
+
+  c_beam_handoff_1_beam :
+  cover property (@(posedge clk) disable iff (inactive) beam_frm_valid && handoff_beams == 3'd1);
+  c_beam_handoff_2_beams :
+  cover property (@(posedge clk) disable iff (inactive) beam_frm_valid && handoff_beams == 3'd2);
+  c_beam_handoff_3_beams :
+  cover property (@(posedge clk) disable iff (inactive) beam_frm_valid && handoff_beams == 3'd3);
+  c_beam_handoff_4_beams :
+  cover property (@(posedge clk) disable iff (inactive) beam_frm_valid && handoff_beams == 3'd4);
+  c_beam_handoff_4bit :
+  cover property (@(posedge clk) disable iff (inactive)
+      beam_frm_valid && beam_frm_width == `HX_WIDTH_4BIT);
+  c_beam_handoff_8bit :
+  cover property (@(posedge clk) disable iff (inactive)
+      beam_frm_valid && beam_frm_width == `HX_WIDTH_8BIT);
+  c_beam_dropped :
+  cover property (@(posedge clk) disable iff (inactive) events[`HX_EV_BEAM_DROPPED]);
+
+  // hx_csr adds refused window writes to event 31 after the event inputs
+  c_beam_window_refused :
+  cover property (@(posedge clk) disable iff (inactive) counted_window_refused);
+
+  // A bank swap shows as a token whose bank differs from the previous token's
+  logic token_seen;
+  logic token_bank;
+  wire  token_take = tok_valid && tok_ready && !tok_stop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      token_seen <= 1'b0;
+    end else if (token_take) begin
+      token_seen <= 1'b1;
+      token_bank <= tok_beam[`HX_BEAM_BANK_LSB];
+    end
+  end
+
+  c_beam_bank_swap :
+  cover property (@(posedge clk) disable iff (inactive)
+      token_take && token_seen && tok_beam[`HX_BEAM_BANK_LSB] != token_bank);
+
+  // A request is refused only when it meets a compute read of its macro
+  c_beam_grant_refused_conflict :
+  cover property (@(posedge clk) disable iff (inactive)
+      rd_valid && beam_rd_req != 2'b00 && beam_rd_grant == 2'b00);
 
 endmodule
 
