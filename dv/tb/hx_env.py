@@ -15,7 +15,7 @@ from hx_model import CHANNELS, EVENTS, POLS, TIMES, Build, Config, expected_coun
 from hx_packets import DEFS, parse_output_header
 from hx_ports import Input, Output
 from hx_regs import CTRL_START, CTRL_STOP, RUN_STOPPED, Registers, walsh_writes
-from hx_sink import OutputSink
+from hx_sink import BeamSink, OutputSink
 from hx_source import PacketSource
 
 CLOCK_NS = 2
@@ -26,9 +26,9 @@ TIMER_MARGIN = 2
 PAUSE_STRIDE = 4
 
 QUIET_IN_RESET = (
-    "s_axis_tready", "m_axis_tvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_arvalid",
-    "m_axi_bready", "m_axi_rready", "s_axil_awready", "s_axil_wready", "s_axil_arready",
-    "s_axil_bvalid", "s_axil_rvalid", "irq",
+    "s_axis_tready", "m_axis_tvalid", "m_axis_beam_tvalid", "m_axi_awvalid", "m_axi_wvalid",
+    "m_axi_arvalid", "m_axi_bready", "m_axi_rready", "s_axil_awready", "s_axil_wready",
+    "s_axil_arready", "s_axil_bvalid", "s_axil_rvalid", "irq",
 )
 
 
@@ -40,8 +40,12 @@ class ReadoutFault(AssertionError):
     pass
 
 
+class BeamStreamFault(AssertionError):
+    pass
+
+
 class HxEnv:
-    """Clock, reset, watchdog and the four port models around hx_xeng."""
+    """Clock, reset, watchdog and the five port models around hx_xeng."""
 
     def __init__(self, dut, build_name, seed, memory_bytes=MEMORY_BYTES):
         self.dut = dut
@@ -72,6 +76,7 @@ class HxEnv:
         self.source = PacketSource(dut, self)
         self.regs = Registers(dut)
         self.sink = OutputSink(dut, self, seed)
+        self.beam_sink = BeamSink(dut, self)
         # The clock edge is written at once. With the default inertial write
         # the edge lands only after an evaluation that has nothing to do,
         # which doubles the evaluations per cycle.
@@ -104,6 +109,7 @@ class HxEnv:
         source = self.source
         memory = self.memory
         sink = self.sink
+        beam_sink = self.beam_sink
         tready = Input(self.dut.s_axis_tready).read
         rready = Input(self.dut.m_axi_rready).read
         bready = Input(self.dut.m_axi_bready).read
@@ -144,8 +150,11 @@ class HxEnv:
                 sink.draw()
             memory.step(cycle, self.rst_n.value)
             sink.step(cycle, self.rst_n.value)
+            beam_sink.step(cycle, self.rst_n.value)
             if memory.monitor.errors:
                 raise ReadoutFault(f"readout monitor: {memory.monitor.errors[0]}")
+            if beam_sink.errors:
+                raise BeamStreamFault(f"m_axis_beam: {beam_sink.errors[0]}")
 
             # Outputs at edge cycle + 1
             ready = tready()
@@ -194,6 +203,7 @@ class HxEnv:
                 self.reset_low_since = self.cycle
             self.source.flush()
             self.sink.clear()
+            self.beam_sink.clear()
             self.memory.reset()
         self.reset_request = None
         self.reset_applied.set()
@@ -301,6 +311,15 @@ class HxEnv:
     async def wait_source(self, poll=64):
         while self.source.busy:
             await self.cycles(poll)
+
+    @property
+    def beam_packets(self):
+        """Beam packets since the last reset, each a list of 512-bit beats."""
+        return self.beam_sink.packets
+
+    def beam_ready_every(self, every):
+        """m_axis_beam_tready high at one edge in every (1 always, the default; 0 held low)."""
+        self.beam_sink.ready_every(every)
 
     async def wait_output(self, count, limit=2_000_000):
         begin = self.cycle
@@ -428,6 +447,7 @@ class HxEnv:
 
     def check_port_rules(self):
         errors = list(self.errors) + list(self.memory.traffic.errors) + list(self.memory.monitor.errors)
+        errors += self.beam_sink.errors
         if self.tready_low:
             errors.append(f"s_axis_tready low in {self.tready_low} cycles outside reset")
         return errors
