@@ -607,6 +607,9 @@ way each is built are given in the following table.
 ``hx_lta``   whole, small build (one          synthesis (``make synth
              engine)                          UNIT=hx_lta``), layout
                                               (``make pnr DESIGN=hx_lta``)
+``hx_beam``  ``NUM_ANT`` = 32 (small          synthesis (``make synth
+             build), ``BEAMS`` = ``BEAMS``    UNIT=hx_beam``), layout
+             (4)                              (``make pnr DESIGN=hx_beam``)
 ``hx_xeng``  whole, small and large builds    synthesis and timing only
                                               (``make synth``)
 ===========  ===============================  =================================
@@ -617,6 +620,16 @@ synthesizes to 128,597 cells (``make synth UNIT=hx_tile TILE_DIM=8``), so
 ``DIM`` = 4 is the largest square tile under 40,000 cells. ``make synth`` runs the builds named in ``BUILDS`` (both
 by default), and ``make pnr`` runs ``DESIGN`` (``hx_tile`` by default).
 ``NUM_CORES`` (default 4) sets the OpenROAD threads.
+
+``hx_beam`` is taken alone, with the files ``rtl/hx_beam*.v`` and the common
+wrappers, at the small build's 32 antennas. The make variable ``BEAMS``
+(default 4) is passed to the block's ``BEAMS`` parameter, which sets the
+beams that the tree builds. A full-size block that synthesizes to more than 40,000 cells is laid out at
+a reduced ``BEAMS`` (``make pnr DESIGN=hx_beam BEAMS=2``), so the synthesis
+cell count of ``make synth UNIT=hx_beam`` decides the value. Runs with any
+``BEAMS`` write the folders ``build/syn/*/asap7/hx_beam``, so a later run with another
+``BEAMS`` replaces the results of the earlier one. No ``hx_beam`` run has
+been made yet.
 
 8.2 Constraints
 ---------------
@@ -671,13 +684,16 @@ listed below.
 ========================  =====================================  ==============================
 Setting                   Value                                  Reason
 ========================  =====================================  ==============================
-``SYNTH_HDL_FRONTEND``    ``slang`` for ``hx_lta``               Verilog-2005 through slang
+``SYNTH_HDL_FRONTEND``    ``slang`` for ``hx_lta`` and           Verilog-2005 through slang
+                          ``hx_beam``
 ``SYNTH_HDL_FRONTEND``    empty for ``hx_tile`` and ``hx_xeng``  cell module mapped once
 ``SYNTH_HIERARCHICAL``    1 for ``hx_tile`` and ``hx_xeng``      cell module mapped once
 ``SYNTH_ARGS``            ``-noabc``                             gates mapped once by the flow
 ``ADDER_MAP_FILE``        empty                                  no adder cell mapping
 ``CORNER``, ``CORNERS``   ``WC``, ``WC BC``                      setup at slow, hold at both
 ``VERILOG_DEFINES``       ``HX_ASAP7``, ``HX_USE_MACROS``        ICG cell, SRAM macros
+``VERILOG_TOP_PARAMS``    ``NUM_ANT 32 BEAMS $(BEAMS)`` for      small build, beams of a
+                          ``hx_beam``                            reduced layout
 ``ADDITIONAL_LEFS/LIBS``  ``fakeram7`` and ``fakeregfile``       sizes of ``hx_ram_macro``
 ``MACRO_PLACE_HALO``      2 2                                    platform macros
 ``GDS_ALLOW_EMPTY``       ``fake.*``                             macros have no layout

@@ -1,11 +1,12 @@
 # ============================================================================
 # config.mk : OpenROAD flow setup for the Holbrook-XENG blocks
 # ============================================================================
-# Passed as DESIGN_CONFIG, with DESIGN set to hx_tile, hx_lta or hx_xeng.
+# Passed as DESIGN_CONFIG, with DESIGN set to hx_tile, hx_lta, hx_beam or hx_xeng.
 
 DESIGN       ?= hx_tile
 BUILD        ?= small
 TILE_DIM     ?= 4
+BEAMS        ?= 4
 REPO_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 RTL_DIR      := $(REPO_ROOT)/rtl
 MACRO_DIR     = $(PLATFORM_DIR)
@@ -54,6 +55,14 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* I*xp*_AS
                                  SDF* ICG*
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets \
                             -distance_between_buffers 5 -sink_buffer_max_cap_derate 0.1
+else ifeq ($(DESIGN),hx_beam)
+# Small-build antenna count. BEAMS sets the beams that the tree builds, so a
+# reduced layout can take fewer lanes of multipliers and accumulators.
+export DESIGN_NICKNAME    = hx_beam
+export VERILOG_FILES      = $(COMMON_RTL) $(sort $(wildcard $(RTL_DIR)/hx_beam*.v))
+export VERILOG_TOP_PARAMS = NUM_ANT 32 BEAMS $(BEAMS)
+export CORE_UTILIZATION   = 40
+export PLACE_DENSITY      = 0.60
 else ifeq ($(DESIGN),hx_xeng)
 # The whole block is synthesized and timed only, never placed
 export DESIGN_NICKNAME    = hx_xeng_$(BUILD)
@@ -61,7 +70,7 @@ export VERILOG_FILES      = $(addprefix $(REPO_ROOT)/, \
                               $(shell grep -E '^[^+/].*\.v$$' $(RTL_DIR)/hx_xeng_$(BUILD).f))
 export CORE_UTILIZATION   = 40
 else
-$(error config.mk: unknown DESIGN $(DESIGN), expected hx_tile, hx_lta or hx_xeng)
+$(error config.mk: unknown DESIGN $(DESIGN), expected hx_tile, hx_lta, hx_beam or hx_xeng)
 endif
 
 BUILD_DEFINE = $(if $(filter large,$(BUILD)),HX_BUILD_LARGE,HX_BUILD_SMALL)
