@@ -9,7 +9,7 @@ Holbrook-XENG Top-Level Test Plan
 1 Testbench
 ===========
 
-The top-level tests drive ``hx_xeng`` through its four ports only, and every
+The top-level tests drive ``hx_xeng`` through its five ports only, and every
 expected value comes from a Python transaction model written from the
 Interface Specification. The testbench is cocotb 2.1 with cocotbext-axi, built
 with Verilator through ``dv/run_tests.py`` (``make test``). Both builds run the
@@ -45,6 +45,13 @@ Register master    ``dv/tb/hx_regs.py``           AxiLiteMaster with helpers nam
                                                   register map
 Output sink        ``dv/tb/hx_sink.py``           Stream sink with a random or held
                                                   ``m_axis_tready``, and the packet parser
+Beam sink          ``dv/tb/hx_sink.py``           Sink of ``m_axis_beam`` with
+                                                  ``m_axis_beam_tready`` high one edge in n
+                                                  (``beam_ready_every``), packets as lists of
+                                                  512-bit beats (``beam_packets``). A beat
+                                                  that changes or is withdrawn while stalled,
+                                                  or a ``tkeep`` that is not all ones, stops
+                                                  the test (``BeamStreamFault``)
 Environment        ``dv/tb/hx_env.py``            Clock, reset, cycle watchdog, port rules and
                                                   the comparison of packets and counters
 Model              ``dv/model/hx_model.py``       Ingest, commits, records, accumulation,
@@ -613,6 +620,52 @@ leave the data correct, which the packet comparison confirms. The end-of-test
 crediting needs the model's records and runs only in tests that call
 ``check_all``, while the two cycle rules run in every top-level test.
 
+3.4 Beam monitor
+----------------
+
+``hx_beam_monitor`` is bound into ``hx_xeng`` as ``u_beam_monitor`` and
+counts what the beam tests measure at the unit interfaces of hx_beam (8.11,
+8.12) and at compute's releases (8.4). A test reads a counter as
+``dut.u_beam_monitor.<name>``. Every counter is 32 bits wide and is cleared
+by reset. A pass starts at the later of its frame's hand-off and the
+previous ``beam_done_valid`` and ends at its own ``beam_done_valid``,
+because hx_beam takes the frames one at a time in hand-off order. A pass so
+measured includes the cycles from the hand-off to hx_beam's own start of
+the pass, so it is never shorter than the pass of the specification. The
+counters are listed below.
+
+====================  ===========================================================
+Counter               Counts
+====================  ===========================================================
+``handoffs``          Cycles with ``beam_frm_valid``
+``passes``            Cycles with ``beam_done_valid``, for passes and drops
+``pass_max_4``        Longest pass of a 4-bit frame, in cycles
+``pass_max_8``        Longest pass of an 8-bit frame, in cycles
+``pass_last``         Length of the latest pass, in cycles
+``pass_over_budget``  Passes longer than the pass figure of Interface
+                      Specification section 6.4 for the build and width
+``held_frames``       Frames whose ``beam_done_valid`` came after compute's
+                      ``release_valid`` of their first slot
+``held_cycles``       Sum over those frames of the cycles from compute's release
+                      to ``beam_done_valid``
+``grant_refused``     Cycles with ``beam_rd_req`` nonzero and ``beam_rd_grant``
+                      zero
+``conflict_grants``   Cycles with both requests, one granted, and the other
+                      meeting a compute read of its macro (same slot and chunk
+                      parity, and in the large build the same antenna half)
+====================  ===========================================================
+
+``hx_beam_top_checker``, bound beside it, asserts the rules of the beam path
+that can be seen between the units. Frames reach hx_beam in the order of the
+tokens that enable a beam, with every field of their token. Each hand-off
+comes with ``acquire`` and ``acquire_beam`` and names the acquired slots. No
+slot is handed off again before its ``beam_done_valid``, each release names
+the first slot and pair of a held frame in hand-off order, ``slot_owed``
+equals the slots handed off and not released, and an owed slot is never
+FREE. On ``m_axis_beam`` a stalled beat is held unchanged, ``tkeep`` is all
+ones, the header carries the magic number and 2 + 64E beats for its E
+enabled beams, and ``tlast`` marks exactly the last of them.
+
 4 Cover Points
 ==============
 
@@ -693,6 +746,14 @@ Cover property                            Hit when
 ``c_skip_tiles_between_subarrays``        A frame command has blocks in two or more subarrays, so the
                                           tiles between them are skipped
 ``c_skip_tiles_of_no_subarray``           A frame command leaves a block of the build in no subarray
+``c_beam_handoff_1_beam`` to ``_4``       A frame is handed to hx_beam with 1, 2, 3 or 4 beams enabled
+``c_beam_handoff_4bit``, ``_8bit``        A frame of that width is handed to hx_beam
+``c_beam_dropped``                        A beam packet is dropped (event 29)
+``c_beam_window_refused``                 A window write is refused (event 31, counted in hx_csr)
+``c_beam_bank_swap``                      A token leaves hx_ingest with another weight bank than the
+                                          token before it
+``c_beam_grant_refused_conflict``         A beam read request is offered and none is granted, because
+                                          each meets a compute read of its macro
 ``c_sk_verdict_in_open_frame``            An SK verdict is written while its frame is open in the
                                           window
 ``c_sk_verdict_in_closed_frame``          An SK verdict is written while its frame is closed-waiting
