@@ -522,3 +522,84 @@ packet, counter and record with the transaction model.
        ``walsh_commit_*::test_timed_refusals`` runs at p = 1 with B = 1, and
        ``walsh_*::test_walsh_full_4bit`` and ``test_walsh_8bit`` run random
        data at p = 1 with B = 1 (K = 512).
+
+9 Review of the Beamformer Plan
+===============================
+
+The tied-array beamformer section of the plan (Architecture, section 14) was
+reviewed by one reader with the requirements and the plan alone. The reader
+recomputed the pass bounds, the accumulator and weight widths, the packet and
+FIFO sizes and the weight storage. The findings are numbered as in the Design
+Review of the Architecture Plan, section Review of the beamformer plan, and
+were fixed in the plan before design work. The suites are
+``beam_commit_small_*`` and ``beam_flow_small_*`` and one large-build suite
+per test, named after the test without ``test_`` (for example
+``beam_commit_large_finding29_swap_beams_off``). Every test compares each beam
+packet with the transaction model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - Every beam is off, software loads gains through the window and then
+       commits a mode change. The write made the commit a bank swap that
+       stayed pending until hx_beam took a frame at or after t_c, which
+       never happens with every beam off, so every later commit and window
+       write was refused.
+     - High
+     - A swap commit stays pending by the ordinary rule, a bank swap is made
+       only by an explicit SWAP bit, and each bank is in use only while a
+       configuration or a frame in flight names it (Interface, sections 5.3
+       and 6.4).
+     - ``beam_commit_*::test_finding29_swap_beams_off`` and
+       ``hx_csr_*`` swap tests with every beam off
+   * - 30
+     - Bank A is active and B is loaded for t_c = 1,000. Frame 999 (bank A)
+       is in its pass and frame 1,000 (bank B) is queued. A stop cancelled
+       the pending swap and made the window writable, and new writes reached
+       a bank that a frame in flight still read.
+     - High
+     - Window writes are refused while a frame of the shadow bank holds a
+       slot, which does not depend on the commit's state, and slots return to
+       FREE only after hx_beam's pass (Interface, sections 6.4, 7.2 and 8.12).
+     - ``beam_commit_*::test_finding30_refused_in_flight`` and
+       ``beam_commit_*::test_finding30_across_stop``, with both packets
+       compared with their own bank's weights
+   * - 31
+     - Large build, 4 bits, parallel hand, four beams, full rate. The first
+       channel table of a frame took 1,024 cycles to fill, so the pass
+       (5,632 cycles) outlasted compute (5,120) and every frame held its
+       slot past compute's release.
+     - High
+     - Two weights are generated per cycle, so the first fill takes 256
+       cycles (128 small), and the pass budget lists the fill (Interface,
+       section 6.4).
+     - ``beam_flow_large_finding31_parallel_4bit``, which measures that no
+       slot is held past compute's release and that no pass exceeds the
+       budget
+   * - 32
+     - Small build, 4 bits, a one-block subarray, four beams and the port
+       ready one cycle in 16. After a memory backpressure hold four frames
+       were taken within about 4,100 cycles, their passes ran back to back,
+       and the fourth found too little room and was dropped.
+     - Medium
+     - The drop-free rate is the peak production rate, one beat in 8 cycles
+       in the small build and one in 16 in the large build, and the bound on
+       a slot's hold is the queue's drain (Interface, section 6.4).
+     - ``beam_flow_small_*::test_finding32_hold_recovery``, at one beat in 8
+       cycles after a memory hold, with no beam drop
+   * - 33
+     - Subarray 0 at n = 10 and subarray 1 at n = 3. A window write before a
+       commit that names only subarray 1 made that commit a bank swap, which
+       rule 12 then refused as a global change.
+     - Medium
+     - Only a START or COMMIT with SWAP set swaps banks, and only such a
+       commit is a global change (Interface, section 5.3, rule 12).
+     - ``beam_commit_*::test_finding33_commit_one_subarray`` and the rule 12
+       tests of ``hx_csr_*``
