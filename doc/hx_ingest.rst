@@ -14,7 +14,7 @@ packet header, finds or opens the packet's frame and writes the payload into
 that frame's slots of ``hx_ftbuf`` as it arrives. Every accepted packet is
 also judged by the spectral kurtosis of its channels in ``hx_ingest_sk``. When
 a frame closes, a token with its key, slots, global configuration, Walsh
-fields and the block mask, interval and epoch of each of the four subarrays
+and beam fields and the block mask, interval and epoch of each of the four subarrays
 enters a token queue towards hx_dump, and it takes the frame's valid bitmap as
 its antenna mask when it leaves the queue. ``hx_ftbuf`` holds six slots, tracks
 the owner of every slot and serves the compute port. A 4-bit frame fills one
@@ -23,12 +23,14 @@ slot also has an entry in the Walsh index table, which hx_ingest writes when
 the frame opens and hx_opnet reads while the frame computes.
 
 ``hx_ingest`` also keeps the configuration in force, including the SK enable
-and thresholds of each subarray and the Walsh fields and indices. A start
-applies the shadow values from hx_csr at once, and a commit applies the global
-fields (the Walsh values among them) and the values of the subarrays it names
+and thresholds of each subarray, the Walsh fields and indices and the beam
+fields. A start applies the shadow values from hx_csr at once, and a commit
+applies the global fields (the Walsh and beam values among them) and the values of the subarrays it names
 from a commit time t_c onwards, so that frames before t_c keep the old
 configuration. The commit time is resolved by hx_ingest, or taken from
-``commit_time`` for a timed commit and checked against rule 11.
+``commit_time`` for a timed commit and checked against rule 11. For the weight
+banks of hx_beam, ``hx_ingest`` reports on ``bank_frames`` which banks are
+named by frames that hold frame buffer slots.
 
 ``s_axis_tready`` is the inverse of reset, so the port never stalls. Packets
 that cannot be used are discarded and counted. The header checks, the window
@@ -72,6 +74,8 @@ Port                        Width                   Direction  Meaning
 ``commit_timed``            1                       in         The commit is timed, valid with ``commit``
 ``commit_time``             32                      in         t_c of a timed commit, valid with
                                                                ``commit``
+``beam_shadow``             ``HX_BEAM_W``           in         Shadow beam fields {bank, shifts,
+                                                               enables}, bank already chosen by hx_csr
 ``commit_pending``          1                       out        A commit waits for its first token
 ``commit_done``             1                       out        Pulse, a commit took effect
 ``cfg_active``              ``HX_CFG_W``            out        Configuration of the newest token
@@ -82,6 +86,9 @@ Port                        Width                   Direction  Meaning
 ``sk_windows_active``       ``HX_SK_WINDOWS_W``     out        SK windows of the newest token
 ``walsh_active``            ``HX_WALSH_W``          out        Walsh fields of the newest token
 ``walsh_index_active``      7 x ``NUM_ANT``         out        Walsh indices of the newest token
+``beam_active``             ``HX_BEAM_W``           out        Beam fields of the newest token
+``bank_frames``             2                       out        Registered: bit k high while a frame of
+                                                               bank k holds a slot (section 6)
 ``commit_ack``              1                       out        Pulse, registered: the commit was taken
 ``commit_late``             1                       out        With ``commit_ack``: refused by rule 11
 ``commit_tc``               32                      out        t_c of the pending commit, valid while
@@ -95,6 +102,7 @@ Port                        Width                   Direction  Meaning
 ``m_tok_intervals``         ``HX_SUB_INTERVALS_W``  out        Intervals of the frame
 ``m_tok_epochs``            ``HX_NUM_SUB``          out        Configuration epoch of each subarray
 ``m_tok_walsh``             ``HX_WALSH_W``          out        Walsh fields of the frame
+``m_tok_beam``              ``HX_BEAM_W``           out        Beam fields of the frame
 ==========================  ======================  =========  ==========================================
 
 3 Pipeline
@@ -179,7 +187,8 @@ lowest FREE slots and is opened as dropped when fewer than two are FREE.
 ==========================
 
 ``hx_ingest_config`` holds a low and a high configuration and the commit
-time. Each holds the global fields (mode, width, groups and the Walsh fields),
+time. Each holds the global fields (mode, width, groups, the Walsh fields and
+the beam fields),
 the antenna enables, the Walsh indices, and the block mask, interval, epoch
 and SK values of each subarray. The interval field of
 the global configuration is always a copy of subarray 0's interval. A packet
@@ -220,8 +229,8 @@ Timed commit refused         Nothing changes, ``commit_late`` is high with the a
 First token at or after t_c  ``commit_pending`` falls and ``commit_done`` pulses in the cycle
 leaves                       after the handshake
 Token leaves                 The values in force take its configuration, enables, masks,
-                             intervals and Walsh fields, and the SK values and Walsh
-                             indices of the side that its epochs name
+                             intervals, Walsh fields and beam fields, and the SK values and
+                             Walsh indices of the side that its epochs name
 Stop                         Pending commit cancelled, open frames keep their configuration
 Commit while pending         Ignored
 ===========================  ==================================================================
@@ -307,6 +316,20 @@ configuration, chosen by the frame's epochs in the cycle of the
 ``fill_start``. No commit resolves between the frame decision and that
 cycle, so the pick is the one that the header was checked with. A frame
 opened as dropped has no ``fill_start`` and writes no entry.
+
+The bank of a frame is the BANK of the beam fields of its own configuration,
+picked with the header like every other field. It is registered with the
+frame's ``fill_start`` and stored per slot, for both slots of an 8-bit frame.
+``bank_frames[k]`` is registered high in every cycle after one in which a slot
+that is not FREE (``slot_free`` low) holds a frame of bank k. Because
+``slot_free`` falls only in the cycle after ``fill_start``, the bit is also
+set from the frame decision and from the ``fill_start`` themselves, so a frame
+of bank k raises ``bank_frames[k]`` in the cycle after its decision and keeps
+it until the cycle after its slots are FREE. A STOP written to hx_csr reaches
+hx_ingest one cycle later, and the next register write cannot take effect
+earlier than two cycles after that, so every frame opened before the STOP is
+seen by a window write that follows it. hx_ftbuf keeps an owed slot out of
+FREE until hx_beam has released it, so the bit covers the beam pass as well.
 
 7 Spectral-Kurtosis Verdicts
 ============================
@@ -591,6 +614,12 @@ The specification leaves the following open, and the unit behaves as stated.
 * ``commit_subs`` is used as given. hx_csr never sends an empty set, because
   SUBARRAYS of 0 names all four, and the bound checker fails a commit that
   names none.
+* ``bank_frames`` counts a frame from its decision, one cycle before its slot
+  leaves FREE, rather than from the slot state alone (section 6). A frame
+  opened as dropped holds no slot and never sets it.
+* The bank of a slot is kept in a flop per slot, set at ``fill_start``, rather
+  than in a count per bank. The OR over six slots is smaller than two
+  counters and cannot lose a frame.
 
 12 Resources
 ============
@@ -643,8 +672,8 @@ runner of ``make test``.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  51     Complete frames, every header and payload rejection,
-``ingest_small``  51     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  55     Complete frames, every header and payload rejection,
+``ingest_small``  55     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
@@ -670,7 +699,11 @@ Suite             Tests  Covers
                          opened, a frame opened in the cycle of a timed commit and
                          in the next one, a timed commit cancelled by a stop,
                          Walsh values through a start, an at-once and a resolved
-                         commit with 8-bit frames
+                         commit with 8-bit frames, beam fields on both sides of
+                         a timed and an untimed t_c and through a commit at
+                         once, ``bank_frames`` for an open frame, a queued
+                         frame, frames of both banks across a swap and after
+                         compute releases them
 ``ftbuf_large``   9      Ownership errors, READY order, release and request in one
 ``ftbuf_small``   9      cycle, writes and reads every cycle on two slots, reset
                          under reads and writes, paired ownership, random requests,
@@ -689,6 +722,25 @@ write must fall in the cycle after a ``fill_start`` of its slot. The number of
 three cycles after a ``commit`` pulse, with ``commit_late`` high exactly for
 the model's rule 11 refusals. ``walsh_active`` and ``walsh_index_active`` are
 compared with the model at the end of every test.
+
+Every ingest test also checks the beam fields and ``bank_frames``. The bench
+drives random beam fields (enables, shifts and bank) unless a test sets them,
+the model carries them as global fields, and each token's ``m_tok_beam`` and
+the final ``beam_active`` must equal the model's. In every cycle the monitor
+compares ``bank_frames`` with the ``slot_state`` of the cycle before. A slot
+that is not FREE and whose token has left must have the bit of that token's
+bank set, and with every slot FREE and no ``fill_start`` in this cycle or the
+one before no bit may be set. The ingest checker adds ``a_token_bank`` (a token
+at the queue head has its bank's bit set), ``a_bank_frames_reset`` and the
+cover point ``c_both_banks``.
+
+For release 1.4, ``ingest_large`` and ``ingest_small`` passed 55 of 55 each with
+the bound checkers enabled, run with ``dv/run_tests.py --suite ingest_small``
+and ``--suite ingest_large``. The ``ftbuf`` suites and the top-level suites
+were not run for this change. Verilator ``-Wall`` and slang passed on the four
+ingest files alone in both builds, and ``verible-verilog-format --verify``
+passed on every changed file. ``make lint`` of the top level fails, because
+hx_xeng does not yet connect the new ports of hx_ingest and hx_csr.
 
 For release 1.3, ``ingest_large`` and ``ingest_small`` passed 51 of 51 each and
 ``ftbuf_large`` and ``ftbuf_small`` 9 of 9 each, run with ``dv/run_tests.py
@@ -801,6 +853,10 @@ B17   ``hx_ingest_config``  A STOP keeps the wait of an untimed        ``ingest_
                             commit taken at a frame decision           (checker ``a_ack_owed``).
                                                                        ``test_commit_decision_cycle`` and
                                                                        ``test_timed_commit_cancelled`` pass
+B18   ``hx_ingest.v``       ``bank_frames[0]`` without the slots that  ``ingest_small::test_bank_frames``,
+                            are not FREE                               ``test_complete_frames`` (bench check)
+B19   ``hx_ingest_config``  High beam fields kept at a resolve         ``ingest_small::test_beam_timed_commit``,
+                                                                       ``test_beam_untimed_commits``
 ====  ====================  =========================================  ==============================================
 
 B1 is caught in simulation by the bound assertion ``a_pair_together``, which
@@ -817,4 +873,5 @@ B14 with ``ftbuf_small`` and B15 and B16 with ``ingest_small``, B16 with the
 ``dv/findings/apply.py``. The bound assertion ends each of these runs at its
 first failure, so the tests after it fail as well. On the copy of B14,
 ``hx_ftbuf_own.sby`` fails both the base case and induction at
-``f_index_owned``.
+``f_index_owned``. B18 and B19 were run on the release 1.4 RTL with
+``ingest_small`` and the named tests only.

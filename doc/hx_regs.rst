@@ -12,17 +12,19 @@ Registers and Test Patterns (hx_csr, hx_tpg)
 ``hx_csr`` is the AXI4-Lite slave of the block. It holds the shadow and static
 registers of interface section 5.1, including the block mask, interval,
 spectral-kurtosis (SK) enable and SK thresholds of each of the four subarrays
-and the Walsh settings and indices, runs the start, stop and commit controls,
-checks the refusal rules 1 to 10 of section 5.3, counts the events of section
-5.4 and raises the interrupt of section 5.5. The configuration in force is kept
+the Walsh settings and indices and the beam settings, runs the start, stop and
+commit controls, checks the refusal rules 1 to 10 and 12 of section 5.3,
+counts the events of section 5.4 and raises the interrupt of section 5.5. It
+also decides which weight bank the ``BEAM_WINDOW`` reaches and forwards the
+window accesses to hx_beam (section 8.13). The configuration in force is kept
 by hx_ingest, which resolves commits and decides rule 11 of a timed COMMIT, so
 ``hx_csr`` passes a copy of the shadow registers and the named subarrays to it
 and reads the values in force back for ``ACTIVE_CONFIG``, the ``ACTIVE_ANT``
-registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE``, ``ACTIVE_SK_WINDOW`` and the
-``ACTIVE_WALSH`` registers. The antennas that hx_ingest flags by SK are kept in
+registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE``, ``ACTIVE_SK_WINDOW``, the
+``ACTIVE_WALSH`` registers and ``ACTIVE_BEAM_CTRL``. The antennas that hx_ingest flags by SK are kept in
 ``SK_STATUS``. The refusal rules and the copy of the values that the last
 accepted START or COMMIT applied are in ``hx_csr_rules``.
-``ID`` is a constant that holds the block identifier and version 1.3 of the
+``ID`` is a constant that holds the block identifier and version 1.4 of the
 block in its fields IDENT, MAJOR and MINOR (interface section 5.1).
 
 ``hx_tpg`` sits between ``s_axis`` and hx_ingest. With ``TPG_CTRL.ENABLE``
@@ -95,6 +97,21 @@ Port                       Width              Dir  Meaning
 ``sk_flag``                1                  in   Pulse from hx_ingest: a packet failed SK
 ``sk_flag_ant``            ``HX_ANT_W``       in   Antenna of that packet, sets its ``SK_STATUS``
                                                    bit
+``beam_shadow``            ``HX_BEAM_W``      out  Copy of ``BEAM_CTRL`` with the bank that the
+                                                   START or COMMIT applies, taken with
+                                                   ``cfg_shadow``
+``beam_active``            ``HX_BEAM_W``      in   From hx_ingest, read as ``ACTIVE_BEAM_CTRL``
+``bank_frames``            2                  in   From hx_ingest: frames of bank k hold slots
+``beam_sat_count``         7                  in   From hx_beam: components saturated in one
+                                                   output beat, added to ``COUNT[30]``
+``win_valid``              1                  out  Window access offered, held until ``win_done``
+``win_write``              1                  out  1 write, 0 read
+``win_bank``               1                  out  Shadow bank at the time of the access
+``win_beam``, ``win_ant``  2, 6               out  Beam and antenna of the window word
+``win_word``               1                  out  0 gains, 1 slope
+``win_wdata``              32                 out  Write data, bits 31:16 zero for a slope
+``win_done``               1                  in   From hx_beam: the access is done
+``win_rdata``              32                 in   Read data with ``win_done``
 ``region0_base``,          32                 out  Static registers
 ``region1_base``
 ``close_timeout``          32                 out  Static register
@@ -112,7 +129,8 @@ Port                       Width              Dir  Meaning
 ``sweep_busy``             1                  in   From hx_dump and hx_wgt
 ``record_state``           16                 in   Record states for ``RECORD_STATE`` and
                                                    ``STATUS``
-``events``                 ``HX_NUM_EVENTS``  in   Event pulses, bit e is counter e
+``events``                 ``HX_NUM_EVENTS``  in   Event pulses, bit e is counter e; bits 30
+                                                   and 31 are not used
 ``integration_sent_sub``   2                  in   Subarray of the ``INTEGRATION_SENT`` pulse
 ``engine_busy``            ``NUM_ENG``        in   Engine sample cycles
 =========================  =================  ===  ===============================================
@@ -181,10 +199,11 @@ rules 1 to 4 of interface section 5.3 with every subarray named, and Walsh
 settings that keep rule 7. Both sample widths are legal. A COMMIT is taken into
 account only while running and only when neither START nor STOP is set in the
 same write. It is accepted when ``commit_pending`` is low, no earlier commit
-waits for its ack, the shadow is legal and rules 1 to 10 hold. An accepted START
-or COMMIT copies ``CONFIG``, the antenna enables, every ``SUB_CONFIG``,
-``SK_ENABLE``, every ``SK_WINDOW``, ``WALSH_CTRL``, ``WALSH_OFFSET``, the
-``WALSH_INDEX`` registers and ``COMMIT_TIME`` into the shadow outputs, and
+waits for its ack, the shadow is legal and rules 1 to 10 and 12 hold. An
+accepted START or COMMIT copies ``CONFIG``, the antenna enables, every
+``SUB_CONFIG``, ``SK_ENABLE``, every ``SK_WINDOW``, ``WALSH_CTRL``,
+``WALSH_OFFSET``, the ``WALSH_INDEX`` registers, ``BEAM_CTRL`` with its bank
+(section 3.7) and ``COMMIT_TIME`` into the shadow outputs, and
 CTRL.TIMED and the named set into ``commit_timed`` and ``commit_subs``, at the
 same edge that raises ``run_start`` or ``commit``. The copy holds until the
 next accepted START or COMMIT. The SK values are copied for all four
@@ -206,8 +225,9 @@ The rules are checked in ``hx_csr_rules`` against its own copy of the masks,
 global fields, antenna enables, Walsh settings and Walsh indices that the last
 accepted START or COMMIT applied. The masks after the commit are the shadow
 masks of the named subarrays and the applied masks of the others. With every
-subarray named, rules 5, 6, 8 and 9 cannot fire, so one rule block serves the
-START and the COMMIT, and ``hx_csr`` masks rules 5, 6, 8, 9 and 10 for a START.
+subarray named, rules 5, 6, 8, 9 and 12 cannot fire, so one rule block serves
+the START and the COMMIT, and ``hx_csr`` masks rules 5, 6, 8, 9, 10 and 12 for
+a START.
 The copy in force is loaded from the held shadow copy, at the ack of a commit
 and in the cycle of ``run_start`` for a START. The next write cannot reach the
 rules before the cycle after that, because the write channel answers each write
@@ -265,6 +285,13 @@ bits, so it is set in the same cycle as the counters increment. Cause 8
 (``SK_FLAGGED``) is registered event bit 27, which the top level drives from
 ``sk_flag``.
 
+Events 28 (``BEAM_PACKET``) and 29 (``BEAM_DROPPED``) come from hx_beam through
+the top level, and cause 9 is registered event bit 29. Event bits 30 and 31 of
+the input are not used. ``COUNT[30]`` adds the registered ``beam_sat_count``
+in every cycle, up to 64 at a time, and ``COUNT[31]`` counts the window writes
+that ``hx_csr`` refuses, one cycle after the write. A refused window write sets
+no interrupt cause.
+
 3.5 Spectral-kurtosis registers
 -------------------------------
 
@@ -298,7 +325,50 @@ registers, and ``COMMIT_TC`` shows ``commit_tc`` while ``commit_pending`` is
 high and zero otherwise. The Walsh registers are 477 flops in the large build,
 and the held copy and the copy in force as many again.
 
-3.7 Rules chosen here
+3.7 Beam registers and weight banks
+-----------------------------------
+
+``BEAM_CTRL`` keeps its 20 bits (ENABLE 3:0 and the four SHIFT fields) with the
+byte strobes applied, and resets to zero. ``ACTIVE_BEAM_CTRL`` shows
+``beam_active`` directly, including BANK in bit 20. The bank in force
+(``applied_bank`` of ``hx_csr_rules``) is part of the copy of the values that
+the last accepted START or COMMIT applied. It is 0 after reset and is loaded
+from the BANK of ``beam_shadow`` with the rest of that copy, in the cycle of
+``run_start`` or at an accepting ack. ``beam_shadow`` carries ``BEAM_CTRL`` and
+the bank in force XOR CTRL.SWAP of the START or COMMIT, so a START without
+SWAP applies the bank in force again and a COMMIT without SWAP never changes
+it. CTRL.SWAP is bit 9 and is read only when byte lane 1 is enabled. A COMMIT
+that is cancelled by a STOP or START before its ack, or refused by rule 11,
+leaves the bank in force. A swap COMMIT cancelled after its ack stays in the
+copy, as interface section 7.2 requires.
+
+The shadow bank, which the window reaches, is the other bank. It is *busy*
+while a swap COMMIT is accepted and not yet ended, that is from its write
+until its ack and then while ``commit_pending`` is high, or while
+``bank_frames`` has the bit of the shadow bank set. A STOP or START accepted
+before the end, or a late ack, ends the swap at once. ``BEAM_STATUS`` shows
+SHADOW_BANK, this busy condition as SHADOW_BUSY and ``bank_frames`` directly.
+Rule 12 compares the shadow ``BEAM_CTRL`` with the copy in force and reads
+CTRL.SWAP of the write, and refuses when either differs while a subarray that
+is not named has blocks in force.
+
+3.8 Weight window
+-----------------
+
+A write to ``BEAM_WINDOW`` (0x800 to 0xFFF) is decided in the cycle in which
+it takes effect. An antenna at or above ``NUM_ANT`` is answered OKAY at once
+and ignored. Otherwise a busy shadow bank answers SLVERR at once and counts
+event 31, and a free one forwards the write. A forwarded write keeps the write
+channel (neither ``awready`` nor ``wready`` rises) until ``win_done``, and its
+OKAY response follows ``win_done`` by one cycle. A read of an antenna at or
+above ``NUM_ANT`` returns zero at once, and any other window read keeps the read
+channel until ``win_done`` and returns ``win_rdata``. Each side holds at most
+one access, and the port serves them one at a time, a waiting write before a
+waiting read. An access is offered from the cycle after it is decided, at the
+earliest two cycles after the previous ``win_done``, and its bank, beam,
+antenna, word and data are registers held until ``win_done``.
+
+3.9 Rules chosen here
 ---------------------
 
 The specification leaves the following open, and the unit behaves as stated.
@@ -325,6 +395,19 @@ The specification leaves the following open, and the unit behaves as stated.
   twice in ``COUNT[26]``.
 * CTRL.TIMED with START, or without COMMIT, does nothing, and ``commit_timed``
   is low after a START.
+* A window write takes the whole word and ignores the byte enables, because
+  the banks store whole words and an unwritten byte would otherwise be lost.
+* Bits 31:16 of a slope word are cleared by ``hx_csr`` on the way to hx_beam
+  and on the way back, so they read zero whatever the bank holds.
+* A write to a window word of a missing antenna is answered OKAY even while the
+  shadow bank is busy, and is not counted.
+* A window read is never refused and reads the bank that is the shadow bank
+  when the read is accepted, also while that bank is busy.
+* A register write behind a forwarded window write waits in the write channel,
+  so no COMMIT, START or STOP can meet a window write in progress.
+* SHADOW_BUSY is high from the cycle after an accepted swap COMMIT. In the
+  write cycle itself no window write can be decided, because the write channel
+  takes one write at a time.
 
 4 Test Pattern Source
 =====================
@@ -452,7 +535,13 @@ also stands in for hx_ingest's side of interface section 8.8. It answers each
 themselves in a cycle counted from a write's effect cycle, issue two writes at
 once so that the second reaches the ack cycle, and fail when the ack falls
 outside one to three cycles after ``commit`` or when the intended order of
-write and ack was not reached.
+write and ack was not reached. A second coroutine stands in for hx_beam on the
+window port. It keeps both banks as a dictionary, answers every access with
+``win_done`` after a delay that the test may set (two cycles otherwise),
+records every access, and fails the test when ``win_valid`` falls or a field
+moves before ``win_done``. The beam tests compute the expected window words,
+banks and counts from interface sections 5.1, 5.3, 6.4 and 7.2, never from the
+design.
 
 ``test_hx_tpg.py`` drives ``hx_tpg_harness`` (``hx_csr`` and ``hx_tpg``), sets
 the source up through the registers and checks every beat on ``m_axis``
@@ -474,12 +563,12 @@ Test                                Checks
 ==================================  ==================================================================
 ``reset_values``                    Every register after reset, a read in the first cycle after reset
 ``read_write_masks``                Field masks, byte enables, bases, unmapped addresses
-``id_fields``                       ``ID`` fields by name against release 1.3, writes on every byte
+``id_fields``                       ``ID`` fields by name against release 1.4, writes on every byte
                                     lane ignored with OKAY
 ``start_stop``                      Refused and accepted STARTs (8-bit accepted), static writes while
                                     running, START with STOP, stop on ``stop_done``, ``running``
-``counters_and_interrupt``          All 28 counters, simultaneous events, clear, busy counters,
-                                    records 0 and 1 in ``STATUS``
+``counters_and_interrupt``          All 32 counters (inputs 30 and 31 not counted), simultaneous
+                                    events, clear, busy counters, records 0 and 1 in ``STATUS``
 ``irq_cause_per_event``             Each event sets only its own cause
 ``mem_error_counters``              Events 23 to 25 at 0x15C to 0x164, cause 7 and ``irq``, W1C,
                                     all three in one cycle, reset clears counts and cause
@@ -565,6 +654,32 @@ Test                                Checks
 ``walsh_start_values``              A Walsh COMMIT under the source refused and a non-Walsh COMMIT
                                     accepted with the modulation unchanged, then new values and a
                                     START during the old run's last packet
+``beam_registers``                  ``BEAM_CTRL`` mask and byte strobes, ``ACTIVE_BEAM_CTRL`` from
+                                    ``beam_active``, ``BEAM_STATUS`` reset, the START copy held
+``swap_at_start``                   START with and without SWAP, bank of ``beam_shadow`` and
+                                    SHADOW_BANK
+``swap_at_commit``                  Untimed swap busy from the write through ack and pending, bank
+                                    flipped at the ack, a timed swap refused late and one accepted,
+                                    a COMMIT without SWAP keeping the bank, ``COUNT[31]``
+``swap_with_beams_off``             A swap COMMIT with every beam off acked as usual, the next
+                                    COMMIT accepted
+``beam_rule_12``                    Rule 12 for a ``BEAM_CTRL`` change and for SWAP with a subarray
+                                    not named, a window write then a COMMIT naming subarray 1 only
+                                    accepted with the bank unchanged, a START not held to rule 12
+``window_refused_by_frames``        Refusal by ``bank_frames`` of the shadow bank only,
+                                    ``BEAM_STATUS`` frame bits, reads never refused, no cause
+``window_across_stop``              A STOP cancelling a pending swap with frames of both banks: the
+                                    swap kept, the older bank refused until its frames are gone,
+                                    the STOP ending the swap while ``commit_pending`` is still high,
+                                    the next START keeping the newer bank; a STOP before the ack
+``beam_counters``                   Counters 28 and 29, ``COUNT[30]`` adding up to 64 per cycle,
+                                    ``COUNT[31]``, inputs 30 and 31 ignored, cause 9, clear
+``window_forwarding``               40 random writes with their fields and bank, slope bits 31:16
+                                    dropped, read-back, a read and a write at once, a register
+                                    write waiting behind a window write
+``window_absent_antennas``          Antennas 32 to 63 of the small build OKAY, read zero and not
+                                    forwarded, also with the shadow bank busy; the last antenna of
+                                    the build forwarded
 ==================================  ==================================================================
 
 5.2 Results
@@ -577,22 +692,22 @@ listed below.
 ================  =====  ======
 Suite             Tests  Passed
 ================  =====  ======
-``hx_csr_large``  33     33
-``hx_csr_small``  33     33
+``hx_csr_large``  43     43
+``hx_csr_small``  43     43
 ``tpg_large``     10     10
 ``tpg_small``     10     10
 ================  =====  ======
 
-All four rows are from one run of
-``dv/run_tests.py --suite 'hx_csr*' --suite 'tpg*'`` on the revision that added
-the Walsh registers, the timed commits and the modulation. ``tpg_*`` has no
-bound checker on ``hx_csr``, and ``hx_csr`` has no bound checker of its own.
+The rows are from runs of ``dv/run_tests.py --suite <suite>`` on the revision
+that added the beam registers and the weight window. ``tpg_*`` has no bound
+checker on ``hx_csr``, and ``hx_csr`` has no bound checker of its own.
 ``python3 sw/gen_regs.py --check`` passed. Verilator ``-Wall`` and slang
-passed on ``hx_csr``, ``hx_csr_rules``, ``hx_tpg`` and ``hx_tpg_harness``
-alone, and every changed RTL and checker file passed
-``verible-verilog-format --verify``. ``make lint`` on the whole block failed on
-ports of hx_tsched and hx_opnet that the top level did not yet connect, and
-reported nothing in these units. No top-level test was run.
+passed on ``hx_csr`` and ``hx_csr_rules`` alone in both builds, and every
+changed RTL file passed ``verible-verilog-format --verify``. ``make lint`` on
+the whole block fails, because hx_xeng does not yet connect the new ports of
+``hx_csr`` and hx_ingest nor drive event bits 28 to 31, and it reports nothing
+in these units. No top-level test was run, and the window port has not been
+run against hx_beam itself.
 
 The test reference of the modulated pattern and the transaction model's
 pattern source (``dv/model/hx_tpg_model.py``), written separately, gave the
@@ -664,13 +779,23 @@ c32    COMMIT in the ack cycle accepted                              ``commit_un
 c33    A refusal and a late ack in one cycle counted once            ``commit_until_ack``
 c34    Rule 7 compares BLANK with 2^(STEP+1)                         ``walsh_rules``
 c35    A START held to rule 10                                       ``walsh_rule_tpg``
+c36    Shadow busy read from the frames of the bank in force         ``window_refused_by_frames``, ``window_across_stop``,
+                                                                     ``beam_counters``
+c37    A STOP does not end a pending swap                            ``window_across_stop``
+c38    Bank of ``beam_shadow`` not flipped by SWAP                   ``swap_at_start``, ``swap_at_commit``,
+                                                                     ``swap_with_beams_off``, ``beam_rule_12``,
+                                                                     ``window_across_stop``
+c39    ``COUNT[30]`` adds one per cycle instead of the count         ``beam_counters``
 =====  ============================================================  ========================================================
 
 Every one of them made its test fail with an assertion of the test, not a
 build error. Bugs c12 to c17 were run on the revision that added the subarray
 registers, c18 to c28 on the revision that added the SK registers, and c29 to
 c35 and t13 to t17 on the revision that added the Walsh registers and timed
-commits. The removal of rule 10 kept in
+commits, and c36 to c39 on the revision that added the beam registers. c37
+first survived, because the stand-in lowered ``commit_pending`` at the STOP,
+so ``window_across_stop`` now keeps it high across the STOP. The removal of
+rule 10 kept in
 ``dv/findings/finding27_walsh_commit_under_tpg.patch`` made ``walsh_rule_tpg``
 (``hx_csr_small``) and ``walsh_start_values`` (``tpg_small``) fail. Bug c3
 first survived, because with one shadow write after the commit the wrong copy
