@@ -355,7 +355,7 @@ async def test_random_initial_state(dut):
     build = env.build
     regs = env.regs
     defaults = {
-        "ID": 0x4858_0103,
+        "ID": 0x4858_0104,
         "CONFIG": 0x0001_0000,
         "ACTIVE_CONFIG": 0x0001_0000,
         "ANT_ENABLE_LO": 0xFFFF_FFFF,
@@ -763,7 +763,7 @@ async def first_cycle_access(env):
     assert address.done() and address.result() == env.release_edge + 4, (
         f"ID read address taken {address.result() - env.release_edge} edges after reset release"
         if address.done() else "ID read address not taken")
-    assert value == 0x4858_0103 and response == RESP_OKAY, "ID read in the first cycle after reset"
+    assert value == 0x4858_0104 and response == RESP_OKAY, "ID read in the first cycle after reset"
     await env.wait_sweep()
     counts = await env.read_counts()
     assert counts["STOPPED_PKT"] == 1, counts
