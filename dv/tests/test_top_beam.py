@@ -67,6 +67,9 @@ POINT_AMPLITUDE = 36.0
 POINT_OUTPUT = 40
 POINT_RATIO = 8
 
+# First frames of the 4-bit and 8-bit runs, each followed by frame t + 1
+FLAGGED_TIMES = (0x0005_0000, 0x0005_0100)
+
 # Longer than two 8-bit frames of traffic, so the timeout meets no packet
 SHORT_TIMEOUT = 20_000
 TIMEOUT_MARGIN = 500
@@ -279,7 +282,7 @@ async def test_beam_flagged(dut):
     missing = 5
     flagged = build.num_ant - 1
     session = BeamSession(env, env.full_config(), close_timeout=SHORT_TIMEOUT)
-    for bits, t in ((4, 0x0005_0000), (8, 0x0005_0100)):
+    for bits, t in zip((4, 8), FLAGGED_TIMES):
         base = env.full_config(enable=enabled(build, disabled)).copy(bits=bits)
         base = base.with_sk(0, 1, *TONE_FAILS)
         config = beam_config(base, 0b1011, random_shifts(rng, build, bits))
@@ -301,13 +304,14 @@ async def test_beam_flagged(dut):
     ingest, _, frames = await check_beam_run(session, least_frames=4)
     errors = []
     flags = sorted({(flag.key, flag.antenna) for flag in ingest.sk_flags})
-    want_flags = sorted({((t + d) & 0xFFFF_FFFF, 0) for t in (0x0005_0000, 0x0005_0100) for d in (0, 1)})
+    want_flags = sorted({((t + d) & 0xFFFF_FFFF, 0) for t in FLAGGED_TIMES for d in (0, 1)})
     if [key for key, _ in flags] != want_flags or any(a != flagged for _, a in flags):
         errors.append(f"stimulus: SK flags {flags}, meant antenna {flagged} in every frame")
     for frame in frames:
-        absent = [a for a in (*disabled, missing, flagged) if (frame.mask >> a) & 1]
-        if absent:
-            errors.append(f"stimulus: frame {frame.t} mask holds antennas {absent}")
+        left_out = (*disabled, flagged) + ((missing,) if frame.t in FLAGGED_TIMES else ())
+        absent = [a for a in left_out if (frame.mask >> a) & 1]
+        if absent or frame.mask == 0:
+            errors.append(f"stimulus: frame {frame.t} mask 0x{frame.mask:x} holds antennas {absent}")
     if ingest.counts["FRAME_TIMEOUT"] != 2:
         errors.append(f"stimulus: {ingest.counts['FRAME_TIMEOUT']} frames timed out, meant 2")
     sanity(errors, env.log)
