@@ -45,7 +45,18 @@ SUITES = [
 ]
 
 # Measured CPU seconds per suite, which order the runner's work
-COST_S = {}
+COST_S = {
+    "beam_large_channels":     38,
+    "beam_large_extremes":     45,
+    "beam_large_flagged":      88,
+    "beam_large_point_source": 49,
+    "beam_large_random_4bit":  34,
+    "beam_large_random_8bit":  49,
+    "beam_large_saturation":   11,
+    "beam_large_tpg":          22,
+    "beam_large_walsh":        25,
+    "beam_small":              106,
+}
 for suite in SUITES:
     if suite["name"] in COST_S:
         suite["cost_s"] = COST_S[suite["name"]]
@@ -260,7 +271,7 @@ async def test_beam_saturation(dut):
     base = env.full_config()
     session = BeamSession(env, base)
     config = beam_config(base, ALL_BEAMS, (0, 1, 2, 3))
-    await session.segment(config, [(0x0004_0000, 0)], random_weights(rng, build))
+    await session.segment(config, [(0xFFFF_FFFE, 0)], random_weights(rng, build))
     _, _, frames = await check_beam_run(session, least_frames=1)
     errors = [f"stimulus: beam {beam} did not saturate" for beam in range(BEAMS) if not frames[0].saturated[beam]]
     total = frames[0].outputs.size
@@ -327,7 +338,8 @@ async def test_beam_walsh(dut):
     build = env.build
     rng = env.rng
     session = BeamSession(env, env.full_config())
-    segments = ((3, 1, near_wrap(rng), [(0x0006_0000, 0), (0x0006_0001, 0)]), (8, 1, 0x0080, [(0x0006_0100, 0)]))
+    # The phase of t = 2^32 - 1 with OFFSET 0x80 wraps at time 128, where the p = 8 step changes
+    segments = ((3, 1, near_wrap(rng), [(0x0006_0000, 0), (0x0006_0001, 0)]), (8, 1, 0x0080, [(0xFFFF_FFFF, 0)]))
     for step, blank, offset, keys in segments:
         config = walsh_config(env, step, blank, offset, interval=1)
         config = beam_config(config, 0b1101, random_shifts(rng, build, 4))
