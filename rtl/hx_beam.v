@@ -286,7 +286,8 @@ module hx_beam #(
   // Weights
   // --------------------------------------------------------------------------
   hx_beam_weights #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .BEAMS  (BEAMS)
   ) u_weights (
       .clk            (clk),
       .rst            (rst),
@@ -344,7 +345,8 @@ module hx_beam #(
   // Packets
   // --------------------------------------------------------------------------
   hx_beam_pack #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .BEAMS  (BEAMS)
   ) u_pack (
       .clk               (clk),
       .rst               (rst),
