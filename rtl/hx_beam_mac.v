@@ -80,7 +80,7 @@ module hx_beam_mac #(
 
   // Negated exactly as the engines' operands: -8 becomes +8, and at 8 bits
   // each nibble is negated on its own, so -x = 16 (-h) + (-l).
-  function [OP_W-1:0] demodulate;
+  function automatic [OP_W-1:0] demodulate;
     input [OP_W-1:0] part;
     input negate;
     input blanked;
@@ -116,13 +116,16 @@ module hx_beam_mac #(
       wire negate = width ? word_sign[TIME8] : word_sign[TIME4];
       wire blanked = width ? word_blank[TIME8] : word_blank[TIME4];
 
+      wire [OP_W-1:0] real_operand = demodulate(real_part, negate, blanked);
+      wire [OP_W-1:0] imag_operand = demodulate(imag_part, negate, blanked);
+
       reg [OP_W-1:0] re_reg;
       reg [OP_W-1:0] im_reg;
 
       always @(posedge clk) begin
         if (load) begin
-          re_reg <= demodulate(real_part, negate, blanked);
-          im_reg <= demodulate(imag_part, negate, blanked);
+          re_reg <= real_operand;
+          im_reg <= imag_operand;
         end
       end
 

@@ -36,6 +36,7 @@ BEAM_SOURCES = [
     "rtl/hx_ram_sp.v",
     "rtl/hx_ram_1r1w.v",
     "rtl/hx_fifo.v",
+    "rtl/hx_reg_slice.v",
     "rtl/hx_beam_phasor.v",
     "rtl/hx_beam_weights.v",
     "rtl/hx_beam_pack_requant.v",
