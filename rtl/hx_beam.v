@@ -238,7 +238,7 @@ module hx_beam #(
       .rst                (rst),
       .start              (pop),
       .run                ((pass_state_reg == PASS_ANSWER) & pkt_grant),
-      .abort              ((pass_state_reg == PASS_ANSWER) & pkt_drop),
+      .drop               ((pass_state_reg == PASS_ANSWER) & pkt_drop),
       .fill_idle          (fill_idle),
       .reads_done         (reads_done),
       .frame_slot         (frame_slot_reg),

@@ -373,10 +373,18 @@ module hx_beam_mac #(
   end
 
   always @(posedge clk) begin
-    if (acc_last_reg) begin
+    if (rst) begin
+      hold_final_reg <= 1'b0;
+    end else if (acc_last_reg) begin
       hold_final_reg <= acc_final_reg;
     end
-    if (emit_start) begin
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      emit_set_reg  <= 1'b0;
+      emit_left_reg <= {`HX_NUM_BEAMS{1'b0}};
+    end else if (emit_start) begin
       emit_set_reg  <= 1'b0;
       emit_left_reg <= enable;
     end else if (emit_reg) begin
@@ -387,6 +395,9 @@ module hx_beam_mac #(
         emit_left_reg <= left_after;
       end
     end
+  end
+
+  always @(posedge clk) begin
     if (emit_reg) begin
       beat_beam_reg <= emit_beam;
       if (width) begin

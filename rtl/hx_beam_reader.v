@@ -12,7 +12,7 @@ module hx_beam_reader #(
     // Pass control
     input  wire                          start,
     input  wire                          run,
-    input  wire                          abort,
+    input  wire                          drop,
     output wire                          fill_idle,
     output wire                          reads_done,
     // Current frame, stable from the cycle after start
@@ -160,7 +160,7 @@ module hx_beam_reader #(
       req_reg        <= 2'b00;
       pair_reg       <= {PAIR_W{1'b0}};
       channel_reg    <= 2'd0;
-    end else if (abort) begin
+    end else if (drop) begin
       active_reg  <= 1'b0;
       run_reg     <= 1'b0;
       reading_reg <= 1'b0;
@@ -199,7 +199,11 @@ module hx_beam_reader #(
   end
 
   always @(posedge clk) begin
-    if (begin_pair) begin
+    if (rst) begin
+      ant0_reg    <= {ANT_W{1'b0}};
+      ant1_reg    <= {ANT_W{1'b0}};
+      rd_slot_reg <= {`HX_SLOT_W{1'b0}};
+    end else if (begin_pair) begin
       ant0_reg    <= {ANT_W{1'b0}};
       ant1_reg    <= {ANT_W{1'b0}};
       rd_slot_reg <= (frame_width & begin_pair_index[PAIR_W-1]) ? frame_slot2 : frame_slot;
@@ -247,7 +251,7 @@ module hx_beam_reader #(
         end else if (channel_begins) begin
           fill_pending_reg <= 1'b1;
         end
-        if (abort) begin
+        if (drop) begin
           fill_pending_reg <= 1'b0;
         end
 
@@ -268,12 +272,14 @@ module hx_beam_reader #(
   end
 
   always @(posedge clk) begin
-    if (start) begin
+    if (rst | start) begin
       fill_ch_reg <= 2'd0;
     end else if (channel_begins) begin
       fill_ch_reg <= begin_channel + 1'b1;
     end
-    if (fill_issue) begin
+    if (rst) begin
+      fill_target_reg <= 1'b0;
+    end else if (fill_issue) begin
       fill_target_reg <= fill_ch_reg[0];
     end
   end
