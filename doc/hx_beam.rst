@@ -110,3 +110,328 @@ Signal                 Width   Meaning
 
 hx_beam_pack drives ``m_axis_beam`` and the events ``beam_packet``,
 ``beam_dropped`` and ``beam_sat_count`` of interface 8.13.
+
+3 Frames and Passes
+===================
+
+The work of ``hx_beam`` itself is split into two modules. ``hx_beam`` holds
+the frame queue, the pass sequencer and the release, and ``hx_beam_reader``
+holds the read requests, the channel table fills and reads, the Walsh signs
+and the word tags.
+
+3.1 Frame queue
+---------------
+
+The queue has one entry per slot (six) and is written by ``beam_frm_valid``
+in hand-off order. An entry holds the frame's slots, t, g, mask, width, Walsh
+fields and beam fields. Every queued frame owns a slot that hx_ftbuf cannot
+give to another frame, so the queue cannot overflow. Beam enables at or above
+the ``BEAMS`` parameter are cleared as a frame leaves the queue, so a layout
+run with fewer beams treats them as not enabled in the packet as well.
+
+3.2 Pass sequence
+-----------------
+
+A pass starts when the queue is not empty, no pass runs and no weight fill is
+in flight. The frame is taken from the queue in that cycle (cycle P), and the
+pass starts in cycle P + 1. The events of a pass are listed below.
+
+=============================  ============================================================
+Cycle                          Event
+=============================  ============================================================
+P + 1 (pass start)             ``pkt_request``, ``fill_start`` of channel 0 into buffer 0,
+                               ``beam_index_rd_valid`` for the frame's first slot
+P + 4                          The Walsh index entry is registered
+Answer (P + 2 to P + 5)        ``pkt_drop``: ``beam_done_valid`` in the next cycle, and
+                               the pass ends. ``pkt_grant``: the reads may start
+``fill_done`` + 2              First read requests of the pass (chunk pair 0 of channel 0)
+Last beat + 1                  ``beam_done_valid`` with the frame's slots
+=============================  ============================================================
+
+A dropped frame's first fill keeps running after the release, so the next
+pass waits for it. The reads never wait for ``m_axis_beam``, because
+hx_beam_pack reserved the packet's room and takes a beat in every cycle.
+
+4 Reads
+=======
+
+4.1 Pair order
+--------------
+
+A pass reads channel 0 to 3 in turn and, within a channel, one chunk pair
+(2m, 2m + 1) after the other. Every antenna 0 to ``NUM_ANT`` - 1 of both
+chunks of a pair is read before the next pair starts. The pairs of a channel
+are listed below.
+
+==========  =================  =======================================  ==================
+Width       Pairs per channel  Slot of pair m                           ``beam_rd_pair``
+==========  =================  =======================================  ==================
+4 bits      8                  ``beam_frm_slot``                        m
+8 bits      16                 ``beam_frm_slot`` for m < 8, else        m mod 8
+                               ``beam_frm_slot2``
+==========  =================  =======================================  ==================
+
+At 8 bits pair m holds 8-bit chunks 2m and 2m + 1, the times 16m to 16m + 15
+of the channel, so a pair is one output block at either width.
+
+4.2 Requests
+------------
+
+The request registers hold the pair, the slot, the channel, the next antenna
+of each chunk and the preference. Bit c of ``beam_rd_req`` is set while chunk
+2m + c has reads left. The grant only advances these registers and loads the
+first word tag, so it reaches no adder and no other unit. The preference
+names the chunk with more reads left and alternates between the two on a tie.
+The compares behind it are formed from the registers for each of the three
+grant outcomes and selected by the grant.
+
+The next pair's requests follow the last grant of a pair in the next cycle.
+At the end of a channel this holds only when the next channel's table is
+ready, and otherwise the requests resume in the cycle after its
+``fill_done``.
+
+4.3 Channel table
+-----------------
+
+Channel i of the pass uses table buffer i mod 2. The fill of channel 0 starts
+at the pass start, and the fill of channel i + 1 is requested when the first
+pair of channel i starts. It is issued once no fill is busy and the first word
+tag holds no read of its buffer, so it starts one cycle after the last table
+read of channel i - 1 at the earliest. A buffer is marked ready by the
+``fill_done`` of its fill and not ready when its channel's last pair has been
+granted. A fill of channel i + 1 takes 4 ``NUM_ANT`` cycles and its latency,
+and channel i takes at least 16 ``NUM_ANT`` cycles, so in practice the reads
+never wait at a channel change.
+
+5 Word Pipeline
+===============
+
+Each granted word passes the stages below, counted from its grant in cycle
+G. The weights of the word's antenna are read from the table in cycle G + 1
+and arrive with the word at the operand stage, because the table and the
+frame buffer have the same latency of two cycles.
+
+==========  =================  ================================================================
+Register    Cycle loaded       Contents
+==========  =================  ================================================================
+Tag 1       G + 1              Chunk, antenna, first and last antenna, final pair, table buffer;
+                               the table read leaves from it
+Tag 2       G + 2              Antenna present (mask bit), Walsh index of the antenna
+Sign        G + 3              The word, the sign and blank bit of each of its times
+Operand     G + 4              32 lanes of 5-bit operands, the 144-bit weights
+Product     G + 5              Four 5 by 9 bit products per lane and beam
+Combine     G + 6              Complex product per lane and beam (15-bit parts)
+Accumulate  G + 7              23-bit sums of the chunk's set
+Hold        G + 8              Copy of a finished set
+==========  =================  ================================================================
+
+6 Walsh Signs
+=============
+
+At 4 bits a word holds the times 16u to 16u + 15 of chunk u, and at 8 bits
+the times 8k to 8k + 7 of chunk k. Every word of a chunk shares these times,
+so the step and blank bit of each time are formed once per pair. In the
+pair's first request cycle the phase of each chunk's first time,
+(256 t + k0 + OFFSET) mod 2^16, is registered. In the next cycle the step
+(phase >> p) mod 128 and the blank bit (phase mod 2^p < B) of each of the 16
+times of both chunks are registered, into one of two sets that alternate by
+pair, so the last words of a pair keep their steps while the next pair's are
+formed. With ENABLE clear the steps and blank bits are zero. The sign stage
+forms the parity of (index AND step) for each time of the word.
+
+7 Lanes and Arithmetic
+======================
+
+The lanes of a word are assigned as below. Each lane is one 5-bit complex
+operand. Its polarization selects the weight of each beam.
+
+==========  ============================================  ===============  ==================
+Width       Lane l                                        Polarization     Operand parts
+==========  ============================================  ===============  ==================
+4 bits      Byte l, time l / 2                            l mod 2          Signed nibbles
+8 bits      l = 2 (2m + p) + n, time m, bytes 4m + 2p     p                n = 0 high nibble,
+            (real) and 4m + 2p + 1 (imaginary)                             signed; n = 1 low
+                                                                           nibble, unsigned
+==========  ============================================  ===============  ==================
+
+A negative antenna's parts are negated and a blanked time's parts are zero,
+as in hx_opnet. The operand and weight registers load only with a word of a
+present antenna, so the multiplier operands hold while absent antennas are
+read. The accumulate stage adds nothing for such a word, and the first word
+of a chunk (antenna 0, present or not) loads its set, so no set is cleared
+between pairs. The widths are listed below.
+
+======================  ===========  ==============================================
+Value                   Width        Range
+======================  ===========  ==============================================
+Operand part            5            -15 to 15 (-8 to 8 at 4 bits)
+Weight part             9            -254 to 254
+Real product            14           at most 3,810 in magnitude
+Complex product part    15           at most 7,620 in magnitude
+Sum                     23           below 2^22 in magnitude, also for 16 h + l
+======================  ===========  ==============================================
+
+8 Pair Hazard and Holding Registers
+===================================
+
+The next pair's first word reaches the accumulators one cycle after the
+finished pair's last word, while the finished pair's beats leave at one per
+cycle (up to eight at 4 bits). Each accumulator set is therefore copied into
+a holding register in the cycle after its last word, and the beats leave from
+the holding registers. The reads never stall for the hazard. At 8 bits the
+copy combines the nibble lanes, so holding component 2j + r (j = 2m + p) is
+16 times lane 2j plus lane 2j + 1, part r.
+
+The copy costs a second 128 complex 23-bit registers per set (11,776 flops in
+all). A stall of the next pair until the beats have left would cost up to
+eight cycles per pair, 256 cycles per pass at 4 bits, which the pass budget
+does not hold. A holding register is written again at the earliest
+``NUM_ANT`` cycles after its beats started, so its beats have always left.
+
+9 Beats
+=======
+
+Once both sets of a pair are held, the beats leave one per cycle in packet
+order. At 4 bits these are the enabled beams of chunk 2m, then those of
+chunk 2m + 1 (blocks 2m and 2m + 1). At 8 bits there is one beat per enabled
+beam, with samples 0 to 7 from the even set and 8 to 15 from the odd set.
+``beat_sums`` component q = 2 (2m + p) + r is the exact sum of sample m,
+polarization p, part r. ``beat_last`` marks the last beat of the last pair of
+channel 3.
+
+10 Pass Budget
+==============
+
+A pass from its start to ``beam_done_valid`` takes the fill of channel 0, the
+reads of the pairs and a fixed tail, as listed below with A = ``NUM_ANT``.
+
+===================================  =====================================================
+Part                                 Cycles
+===================================  =====================================================
+First fill                           At most 4A + 16 (``FILL_LATENCY``, 2.1)
+Fill done to the first request       2
+Reads of a pair                      2A when a request is always granted, at most 2A + 16
+                                     (4 bits) or 2A + 32 (8 bits) by the interface
+Last grant to the release            18 at 4 bits and 14 at 8 bits with four beams (7
+                                     to the last sum, 1 to the holding registers, 2 to
+                                     the first beat, then the beats and 1 to the release)
+===================================  =====================================================
+
+The table of interface 6.4 holds 4A for the first fill and the pairs' bound
+and nothing else, so the fixed parts (at most 36 cycles at 4 bits and 32 at 8
+bits) fit only while the tails of the pairs sum to at least that much less
+than their bound. Note that a pair reaches its bound only when one chunk parity is blocked for a whole
+run of compute reads at the pair's end. The passes measured by the unit bench
+(``make test``, suites ``hx_beam_large`` and ``hx_beam_small``) are listed
+below, with the compute read pattern of each test.
+
+=========================  =======================  =====  =============  ======
+Test                       Compute reads            Build  Pass, cycles   Budget
+=========================  =======================  =====  =============  ======
+``test_random_4bit``       75 %, runs of 16         Large  4,387 / 4,381  4,864
+``test_extremes``, 4 bits  every cycle, runs of 16  Large  4,387          4,864
+``test_random_8bit``       every cycle, runs of 32  Large  8,470          10,496
+``test_extremes``, 8 bits  every cycle, runs of 16  Large  8,475          10,496
+``test_random_4bit``       75 %, runs of 16         Small  2,247 / 2,284  2,688
+``test_extremes``, 4 bits  every cycle, runs of 16  Small  2,204          2,688
+``test_random_8bit``       every cycle, runs of 32  Small  4,247          6,272
+``test_extremes``, 8 bits  every cycle, runs of 16  Small  4,249          6,272
+=========================  =======================  =====  =============  ======
+
+11 Reset
+========
+
+Every control register is reset: the queue pointers and count, the pass
+state, the request, fill and pair registers, the tag valids and the beat
+sequencer. A pass in progress is abandoned, with hx_ftbuf and
+hx_beam_weights reset in the same cycle. ``beam_rd_req``,
+``beam_index_rd_valid`` and ``beam_done_valid`` are gated by ``rst``, so they
+are low from the first reset edge. The data registers (frame fields, words,
+operands, products, sums) are not reset, because every one of them is written
+before it is used.
+
+12 Verification
+===============
+
+``hx_beam_checker`` is bound to ``hx_beam`` and runs in every simulation. It
+keeps its own copy of the frame queue. Its assertions are listed below.
+
+=============================  =================================================================
+Assertion                      Rule
+=============================  =================================================================
+``a_queue_overflow``           No hand-off into a full queue
+``a_queue_count``              The queue holds the frames handed off and not yet started
+``a_pass_order``               A pass starts with a queued frame and only while no pass runs
+``a_one_answer``               One ``pkt_grant`` or ``pkt_drop`` per pass
+``a_beat_granted``             No beat while no packet is granted
+``a_last_after_reads``         The last beat follows the last grant of the pass
+``a_grant_onehot``             ``beam_rd_grant`` is at most one-hot
+``a_grant_requested``          A grant names a requested chunk
+``a_read_own_slot``            Requests name a slot of the pass's frame, inside a granted packet
+``a_index_own_slot``           The index read names the oldest frame's first slot at the pass
+                               start
+``a_data_tagged``              ``beam_rd_data_valid`` matches the word tags
+``a_done_once``                One release per pass, after its answer
+``a_done_after_last``          No release while the packet has beats left
+``a_done_slots``               The release names the slots and width of the oldest frame
+                               handed off, so passes run in hand-off order
+``a_pass_budget``              A pass ends within the budget of its build and width
+``a_ports_quiet_in_reset``     No request, index read or release in reset
+``a_packet_quiet_in_reset``    No packet request or beat from the second reset edge
+=============================  =================================================================
+
+The unit bench (``dv/tests/test_hx_beam.py``, harness
+``dv/tests/hx_beam_harness.v``) runs ``hx_beam`` with hx_beam_weights and
+hx_beam_pack. A behavioral frame buffer answers the read port with the grant
+rule of interface 8.12 against a seeded pseudo-random compute read pattern,
+in runs of one chunk parity, with an adjustable share of cycles and of reads
+on the beam's slot. The expected beams are computed in the test from
+interface 6.4 with NumPy: the phasor table from its formula, the weights with
+ties away from zero, the Walsh signs from a Sylvester Hadamard matrix and the
+sums with einsum. Every test compares the exact sums at the beat input of
+hx_beam_pack and every packet on ``m_axis_beam`` (header, data, trailer and
+saturation counts), and checks each pass against its budget. Both suites run
+every test. The tests are listed below.
+
+==========================  ===========================================================================
+Test                        Case
+==========================  ===========================================================================
+``test_random_4bit``        Two queued 4-bit frames from both banks, Walsh p = 3, B = 1 with an offset
+                            near the wrap and p = 0, absent antennas, three and four beams, sink
+                            ready half the time
+``test_random_8bit``        An 8-bit frame over two slots, beams 0 and 2, Walsh p = 1, B = 1, absent
+                            antennas, a compute read in every cycle
+``test_extremes``           Samples of -8 - 8j and -128 - 128j with gains of -128 - 128j, negated on
+                            odd steps for half the antennas, shifts 0, 8, 12 and 15, saturation
+``test_drop_when_held``     Sink held: two packets fill the FIFO, the third frame is dropped and
+                            released at once, and the next packet shows the sequence gap
+``test_reset_mid_pass``     Reset in mid-pass, and a frame (Walsh p = 8, B = 255) handed off in the
+                            first cycle after reset
+==========================  ===========================================================================
+
+The results of ``python3 dv/run_tests.py --suite 'hx_beam_*'`` on this
+release are listed below.
+
+=================  =======  ======  ======
+Suite              Tests    Passed  Failed
+=================  =======  ======  ======
+``hx_beam_large``  5        5       0
+``hx_beam_small``  5        5       0
+=================  =======  ======  ======
+
+13 Known Limitations
+====================
+
+The limitations found so far are listed below.
+
+* The fixed parts of a pass (section 10) are not in the budget of interface
+  6.4. A compute read pattern that gave every pair its longest tail would
+  make a pass up to 36 cycles longer than the budget. Every pass measured by
+  the unit bench is at least 404 cycles below its budget, and no test drives
+  hx_opnet's own read pattern against hx_beam.
+* A frame whose enabled beams all lie at or above ``BEAMS`` (a layout run
+  with fewer than four beams) would get a packet without data beats, which the
+  beat sequencer does not produce. The product always has four beams.
+* The unit bench does not run the top level. The hand-off from hx_tsched,
+  the real hx_ftbuf port and the window accesses of hx_csr are covered only
+  where the top-level tests run with ``hx_beam`` wired in.
