@@ -397,10 +397,10 @@ every test. The tests are listed below.
 Test                        Case
 ==========================  ===========================================================================
 ``test_random_4bit``        Two queued 4-bit frames from both banks, Walsh p = 3, B = 1 with an offset
-                            near the wrap and p = 0, absent antennas, three and four beams, sink
-                            ready half the time
+                            near the wrap and p = 0, absent antennas (the first and the last among
+                            them), three and four beams, sink ready half the time
 ``test_random_8bit``        An 8-bit frame over two slots, beams 0 and 2, Walsh p = 1, B = 1, absent
-                            antennas, a compute read in every cycle
+                            antennas (antenna 0 among them), a compute read in every cycle
 ``test_extremes``           Samples of -8 - 8j and -128 - 128j with gains of -128 - 128j, negated on
                             odd steps for half the antennas, shifts 0, 8, 12 and 15, saturation
 ``test_drop_when_held``     Sink held: two packets fill the FIFO, the third frame is dropped and

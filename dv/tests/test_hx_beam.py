@@ -563,7 +563,8 @@ async def run_frames(bench, frames, cycles):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_random_4bit(dut):
-    """Two queued 4-bit frames, both banks, Walsh with blanking, absent antennas."""
+    """Two queued 4-bit frames, both banks, Walsh with blanking, absent antennas
+    including the first and the last."""
     bench = Bench(dut, suite_seed(1))
     await bench.start(compute=(192, 224, 16))
     bench.ready_chance = 0.5
@@ -573,8 +574,10 @@ async def test_random_4bit(dut):
         await bench.write_weights(1)
         rng = bench.rng
         frames = [
+            # The first and last antenna absent: the first word of each chunk
+            # loads zero into its set, and the last still ends the chunk
             bench.random_frame(0, 2, bank=0, walsh=(1, 3, 1, 0xFFF0),
-                               mask=random_mask(rng, bench.num_ant, 5)),
+                               mask=random_mask(rng, bench.num_ant, 5) & ~1 & ~(1 << (bench.num_ant - 1))),
             bench.random_frame(0, 4, bank=1, walsh=(1, 0, 0, 0x1234), enable=0xB,
                                mask=random_mask(rng, bench.num_ant, 3)),
         ]
@@ -592,7 +595,7 @@ async def test_random_8bit(dut):
     async def body():
         await bench.write_weights(1)
         frame = bench.random_frame(1, 5, 1, bank=1, enable=0x5, walsh=(1, 1, 1, 0xFF80),
-                                   mask=random_mask(bench.rng, bench.num_ant, 4))
+                                   mask=random_mask(bench.rng, bench.num_ant, 4) & ~1)
         await run_frames(bench, [frame], 12000)
 
     await watchdog(body(), 200000)
