@@ -390,8 +390,11 @@ interface 6.4 with NumPy: the phasor table from its formula, the weights with
 ties away from zero, the Walsh signs from a Sylvester Hadamard matrix and the
 sums with einsum. Every test compares the exact sums at the beat input of
 hx_beam_pack and every packet on ``m_axis_beam`` (header, data, trailer and
-saturation counts), and checks each pass against its budget. Both suites run
-every test. The tests are listed below.
+saturation counts), and checks each pass against its budget. The suites
+``hx_beam_large`` and ``hx_beam_small`` run every test, and
+``hx_beam_two_beams`` runs ``test_random_4bit`` on the small build with
+``BEAMS`` = 2, where the frames' enables of beams 2 and 3 are cleared. The
+tests are listed below.
 
 ==========================  ===========================================================================
 Test                        Case
@@ -412,12 +415,13 @@ Test                        Case
 The results of ``python3 dv/run_tests.py --suite 'hx_beam_*'`` on this
 release are listed below.
 
-=================  =======  ======  ======
-Suite              Tests    Passed  Failed
-=================  =======  ======  ======
-``hx_beam_large``  5        5       0
-``hx_beam_small``  5        5       0
-=================  =======  ======  ======
+=====================  =====  ======  ======
+Suite                  Tests  Passed  Failed
+=====================  =====  ======  ======
+``hx_beam_large``      5      5       0
+``hx_beam_small``      5      5       0
+``hx_beam_two_beams``  1      1       0
+=====================  =====  ======  ======
 
 13 Known Limitations
 ====================

@@ -4,7 +4,8 @@
 `include "hx_defs.vh"
 
 module hx_beam_harness #(
-    parameter NUM_ANT = `HX_BUILD_NUM_ANT
+    parameter NUM_ANT = `HX_BUILD_NUM_ANT,
+    parameter BEAMS   = `HX_NUM_BEAMS
 ) (
     input  wire                                       clk,
     input  wire                                       rst,
@@ -200,7 +201,8 @@ module hx_beam_harness #(
   // Unit under test
   // --------------------------------------------------------------------------
   hx_beam #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .BEAMS  (BEAMS)
   ) u_beam (
       .clk                (clk),
       .rst                (rst),

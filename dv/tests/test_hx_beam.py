@@ -12,6 +12,8 @@ sums at hx_beam_pack's beat input and the packets on m_axis_beam are
 compared.
 """
 
+import json
+import os
 import random
 import re
 from pathlib import Path
@@ -60,6 +62,20 @@ SUITES = [
         "units": ["hx_beam"],
     }
     for build in ("LARGE", "SMALL")
+] + [
+    # A layout run with two beams, where enables of beams 2 and 3 are cleared
+    {
+        "name": "hx_beam_two_beams",
+        "toplevel": "hx_beam_harness",
+        "sources": BEAM_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_SMALL": 1},
+        "parameters": {"BEAMS": 2},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_beam"],
+        "tests": ["test_random_4bit"],
+    }
 ]
 
 
@@ -289,6 +305,8 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.num_ant = len(dut.beam_frm_mask)
+        parameters = json.loads(os.environ.get("HX_PARAMETERS", "{}"))
+        self.built_beams = int(parameters.get("BEAMS", BEAMS))
         self.ports = NamedPorts(dut)
         self.outputs = {}
         self.cycle = 0
@@ -423,6 +441,8 @@ class Bench:
         self.drive("beam_frm_beam", frame.beam_word())
         await FallingEdge(self.dut.clk)
         self.drive("beam_frm_valid", 0)
+        # Beams that the build lacks are not enabled (datasheet 3.1)
+        frame.enable &= (1 << self.built_beams) - 1
 
     async def wait_until(self, condition, cycles, what):
         for _ in range(cycles):
