@@ -238,7 +238,7 @@ module hx_beam #(
       .rst                (rst),
       .start              (pop),
       .run                ((pass_state_reg == PASS_ANSWER) & pkt_grant),
-      .abort              ((pass_state_reg == PASS_ANSWER) & pkt_drop),
+      .drop               ((pass_state_reg == PASS_ANSWER) & pkt_drop),
       .fill_idle          (fill_idle),
       .reads_done         (reads_done),
       .frame_slot         (frame_slot_reg),
@@ -286,7 +286,8 @@ module hx_beam #(
   // Weights
   // --------------------------------------------------------------------------
   hx_beam_weights #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .BEAMS  (BEAMS)
   ) u_weights (
       .clk            (clk),
       .rst            (rst),
@@ -344,7 +345,8 @@ module hx_beam #(
   // Packets
   // --------------------------------------------------------------------------
   hx_beam_pack #(
-      .NUM_ANT(NUM_ANT)
+      .NUM_ANT(NUM_ANT),
+      .BEAMS  (BEAMS)
   ) u_pack (
       .clk               (clk),
       .rst               (rst),
