@@ -64,7 +64,8 @@ module hx_beam_pack #(
   reg  [         `HX_GROUP_W-1:0] request_group_reg;
   reg                             request_width_reg;
   reg  [`HX_WALSH_OFFSET_LSB-1:0] request_walsh_reg;
-  reg  [          `HX_BEAM_W-1:0] request_beam_reg;
+  reg                             request_bank_reg;
+  reg  [            SHIFTS_W-1:0] request_shifts_reg;
   reg  [             NUM_ANT-1:0] request_mask_reg;
   reg                             grant_reg;
   reg                             drop_reg;
@@ -72,22 +73,25 @@ module hx_beam_pack #(
   reg  [             COUNT_W-1:0] committed_reg;
   reg                             pop_reg;
 
-  wire [       `HX_NUM_BEAMS-1:0] request_enables;
-  wire [                     2:0] request_beams;
-  wire [             COUNT_W-1:0] request_beats;
+  reg  [       `HX_NUM_BEAMS-1:0] request_enables_reg;
+  reg  [             COUNT_W-1:0] request_beats_reg;
+  reg                             request_empty_reg;
+  wire [       `HX_NUM_BEAMS-1:0] pkt_enables;
+  wire [                     2:0] pkt_beams;
   wire [               COUNT_W:0] request_total;
   wire                            decide;
   wire                            fits;
   wire                            grant_now;
 
   reg                             header_pending_reg;
+  wire                            header_write;
 
-  assign request_enables = request_beam_reg[`HX_BEAM_ENABLE_LSB+:`HX_NUM_BEAMS] & BEAMS_PRESENT;
-  assign request_beams = {2'b00, request_enables[0]} + {2'b00, request_enables[1]} +
-      {2'b00, request_enables[2]} + {2'b00, request_enables[3]};
-  assign request_beats = {{(COUNT_W - 9) {1'b0}}, request_beams, 6'd0} +
-      {{(COUNT_W - 2) {1'b0}}, 2'd2};
-  assign request_total = {1'b0, committed_reg} + {1'b0, request_beats};
+  // Packet length, formed as the request is taken
+  assign pkt_enables = pkt_beam[`HX_BEAM_ENABLE_LSB+:`HX_NUM_BEAMS] & BEAMS_PRESENT;
+  assign pkt_beams = {2'b00, pkt_enables[0]} + {2'b00, pkt_enables[1]} +
+      {2'b00, pkt_enables[2]} + {2'b00, pkt_enables[3]};
+
+  assign request_total = {1'b0, committed_reg} + {1'b0, request_beats_reg};
 
   // A request waits while the previous header is unwritten, because the
   // header registers hold one packet. They can be reloaded in the cycle that
@@ -116,19 +120,24 @@ module hx_beam_pack #(
         sequence_reg <= sequence_reg + 1'b1;
       end
       pop_reg <= m_axis_beam_tvalid && m_axis_beam_tready;
-      committed_reg <= committed_reg + (grant_now ? request_beats : {COUNT_W{1'b0}}) -
+      committed_reg <= committed_reg + (grant_now ? request_beats_reg : {COUNT_W{1'b0}}) -
           {{(COUNT_W - 1) {1'b0}}, pop_reg};
     end
   end
 
   always @(posedge clk) begin
     if (pkt_request) begin
-      request_t_reg     <= pkt_t;
+      request_t_reg <= pkt_t;
       request_group_reg <= pkt_group;
       request_width_reg <= pkt_width;
       request_walsh_reg <= pkt_walsh[`HX_WALSH_OFFSET_LSB-1:0];
-      request_beam_reg  <= pkt_beam;
-      request_mask_reg  <= pkt_mask;
+      request_bank_reg <= pkt_beam[`HX_BEAM_BANK_LSB];
+      request_shifts_reg <= pkt_beam[`HX_BEAM_SHIFT_LSB+:SHIFTS_W];
+      request_mask_reg <= pkt_mask;
+      request_enables_reg <= pkt_enables;
+      request_beats_reg <= {{(COUNT_W - 9) {1'b0}}, pkt_beams, 6'd0} +
+          {{(COUNT_W - 2) {1'b0}}, 2'd2};
+      request_empty_reg <= (pkt_beams == 3'd0);
     end
   end
 
@@ -150,16 +159,18 @@ module hx_beam_pack #(
     header[`HX_BH_TYPE_LSB+:8] = `HX_BEAM_TYPE;
     header[`HX_BH_WIDTH_LSB] = request_width_reg;
     header[`HX_BH_WALSH_LSB] = request_walsh_reg[`HX_WALSH_ENABLE_LSB];
-    header[`HX_BH_BANK_LSB] = request_beam_reg[`HX_BEAM_BANK_LSB];
+    header[`HX_BH_BANK_LSB] = request_bank_reg;
     header[`HX_BH_STEP_LSB+:`HX_BH_STEP_W] = request_walsh_reg[`HX_WALSH_STEP_LSB+:`HX_BH_STEP_W];
     header[`HX_BH_BLANK_LSB+:`HX_BH_BLANK_W] = request_walsh_reg[`HX_WALSH_BLANK_LSB+:`HX_BH_BLANK_W];
     header[`HX_BH_GROUP_LSB+:`HX_BH_GROUP_W] = {
       {(`HX_BH_GROUP_W - `HX_GROUP_W) {1'b0}}, request_group_reg
     };
-    header[`HX_BH_ENABLE_LSB+:`HX_BH_ENABLE_W] = request_enables;
+    header[`HX_BH_ENABLE_LSB+:`HX_BH_ENABLE_W] = request_enables_reg;
     header[`HX_BH_T_LSB+:`HX_BH_T_W] = request_t_reg;
-    header[`HX_BH_SHIFTS_LSB+:`HX_BH_SHIFTS_W] = request_beam_reg[`HX_BEAM_SHIFT_LSB+:SHIFTS_W];
-    header[`HX_BH_BEATS_LSB+:`HX_BH_BEATS_W] = {{(`HX_BH_BEATS_W - COUNT_W) {1'b0}}, request_beats};
+    header[`HX_BH_SHIFTS_LSB+:`HX_BH_SHIFTS_W] = request_shifts_reg;
+    header[`HX_BH_BEATS_LSB+:`HX_BH_BEATS_W] = {
+      {(`HX_BH_BEATS_W - COUNT_W) {1'b0}}, request_beats_reg
+    };
     header[`HX_BH_SEQ_LSB+:`HX_BH_SEQ_W] = sequence_reg;
     header[`HX_BH_MASK_LSB+:`HX_BH_MASK_W] = header_mask;
     header[`HX_BH_NUM_ANT_LSB+:`HX_BH_NUM_ANT_W] = ANTENNAS;
@@ -168,8 +179,8 @@ module hx_beam_pack #(
   always @(posedge clk) begin
     if (grant_now) begin
       header_reg       <= header;
-      shifts_reg       <= request_beam_reg[`HX_BEAM_SHIFT_LSB+:SHIFTS_W];
-      header_empty_reg <= (request_beams == 3'd0);
+      shifts_reg       <= request_shifts_reg;
+      header_empty_reg <= request_empty_reg;
     end
   end
 
@@ -210,7 +221,6 @@ module hx_beam_pack #(
   reg  [ FIFO_W-1:0] write_addr_reg;
   reg  [COUNT_W-1:0] stored_reg;
 
-  wire               header_write;
   wire               trailer_write;
   wire               fifo_write;
   reg  [ DATA_W-1:0] write_data;

@@ -13,7 +13,7 @@ bind hx_beam_pack hx_beam_pack_checker #(
     .pkt_request  (pkt_request),
     .pkt_grant    (pkt_grant),
     .pkt_drop     (pkt_drop),
-    .request_beats(request_beats),
+    .request_beats(request_beats_reg),
     .grant_now    (grant_now),
     .beat_valid   (beat_valid),
     .beat_last    (beat_last),

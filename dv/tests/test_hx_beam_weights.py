@@ -290,6 +290,7 @@ async def test_fill_random(dut):
              (1, bench.rng.randrange(1024), 1)]
     for bank, channel, buffer in cases:
         cycles = await bench.fill(bank, channel, buffer)
+        dut._log.info("fill of %d entries: fill_done %d cycles after fill_start", bench.entries, cycles)
         assert cycles <= bench.entries + FILL_LATENCY, \
             f"fill_done {cycles} cycles after fill_start for {bench.entries} entries"
         table = await bench.read_table(buffer)
