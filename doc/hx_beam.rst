@@ -259,14 +259,16 @@ Suite                             Build and tests
 ================================  ========================================================
 ``hx_beam_weights_large``         64 antennas, four beams, macros: fills with random and
                                   extreme gains and slopes (-128 parts, slope 0xFFFF,
-                                  c = 0 and 1023), window read-back, fill and window
-                                  contention, reset in mid-fill
+                                  c = 0 and 1023), a table read during a fill of the other
+                                  buffer, window read-back, window accesses offered at
+                                  four points of a fill, reset in mid-fill
 ``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests
 ``hx_beam_weights_three_beams``   32 antennas, three beams: the same tests
-``hx_beam_pack_large``            64 antennas, four beams, macros: ties at shifts 0, 1, 7
-                                  and 15, -2^22 and saturation of both signs, back-to-back
+``hx_beam_pack_large``            64 antennas, four beams, macros: ties at every shift
+                                  from 0 to 15, -2^22 and saturation of both signs, back-to-back
                                   packets, random backpressure and beat gaps, drops with
-                                  a held sink, reset with a packet in the FIFO
+                                  a held sink, a packet that fills the 516 beats exactly
+                                  and one beat more, reset with a packet in the FIFO
 ``hx_beam_pack_small``            32 antennas, four beams, flops: the same tests
 ``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
                                   two-beat packet, back-to-back packets

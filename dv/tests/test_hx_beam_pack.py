@@ -28,7 +28,7 @@ REGFILE_MODELS = [
     "syn/macros/fakeregfile_32x46.v",
 ]
 FOUR_BEAM_TESTS = ["test_requant_edges", "test_back_to_back", "test_random_backpressure",
-                   "test_held_sink_drop", "test_reset_with_packet"]
+                   "test_held_sink_drop", "test_reservation_boundary", "test_reset_with_packet"]
 
 
 def _suite(name, parameters, tests, sources=(), defines=None, timeout_s=300):
@@ -356,15 +356,16 @@ def seed_of(name):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_requant_edges(dut):
-    """Ties at shifts 0, 1, 7 and 15, the range ends and saturation of both signs."""
+    """Ties at every shift from 0 to 15, the range ends and saturation of both signs."""
     bench = PackBench(dut, seed_of("edges"))
     await bench.start()
-    frame = Frame(bench.rng, bench.num_ant, enables=0xF, shifts=[0, 1, 7, 15])
-    expected = [await bench.packet(frame, edges=True)]
-    second = Frame(bench.rng, bench.num_ant, enables=0xF, shifts=[15, 7, 1, 0])
-    expected.append(await bench.packet(second, edges=True))
-    await bench.drain(2, 1000)
-    assert all(expected), "a packet was dropped with an empty FIFO"
+    expected = []
+    for shifts in ([0, 1, 7, 15], [2, 3, 4, 5], [6, 8, 9, 10], [11, 12, 13, 14]):
+        frame = Frame(bench.rng, bench.num_ant, enables=0xF, shifts=shifts)
+        packet = await bench.packet(frame, edges=True)
+        assert packet is not None, "a packet was dropped with a sink that never stalls"
+        expected.append(packet)
+    await bench.drain(len(expected), 2000)
     bench.check_packets(expected)
     assert sum(bench.sat_counts) > 0 and bench.drop_events == 0
 
@@ -441,6 +442,46 @@ async def test_held_sink_drop(dut):
     for _ in range(8):
         answers.append(await bench.packet(Frame(bench.rng, bench.num_ant, enables=0x8)) is not None)
     assert answers == [True] * 7 + [False], f"one-beam answers {answers}"
+
+
+@cocotb.test()
+async def test_reservation_boundary(dut):
+    """A packet that fills the FIFO exactly is granted, one beat more is dropped."""
+    bench = PackBench(dut, seed_of("boundary"))
+    await bench.start()
+    bench.ready = lambda: False
+    expected = []
+    for enables in (0xF, 0x7):
+        expected.append(await bench.packet(Frame(bench.rng, bench.num_ant, enables=enables)))
+    assert all(expected), "258 + 194 beats were not both granted"
+    assert await bench.packet(Frame(bench.rng, bench.num_ant, enables=0x1)) is None, \
+        "518 committed beats granted"
+
+    # Two beats taken make room for exactly one more one-beam packet
+    allowance = [2]
+
+    def two_beats():
+        if allowance[0] and bench.ports.read("m_axis_beam_tvalid"):
+            allowance[0] -= 1
+            return True
+        return False
+
+    bench.ready = two_beats
+    await bench.cycles(12)
+    bench.ready = lambda: False
+    assert len(bench.current) == 2, f"{len(bench.current)} beats taken, 2 wanted"
+    packet = await bench.packet(Frame(bench.rng, bench.num_ant, enables=0x4))
+    assert packet is not None, "a packet that fills the 516 beats exactly was dropped"
+    expected.append(packet)
+    assert await bench.packet(Frame(bench.rng, bench.num_ant, enables=0x8)) is None, \
+        "a packet granted in a full FIFO"
+
+    bench.ready = lambda: True
+    await bench.drain(3, 1500)
+    bench.check_packets(expected)
+    sequences = [(received[0][0] >> 160) & 0xFFFF_FFFF for received in bench.packets]
+    assert sequences == [0, 1, 3], f"sequence numbers {sequences}"
+    assert bench.drop_events == 2
 
 
 @cocotb.test()

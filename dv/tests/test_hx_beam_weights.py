@@ -70,6 +70,8 @@ TABLE_LATENCY = 2
 WORD_GAINS = 0
 WORD_SLOPE = 1
 WINDOW_LIMIT = 1000
+# From the offer to win_done when the bank is free (hx_beam datasheet 4.1)
+WINDOW_IDLE_CYCLES = 2
 
 
 def parameters():
@@ -176,7 +178,9 @@ class WeightBench:
             await FallingEdge(self.dut.clk)
             if ports.read("win_done"):
                 rdata = ports.read("win_rdata")
+                # The next access may start in the cycle after win_done
                 ports.drive("win_valid", 0)
+                await FallingEdge(self.dut.clk)
                 if write and beam < self.beams:
                     if word == WORD_GAINS:
                         for pol in range(2):
@@ -296,10 +300,12 @@ async def test_fill_random(dut):
         table = await bench.read_table(buffer)
         bench.check_table(table, bank, channel, "fill")
 
-    # The other buffer keeps its fill while one is refilled
+    # One buffer is read while the other is filled
     await bench.fill(0, 5, 0)
-    await bench.fill(1, 777, 1)
-    bench.check_table(await bench.read_table(0), 0, 5, "buffer 0 after a fill of buffer 1")
+    task = cocotb.start_soon(bench.fill(1, 777, 1))
+    bench.check_table(await bench.read_table(0), 0, 5, "buffer 0 read during a fill of buffer 1")
+    bench.check_table(await bench.read_table(0), 0, 5, "buffer 0 read again")
+    await task
     bench.check_table(await bench.read_table(1), 1, 777, "buffer 1")
 
 
@@ -318,7 +324,7 @@ async def test_window_readback(dut):
         expected = bench.expected_read(bank, beam, ant, word)
         assert rdata == expected, \
             f"bank {bank} beam {beam} antenna {ant} word {word}: {rdata:#010x}, expected {expected:#010x}"
-        assert cycles <= 3, f"idle window read took {cycles} cycles"
+        assert cycles == WINDOW_IDLE_CYCLES, f"idle window read took {cycles} cycles"
     rdata, _ = await bench.window(True, 0, 1, 2, WORD_GAINS, 0x1234_5678)
     assert rdata == 0, f"win_rdata {rdata:#x} with a write"
 
@@ -332,30 +338,36 @@ async def test_fill_window_contention(dut):
     await bench.load_bank(1)
     results = {}
 
-    async def window_during_fill(bank):
-        for _ in range(3):
+    async def window_during_fill(bank, delay):
+        for _ in range(delay):
             await FallingEdge(dut.clk)
         beam = bench.rng.randrange(bench.beams)
         ant = bench.rng.randrange(bench.num_ant)
         rdata, cycles = await bench.window(False, bank, beam, ant, WORD_SLOPE)
         results[bank] = (rdata, cycles, bench.expected_read(bank, beam, ant, WORD_SLOPE))
 
+    # Offered in the fill_start cycle, during the reads, at the last read and after it
+    delays = (0, 3, bench.entries - 1, bench.entries + 1)
     for fill_bank in range(2):
         for window_bank in range(2):
-            results.clear()
-            task = cocotb.start_soon(window_during_fill(window_bank))
-            channel = bench.rng.randrange(1024)
-            await bench.fill(fill_bank, channel, window_bank)
-            await task
-            rdata, cycles, expected = results[window_bank]
-            assert rdata == expected, f"window read during a fill: {rdata:#x}, expected {expected:#x}"
-            if window_bank == fill_bank:
-                # The fill reads its bank for one cycle per entry after fill_start
-                assert cycles >= bench.entries - 3, \
-                    f"window read of the filled bank done after {cycles} cycles"
-            else:
-                assert cycles <= 3, f"window read of the other bank took {cycles} cycles"
-            bench.check_table(await bench.read_table(window_bank), fill_bank, channel, "contention")
+            for delay in delays:
+                results.clear()
+                task = cocotb.start_soon(window_during_fill(window_bank, delay))
+                channel = bench.rng.randrange(1024)
+                await bench.fill(fill_bank, channel, window_bank)
+                await task
+                rdata, cycles, expected = results[window_bank]
+                assert rdata == expected, \
+                    f"window read during a fill: {rdata:#x}, expected {expected:#x}"
+                # The fill reads its bank in the cycles 1 to entries after fill_start
+                waits = window_bank == fill_bank and 1 <= delay <= bench.entries
+                if waits:
+                    assert cycles == bench.entries - delay + 1 + WINDOW_IDLE_CYCLES, \
+                        f"window read of the filled bank at {delay} done after {cycles} cycles"
+                else:
+                    assert cycles == WINDOW_IDLE_CYCLES, f"window read at {delay} took {cycles} cycles"
+                bench.check_table(await bench.read_table(window_bank), fill_bank, channel,
+                                  "contention")
 
     # A window write to the other bank during a fill reaches the bank
     task = cocotb.start_soon(bench.window(True, 1, 0, 3, WORD_GAINS, gains_word([1, 2, 3, 4])))
