@@ -265,10 +265,11 @@ Suite                             Build and tests
 ``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests
 ``hx_beam_weights_three_beams``   32 antennas, three beams: the same tests
 ``hx_beam_pack_large``            64 antennas, four beams, macros: ties at every shift
-                                  from 0 to 15, -2^22 and saturation of both signs, back-to-back
-                                  packets, random backpressure and beat gaps, drops with
-                                  a held sink, a packet that fills the 516 beats exactly
-                                  and one beat more, reset with a packet in the FIFO
+                                  from 0 to 15, -2^22 and saturation of both signs,
+                                  back-to-back packets, random backpressure and beat gaps,
+                                  drops with a held sink, a packet that fills the 516
+                                  beats exactly and one beat more, reset with a packet in
+                                  the FIFO
 ``hx_beam_pack_small``            32 antennas, four beams, flops: the same tests
 ``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
                                   two-beat packet, back-to-back packets

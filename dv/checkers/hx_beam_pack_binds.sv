@@ -19,6 +19,7 @@ bind hx_beam_pack hx_beam_pack_checker #(
     .beat_last    (beat_last),
     .header_write (header_write),
     .data_write   (data_valid),
+    .sat_count    (beam_sat_count),
     .trailer_write(trailer_write),
     .fifo_write   (fifo_write),
     .writing      (writing_reg),

@@ -17,6 +17,7 @@ module hx_beam_pack_checker #(
     input logic               beat_last,
     input logic               header_write,
     input logic               data_write,
+    input logic [        6:0] sat_count,
     input logic               trailer_write,
     input logic               fifo_write,
     input logic               writing,
@@ -189,6 +190,10 @@ module hx_beam_pack_checker #(
   a_data_in_packet :
   assert property (@(posedge clk) disable iff (inactive) data_write |-> writing && write_open)
   else $error("data beat written outside its packet");
+
+  a_sat_count_at_write :
+  assert property (@(posedge clk) disable iff (inactive) sat_count != 0 |-> data_write)
+  else $error("beam_sat_count outside the cycle of a data beat's write");
 
   a_header_after_trailer :
   assert property (@(posedge clk) disable iff (inactive) header_write |-> !write_open)
