@@ -193,18 +193,20 @@ registers with its length 2 + 64E. In the next cycle it is granted when the
 committed count plus the length is at most 516, and dropped otherwise, so the
 answer is visible two cycles after ``pkt_request``. The header registers hold
 one packet, so a request waits while the previous header is not yet written
-(the previous packet's trailer still in flight). The answer is then at most
-three cycles after the request. A request can be made in the cycle of the
-previous answer, and must not be made before the last data beat of a granted
-packet. The first data beat can be sent in the cycle of ``pkt_grant``.
+(the trailer before it still in flight). Only the request after a packet
+without data beats can meet such a header, when that packet was granted within
+a few cycles of the last data beat before it, and the answer then comes at
+most four cycles after the request. A request can be made in the
+cycle of the previous answer, and must not be made before the last data beat
+of a granted packet. The first data beat can be sent in the cycle of
+``pkt_grant``.
 
 4.5 Requantization
 ------------------
 
-Every data beat passes through four registered stages in
-``hx_beam_pack_requant``, so it is written to the FIFO four cycles after it is
-taken. ``beam_sat_count`` is the beat's count of saturated components in the
-cycle of that write and zero in every other cycle.
+Every data beat passes through the four registered stages of
+``hx_beam_pack_requant`` listed below, and it is written to the FIFO four
+cycles after it is taken.
 
 =====  ======================================================================
 Stage  Work
@@ -217,7 +219,8 @@ Stage  Work
 =====  ======================================================================
 
 The bias and the arithmetic shift give sign(v) * floor((abs(v) + 2^(S-1)) /
-2^S) of interface 6.4. Each beam's saturation count for the trailer is a 13-bit
+2^S) of interface 6.4. ``beam_sat_count`` is the beat's count of saturated
+components in the cycle of the write, and zero in every other cycle. Each beam's saturation count for the trailer is a 13-bit
 sum (a beam has at most 64 beats of 64 components), cleared when the header is
 written.
 
