@@ -69,6 +69,10 @@ FIFO_BEATS = 516
 BEATS_PER_BEAM = 64
 ANSWER_MIN = 1
 ANSWER_MAX = 4
+# Cycles from the last data beat to its packet's trailer on an always-ready
+# port: four requantization stages, the trailer, the RAM read, the landing
+# queue and the output register (hx_beam datasheet 4.5, 4.6)
+OUTPUT_LAG_MAX = 10
 ACC_MIN = -(1 << (ACC_W - 1))
 ACC_MAX = (1 << (ACC_W - 1)) - 1
 
@@ -207,6 +211,7 @@ class PackBench:
         self.current = []
         self.answers = []
         self.requests = 0
+        self.last_transfer = 0
         self.sat_counts = []
         self.packet_events = 0
         self.drop_events = 0
@@ -244,6 +249,7 @@ class PackBench:
                 self.valid_in_reset += valid
                 continue
             if valid and ready:
+                self.last_transfer = self.cycle
                 self.current.append((ports.read("m_axis_beam_tdata"), ports.read("m_axis_beam_tlast")))
                 if self.current[-1][1]:
                     self.packets.append(self.current)
@@ -380,10 +386,17 @@ async def test_back_to_back(dut):
     for enables in (full, 1, full & 0x6, full & 0xB, full):
         frame = Frame(bench.rng, bench.num_ant, enables=enables or 1)
         expected.append(await bench.packet(frame))
+    last_input = bench.cycle
     await bench.drain(len(expected), 3000)
     assert all(expected), "a packet was dropped with a sink that never stalls"
     bench.check_packets(expected)
     assert bench.drop_events == 0
+
+    # The port keeps up with a beat in every cycle: the trailer leaves within
+    # the pipeline's latency of the last beat
+    lag = bench.last_transfer - last_input
+    dut._log.info("last trailer %d cycles after the last beat", lag)
+    assert lag <= OUTPUT_LAG_MAX, f"last trailer {lag} cycles after the last beat"
 
 
 @cocotb.test()
