@@ -16,6 +16,10 @@ module hx_tsched_checker #(
     input logic [            `HX_SLOT_W-1:0] acquire_slot,
     input logic                              acquire_pair,
     input logic [            `HX_SLOT_W-1:0] acquire_slot2,
+    input logic                              acquire_beam,
+    input logic                              beam_frm_valid,
+    input logic [            `HX_SLOT_W-1:0] beam_frm_slot,
+    input logic [            `HX_SLOT_W-1:0] beam_frm_slot2,
     input logic                              release_valid,
     input logic [            `HX_SLOT_W-1:0] release_slot,
     input logic                              release_pair,
@@ -194,6 +198,17 @@ module hx_tsched_checker #(
   ) && reads_complete(
       reads[release_slot2], commands[release_slot2]
   ));
+
+  // A beam hand-off names the frame of its acquire, in the same cycle
+  assert_beam_with_acquire :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) acquire_beam |-> acquire);
+
+  assert_handoff_is_acquire_beam :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) beam_frm_valid == acquire_beam);
+
+  assert_handoff_slots :
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      beam_frm_valid |-> beam_frm_slot == acquire_slot && beam_frm_slot2 == acquire_slot2);
 
   // One skip pulse per frame
   assert_skip_single_pulse :

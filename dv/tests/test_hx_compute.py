@@ -146,6 +146,11 @@ WALSH_INDEX_W = DEFS["HX_WALSH_INDEX_W"]
 WALSH_STEPS = DEFS["HX_WALSH_STEPS"]
 PHASE_MOD = 1 << DEFS["HX_WALSH_PHASE_W"]
 MASK_BITS = DEFS["HX_SUB_MASKS_W"] // NUM_SUB
+BEAM_ENABLE_LSB = DEFS["HX_BEAM_ENABLE_LSB"]
+BEAM_SHIFT_LSB = DEFS["HX_BEAM_SHIFT_LSB"]
+BEAM_SHIFT_W = DEFS["HX_BEAM_SHIFT_W"]
+BEAM_BANK_LSB = DEFS["HX_BEAM_BANK_LSB"]
+NUM_BEAMS = DEFS["HX_NUM_BEAMS"]
 FULL, PARALLEL = 0, 1
 CLOCK_NS = 2
 # At full drain rate the head sees 2 cells more than HX_DRAIN_TAIL when the
@@ -233,8 +238,9 @@ class Frame:
     """One frame: samples, mask and command fields, with its expected sums."""
 
     def __init__(self, rng, num_ant, group, mode=FULL, mask=None, region=0, first=1, width=4,
-                 blocks=None, halves=None, firsts=None, t=0, walsh=None, extremes=0.0):
+                 blocks=None, halves=None, firsts=None, t=0, walsh=None, extremes=0.0, beam=0):
         self.num_ant = num_ant
+        self.beam = beam
         self.t = t
         self.walsh = walsh if walsh is not None else Walsh()
         self.width = width
@@ -367,6 +373,14 @@ class ComputeBench:
         self.fire_hooks = []
         self.skips = []
         self.room_override = None
+        # Stand-in for hx_beam: each handed-off frame is released a number of
+        # cycles after its hand-off, or after compute's release
+        self.handoffs = []
+        self.beam_release = lambda handoff: ("handoff", 1)
+        self.beam_waiting = []
+        self.owed = {}
+        self.beam_done_driven = False
+        self.beam_done_count = 0
 
     def units_per_engine(self, mode):
         tiles = len(tile_table(self.num_ant, mode))
@@ -382,6 +396,8 @@ class ComputeBench:
         dut.load_done.value = 0
         dut.load_pair8.value = 0
         dut.load_index_valid.value = 0
+        dut.s_frm_beam.value = 0
+        dut.beam_done_valid.value = 0
         dut.ready_offer.value = (1 << self.num_eng) - 1
         dut.room_offer.value = (1 << self.num_eng) - 1
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
@@ -407,6 +423,9 @@ class ComputeBench:
         self.total_frames = None
         self.units = []
         self.skips = []
+        self.handoffs = []
+        self.beam_waiting = []
+        self.owed = {}
         self.done.clear()
 
     # Frame buffer and frame commands
@@ -489,6 +508,7 @@ class ComputeBench:
         dut.s_frm_firsts.value = frame.firsts
         dut.s_frm_t.value = frame.t
         dut.s_frm_walsh.value = frame.walsh.word()
+        dut.s_frm_beam.value = frame.beam
         dut.s_frm_valid.value = 1
         while True:
             await ReadOnly()
@@ -553,7 +573,26 @@ class ComputeBench:
                 if room != offered["room"]:
                     dut.room_offer.value = room
                     offered["room"] = room
+            self.drive_beam_done()
             await ReadOnly()
+
+            if read("acquire_beam") != read("beam_frm_valid") or \
+                    (read("acquire_beam") and not read("acquire")):
+                self.errors.append(f"cycle {self.cycle}: acquire_beam without its hand-off")
+            if read("beam_frm_valid"):
+                handoff = {name: read("beam_frm_" + name) for name in (
+                    "slot", "slot2", "t", "group", "mask", "width", "walsh", "beam")}
+                handoff["acquired"] = bool(read("acquire"))
+                handoff["acquire_slot"] = read("acquire_slot")
+                self.handoffs.append(handoff)
+                slots = {handoff["slot"], handoff["slot2"]}
+                kind, delay = self.beam_release(handoff)
+                entry = {"slots": slots, "handoff": handoff, "released": False,
+                         "due": self.cycle + delay if kind == "handoff" else None,
+                         "after_release": delay if kind == "release" else None}
+                for slot in slots:
+                    self.owed[slot] = entry
+                self.beam_waiting.append(entry)
 
             if read("acquire"):
                 self.acquires.append((self.cycle, read("acquire_slot")))
@@ -563,10 +602,17 @@ class ComputeBench:
                 slot = read("release_slot")
                 self.releases.append((self.cycle, slot))
                 self.released_pairs.append((slot, read("release_pair"), read("release_slot2")))
-                self.free_slots.append(slot)
-                if read("release_pair"):
-                    self.free_slots.append(read("release_slot2"))
-                self.slot_freed.set()
+                entry = self.owed.get(slot)
+                if entry is None:
+                    self.free_slots.append(slot)
+                    if read("release_pair"):
+                        self.free_slots.append(read("release_slot2"))
+                    self.slot_freed.set()
+                else:
+                    # Owed to hx_beam: FREE only after the later release
+                    entry["released"] = True
+                    if entry["after_release"] is not None:
+                        entry["due"] = self.cycle + entry["after_release"]
 
             skip = read("frame_skip")
             if skip:
@@ -594,6 +640,36 @@ class ComputeBench:
                                                   (tag_bus >> (engine * UTAG_W)) & tag_mask)
                     if last_bus >> engine & 1:
                         self.unit_done(engine)
+
+    def drive_beam_done(self):
+        """Pulse beam_done for the oldest handed-off frame once it is due.
+
+        Runs before the cycle's ReadOnly, so a pulse driven here is taken at
+        the next edge, as a release seen after ReadOnly is.
+        """
+        dut = self.dut
+        if self.beam_done_driven:
+            dut.beam_done_valid.value = 0
+            self.beam_done_driven = False
+        if not self.beam_waiting:
+            return
+        entry = self.beam_waiting[0]
+        if entry["due"] is None or self.cycle < entry["due"]:
+            return
+        self.beam_waiting.pop(0)
+        handoff = entry["handoff"]
+        dut.beam_done_valid.value = 1
+        dut.beam_done_slot.value = handoff["slot"]
+        dut.beam_done_pair.value = int(handoff["slot2"] != handoff["slot"])
+        dut.beam_done_slot2.value = handoff["slot2"]
+        self.beam_done_driven = True
+        self.beam_done_count += 1
+        for slot in entry["slots"]:
+            del self.owed[slot]
+        # Otherwise compute still holds the frame, and its release frees the slots
+        if entry["released"]:
+            self.free_slots.extend(sorted(entry["slots"]))
+            self.slot_freed.set()
 
     def unit_done(self, engine):
         cells = self.partial[engine]
@@ -1290,3 +1366,73 @@ async def test_walsh_slot_reopened(dut):
     bench.room_override = (1 << bench.num_eng) - 1
     await bench.finish(frames)
     assert second.slot == first.slot
+
+
+# ----------------------------------------------------------------------------
+# Beam frame hand-off
+# ----------------------------------------------------------------------------
+def beam_word(enables, shifts=(0, 0, 0, 0), bank=0):
+    """Beam fields {bank, shifts, enables} of a frame command (interface 8.1)."""
+    word = enables << BEAM_ENABLE_LSB | bank << BEAM_BANK_LSB
+    for beam, shift in enumerate(shifts):
+        word |= shift << (BEAM_SHIFT_LSB + BEAM_SHIFT_W * beam)
+    return word
+
+
+@cocotb.test()
+async def test_beam_handoff(dut):
+    """Frames that enable a beam are handed off with their acquire; frames with beams off are not."""
+    bench = await new_bench(dut, 23)
+    num_ant = bench.num_ant
+    pick = bench.random
+    block0 = [1, 0, 0, 0]
+
+    def shifts():
+        return [pick.randrange(16) for _ in range(NUM_BEAMS)]
+
+    frames = [
+        Frame(bench.rng, num_ant, group=170, blocks=block0, t=0xFFFF_FFF0,
+              mask=random_mask(pick, num_ant, 3), walsh=random_walsh(pick, num_ant, 2, 1, 0x1234),
+              beam=beam_word(0b0101, shifts(), 1)),
+        # Shifts and bank set, every enable clear: no hand-off
+        Frame(bench.rng, num_ant, group=171, blocks=block0, t=0x10,
+              beam=beam_word(0, (15, 15, 15, 15), 1)),
+        Frame(bench.rng, num_ant, group=172, mode=PARALLEL, width=8,
+              blocks=[pair_blocks(num_ant, [0]), 0, 0, 0], t=0x8000_0000,
+              mask=random_mask(pick, num_ant, 1), beam=beam_word(0b1000, shifts(), 0)),
+        # Every tile skipped: acquired, handed off and released as usual
+        Frame(bench.rng, num_ant, group=173, blocks=[0, 0, 0, 0], halves=0, firsts=0, t=0x11,
+              beam=beam_word(0b1111, shifts(), 1)),
+        Frame(bench.rng, num_ant, group=174, blocks=block0, t=0x12,
+              walsh=random_walsh(pick, num_ant, 8, 255, 0xFF00), beam=beam_word(0b0010)),
+    ]
+    beamed = [f for f in frames if f.beam & ((1 << NUM_BEAMS) - 1)]
+    assert len(beamed) == 4
+
+    # hx_beam releases the first frame long before compute, the 8-bit frame
+    # and the skipped frame well after compute's release, and the last frame
+    # soon after it
+    plan = {0: ("handoff", 40), 1: ("release", 3000), 2: ("release", 1500), 3: ("release", 1)}
+
+    def release(handoff):
+        return plan[len(bench.handoffs) - 1]
+
+    bench.beam_release = release
+    cocotb.start_soon(bench.send(frames, load_all_first=False))
+    await bench.finish(frames)
+    while bench.beam_waiting:
+        await RisingEdge(dut.clk)
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+
+    expected = [{
+        "slot": f.slot, "slot2": f.slot2, "t": f.t, "group": f.group,
+        "mask": sum(bit << a for a, bit in enumerate(f.mask)), "width": int(f.width == 8),
+        "walsh": f.walsh.word(), "beam": f.beam, "acquired": True, "acquire_slot": f.slot,
+    } for f in beamed]
+    assert bench.handoffs == expected, f"hand-offs {bench.handoffs}, expected {expected}"
+    assert beamed[1].slot2 != beamed[1].slot
+    assert bench.beam_done_count == len(beamed)
+    assert int(dut.slot_owed.value) == 0, "a slot is still owed"
+    assert int(dut.slot_errors.value) == 0, "frame buffer ownership error"
+    assert sorted(bench.free_slots) == list(range(SLOTS))

@@ -61,6 +61,7 @@ SUITES = [
 # ----------------------------------------------------------------------------
 CLOCK_NS = 2
 SUBS = 4
+BEAM_W = 21
 COUNT_MASK = (1 << 11) - 1
 FREE, ACCUM, CLOSING, READOUT = 0, 1, 2, 3
 # A record_done is never driven this soon after a token is taken, so that the
@@ -281,6 +282,7 @@ class Model:
             "slot": token["slot"], "slot2": token["slot2"], "group": group,
             "mask": token["mask"], "cfg": token["cfg"], "blocks": token["blocks"],
             "halves": halves, "firsts": firsts, "t": token["t"], "walsh": token["walsh"],
+            "beam": token["beam"],
         })
         self.pending = None
         return True
@@ -399,7 +401,8 @@ class Bench:
         dut.rst.value = 1
         for name in ("s_tok_valid", "s_tok_stop", "s_tok_t", "s_tok_group", "s_tok_slot",
                      "s_tok_slot2", "s_tok_mask", "s_tok_cfg", "s_tok_blocks",
-                     "s_tok_intervals", "s_tok_epochs", "s_tok_walsh", "m_frm_ready",
+                     "s_tok_intervals", "s_tok_epochs", "s_tok_walsh", "s_tok_beam",
+                     "m_frm_ready",
                      "frame_done",
                      "sat_event", "sat_region", "sat_sub", "sat_group", "err_valid",
                      "err_region", "err_sub", "m_update_ready", "wgt_update_busy",
@@ -434,14 +437,18 @@ class Bench:
             mask = self.full_mask
         slot = self.rng.randrange(6)
         slot2 = self.rng.randrange(6) if config.width else slot
-        self.tokens.append(config.token(t, group, mask, slot, slot2))
+        token = config.token(t, group, mask, slot, slot2)
+        # Beam fields ride with the frame command only
+        token["beam"] = self.rng.getrandbits(BEAM_W)
+        self.tokens.append(token)
 
     def stop(self):
         self.tokens.append({"stop": 1, "t": 0, "group": 0, "slot": 0, "slot2": 0, "mask": 0,
                             "cfg": 0, "blocks": self.rng.getrandbits(32),
                             "intervals": self.rng.getrandbits(16),
                             "epochs": self.rng.getrandbits(4),
-                            "walsh": self.rng.getrandbits(29)})
+                            "walsh": self.rng.getrandbits(29),
+                            "beam": self.rng.getrandbits(BEAM_W)})
 
     def sat(self, sub, half, group):
         self.events.append(("sat", sub, half, group))
@@ -513,6 +520,7 @@ class Bench:
             drive("s_tok_intervals", token["intervals"])
             drive("s_tok_epochs", token["epochs"])
             drive("s_tok_walsh", token["walsh"])
+            drive("s_tok_beam", token["beam"])
             drive("s_tok_valid", 1)
             self.last_token = token
 
@@ -524,6 +532,7 @@ class Bench:
                 "cfg": read("m_frm_cfg"), "blocks": read("m_frm_blocks"),
                 "halves": read("m_frm_halves"), "firsts": read("m_frm_firsts"),
                 "t": read("m_frm_t"), "walsh": read("m_frm_walsh"),
+                "beam": read("m_frm_beam"),
             }
             position = len(self.frames_seen)
             self.frames_seen.append(command)
