@@ -139,6 +139,7 @@ module hx_ftbuf #(
   wire                        index_write_ok;
   wire                        index_read_ok;
   wire                        beam_slot_ok;
+  wire                        beam_slot_owed;
   wire                        beam_index_ok;
   wire [       NUM_SLOTS-1:0] slot_write;
   wire [       NUM_SLOTS-1:0] slot_read;
@@ -161,18 +162,19 @@ module hx_ftbuf #(
 
   // Slot in COMPUTE that compute still owns
   function compute_owns;
-    input [SLOT_W-1:0] slot;
+    input [SLOT_W-1:0] named_slot;
     begin
-      compute_owns = (slot < SLOT_LIMIT) && (state_reg[slot] == `HX_SLOT_COMPUTE) &&
-          !released_reg[slot];
+      compute_owns = (named_slot < SLOT_LIMIT) && (state_reg[named_slot] == `HX_SLOT_COMPUTE) &&
+          !released_reg[named_slot];
     end
   endfunction
 
   // Slot in COMPUTE that is owed to hx_beam
   function beam_owns;
-    input [SLOT_W-1:0] slot;
+    input [SLOT_W-1:0] named_slot;
     begin
-      beam_owns = (slot < SLOT_LIMIT) && (state_reg[slot] == `HX_SLOT_COMPUTE) && owed_reg[slot];
+      beam_owns = (named_slot < SLOT_LIMIT) && (state_reg[named_slot] == `HX_SLOT_COMPUTE) &&
+          owed_reg[named_slot];
     end
   endfunction
 
@@ -210,6 +212,7 @@ module hx_ftbuf #(
       (state_reg[index_wr_slot] == `HX_SLOT_FILL);
   assign index_read_ok = index_rd_valid && compute_owns(index_rd_slot);
   assign beam_slot_ok = beam_owns(beam_rd_slot);
+  assign beam_slot_owed = (beam_rd_slot < SLOT_LIMIT) && owed_reg[beam_rd_slot];
   assign beam_index_ok = beam_index_rd_valid && beam_owns(beam_index_rd_slot);
 
   // Transitions, both slots of a pair together. A slot owed to hx_beam goes
@@ -332,8 +335,9 @@ module hx_ftbuf #(
   // --------------------------------------------------------------------------
   // The macro enables hang off the grant, so it is formed from the request
   // registers of hx_beam, the read registers of hx_opnet and the owed bits
-  // only. It looks at rd_valid and not at read_ok, which keeps the state
-  // compare off the path and can only refuse more.
+  // only. An owed slot is always in COMPUTE, so the state is not looked at.
+  // rd_valid stands for the accepted compute read, which keeps the state
+  // compare off this path too and can only refuse more.
   wire [1:0] beam_high;
   wire       compute_high;
   wire [1:0] beam_free;
@@ -359,7 +363,7 @@ module hx_ftbuf #(
     end
   endgenerate
 
-  assign beam_offer = beam_rd_req & beam_free & {2{beam_slot_ok}};
+  assign beam_offer = beam_rd_req & beam_free & {2{beam_slot_owed}};
   assign beam_grant[1] = beam_offer[1] && (beam_rd_prefer || !beam_offer[0]);
   assign beam_grant[0] = beam_offer[0] && (!beam_rd_prefer || !beam_offer[1]);
   assign beam_read = beam_grant[1] || beam_grant[0];

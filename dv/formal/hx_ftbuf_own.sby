@@ -1,4 +1,6 @@
-# Slot and pair ownership of hx_ftbuf with one-bit words, proved by k-induction.
+# Slot and pair ownership of hx_ftbuf and its two readers, with one-bit words,
+# proved by k-induction. Depth 7 lets the base case reach the release of an
+# owed slot from reset.
 # Paths are relative to the repository root, where make formal runs sby
 [options]
 mode prove

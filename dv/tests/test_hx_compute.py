@@ -1415,7 +1415,8 @@ async def test_beam_handoff(dut):
     plan = {0: ("handoff", 40), 1: ("release", 3000), 2: ("release", 1500), 3: ("release", 1)}
 
     def release(handoff):
-        return plan[len(bench.handoffs) - 1]
+        # A hand-off beyond the plan is released at once and fails the check below
+        return plan.get(len(bench.handoffs) - 1, ("handoff", 1))
 
     bench.beam_release = release
     cocotb.start_soon(bench.send(frames, load_all_first=False))

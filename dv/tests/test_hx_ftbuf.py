@@ -1182,3 +1182,143 @@ async def test_reset_with_owed(dut):
     await ClockCycles(dut.clk, 3)
     assert tb.states()[1] == FILL and tb.beam_log == []
     assert len(tb.errors) == errors + 1, "beam request after reset not flagged"
+
+
+class OwedModel(OwnerModel):
+    """Owner model with the owed and released bits of the beam reader."""
+
+    def __init__(self):
+        super().__init__()
+        self.owed = [False] * NUM_SLOTS
+        self.released = [False] * NUM_SLOTS
+
+    def step(self, requests, beam=False):
+        """Apply one cycle of requests; return whether any was refused."""
+        refused = False
+        old = list(self.state)
+        new = list(self.state)
+        owed = list(self.owed)
+        released = list(self.released)
+        release_hit = set()
+        done_hit = set()
+        for name, (slot, pair, slot2) in requests.items():
+            if name == "fill_start":
+                good = (slot < NUM_SLOTS and old[slot] == FREE and
+                        (not pair or (slot2 < NUM_SLOTS and slot2 != slot and old[slot2] == FREE)))
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = FILL
+                    self.partner[slot] = slot2 if pair else None
+                    if pair:
+                        self.partner[slot2] = slot
+            elif name == "fill_done":
+                good = self.frame_is(slot, pair, slot2, FILL)
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = READY
+            elif name == "acquire":
+                good = (bool(self.queue) and self.queue[0] == slot and
+                        self.frame_is(slot, pair, slot2, READY))
+                if good:
+                    for s in self.slots(slot, pair, slot2):
+                        new[s] = COMPUTE
+                        owed[s] = beam
+                        released[s] = False
+            elif name == "release_valid":
+                good = self.frame_is(slot, pair, slot2, COMPUTE) and not self.released[slot]
+                if good:
+                    release_hit.update(self.slots(slot, pair, slot2))
+            else:
+                good = self.frame_is(slot, pair, slot2, COMPUTE) and self.owed[slot]
+                if good:
+                    done_hit.update(self.slots(slot, pair, slot2))
+            refused |= not good
+            requests[name] = (slot, pair, slot2, good)
+        for s in release_hit | done_hit:
+            gone_compute = self.released[s] or s in release_hit
+            gone_beam = not self.owed[s] or s in done_hit
+            if gone_compute and gone_beam:
+                new[s] = FREE
+                owed[s] = False
+                released[s] = False
+            else:
+                released[s] = gone_compute
+                owed[s] = not gone_beam
+        if requests.get("acquire", (0, 0, 0, False))[3]:
+            self.queue.pop(0)
+        if requests.get("fill_done", (0, 0, 0, False))[3]:
+            self.queue.append(requests["fill_done"][0])
+        self.state = new
+        self.owed = owed
+        self.released = released
+        return refused
+
+
+@cocotb.test()
+async def test_random_owed(dut):
+    """Random frames with and without beams, both releases in any order, against a model."""
+    tb = Tb(dut, watchdog_cycles=50_000)
+    await tb.reset()
+    model = OwedModel()
+    rng = tb.rng
+    names = ("fill_start", "fill_done", "acquire", "release_valid", "beam_done_valid")
+    states_of = {"fill_start": FREE, "fill_done": FILL, "acquire": READY,
+                 "release_valid": COMPUTE, "beam_done_valid": COMPUTE}
+    seen = {"compute_first": 0, "beam_first": 0, "together": 0, "refused": 0}
+    for cycle in range(6000):
+        requests = {}
+        for name in names:
+            if rng.random() >= 0.3:
+                continue
+            candidates = [s for s in range(NUM_SLOTS) if model.state[s] == states_of[name]]
+            if name == "release_valid":
+                candidates = [s for s in candidates if not model.released[s]]
+            if name == "beam_done_valid":
+                candidates = [s for s in candidates if model.owed[s]]
+            if name == "acquire" and model.queue and rng.random() < 0.8:
+                candidates = [model.queue[0]]
+            if candidates and rng.random() < 0.9:
+                slot = rng.choice(candidates)
+                if name == "fill_start":
+                    pair = int(rng.random() < 0.5)
+                    others = [s for s in candidates if s != slot]
+                    slot2 = rng.choice(others) if others else rng.randrange(NUM_SLOTS + 2)
+                else:
+                    pair = int(model.partner[slot] is not None)
+                    slot2 = model.partner[slot] if pair else rng.randrange(NUM_SLOTS)
+            else:
+                slot = rng.randrange(NUM_SLOTS + 2)
+                pair = rng.randrange(2)
+                slot2 = rng.randrange(NUM_SLOTS + 2)
+            requests[name] = (slot, pair, slot2)
+        beam = int(rng.random() < 0.7)
+        before_owed = list(model.owed)
+        before_released = list(model.released)
+        await FallingEdge(dut.clk)
+        for name in names:
+            if name in requests:
+                tb.drive(name, *requests[name])
+            else:
+                getattr(dut, name).value = 0
+        dut.acquire_beam.value = beam
+        await RisingEdge(dut.clk)
+        refused = model.step(requests, bool(beam))
+        seen["refused"] += refused
+        release = requests.get("release_valid", (0, 0, 0, False))
+        done = requests.get("beam_done_valid", (0, 0, 0, False))
+        if release[3] and done[3] and release[0] in (done[0], done[2]):
+            seen["together"] += 1
+        elif release[3] and before_owed[release[0]]:
+            seen["compute_first"] += 1
+        elif done[3] and not before_released[done[0]]:
+            seen["beam_first"] += 1
+        await ReadOnly()
+        assert tb.states() == model.state, f"cycle {cycle}: {tb.states()} != {model.state}"
+        owed = [s for s in range(NUM_SLOTS) if model.owed[s]]
+        assert owed_slots(dut) == owed, f"cycle {cycle}: owed {owed_slots(dut)} != {owed}"
+        assert int(dut.access_error.value) == int(refused), f"cycle {cycle}: access_error"
+    await FallingEdge(dut.clk)
+    for name in names:
+        getattr(dut, name).value = 0
+    dut.acquire_beam.value = 0
+    assert min(seen.values()) > 0 and seen["refused"] > 100, seen
