@@ -35,6 +35,7 @@ rtl/hx_readout.v
 rtl/hx_beam_phasor.v
 rtl/hx_beam_weights.v
 rtl/hx_beam_mac.v
+rtl/hx_beam_reader.v
 rtl/hx_beam_pack_requant.v
 rtl/hx_beam_pack.v
 rtl/hx_beam.v
