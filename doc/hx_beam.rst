@@ -111,8 +111,8 @@ Signal                 Width   Meaning
 hx_beam_pack drives ``m_axis_beam`` and the events ``beam_packet``,
 ``beam_dropped`` and ``beam_sat_count`` of interface 8.13.
 
-3 Passes, Reads and Beams
-=========================
+3 Frames and Passes
+===================
 
 The work of ``hx_beam`` itself is split into two modules. ``hx_beam`` holds
 the frame queue, the pass sequencer and the release, and ``hx_beam_reader``
@@ -152,7 +152,10 @@ A dropped frame's first fill keeps running after the release, so the next
 pass waits for it. The reads never wait for ``m_axis_beam``, because
 hx_beam_pack reserved the packet's room and takes a beat in every cycle.
 
-3.3 Pair order
+4 Reads
+=======
+
+4.1 Pair order
 --------------
 
 A pass reads channel 0 to 3 in turn and, within a channel, one chunk pair
@@ -171,7 +174,7 @@ Width       Pairs per channel  Slot of pair m                           ``beam_r
 At 8 bits pair m holds 8-bit chunks 2m and 2m + 1, the times 16m to 16m + 15
 of the channel, so a pair is one output block at either width.
 
-3.4 Requests
+4.2 Requests
 ------------
 
 The request registers hold the pair, the slot, the channel, the next antenna
@@ -187,8 +190,8 @@ At the end of a channel this holds only when the next channel's table is
 ready, and otherwise the requests resume in the cycle after its
 ``fill_done``.
 
-3.5 Channel table fills
------------------------
+4.3 Channel table
+-----------------
 
 Channel i of the pass uses table buffer i mod 2. The fill of channel 0 starts
 at the pass start, and the fill of channel i + 1 is requested when the first
@@ -200,8 +203,8 @@ granted. A fill of channel i + 1 takes 4 ``NUM_ANT`` cycles and its latency,
 and channel i takes at least 16 ``NUM_ANT`` cycles, so in practice the reads
 never wait at a channel change.
 
-3.6 Word pipeline
------------------
+5 Word Pipeline
+===============
 
 Each granted word passes the stages below, counted from its grant in cycle
 G. The weights of the word's antenna are read from the table in cycle G + 1
@@ -222,8 +225,8 @@ Accumulate  G + 7              23-bit sums of the chunk's set
 Hold        G + 8              Copy of a finished set
 ==========  =================  ================================================================
 
-3.7 Walsh signs
----------------
+6 Walsh Signs
+=============
 
 At 4 bits a word holds the times 16u to 16u + 15 of chunk u, and at 8 bits
 the times 8k to 8k + 7 of chunk k. Every word of a chunk shares these times,
@@ -236,8 +239,8 @@ pair, so the last words of a pair keep their steps while the next pair's are
 formed. With ENABLE clear the steps and blank bits are zero. The sign stage
 forms the parity of (index AND step) for each time of the word.
 
-3.8 Lanes and arithmetic
-------------------------
+7 Lanes and Arithmetic
+======================
 
 The lanes of a word are assigned as below. Each lane is one 5-bit complex
 operand. Its polarization selects the weight of each beam.
@@ -268,8 +271,8 @@ Complex product part    15           at most 7,620 in magnitude
 Sum                     23           below 2^22 in magnitude, also for 16 h + l
 ======================  ===========  ==============================================
 
-3.9 Pair hazard and holding registers
--------------------------------------
+8 Pair Hazard and Holding Registers
+===================================
 
 The next pair's first word reaches the accumulators one cycle after the
 finished pair's last word, while the finished pair's beats leave at one per
@@ -285,8 +288,8 @@ eight cycles per pair, 256 cycles per pass at 4 bits, which the pass budget
 does not hold. A holding register is written again at the earliest
 ``NUM_ANT`` cycles after its beats started, so its beats have always left.
 
-3.10 Beats
-----------
+9 Beats
+=======
 
 Once both sets of a pair are held, the beats leave one per cycle in packet
 order. At 4 bits these are the enabled beams of chunk 2m, then those of
@@ -296,8 +299,8 @@ beam, with samples 0 to 7 from the even set and 8 to 15 from the odd set.
 polarization p, part r. ``beat_last`` marks the last beat of the last pair of
 channel 3.
 
-3.11 Pass budget
-----------------
+10 Pass Budget
+==============
 
 A pass from its start to ``beam_done_valid`` takes the fill of channel 0, the
 reads of the pairs and a fixed tail, as listed below with A = ``NUM_ANT``.
@@ -335,8 +338,8 @@ Test                       Compute reads            Build  Pass, cycles   Budget
 ``test_extremes``, 8 bits  every cycle, runs of 16  Small  4,249          6,272
 =========================  =======================  =====  =============  ======
 
-3.12 Reset
-----------
+11 Reset
+========
 
 Every control register is reset: the queue pointers and count, the pass
 state, the request, fill and pair registers, the tag valids and the beat
@@ -347,8 +350,176 @@ are low from the first reset edge. The data registers (frame fields, words,
 operands, products, sums) are not reset, because every one of them is written
 before it is used.
 
-3.13 Verification
+12 Weights and Packets
+======================
+
+12.1 Weight banks and the window
+--------------------------------
+
+Each of the two banks in ``hx_beam_weights`` is a gains store of 32-bit words
+({Y im, Y re, X im, X re}) and a slope store of 16-bit words, both with one
+entry per beam and antenna at address b * ``NUM_ANT`` + a. The stores are
+separate because the platform's single-port macros have no write mask. The
+sizes and their storage are listed below for four beams.
+
+=============  ===============  ============  ================================
+Store          Large build      Small build   Storage
+=============  ===============  ============  ================================
+Gains, a bank  256 x 32 bits    128 x 32      Macro (large), flops (small)
+Slope, a bank  256 x 16 bits    128 x 16      Flops (4,096 bits or less)
+=============  ===============  ============  ================================
+
+A window access is issued in the first cycle in which ``win_valid`` is high,
+unless the weight fill reads the same bank in that cycle. The fill keeps the
+port of its bank for the whole read phase of a fill, one entry per cycle, and
+a window access to that bank waits until the read phase ends. An access to
+the other bank is issued at once. ``win_done`` and ``win_rdata`` follow two
+cycles after the issue. A slope reads back with bits 31:16 zero, and a write
+stores only bits 15:0 of a slope word. The window can issue at most one access
+in three cycles, because the next access is offered after ``win_done``. The
+banks are not reset.
+
+12.2 Weight generator
+---------------------
+
+``fill_start`` is taken only while ``fill_busy`` is low. ``fill_busy`` is high
+from the cycle after ``fill_start`` to the cycle before ``fill_done``, so a new
+fill can start in the cycle of ``fill_done``. The fill reads entry (b, a) in the
+order b, then a, one per cycle from the cycle after ``fill_start``, and each
+entry passes through the stages below. Both polarizations of an entry share one
+phasor lookup, because the slope belongs to the antenna.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+0      Bank output valid (macro or flop read)
+1      Bank output registered, after the 2-to-1 bank select
+2      Partial products of theta: D * c[4:0] (16 bits kept) and
+       D * c[9:5] (11 bits kept)
+3      theta = low + (high << 5) mod 2^16, index j = theta[15:6]
+12      Phasor lookup (``hx_beam_phasor``, registered)
+5      Eight 8 x 8 signed products, X and Y
+6      Complex sums (17 bits)
+7      (P + 64 - [P < 0]) >>> 7, which is rnd(P / 128) with ties away from zero
+8      Write of the entry's 36 bits into the channel table
+=====  ======================================================================
+
+``fill_done`` is asserted nine cycles after the last bank read, within the
+``FILL_LATENCY`` of 16. A fill of four beams takes 4 * ``NUM_ANT`` + 9 cycles
+from ``fill_start`` to ``fill_done`` (265 large, 137 small).
+
+The phasor table is generated by ``sw/gen_phasor.py`` from the definition in
+interface 6.4 with NumPy. The generator stops with an error if a part lies
+within 10^-6 of a rounding tie, and ``--check`` compares the committed
+``rtl/hx_beam_phasor.v`` with what it would write.
+
+12.3 Channel table
+------------------
+
+The table is one ``hx_ram_1r1w`` per beam, 2 * ``NUM_ANT`` entries of 36 bits
+with the buffer as the top address bit (a 32x46 regfile macro tiling in the
+large build, flops in the small build). A read of all beams of one antenna is
+issued with ``table_rd_valid``, and ``table_rd_data`` is registered one cycle
+after the RAM output, two cycles after the read.
+
+12.4 Packet reservation
+-----------------------
+
+``hx_beam_pack`` counts the *committed* beats: those reserved and not yet
+written, those in the FIFO, and those in the two output stages, up to the
+cycle after they are taken on ``m_axis_beam``. A request is taken into
+registers with its length 2 + 64E. In the next cycle it is granted when the
+committed count plus the length is at most 516, and dropped otherwise, so the
+answer is visible two cycles after ``pkt_request``. The header registers hold
+one packet, so a request waits while the previous header is not yet written
+(the trailer before it still in flight). Only the request after a packet
+without data beats can meet such a header, when that packet was granted within
+a few cycles of the last data beat before it, and the answer then comes at
+most four cycles after the request. A request can be made in the
+cycle of the previous answer, and must not be made before the last data beat
+of a granted packet. The first data beat can be sent in the cycle of
+``pkt_grant``.
+
+12.5 Requantization
+-------------------
+
+Every data beat passes through the four registered stages of
+``hx_beam_pack_requant`` listed below, and it is written to the FIFO four
+cycles after it is taken.
+
+=====  ======================================================================
+Stage  Work
+=====  ======================================================================
+1      Beat registered, with the SHIFT S of its beam
+2      Bias added: 2^(S-1) - [v < 0] for S of 1 to 15, nothing for S = 0
+       (24 bits)
+3      Arithmetic shift right by S, clamp to -127 to 127, saturation flag
+12      Count of the 64 saturation flags (adder tree)
+=====  ======================================================================
+
+The bias and the arithmetic shift give sign(v) * floor((abs(v) + 2^(S-1)) /
+2^S) of interface 6.4. ``beam_sat_count`` is the beat's count of saturated
+components in the cycle of the write, and zero in every other cycle. Each beam's saturation count for the trailer is a 13-bit
+sum (a beam has at most 64 beats of 64 components), cleared when the header is
+written.
+
+12.6 Beam FIFO and output
+-------------------------
+
+Beats are written into the FIFO in packet order: the header as soon as the
+previous trailer is written, each data beat four cycles after it is taken, and
+the trailer in the cycle after the last data beat. Data beats have priority at
+the write port and are never held. The FIFO is 516 words of 512 bits on
+``hx_ram_1r1w`` (regfile macros) beside a 516 x 1 flop array of ``tlast``
+bits. A read is issued when the landing queue (four entries of ``hx_fifo``) has
+room for it and for the read in flight, and the queue feeds ``hx_reg_slice``,
+whose registers drive ``m_axis_beam``. ``beam_packet`` is registered from the
+transfer of a beat with ``tlast``, and ``beam_dropped`` is the ``pkt_drop``
+register.
+
+12.7 Fewer beams
+----------------
+
+With ``BEAMS`` below four, the table and packet formats of four beams are kept
+and beams at or above ``BEAMS`` are never enabled. The banks hold ``BEAMS`` *
+``NUM_ANT`` entries, a fill reads only those, and the table reads zero weights
+for the other beams. A window write to such a beam is accepted with no effect,
+and a read returns zero. ``hx_beam_pack`` clears their enable bits in the
+request, so they are absent from ENABLE, BEATS and the beat count. A frame that
+enables only such beams gives a packet of a header and a trailer.
+
+12.8 Verification
 -----------------
+
+The unit benches compute every expected value with NumPy from interface 6.4.
+They are run with ``python3 dv/run_tests.py --suite 'hx_beam_weights_*' --suite
+'hx_beam_pack_*'``, and ``hx_beam_pack_checker`` is bound in every suite. The
+suites are listed below.
+
+================================  ========================================================
+Suite                             Build and tests
+================================  ========================================================
+``hx_beam_weights_large``         64 antennas, four beams, macros: fills with random and
+                                  extreme gains and slopes (-128 parts, slope 0xFFFF,
+                                  c = 0 and 1023), a table read during a fill of the other
+                                  buffer, window read-back, window accesses offered at
+                                  four points of a fill, reset in mid-fill
+``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests
+``hx_beam_weights_three_beams``   32 antennas, three beams: the same tests
+``hx_beam_pack_large``            64 antennas, four beams, macros: ties at every shift
+                                  from 0 to 15, -2^22 and saturation of both signs,
+                                  back-to-back packets, random backpressure and beat gaps,
+                                  drops with a held sink, a packet that fills the 516
+                                  beats exactly and one beat more, reset with a packet in
+                                  the FIFO
+``hx_beam_pack_small``            32 antennas, four beams, flops: the same tests
+``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
+                                  two-beat packet, back-to-back packets
+================================  ========================================================
+
+
+13 Verification
+===============
 
 ``hx_beam_checker`` is bound to ``hx_beam`` and runs in every simulation. It
 keeps its own copy of the frame queue. Its assertions are listed below.
@@ -420,12 +591,12 @@ Suite                  Tests  Passed  Failed
 ``hx_beam_two_beams``  1      1       0
 =====================  =====  ======  ======
 
-3.14 Known limitations
-----------------------
+14 Known Limitations
+====================
 
 The limitations found so far are listed below.
 
-* The fixed parts of a pass (3.11) are not in the budget of interface
+* The fixed parts of a pass (section 10) are not in the budget of interface
   6.4. A compute read pattern that gave every pair its longest tail would
   make a pass up to 36 cycles longer than the budget. Every pass measured by
   the unit bench is at least 404 cycles below its budget, and no test drives
@@ -436,170 +607,3 @@ The limitations found so far are listed below.
 * The unit bench does not run the top level. The hand-off from hx_tsched,
   the real hx_ftbuf port and the window accesses of hx_csr are covered only
   where the top-level tests run with ``hx_beam`` wired in.
-
-4 Weights and Packets
-=====================
-
-4.1 Weight banks and the window
--------------------------------
-
-Each of the two banks in ``hx_beam_weights`` is a gains store of 32-bit words
-({Y im, Y re, X im, X re}) and a slope store of 16-bit words, both with one
-entry per beam and antenna at address b * ``NUM_ANT`` + a. The stores are
-separate because the platform's single-port macros have no write mask. The
-sizes and their storage are listed below for four beams.
-
-=============  ===============  ============  ================================
-Store          Large build      Small build   Storage
-=============  ===============  ============  ================================
-Gains, a bank  256 x 32 bits    128 x 32      Macro (large), flops (small)
-Slope, a bank  256 x 16 bits    128 x 16      Flops (4,096 bits or less)
-=============  ===============  ============  ================================
-
-A window access is issued in the first cycle in which ``win_valid`` is high,
-unless the weight fill reads the same bank in that cycle. The fill keeps the
-port of its bank for the whole read phase of a fill, one entry per cycle, and
-a window access to that bank waits until the read phase ends. An access to
-the other bank is issued at once. ``win_done`` and ``win_rdata`` follow two
-cycles after the issue. A slope reads back with bits 31:16 zero, and a write
-stores only bits 15:0 of a slope word. The window can issue at most one access
-in three cycles, because the next access is offered after ``win_done``. The
-banks are not reset.
-
-4.2 Weight generator
---------------------
-
-``fill_start`` is taken only while ``fill_busy`` is low. ``fill_busy`` is high
-from the cycle after ``fill_start`` to the cycle before ``fill_done``, so a new
-fill can start in the cycle of ``fill_done``. The fill reads entry (b, a) in the
-order b, then a, one per cycle from the cycle after ``fill_start``, and each
-entry passes through the stages below. Both polarizations of an entry share one
-phasor lookup, because the slope belongs to the antenna.
-
-=====  ======================================================================
-Stage  Work
-=====  ======================================================================
-0      Bank output valid (macro or flop read)
-1      Bank output registered, after the 2-to-1 bank select
-2      Partial products of theta: D * c[4:0] (16 bits kept) and
-       D * c[9:5] (11 bits kept)
-3      theta = low + (high << 5) mod 2^16, index j = theta[15:6]
-4      Phasor lookup (``hx_beam_phasor``, registered)
-5      Eight 8 x 8 signed products, X and Y
-6      Complex sums (17 bits)
-7      (P + 64 - [P < 0]) >>> 7, which is rnd(P / 128) with ties away from zero
-8      Write of the entry's 36 bits into the channel table
-=====  ======================================================================
-
-``fill_done`` is asserted nine cycles after the last bank read, within the
-``FILL_LATENCY`` of 16. A fill of four beams takes 4 * ``NUM_ANT`` + 9 cycles
-from ``fill_start`` to ``fill_done`` (265 large, 137 small).
-
-The phasor table is generated by ``sw/gen_phasor.py`` from the definition in
-interface 6.4 with NumPy. The generator stops with an error if a part lies
-within 10^-6 of a rounding tie, and ``--check`` compares the committed
-``rtl/hx_beam_phasor.v`` with what it would write.
-
-4.3 Channel table
------------------
-
-The table is one ``hx_ram_1r1w`` per beam, 2 * ``NUM_ANT`` entries of 36 bits
-with the buffer as the top address bit (a 32x46 regfile macro tiling in the
-large build, flops in the small build). A read of all beams of one antenna is
-issued with ``table_rd_valid``, and ``table_rd_data`` is registered one cycle
-after the RAM output, two cycles after the read.
-
-4.4 Packet reservation
-----------------------
-
-``hx_beam_pack`` counts the *committed* beats: those reserved and not yet
-written, those in the FIFO, and those in the two output stages, up to the
-cycle after they are taken on ``m_axis_beam``. A request is taken into
-registers with its length 2 + 64E. In the next cycle it is granted when the
-committed count plus the length is at most 516, and dropped otherwise, so the
-answer is visible two cycles after ``pkt_request``. The header registers hold
-one packet, so a request waits while the previous header is not yet written
-(the trailer before it still in flight). Only the request after a packet
-without data beats can meet such a header, when that packet was granted within
-a few cycles of the last data beat before it, and the answer then comes at
-most four cycles after the request. A request can be made in the
-cycle of the previous answer, and must not be made before the last data beat
-of a granted packet. The first data beat can be sent in the cycle of
-``pkt_grant``.
-
-4.5 Requantization
-------------------
-
-Every data beat passes through the four registered stages of
-``hx_beam_pack_requant`` listed below, and it is written to the FIFO four
-cycles after it is taken.
-
-=====  ======================================================================
-Stage  Work
-=====  ======================================================================
-1      Beat registered, with the SHIFT S of its beam
-2      Bias added: 2^(S-1) - [v < 0] for S of 1 to 15, nothing for S = 0
-       (24 bits)
-3      Arithmetic shift right by S, clamp to -127 to 127, saturation flag
-4      Count of the 64 saturation flags (adder tree)
-=====  ======================================================================
-
-The bias and the arithmetic shift give sign(v) * floor((abs(v) + 2^(S-1)) /
-2^S) of interface 6.4. ``beam_sat_count`` is the beat's count of saturated
-components in the cycle of the write, and zero in every other cycle. Each beam's saturation count for the trailer is a 13-bit
-sum (a beam has at most 64 beats of 64 components), cleared when the header is
-written.
-
-4.6 Beam FIFO and output
-------------------------
-
-Beats are written into the FIFO in packet order: the header as soon as the
-previous trailer is written, each data beat four cycles after it is taken, and
-the trailer in the cycle after the last data beat. Data beats have priority at
-the write port and are never held. The FIFO is 516 words of 512 bits on
-``hx_ram_1r1w`` (regfile macros) beside a 516 x 1 flop array of ``tlast``
-bits. A read is issued when the landing queue (four entries of ``hx_fifo``) has
-room for it and for the read in flight, and the queue feeds ``hx_reg_slice``,
-whose registers drive ``m_axis_beam``. ``beam_packet`` is registered from the
-transfer of a beat with ``tlast``, and ``beam_dropped`` is the ``pkt_drop``
-register.
-
-4.7 Fewer beams
----------------
-
-With ``BEAMS`` below four, the table and packet formats of four beams are kept
-and beams at or above ``BEAMS`` are never enabled. The banks hold ``BEAMS`` *
-``NUM_ANT`` entries, a fill reads only those, and the table reads zero weights
-for the other beams. A window write to such a beam is accepted with no effect,
-and a read returns zero. ``hx_beam_pack`` clears their enable bits in the
-request, so they are absent from ENABLE, BEATS and the beat count. A frame that
-enables only such beams gives a packet of a header and a trailer.
-
-4.8 Verification
-----------------
-
-The unit benches compute every expected value with NumPy from interface 6.4.
-They are run with ``python3 dv/run_tests.py --suite 'hx_beam_weights_*' --suite
-'hx_beam_pack_*'``, and ``hx_beam_pack_checker`` is bound in every suite. The
-suites are listed below.
-
-================================  ========================================================
-Suite                             Build and tests
-================================  ========================================================
-``hx_beam_weights_large``         64 antennas, four beams, macros: fills with random and
-                                  extreme gains and slopes (-128 parts, slope 0xFFFF,
-                                  c = 0 and 1023), a table read during a fill of the other
-                                  buffer, window read-back, window accesses offered at
-                                  four points of a fill, reset in mid-fill
-``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests
-``hx_beam_weights_three_beams``   32 antennas, three beams: the same tests
-``hx_beam_pack_large``            64 antennas, four beams, macros: ties at every shift
-                                  from 0 to 15, -2^22 and saturation of both signs,
-                                  back-to-back packets, random backpressure and beat gaps,
-                                  drops with a held sink, a packet that fills the 516
-                                  beats exactly and one beat more, reset with a packet in
-                                  the FIFO
-``hx_beam_pack_small``            32 antennas, four beams, flops: the same tests
-``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
-                                  two-beat packet, back-to-back packets
-================================  ========================================================
