@@ -574,8 +574,9 @@ Test                        Case
                             antennas (antenna 0 among them), a compute read in every cycle
 ``test_extremes``           Samples of -8 - 8j and -128 - 128j with gains of -128 - 128j, negated on
                             odd steps for half the antennas, shifts 0, 8, 12 and 15, saturation
-``test_drop_when_held``     Sink held: two packets fill the FIFO, the third frame is dropped and
-                            released at once, and the next packet shows the sequence gap
+``test_drop_when_held``     Sink held: six frames handed off back to back, two packets fill the
+                            FIFO, the other four are dropped and released at once, and a seventh
+                            frame wraps the queue and shows the sequence gap
 ``test_reset_mid_pass``     Reset in mid-pass, and a frame (Walsh p = 8, B = 255) handed off in the
                             first cycle after reset
 ==========================  ===========================================================================

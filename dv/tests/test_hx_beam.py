@@ -651,43 +651,48 @@ async def test_extremes(dut):
 
 @cocotb.test()
 async def test_drop_when_held(dut):
-    """With the sink held, two packets fill the FIFO and the third frame is
-    dropped at its pass start, released at once and counted."""
+    """With the sink held, six frames are handed off back to back, two packets
+    fill the FIFO and the four later frames are dropped at their pass starts,
+    released at once and counted. A seventh frame wraps the queue pointers."""
     bench = Bench(dut, suite_seed(4))
     await bench.start(compute=(192, 192, 16))
     bench.ready_chance = 0.0
 
     async def body():
         await bench.write_weights(0)
-        frames = [bench.random_frame(0, slot) for slot in (0, 1, 2)]
-        for frame in frames:
+        frames = [bench.random_frame(0, slot) for slot in range(6)]
+        # The dropped frames read nothing, so only the two sent are loaded
+        for frame in frames[:2]:
             await bench.load(frame)
         for frame in frames:
             await bench.handoff(frame)
-        await bench.wait_until(lambda: len(bench.dones) >= 3, 3 * 6000, "three releases")
-        assert bench.grants == 2 and bench.drops == 1, f"{bench.grants} grants, {bench.drops} drops"
-        assert bench.drop_events == 1, f"{bench.drop_events} drop events"
-        # The dropped frame is released within a few cycles of its pass start
-        assert bench.dones[2][0] - bench.requests[2] <= 8, "dropped frame not released at once"
-        assert bench.dones[2][1] == frames[2].slot
+        await bench.wait_until(lambda: len(bench.dones) >= 6, 3 * 6000, "six releases")
+        assert bench.grants == 2 and bench.drops == 4, f"{bench.grants} grants, {bench.drops} drops"
+        assert bench.drop_events == 4, f"{bench.drop_events} drop events"
+        for position in range(2, 6):
+            # A dropped frame is released within a few cycles of its pass start
+            cycle, slot, _, _ = bench.dones[position]
+            assert cycle - bench.requests[position] <= 8, f"frame {position} not released at once"
+            assert slot == frames[position].slot, f"frame {position} released slot {slot}"
         assert len(bench.beats_of_passes()) == 2
 
         bench.ready_chance = 1.0
         await bench.wait_until(lambda: len(bench.packets()) >= 2, 2000, "held packets")
-        later = bench.random_frame(0, 5)
+        later = bench.random_frame(0, 2)
         await bench.load(later)
         await bench.handoff(later)
-        await bench.wait_until(lambda: len(bench.packets()) >= 3, 6000, "packet after the drop")
+        await bench.wait_until(lambda: len(bench.packets()) >= 3, 6000, "packet after the drops")
         # The packet event follows its last beat by a register
         for _ in range(4):
             await FallingEdge(dut.clk)
         packets = bench.packets()
         passes = bench.beats_of_passes()
-        for position, (frame, sequence) in enumerate(((frames[0], 0), (frames[1], 1), (later, 3))):
+        for position, (frame, sequence) in enumerate(((frames[0], 0), (frames[1], 1), (later, 6))):
             sums = expected_sums(frame, bench.gains_re, bench.gains_im, bench.slopes)
             bench.check_beats(frame, sums, passes[position])
             bench.check_packet(frame, sums, packets[position], sequence)
         assert bench.packet_events == 3, f"{bench.packet_events} packet events"
+        bench.check_pass_lengths([later], 6)
 
     await watchdog(body(), 200000)
 
