@@ -127,7 +127,9 @@ in hand-off order. An entry holds the frame's slots, t, g, mask, width, Walsh
 fields and beam fields. Every queued frame owns a slot that hx_ftbuf cannot
 give to another frame, so the queue cannot overflow. Beam enables at or above
 the ``BEAMS`` parameter are cleared as a frame leaves the queue, so a layout
-run with fewer beams treats them as not enabled in the packet as well.
+run with fewer beams treats them as not enabled in the packet as well. A
+frame left with no enabled beam gets a packet of a header and a trailer, and
+its pass ends at ``pkt_grant`` as it does at ``pkt_drop``, without reads.
 
 3.2 Pass sequence
 -----------------
@@ -560,9 +562,9 @@ sums with einsum. Every test compares the exact sums at the beat input of
 hx_beam_pack and every packet on ``m_axis_beam`` (header, data, trailer and
 saturation counts), and checks each pass against its budget. The suites
 ``hx_beam_large`` and ``hx_beam_small`` run every test, and
-``hx_beam_two_beams`` runs ``test_random_4bit`` on the small build with
-``BEAMS`` = 2, where the frames' enables of beams 2 and 3 are cleared. The
-tests are listed below.
+``hx_beam_two_beams`` runs ``test_random_4bit`` and ``test_high_beams`` on
+the small build with ``BEAMS`` = 2, where the frames' enables of beams 2 and
+3 are cleared. The tests are listed below.
 
 ==========================  ===========================================================================
 Test                        Case
@@ -574,6 +576,8 @@ Test                        Case
                             antennas (antenna 0 among them), a compute read in every cycle
 ``test_extremes``           Samples of -8 - 8j and -128 - 128j with gains of -128 - 128j, negated on
                             odd steps for half the antennas, shifts 0, 8, 12 and 15, saturation
+``test_high_beams``         A frame of beams 2 and 3 and one of beam 1 alone; with two beams built
+                            the first is a packet of a header and a trailer
 ``test_drop_when_held``     Sink held: six frames handed off back to back, two packets fill the
                             FIFO, the other four are dropped and released at once, and a seventh
                             frame wraps the queue and shows the sequence gap
@@ -587,10 +591,24 @@ release are listed below.
 =====================  =====  ======  ======
 Suite                  Tests  Passed  Failed
 =====================  =====  ======  ======
-``hx_beam_large``      5      5       0
-``hx_beam_small``      5      5       0
-``hx_beam_two_beams``  1      1       0
+``hx_beam_large``      6      6       0
+``hx_beam_small``      6      6       0
+``hx_beam_two_beams``  2      2       0
 =====================  =====  ======  ======
+
+Line and branch coverage of the unit's own modules was measured with
+``python3 dv/run_tests.py --suite hx_beam_large --suite hx_beam_small
+--coverage`` and ``verilator_coverage``, over the points that Verilator
+places in these files. ``make coverage`` does not yet list ``hx_beam`` among
+its units. The figures are listed below.
+
+======================  ==========  ===========
+Module                  Lines       Branches
+======================  ==========  ===========
+``hx_beam``             58 of 58    24 of 24
+``hx_beam_reader``      174 of 174  95 of 95
+``hx_beam_mac``         124 of 124  69 of 69
+======================  ==========  ===========
 
 14 Known Limitations
 ====================
@@ -602,9 +620,6 @@ The limitations found so far are listed below.
   make a pass up to 36 cycles longer than the budget. Every pass measured by
   the unit bench is at least 404 cycles below its budget, and no test drives
   hx_opnet's own read pattern against hx_beam.
-* A frame whose enabled beams all lie at or above ``BEAMS`` (a layout run
-  with fewer than four beams) would get a packet without data beats, which the
-  beat sequencer does not produce. The product always has four beams.
-* The unit bench does not run the top level. The hand-off from hx_tsched,
-  the real hx_ftbuf port and the window accesses of hx_csr are covered only
-  where the top-level tests run with ``hx_beam`` wired in.
+* No top-level test of the beam path existed when these results were
+  taken, so the hand-off from hx_tsched, the real hx_ftbuf port and the
+  window accesses of hx_csr have not been run against ``hx_beam``.

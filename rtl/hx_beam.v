@@ -157,6 +157,12 @@ module hx_beam #(
   // A new pass waits until the weight fill of a dropped pass has ended
   assign pop = (pass_state_reg == PASS_IDLE) & ~queue_empty & ~fill_busy & fill_idle;
 
+  // A frame whose enabled beams are all missing from the build has a packet
+  // without data beats, so its pass ends at the grant like a drop.
+  wire no_beats = (frame_beam_reg[`HX_BEAM_ENABLE_LSB+:`HX_NUM_BEAMS] == {`HX_NUM_BEAMS{1'b0}});
+  wire answered = (pass_state_reg == PASS_ANSWER) & (pkt_grant | pkt_drop);
+  wire pass_run = answered & pkt_grant & ~no_beats;
+  wire pass_stop = answered & ~pass_run;
   wire pass_end = (pass_state_reg == PASS_RUN) & beat_valid & beat_last;
 
   always @(posedge clk) begin
@@ -166,7 +172,7 @@ module hx_beam #(
       done_reg       <= 1'b0;
     end else begin
       request_reg <= pop;
-      done_reg    <= ((pass_state_reg == PASS_ANSWER) & pkt_drop) | pass_end;
+      done_reg    <= pass_stop | pass_end;
       case (pass_state_reg)
         PASS_IDLE: begin
           if (pop) begin
@@ -174,9 +180,9 @@ module hx_beam #(
           end
         end
         PASS_ANSWER: begin
-          if (pkt_drop) begin
+          if (pass_stop) begin
             pass_state_reg <= PASS_IDLE;
-          end else if (pkt_grant) begin
+          end else if (pass_run) begin
             pass_state_reg <= PASS_RUN;
           end
         end
@@ -237,8 +243,8 @@ module hx_beam #(
       .clk                (clk),
       .rst                (rst),
       .start              (pop),
-      .run                ((pass_state_reg == PASS_ANSWER) & pkt_grant),
-      .drop               ((pass_state_reg == PASS_ANSWER) & pkt_drop),
+      .run                (pass_run),
+      .drop               (pass_stop),
       .fill_idle          (fill_idle),
       .reads_done         (reads_done),
       .frame_slot         (frame_slot_reg),

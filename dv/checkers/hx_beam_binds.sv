@@ -17,6 +17,7 @@ bind hx_beam hx_beam_checker #(
     .pkt_request        (request_reg),
     .pkt_grant          (pkt_grant),
     .pkt_drop           (pkt_drop),
+    .no_beats           (no_beats),
     .beat_valid         (beat_valid),
     .beat_last          (beat_last),
     .reads_done         (reads_done),

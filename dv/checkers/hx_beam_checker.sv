@@ -19,6 +19,7 @@ module hx_beam_checker #(
     input logic                  pkt_request,
     input logic                  pkt_grant,
     input logic                  pkt_drop,
+    input logic                  no_beats,
     input logic                  beat_valid,
     input logic                  beat_last,
     input logic                  reads_done,
@@ -104,7 +105,7 @@ module hx_beam_checker #(
       if (pkt_grant || pkt_drop) begin
         answered <= 1'b1;
       end
-      if (pkt_grant) begin
+      if (pkt_grant && !no_beats) begin
         packet_open <= 1'b1;
       end
       if (beat_valid && beat_last) begin

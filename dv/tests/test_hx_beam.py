@@ -74,7 +74,7 @@ SUITES = [
         "checkers": True,
         "timeout_s": 600,
         "units": ["hx_beam"],
-        "tests": ["test_random_4bit"],
+        "tests": ["test_random_4bit", "test_high_beams"],
     }
 ]
 
@@ -569,12 +569,14 @@ async def run_frames(bench, frames, cycles):
         await bench.handoff(frame)
     await bench.wait_until(lambda: len(bench.dones) >= first_request + len(frames), cycles, "slot release")
     await bench.wait_until(lambda: len(bench.packets()) >= first_packet + len(frames), 4096, "packets")
-    passes = bench.beats_of_passes()[first_pass:]
+    passes = iter(bench.beats_of_passes()[first_pass:])
     packets = bench.packets()[first_packet:]
     bench.check_pass_lengths(frames, first_request)
     for position, frame in enumerate(frames):
         sums = expected_sums(frame, bench.gains_re, bench.gains_im, bench.slopes)
-        bench.check_beats(frame, sums, passes[position])
+        # A frame without enabled beams in the build sends no data beat
+        beats = next(passes, []) if frame.enable else []
+        bench.check_beats(frame, sums, beats)
         bench.check_packet(frame, sums, packets[position], first_request + position)
 
 
@@ -647,6 +649,22 @@ async def test_extremes(dut):
         await run_frames(bench, frames, 20000)
 
     await watchdog(body(), 300000)
+
+
+@cocotb.test()
+async def test_high_beams(dut):
+    """Frames that enable only beams 2 and 3, then beam 1 alone. A build with
+    two beams sends the first as a header and a trailer and releases its slot
+    at the grant."""
+    bench = Bench(dut, suite_seed(6))
+    await bench.start(compute=(192, 224, 16))
+
+    async def body():
+        await bench.write_weights(0)
+        frames = [bench.random_frame(0, 3, enable=0xC), bench.random_frame(0, 4, enable=0x2)]
+        await run_frames(bench, frames, 2 * 11000)
+
+    await watchdog(body(), 200000)
 
 
 @cocotb.test()
