@@ -262,7 +262,8 @@ Suite                             Build and tests
 ================================  ========================================================
 ``hx_beam_weights_large``         64 antennas, four beams, macros: fills with random and
                                   extreme gains and slopes (-128 parts, slope 0xFFFF,
-                                  c = 0 and 1023), a table read during a fill of the other
+                                  c = 0 and 1023), every phasor entry through gains of
+                                  -128 and -128j, a table read during a fill of the other
                                   buffer, window read-back, window accesses offered at
                                   four points of a fill, reset in mid-fill
 ``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests

@@ -310,6 +310,25 @@ async def test_fill_random(dut):
 
 
 @cocotb.test()
+async def test_phasor_sweep(dut):
+    """Every phasor entry, read through gains of -128 and -128j at channel 1."""
+    bench = WeightBench(dut, seed_of("sweep"))
+    await bench.start()
+    entries = [(beam, ant) for beam in range(bench.beams) for ant in range(bench.num_ant)]
+    for beam, ant in entries:
+        await bench.window(True, 0, beam, ant, WORD_GAINS, gains_word([-128, 0, 0, -128]))
+    seen = set()
+    for base in range(0, PHASOR_ENTRIES, len(entries)):
+        for offset, (beam, ant) in enumerate(entries):
+            index = (base + offset) % PHASOR_ENTRIES
+            seen.add(index)
+            await bench.window(True, 0, beam, ant, WORD_SLOPE, index << PHASOR_SHIFT)
+        await bench.fill(0, 1, 0)
+        bench.check_table(await bench.read_table(0), 0, 1, f"phasor entries from {base}")
+    assert len(seen) == PHASOR_ENTRIES
+
+
+@cocotb.test()
 async def test_window_readback(dut):
     """Window writes read back from both banks, slopes with bits 31:16 zero."""
     bench = WeightBench(dut, seed_of("window"))
