@@ -278,3 +278,18 @@ Suite                             Build and tests
 ``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
                                   two-beat packet, back-to-back packets
 ================================  ========================================================
+
+The cover points of ``hx_beam_pack_checker`` are listed below. Each is hit by
+the ``hx_beam_pack`` suites.
+
+==============================  ==============================================
+Cover point                     Event
+==============================  ==============================================
+``c_drop``                      A packet is dropped
+``c_fifo_full``                 516 beats are committed
+``c_request_at_answer``         A request in the cycle of the previous answer
+``c_answer_after_header_wait``  An answer more than two cycles after its request
+``c_packet_without_data``       A packet of two beats is granted
+``c_port_stall``                A beat is offered and not taken
+``c_landing_full``              The landing queue is full
+==============================  ==============================================

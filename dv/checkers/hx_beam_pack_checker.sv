@@ -254,4 +254,22 @@ module hx_beam_pack_checker #(
   assert property (@(posedge clk) rst |-> !tvalid)
   else $error("m_axis_beam_tvalid during reset");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_drop :
+  cover property (@(posedge clk) disable iff (inactive) pkt_drop);
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (inactive) committed == FIFO_BEATS);
+  c_request_at_answer :
+  cover property (@(posedge clk) disable iff (inactive) pkt_request && (pkt_grant || pkt_drop));
+  c_answer_after_header_wait :
+  cover property (@(posedge clk) disable iff (inactive) (pkt_grant || pkt_drop) && request_age > 2);
+  c_packet_without_data :
+  cover property (@(posedge clk) disable iff (inactive) grant_now && request_beats == 2);
+  c_port_stall :
+  cover property (@(posedge clk) disable iff (inactive) tvalid && !tready);
+  c_landing_full :
+  cover property (@(posedge clk) disable iff (inactive) !landing_ready);
+
 endmodule
