@@ -12,6 +12,8 @@ sums at hx_beam_pack's beat input and the packets on m_axis_beam are
 compared.
 """
 
+import json
+import os
 import random
 import re
 from pathlib import Path
@@ -34,8 +36,12 @@ BEAM_SOURCES = [
     "rtl/hx_clock_gate.v",
     "rtl/hx_ram_macro.v",
     "rtl/hx_ram_sp.v",
+    "rtl/hx_ram_1r1w.v",
     "rtl/hx_fifo.v",
+    "rtl/hx_reg_slice.v",
+    "rtl/hx_beam_phasor.v",
     "rtl/hx_beam_weights.v",
+    "rtl/hx_beam_pack_requant.v",
     "rtl/hx_beam_pack.v",
     "rtl/hx_beam_reader.v",
     "rtl/hx_beam_mac.v",
@@ -56,6 +62,20 @@ SUITES = [
         "units": ["hx_beam"],
     }
     for build in ("LARGE", "SMALL")
+] + [
+    # A layout run with two beams, where enables of beams 2 and 3 are cleared
+    {
+        "name": "hx_beam_two_beams",
+        "toplevel": "hx_beam_harness",
+        "sources": BEAM_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_SMALL": 1},
+        "parameters": {"BEAMS": 2},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_beam"],
+        "tests": ["test_random_4bit"],
+    }
 ]
 
 
@@ -285,6 +305,8 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.num_ant = len(dut.beam_frm_mask)
+        parameters = json.loads(os.environ.get("HX_PARAMETERS", "{}"))
+        self.built_beams = int(parameters.get("BEAMS", BEAMS))
         self.ports = NamedPorts(dut)
         self.outputs = {}
         self.cycle = 0
@@ -419,6 +441,8 @@ class Bench:
         self.drive("beam_frm_beam", frame.beam_word())
         await FallingEdge(self.dut.clk)
         self.drive("beam_frm_valid", 0)
+        # Beams that the build lacks are not enabled (datasheet 3.1)
+        frame.enable &= (1 << self.built_beams) - 1
 
     async def wait_until(self, condition, cycles, what):
         for _ in range(cycles):
@@ -559,7 +583,8 @@ async def run_frames(bench, frames, cycles):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_random_4bit(dut):
-    """Two queued 4-bit frames, both banks, Walsh with blanking, absent antennas."""
+    """Two queued 4-bit frames, both banks, Walsh with blanking, absent antennas
+    including the first and the last."""
     bench = Bench(dut, suite_seed(1))
     await bench.start(compute=(192, 224, 16))
     bench.ready_chance = 0.5
@@ -569,8 +594,10 @@ async def test_random_4bit(dut):
         await bench.write_weights(1)
         rng = bench.rng
         frames = [
+            # The first and last antenna absent: the first word of each chunk
+            # loads zero into its set, and the last still ends the chunk
             bench.random_frame(0, 2, bank=0, walsh=(1, 3, 1, 0xFFF0),
-                               mask=random_mask(rng, bench.num_ant, 5)),
+                               mask=random_mask(rng, bench.num_ant, 5) & ~1 & ~(1 << (bench.num_ant - 1))),
             bench.random_frame(0, 4, bank=1, walsh=(1, 0, 0, 0x1234), enable=0xB,
                                mask=random_mask(rng, bench.num_ant, 3)),
         ]
@@ -588,7 +615,7 @@ async def test_random_8bit(dut):
     async def body():
         await bench.write_weights(1)
         frame = bench.random_frame(1, 5, 1, bank=1, enable=0x5, walsh=(1, 1, 1, 0xFF80),
-                                   mask=random_mask(bench.rng, bench.num_ant, 4))
+                                   mask=random_mask(bench.rng, bench.num_ant, 4) & ~1)
         await run_frames(bench, [frame], 12000)
 
     await watchdog(body(), 200000)

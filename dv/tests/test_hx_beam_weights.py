@@ -70,7 +70,7 @@ TABLE_LATENCY = 2
 WORD_GAINS = 0
 WORD_SLOPE = 1
 WINDOW_LIMIT = 1000
-# From the offer to win_done when the bank is free (hx_beam datasheet 4.1)
+# From the offer to win_done when the bank is free (hx_beam datasheet 12.1)
 WINDOW_IDLE_CYCLES = 2
 
 
