@@ -533,6 +533,24 @@ Cover point                     Event
 ``c_landing_full``              The landing queue is full
 ==============================  ==============================================
 
+The results of ``python3 dv/run_tests.py --suite 'hx_beam_weights_*' --suite
+'hx_beam_pack_*'`` on this release are listed below.
+
+===============================  =====  ======  ======
+Suite                            Tests  Passed  Failed
+===============================  =====  ======  ======
+``hx_beam_weights_large``        5      5       0
+``hx_beam_weights_small``        5      5       0
+``hx_beam_weights_three_beams``  5      5       0
+``hx_beam_pack_large``           6      6       0
+``hx_beam_pack_small``           6      6       0
+``hx_beam_pack_two_beams``       2      2       0
+===============================  =====  ======  ======
+
+No bound checker covers the window and fill handshakes of
+``hx_beam_weights``. The timing of the stages above has not been measured,
+because no synthesis was run for these modules.
+
 
 13 Verification
 ===============
