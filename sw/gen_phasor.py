@@ -5,7 +5,9 @@
 """Writes rtl/hx_beam_phasor.v, the 1,024-entry phasor table of the beams.
 
 Entry j holds round(127 cos(2 pi j / 1024)) and round(-127 sin(2 pi j /
-1024)). Run from anywhere: python3 sw/gen_phasor.py. With --check it only
+1024)). The module keeps the cosine and sine of the first quadrant only and
+rebuilds every entry by symmetry, and the generator checks that all 1,024
+entries follow from them, so no constant table is larger than 256 entries. Run from anywhere: python3 sw/gen_phasor.py. With --check it only
 compares the committed file with what it would write, and fails on a
 difference.
 """
@@ -23,6 +25,9 @@ ENTRIES = 1024
 INDEX_W = 10
 AMPLITUDE = 127
 PART_W = 8
+QUARTER = 256
+STEP_W = 8
+MAGNITUDE_W = 7
 # A part closer than this to a half integer is treated as a tie
 TIE_MARGIN = 1e-6
 
@@ -44,9 +49,36 @@ def phasor_parts():
     return parts[0], parts[1]
 
 
-def verilog():
+def quarter_tables():
+    """Cosine and sine of the first quadrant, checked against every entry."""
     real, imag = phasor_parts()
-    mask = (1 << PART_W) - 1
+    cosine = real[:QUARTER]
+    sine = -imag[:QUARTER]
+    if cosine.min() < 0 or sine.min() < 0 or max(cosine.max(), sine.max()) >= (1 << MAGNITUDE_W):
+        sys.exit("gen_phasor: a quarter entry does not fit its unsigned width")
+    for index in range(ENTRIES):
+        quadrant, step = divmod(index, QUARTER)
+        c, s = int(cosine[step]), int(sine[step])
+        want_real = (c, -s, -c, s)[quadrant]
+        want_imag = (-s, -c, s, c)[quadrant]
+        if (want_real, want_imag) != (int(real[index]), int(imag[index])):
+            sys.exit(f"gen_phasor: entry {index} does not follow from the first quadrant")
+    return cosine, sine
+
+
+def case_table(name, values):
+    lines = [f"  // {name.capitalize()} of the first quadrant",
+             "  always @(*) begin",
+             f"    case (step)"]
+    for index, value in enumerate(values):
+        label = f"{STEP_W}'d{index}:"
+        lines.append(f"      {label:<8}{name} = {MAGNITUDE_W}'d{int(value)};")
+    lines += ["    endcase", "  end", ""]
+    return lines
+
+
+def verilog():
+    cosine, sine = quarter_tables()
     rule = "// " + "=" * 76
     lines = [
         rule,
@@ -63,29 +95,59 @@ def verilog():
         "    output wire [    `HX_BEAM_PHASOR_W-1:0] rd_imag",
         ");",
         "",
-        "  reg [2*`HX_BEAM_PHASOR_W-1:0] entry;",
-        "  reg [2*`HX_BEAM_PHASOR_W-1:0] entry_reg;",
+        f"  localparam STEP_W = {STEP_W};",
+        f"  localparam MAGNITUDE_W = {MAGNITUDE_W};",
+        "  localparam PART_W = `HX_BEAM_PHASOR_W;",
         "",
-        "  // Entries {imaginary, real}",
-        "  always @(*) begin",
-        "    case (rd_index)",
+        "  // Entry j is rebuilt from quadrant j[9:8] and the cosine and sine of",
+        "  // step j[7:0], which keeps the constant tables small",
+        "  wire [            1:0] quadrant = rd_index[`HX_BEAM_PHASOR_IDX_W-1:STEP_W];",
+        "  wire [     STEP_W-1:0] step = rd_index[STEP_W-1:0];",
+        "  reg  [MAGNITUDE_W-1:0] cosine;",
+        "  reg  [MAGNITUDE_W-1:0] sine;",
+        "  reg  [     PART_W-1:0] real_next;",
+        "  reg  [     PART_W-1:0] imag_next;",
+        "  reg  [     PART_W-1:0] real_reg;",
+        "  reg  [     PART_W-1:0] imag_reg;",
+        "",
     ]
-    for index in range(ENTRIES):
-        word = ((int(imag[index]) & mask) << PART_W) | (int(real[index]) & mask)
-        label = f"{INDEX_W}'d{index}:"
-        lines.append(f"      {label:<10}entry = 16'h{word:04X};")
+    lines += case_table("cosine", cosine)
+    lines += case_table("sine", sine)
     lines += [
+        "  // Quadrant symmetry",
+        "  wire [PART_W-1:0] cosine_part = {1'b0, cosine};",
+        "  wire [PART_W-1:0] sine_part = {1'b0, sine};",
+        "",
+        "  always @(*) begin",
+        "    case (quadrant)",
+        "      2'd0: begin",
+        "        real_next = cosine_part;",
+        "        imag_next = -sine_part;",
+        "      end",
+        "      2'd1: begin",
+        "        real_next = -sine_part;",
+        "        imag_next = -cosine_part;",
+        "      end",
+        "      2'd2: begin",
+        "        real_next = -cosine_part;",
+        "        imag_next = sine_part;",
+        "      end",
+        "      default: begin",
+        "        real_next = sine_part;",
+        "        imag_next = cosine_part;",
+        "      end",
         "    endcase",
         "  end",
         "",
         "  always @(posedge clk) begin",
         "    if (rd_valid) begin",
-        "      entry_reg <= entry;",
+        "      real_reg <= real_next;",
+        "      imag_reg <= imag_next;",
         "    end",
         "  end",
         "",
-        "  assign rd_real = entry_reg[`HX_BEAM_PHASOR_W-1:0];",
-        "  assign rd_imag = entry_reg[2*`HX_BEAM_PHASOR_W-1:`HX_BEAM_PHASOR_W];",
+        "  assign rd_real = real_reg;",
+        "  assign rd_imag = imag_reg;",
         "",
         "endmodule",
     ]
