@@ -96,6 +96,8 @@ lint:
 	@mkdir -p $(BUILD_DIR)/lint
 	@echo "lint: register headers against sw/regmap.tsv"
 	@$(PYTHON) sw/gen_regs.py --check
+	@echo "lint: rtl/hx_beam_phasor.v against sw/gen_phasor.py"
+	@$(PYTHON) sw/gen_phasor.py --check
 	@{ echo '#include "hx_xeng_regs.h"'; \
 	  for field in IDENT MAJOR MINOR; do \
 	    echo "unsigned int id_$$field = (HX_ID_RESET & HX_ID_$${field}_MASK) >> HX_ID_$${field}_SHIFT;"; \
