@@ -399,7 +399,7 @@ Stage  Work
 2      Partial products of theta: D * c[4:0] (16 bits kept) and
        D * c[9:5] (11 bits kept)
 3      theta = low + (high << 5) mod 2^16, index j = theta[15:6]
-12      Phasor lookup (``hx_beam_phasor``, registered)
+4      Phasor lookup (``hx_beam_phasor``, registered)
 5      Eight 8 x 8 signed products, X and Y
 6      Complex sums (17 bits)
 7      (P + 64 - [P < 0]) >>> 7, which is rnd(P / 128) with ties away from zero
@@ -456,7 +456,7 @@ Stage  Work
 2      Bias added: 2^(S-1) - [v < 0] for S of 1 to 15, nothing for S = 0
        (24 bits)
 3      Arithmetic shift right by S, clamp to -127 to 127, saturation flag
-12      Count of the 64 saturation flags (adder tree)
+4      Count of the 64 saturation flags (adder tree)
 =====  ======================================================================
 
 The bias and the arithmetic shift give sign(v) * floor((abs(v) + 2^(S-1)) /
@@ -503,7 +503,8 @@ Suite                             Build and tests
 ================================  ========================================================
 ``hx_beam_weights_large``         64 antennas, four beams, macros: fills with random and
                                   extreme gains and slopes (-128 parts, slope 0xFFFF,
-                                  c = 0 and 1023), a table read during a fill of the other
+                                  c = 0 and 1023), every phasor entry through gains of
+                                  -128 and -128j, a table read during a fill of the other
                                   buffer, window read-back, window accesses offered at
                                   four points of a fill, reset in mid-fill
 ``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests
@@ -518,6 +519,39 @@ Suite                             Build and tests
 ``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
                                   two-beat packet, back-to-back packets
 ================================  ========================================================
+
+The cover points of ``hx_beam_pack_checker`` are listed below. Each is hit by
+the ``hx_beam_pack`` suites.
+
+==============================  ==============================================
+Cover point                     Event
+==============================  ==============================================
+``c_drop``                      A packet is dropped
+``c_fifo_full``                 516 beats are committed
+``c_request_at_answer``         A request in the cycle of the previous answer
+``c_answer_after_header_wait``  An answer more than two cycles after its request
+``c_packet_without_data``       A packet of two beats is granted
+``c_port_stall``                A beat is offered and not taken
+``c_landing_full``              The landing queue is full
+==============================  ==============================================
+
+The results of ``python3 dv/run_tests.py --suite 'hx_beam_weights_*' --suite
+'hx_beam_pack_*'`` on this release are listed below.
+
+===============================  =====  ======  ======
+Suite                            Tests  Passed  Failed
+===============================  =====  ======  ======
+``hx_beam_weights_large``        5      5       0
+``hx_beam_weights_small``        5      5       0
+``hx_beam_weights_three_beams``  5      5       0
+``hx_beam_pack_large``           6      6       0
+``hx_beam_pack_small``           6      6       0
+``hx_beam_pack_two_beams``       2      2       0
+===============================  =====  ======  ======
+
+No bound checker covers the window and fill handshakes of
+``hx_beam_weights``. The timing of the stages above has not been measured,
+because no synthesis was run for these modules.
 
 
 13 Verification

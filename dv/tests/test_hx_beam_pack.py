@@ -71,7 +71,7 @@ ANSWER_MIN = 1
 ANSWER_MAX = 4
 # Cycles from the last data beat to its packet's trailer on an always-ready
 # port: four requantization stages, the trailer, the RAM read, the landing
-# queue and the output register (hx_beam datasheet 4.5, 4.6)
+# queue and the output register (hx_beam datasheet 12.5, 12.6)
 OUTPUT_LAG_MAX = 10
 ACC_MIN = -(1 << (ACC_W - 1))
 ACC_MAX = (1 << (ACC_W - 1)) - 1
