@@ -13,7 +13,8 @@ The compute front end turns frame commands from hx_dump into operand streams
 for the tile engines. ``hx_tsched`` walks each frame through its rounds, picks
 every engine's tile from the mode's table, acquires and releases frame buffer
 slots, drives the stage clock enables of every engine and makes the drain
-reservations. ``hx_opnet`` reads the
+reservations. It also hands every frame that enables a beam to hx_beam in
+the cycle of the frame's acquire. ``hx_opnet`` reads the
 frame buffer one chunk (16 times of one channel at 4 bits, 8 at 8 bits) at a
 time, transposes each chunk into per-time signal vectors and hands every engine
 the 16 row and 16 column lanes of its tile as 5-bit operands. Width, mode and
@@ -286,6 +287,33 @@ toggle. A skipped tile is handled in the same way as a round without a tile,
 through the engine's ``chunk_active`` bit, so ``hx_opnet`` needed no change for
 subarrays.
 
+6.1 Beam frame hand-off
+-----------------------
+
+A frame whose ``frm_beam`` has any of its four enable bits set is acquired
+with ``acquire_beam`` high, so hx_ftbuf marks its slots as owed to hx_beam. In
+the same cycle ``beam_frm_valid`` pulses with the fields below, all
+registered at the acquire from the current frame registers. A frame whose
+enables are all clear gives neither, whatever its shifts and bank hold.
+
+====================  ======================================================
+Signal                Value
+====================  ======================================================
+``beam_frm_slot``     The frame's first slot, as ``acquire_slot``
+``beam_frm_slot2``    The second slot at 8 bits, the first slot at 4 bits
+``beam_frm_t``        ``frm_t``, all 32 bits
+``beam_frm_group``    ``frm_group``
+``beam_frm_mask``     ``frm_mask``
+``beam_frm_width``    The WIDTH bit of ``frm_cfg``
+``beam_frm_walsh``    ``frm_walsh`` as received, with the original OFFSET
+``beam_frm_beam``     ``frm_beam``
+====================  ======================================================
+
+A frame in which every tile is skipped still walks its first round, so it is
+acquired, handed off and released as any other frame. Compute never waits
+for hx_beam. Its release follows the last read as before, and a slot that is
+still owed then stays in COMPUTE inside hx_ftbuf until hx_beam releases it.
+
 7 Resources
 ===========
 
@@ -306,6 +334,8 @@ Walsh fields of the chunk buffers   58            58
 (2 x 29)
 Walsh phase stage                   37            37
 Walsh signs and blank copies        68            33
+Beam hand-off, t and beam fields    268           236
+(hx_tsched)
 ==================================  ============  ============
 
 The chunk buffers are flops in independent register groups of one quad word
@@ -512,7 +542,21 @@ Test                                Checks
                                     the final read, is reopened with a new index entry and a new frame. Both
                                     frames exact. The test checks that the head still holds and the unit is not
                                     drained when the entry is rewritten
+``test_beam_handoff``               Five frames, four with beams enabled (a 4-bit frame, an 8-bit parallel-hand
+                                    pair, a frame with every tile skipped and a 4-bit frame with Walsh fields)
+                                    and one with shifts and bank set but every enable clear. Every hand-off field
+                                    against the frame command, in the cycle of its acquire, no hand-off for the
+                                    frame with beams off, exact sums, and hx_beam's releases before compute's
+                                    release and up to 3,000 cycles after it, with no slot owed at the end
 ==================================  ================================================================================
+
+The testbench stands in for hx_beam. It releases every handed-off frame
+through ``beam_done`` at a planned number of cycles after its hand-off or
+after compute's release, and returns a slot to its free list only after the
+later of the two releases, so a frame loaded into a slot that hx_ftbuf still
+holds would raise ``access_error``. The scheduler checker also requires
+``acquire_beam`` only with ``acquire``, ``beam_frm_valid`` exactly with
+``acquire_beam``, and the hand-off slots to be those of the acquire.
 
 The Walsh checker (``hx_opnet_walsh_checker``, bound into every ``hx_opnet``,
 so in the harness and in the top level) holds the properties below.
@@ -585,6 +629,17 @@ Rounds without a member walked (``round_issue``   ``test_skip_last_tile_only``  
 tied to the frame valid)
 ================================================  ===================================  ================================================
 
+For the beam hand-off, one more deliberate test bug was applied in the same
+way to a copy of the RTL and run on the small build with ``test_beam_handoff``
+alone. It was caught.
+
+================================================  ===================================  ================================================
+Deliberate test bug                               Test                                 Caught by
+================================================  ===================================  ================================================
+Hand-off and ``acquire_beam`` at every acquire,   ``test_beam_handoff``                Hand-off list against the frame commands
+the beam enables ignored
+================================================  ===================================  ================================================
+
 For Walsh demodulation, the deliberate test bug of design review finding 25
 is ``dv/findings/finding25_walsh_index_live.patch``, applied with
 ``dv/findings/apply.py`` to a copy of the RTL and never to ``rtl/``. It keeps
@@ -611,6 +666,24 @@ variant on both builds, at the frame boundaries of ordinary traffic.
 
 11 Results
 ==========
+
+The beam hand-off revision was run suite by suite with ``dv/run_tests.py
+--suite <name> -j 1 --make-jobs 1``, with bound checkers, on a shared machine.
+Verilator ``-Wall``, slang and ``verible-verilog-format --verify`` passed on
+``hx_tsched`` alone in both builds. ``make lint`` fails at the top level,
+because ``hx_xeng`` does not yet connect the new ports of hx_ftbuf, hx_tsched
+and hx_dump, and the top-level suites were not run. The results are listed
+below.
+
+====================  =============  =======
+Suite                 Result         CPU (s)
+====================  =============  =======
+``hx_compute_small``  23 of 23 pass  143
+``hx_compute_large``  23 of 23 pass  524
+====================  =============  =======
+
+Nothing in the schedule changed, and the 22 earlier tests pass with every
+beam enable clear, as before.
 
 The Walsh revision was run with ``dv/run_tests.py --suite 'hx_compute*' -j 4
 --make-jobs 4``, with bound checkers, on a shared machine, and ``make lint``

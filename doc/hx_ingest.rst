@@ -20,7 +20,10 @@ its antenna mask when it leaves the queue. ``hx_ftbuf`` holds six slots, tracks
 the owner of every slot and serves the compute port. A 4-bit frame fills one
 slot and an 8-bit frame fills two, which always change owner together. Each
 slot also has an entry in the Walsh index table, which hx_ingest writes when
-the frame opens and hx_opnet reads while the frame computes.
+the frame opens and hx_opnet reads while the frame computes. A frame that
+enables a beam is also read by hx_beam through a second read port of
+``hx_ftbuf``, where compute reads keep priority at every macro, and its slots
+return to FREE only when compute and hx_beam have both released them.
 
 ``hx_ingest`` also keeps the configuration in force, including the SK enable
 and thresholds of each subarray and the Walsh fields and indices. A start
@@ -538,8 +541,75 @@ raises ``access_error``. A read registers the slot, selects the entry in the
 next cycle and registers it again, so ``index_rd_data`` follows
 ``index_rd_valid`` by ``HX_FTBUF_RD_LATENCY`` cycles and holds until the next
 accepted read. The entry of a slot read in COMPUTE can be rewritten no sooner
-than three cycles later (release, ``fill_start``, index write), so the second
-cycle still selects the entry of the read.
+than three cycles later (the last release, ``fill_start``, index write), so
+the second cycle still selects the entry of the read.
+
+9.1 Owed slots
+--------------
+
+An ``acquire`` with ``acquire_beam`` high marks both slots of the frame as
+owed to hx_beam. Compute's release of an owed slot leaves it in COMPUTE and
+sets its released bit, and ``beam_done`` clears the owed bit. The slot goes
+FREE at the clock edge that takes the later of the two releases, so it reads
+FREE in the next cycle. Both releases in one cycle free it in the same way. A
+slot that is not owed goes FREE at compute's release, as before. The two bits
+sit beside the state, whose encoding is unchanged, and the bits of the two
+slots of an 8-bit frame change together. The per-slot registers are listed
+below.
+
+===================  =====  ====================================================
+Register             Width  Meaning
+===================  =====  ====================================================
+``state_reg[s]``     2      FREE, FILL, READY or COMPUTE (``HX_SLOT_*``)
+``owed_reg[s]``      1      Owed to hx_beam, driven on ``slot_owed``
+``released_reg[s]``  1      Released by compute while owed
+``paired_reg[s]``    1      Slot of an 8-bit frame
+``partner_reg[s]``   3      Other slot of that frame
+===================  =====  ====================================================
+
+Compute owns a COMPUTE slot until its release, and hx_beam owns it while it
+is owed. A compute read, compute index read or compute release of a released
+slot is an access error. A beam request (``beam_rd_req`` not zero), a beam
+index read or a ``beam_done`` of a slot that is not owed is an access error,
+as is a ``beam_done`` that does not name the whole frame. A refused beam
+request is never granted. Since an owed slot is not FREE, no ``fill_start``
+can take it, and neither its words nor its index entry can be rewritten
+before hx_beam has finished.
+
+9.2 Beam read port
+------------------
+
+Each cycle hx_beam offers up to two requests of one slot, channel and chunk
+pair m, request r for chunk 2m + r of antenna ``beam_rd_ant{r}``. Its word is
+in macro {a[5], a[1:0], r} (a[5] in the large build only) at address {a[4:2],
+c, m}. A request is free unless ``rd_valid`` is high with ``rd_slot`` equal to
+``beam_rd_slot``, ``rd_chunk[0]`` equal to r and, in the large build,
+``rd_quad[3]`` equal to a[5], which are exactly the cases in which the compute
+read of that cycle uses the macro. The grant follows the table below. It is
+formed from the request registers of hx_beam, the read registers of hx_opnet
+and the slot's own owed bit, and the macro enable and address are driven from
+it in the same cycle, so a macro never serves both readers in one cycle.
+
+======================================  ==================================
+Requests made and free                  ``beam_rd_grant``
+======================================  ==================================
+None, or the slot not owed              00
+Only request r                          1 << r
+Both                                    1 << ``beam_rd_prefer``
+======================================  ==================================
+
+The grant cycle registers the slot and macro of the granted word. In the next
+cycle a 256-bit mux over the slot's macros selects it, and the result is
+registered once more, so ``beam_rd_data`` and ``beam_rd_data_valid`` follow
+the grant by ``HX_FTBUF_RD_LATENCY`` cycles, as a compute read does. The
+grant looks at ``rd_valid`` rather than at the accepted compute read, which
+keeps the state compare off the grant path and can only refuse more.
+
+The second index port serves hx_beam in the same way as the first serves
+hx_opnet. It reads only owed COMPUTE slots, registers the slot and selects
+the entry in the next cycle, so ``beam_index_rd_data`` follows
+``beam_index_rd_valid`` by ``HX_FTBUF_RD_LATENCY`` cycles and holds until its
+next accepted read. Both ports can read one entry in the same cycle.
 
 10 Stop and Reset
 =================
@@ -553,7 +623,8 @@ queued behind them once the window is empty and no decision is pending.
 
 Reset clears all control state, empties the token queue, discards a pending
 verdict, cancels a pending commit, returns the configuration in force to the
-reset values of the registers and returns every slot to FREE. The valid
+reset values of the registers and returns every slot to FREE with its owed
+and released bits clear, so frames in a beam pass are abandoned. The valid
 bitmaps are not reset, since each is cleared when a frame opens in its slot. Slot contents are not cleared. A
 packet in progress at reset is lost, and the first beat after reset is a
 header.
@@ -591,6 +662,14 @@ The specification leaves the following open, and the unit behaves as stated.
 * ``commit_subs`` is used as given. hx_csr never sends an empty set, because
   SUBARRAYS of 0 names all four, and the bound checker fails a commit that
   names none.
+* In ``hx_ftbuf``, a compute index read of a slot that compute has released
+  is an access error, like a compute read of it, although the slot is still
+  in COMPUTE. hx_opnet reads the entry with the frame's first chunk, so this
+  never happens in operation.
+* ``acquire_beam`` without ``acquire`` is ignored and raises no access error.
+  hx_tsched drives it only with ``acquire``, which its bound checker requires.
+* A beam request of a slot that is not owed raises ``access_error`` whether or
+  not a compute read meets it in that cycle, and is never granted.
 
 12 Resources
 ============
@@ -611,7 +690,8 @@ Valid bitmap flops (6 slots)         384        192
 SK value flops (four copies)         528        528
 Walsh field flops                    435        435
 Walsh index flops, hx_ingest         2,240      1,120
-Walsh index table flops, hx_ftbuf    3,136      1,568
+Walsh index table flops, hx_ftbuf    3,584      1,792
+Beam read data flops, hx_ftbuf       256        256
 ===================================  =========  =========
 
 The Walsh field flops are the low, high, held and active copies in
@@ -619,9 +699,11 @@ The Walsh field flops are the low, high, held and active copies in
 (58) and the eight token queue entries (232). The Walsh index flops of
 ``hx_ingest`` are the low, high, held and active copies and the registered
 index write, five copies of 7 x ``NUM_ANT`` bits. The table is six entries and
-the registered read output, and its largest register is one entry of 448 bits
-(large). The largest flop array of the input path is the token queue, 8 x 207
-bits in the large build.
+the registered outputs of its two read ports, and its largest register is one
+entry of 448 bits (large). The beam read port adds a 256-bit output mux over
+the slot macros (96 or 48 inputs) ahead of its data register. The largest
+flop array of the input path is the token queue, 8 x 207 bits in the large
+build.
 
 13 Verification
 ===============
@@ -632,7 +714,9 @@ commit completions and acks, the configuration in force and every slot word
 and Walsh index entry of every token with ``dv/tests/ingest_ref.py``, a model
 of the ingest and commit rules of the specification. The compute side acquires and releases both slots of an
 8-bit frame and reads both. ``hx_ftbuf`` is also tested alone, including a
-random sequence of single and paired requests against an ownership model.
+random sequence of single and paired requests against an ownership model, and
+a second one with beams, both releases in any order and the owed bits
+compared in every cycle.
 Every test has a cycle watchdog, and the monitor fails a test if
 ``s_axis_tready`` differs from the inverse of reset in any cycle or
 ``access_error`` rises.
@@ -671,11 +755,19 @@ Suite             Tests  Covers
                          in the next one, a timed commit cancelled by a stop,
                          Walsh values through a start, an at-once and a resolved
                          commit with 8-bit frames
-``ftbuf_large``   9      Ownership errors, READY order, release and request in one
-``ftbuf_small``   9      cycle, writes and reads every cycle on two slots, reset
+``ftbuf_large``   19     Ownership errors, READY order, release and request in one
+``ftbuf_small``   19     cycle, writes and reads every cycle on two slots, reset
                          under reads and writes, paired ownership, random requests,
                          index table writes and reads with their latency, index
-                         accesses against the wrong owner
+                         accesses against the wrong owner, owed slots released by
+                         compute first, by hx_beam first and by both in one cycle,
+                         owed 8-bit pairs, beam accesses of slots that are not
+                         owed, every grant conflict case with the preference,
+                         every word of a 4-bit and an 8-bit frame through the
+                         beam port under compute reads, the second index port,
+                         reset with owed slots and a beam read in flight, random
+                         frames with and without beams against an owner model
+                         with owed and released bits
 ================  =====  ===========================================================
 
 Every ingest test also checks the Walsh values. The bench drives random Walsh
@@ -689,6 +781,16 @@ write must fall in the cycle after a ``fill_start`` of its slot. The number of
 three cycles after a ``commit`` pulse, with ``commit_late`` high exactly for
 the model's rule 11 refusals. ``walsh_active`` and ``walsh_index_active`` are
 compared with the model at the end of every test.
+
+For release 1.4, with the beam reader of ``hx_ftbuf``, ``ftbuf_large`` and
+``ftbuf_small`` passed 19 of 19 each, ``ingest_small`` 52 of 52 and
+``ingest_large`` 55 of 55, with bound checkers, run suite by suite with
+``dv/run_tests.py --suite <name> -j 1 --make-jobs 1`` on a shared machine.
+The input harness ties the beam inputs of ``hx_ftbuf`` low, so the ingest
+suites check that the compute side is unchanged. Verilator ``-Wall``, slang
+and ``verible-verilog-format --verify`` passed on ``hx_ftbuf.v`` alone in
+both builds. ``make lint`` fails at the top level, because ``hx_xeng`` does
+not yet connect the new ports, and the top-level suites were not run.
 
 For release 1.3, ``ingest_large`` and ``ingest_small`` passed 51 of 51 each and
 ``ftbuf_large`` and ``ftbuf_small`` 9 of 9 each, run with ``dv/run_tests.py
@@ -747,8 +849,9 @@ the queue), and the valid bitmap of a window entry's slot within the entry's
 arrival bitmap. ``s_axis_tready`` is checked by ``a_tready`` as before.
 
 ``dv/formal/hx_ftbuf_own.sby`` proves the ownership properties of
-``hx_ftbuf_checker`` by k-induction (depth 3, bitwuzla) on the small build
-with one-bit words and two-bit index entries. They state that a write needs FILL and a read COMPUTE,
+``hx_ftbuf_checker`` by k-induction (depth 7, bitwuzla) on the small build
+with one-bit words and two-bit index entries, with every port of both readers
+a free input. They state that a write needs FILL and a read COMPUTE,
 that every slot step is legal and caused by a request naming its whole frame,
 that COMPUTE is entered only from the READY head, that both slots of an 8-bit
 frame are always in the same state, that the design's pairs agree with the
@@ -760,9 +863,26 @@ not change while its slot is READY or COMPUTE, that a refused index access
 raises ``access_error``, and that the read data is the entry of the read
 cycle ``HX_FTBUF_RD_LATENCY`` cycles later. The checker records the pairs
 itself, so an event that names one slot of a pair is a refused request.
-``sby`` with the command line of ``make formal`` and a prefix of its own
-proved it in 5 s for release 1.3. The same properties run as
-concurrent assertions in every simulation.
+
+For the beam reader the checker records the owed and released bits from the
+accepted requests. The proof states that an owed slot is never FREE and stays
+in COMPUTE, that the design's bits agree with the recorded ones, that a slot
+goes FREE exactly at the later of its releases, that compute reads neither a
+word nor an index entry of a released slot, that beam reads, beam index reads
+and beam releases name owed COMPUTE slots (so no FREE slot is read by either
+reader), that the grant is at most one request, only a requested and free
+one, one whenever a request is free and the preferred one when both are, that
+the macro enables of both readers match the mapping and never share a macro,
+that beam data follows the grant by ``HX_FTBUF_RD_LATENCY`` cycles, and that
+the second index port returns the entry of its read cycle. Depth 7 lets the
+base case reach the release of an owed slot from reset, which the two
+deliberate test bugs of ``dv/formal/formal_bugs.tsv`` for ``hx_ftbuf_own``
+need. ``sby`` with the command line of ``make formal`` and a prefix of its own
+proved it (base case and induction passed) in 45 s for release 1.4, and
+``dv/formal/bugs.py ftbuf_grant_ignores_compute ftbuf_owed_slot_freed``
+reported both rows caught with a trace from reset, at ``f_grant_allowed`` and
+``f_caused_step``. The full ``make formal`` was not run. The same properties
+run as concurrent assertions in every simulation.
 
 The deliberate test bugs below were each applied to a copy of ``rtl/`` outside
 the repository, never to the shipped RTL, and run with ``--rtl-root``.
@@ -801,6 +921,9 @@ B17   ``hx_ingest_config``  A STOP keeps the wait of an untimed        ``ingest_
                             commit taken at a frame decision           (checker ``a_ack_owed``).
                                                                        ``test_commit_decision_cycle`` and
                                                                        ``test_timed_commit_cancelled`` pass
+B18   ``hx_ftbuf.v``        Beam grant ignores the compute read        ``ftbuf_small::test_grant_rule``,
+                                                                       ``test_beam_data_4bit`` (checker
+                                                                       ``a_grant_allowed``)
 ====  ====================  =========================================  ==============================================
 
 B1 is caught in simulation by the bound assertion ``a_pair_together``, which
@@ -817,4 +940,6 @@ B14 with ``ftbuf_small`` and B15 and B16 with ``ingest_small``, B16 with the
 ``dv/findings/apply.py``. The bound assertion ends each of these runs at its
 first failure, so the tests after it fail as well. On the copy of B14,
 ``hx_ftbuf_own.sby`` fails both the base case and induction at
-``f_index_owned``.
+``f_index_owned``. B18 was run on the release 1.4 RTL with those two tests of
+``ftbuf_small`` only. It is the same change as the formal bug row
+``ftbuf_grant_ignores_compute``.

@@ -99,9 +99,11 @@ DECIDE. Records only move towards FREE in between, and no mask or mode changes
 without an open, so a registered can-open flag is still true a cycle later.
 
 The frame command carries the token's slots, group, mask, configuration and
-block masks, and also its t (``m_frm_t``) and Walsh fields (``m_frm_walsh``),
-all driven from the token register. ``hx_tsched`` passes the last two on to
-``hx_opnet``, which forms the phase, step, blank and signs from them.
+block masks, and also its t (``m_frm_t``), Walsh fields (``m_frm_walsh``) and
+beam fields (``m_frm_beam``), all driven from the token register.
+``hx_tsched`` passes t and the Walsh fields on to ``hx_opnet``, which forms
+the phase, step, blank and signs from them, and hands t and both field sets to
+hx_beam. The beam fields play no part in the record rules.
 
 A held token returns to the idle state, so the readout's information requests
 still reach the count RAM. It then passes through EVALUATE and DECIDE again,
