@@ -156,12 +156,14 @@ bind hx_ingest hx_ingest_checker #(
     .timed_misaligned    (u_config.timed_misaligned_reg),
     .anchor_valid        (anchor_valid),
     .index_wr_valid      (index_wr_valid),
-    .index_wr_slot       (index_wr_slot)
+    .index_wr_slot       (index_wr_slot),
+    .tok_beam            (m_tok_beam),
+    .bank_frames         (bank_frames)
 );
 
 bind hx_ingest hx_handshake_checker #(
     .WIDTH(1 + `HX_T_W + `HX_GROUP_W + 2 * `HX_SLOT_W + NUM_ANT + `HX_CFG_W + `HX_SUB_MASKS_W +
-           `HX_SUB_INTERVALS_W + `HX_NUM_SUB + `HX_WALSH_W)
+           `HX_SUB_INTERVALS_W + `HX_NUM_SUB + `HX_WALSH_W + `HX_BEAM_W)
 ) u_token_checker (
     .clk(clk),
     .rst(rst),
@@ -178,6 +180,7 @@ bind hx_ingest hx_handshake_checker #(
       m_tok_blocks,
       m_tok_intervals,
       m_tok_epochs,
-      m_tok_walsh
+      m_tok_walsh,
+      m_tok_beam
     })
 );
