@@ -670,10 +670,10 @@ variant on both builds, at the frame boundaries of ordinary traffic.
 The beam hand-off revision was run suite by suite with ``dv/run_tests.py
 --suite <name> -j 1 --make-jobs 1``, with bound checkers, on a shared machine.
 Verilator ``-Wall``, slang and ``verible-verilog-format --verify`` passed on
-``hx_tsched`` alone in both builds. ``make lint`` fails at the top level,
-because ``hx_xeng`` does not yet connect the new ports of hx_ftbuf, hx_tsched
-and hx_dump, and the top-level suites were not run. The results are listed
-below.
+``hx_tsched`` alone in both builds, and ``make lint`` passed once ``hx_xeng``
+connected the new ports. ``hx_compute_small`` was run again after that merge
+and passed 23 of 23. The top-level suites were not run. The results are
+listed below.
 
 ====================  =============  =======
 Suite                 Result         CPU (s)

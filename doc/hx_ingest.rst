@@ -835,13 +835,13 @@ passed on every changed file. ``make lint`` of the top level fails, because
 hx_xeng does not yet connect the new ports of hx_ingest and hx_csr.
 
 For the beam reader of ``hx_ftbuf`` in release 1.4, ``ftbuf_large`` and
-``ftbuf_small`` passed 19 of 19 each, with bound checkers, run suite by suite with
-``dv/run_tests.py --suite <name> -j 1 --make-jobs 1`` on a shared machine.
-The input harness ties the beam inputs of ``hx_ftbuf`` low, so the ingest
-suites check that the compute side is unchanged. Verilator ``-Wall``, slang
-and ``verible-verilog-format --verify`` passed on ``hx_ftbuf.v`` alone in
-both builds. ``make lint`` fails at the top level, because ``hx_xeng`` does
-not yet connect the new ports, and the top-level suites were not run.
+``ftbuf_small`` passed 19 of 19 each, and ``ingest_large`` and
+``ingest_small`` 55 of 55 each, with bound checkers, run with
+``dv/run_tests.py --suite 'ftbuf_*' --suite 'ingest_*' -j 2 --make-jobs 2``
+on the merge of the beam reader with the ingest changes above. The input
+harness ties the beam inputs of ``hx_ftbuf`` low, so the ingest suites see
+the compute side unchanged. ``make lint`` passed on that merge, in which
+``hx_xeng`` connects the new ports. The top-level suites were not run.
 
 For release 1.3, ``ingest_large`` and ``ingest_small`` passed 51 of 51 each and
 ``ftbuf_large`` and ``ftbuf_small`` 9 of 9 each, run with ``dv/run_tests.py
