@@ -17,6 +17,7 @@ module hx_beam_pack_checker #(
     input logic               beat_last,
     input logic               header_write,
     input logic               data_write,
+    input logic [        6:0] sat_count,
     input logic               trailer_write,
     input logic               fifo_write,
     input logic               writing,
@@ -190,6 +191,10 @@ module hx_beam_pack_checker #(
   assert property (@(posedge clk) disable iff (inactive) data_write |-> writing && write_open)
   else $error("data beat written outside its packet");
 
+  a_sat_count_at_write :
+  assert property (@(posedge clk) disable iff (inactive) sat_count != 0 |-> data_write)
+  else $error("beam_sat_count outside the cycle of a data beat's write");
+
   a_header_after_trailer :
   assert property (@(posedge clk) disable iff (inactive) header_write |-> !write_open)
   else $error("header written before the previous trailer");
@@ -248,5 +253,23 @@ module hx_beam_pack_checker #(
   a_no_valid_in_reset :
   assert property (@(posedge clk) rst |-> !tvalid)
   else $error("m_axis_beam_tvalid during reset");
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_drop :
+  cover property (@(posedge clk) disable iff (inactive) pkt_drop);
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (inactive) committed == FIFO_BEATS);
+  c_request_at_answer :
+  cover property (@(posedge clk) disable iff (inactive) pkt_request && (pkt_grant || pkt_drop));
+  c_answer_after_header_wait :
+  cover property (@(posedge clk) disable iff (inactive) (pkt_grant || pkt_drop) && request_age > 2);
+  c_packet_without_data :
+  cover property (@(posedge clk) disable iff (inactive) grant_now && request_beats == 2);
+  c_port_stall :
+  cover property (@(posedge clk) disable iff (inactive) tvalid && !tready);
+  c_landing_full :
+  cover property (@(posedge clk) disable iff (inactive) !landing_ready);
 
 endmodule

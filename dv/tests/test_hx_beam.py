@@ -12,6 +12,8 @@ sums at hx_beam_pack's beat input and the packets on m_axis_beam are
 compared.
 """
 
+import json
+import os
 import random
 import re
 from pathlib import Path
@@ -34,8 +36,12 @@ BEAM_SOURCES = [
     "rtl/hx_clock_gate.v",
     "rtl/hx_ram_macro.v",
     "rtl/hx_ram_sp.v",
+    "rtl/hx_ram_1r1w.v",
     "rtl/hx_fifo.v",
+    "rtl/hx_reg_slice.v",
+    "rtl/hx_beam_phasor.v",
     "rtl/hx_beam_weights.v",
+    "rtl/hx_beam_pack_requant.v",
     "rtl/hx_beam_pack.v",
     "rtl/hx_beam_reader.v",
     "rtl/hx_beam_mac.v",
@@ -56,6 +62,20 @@ SUITES = [
         "units": ["hx_beam"],
     }
     for build in ("LARGE", "SMALL")
+] + [
+    # A layout run with two beams, where enables of beams 2 and 3 are cleared
+    {
+        "name": "hx_beam_two_beams",
+        "toplevel": "hx_beam_harness",
+        "sources": BEAM_SOURCES,
+        "includes": ["rtl"],
+        "defines": {"HX_BUILD_SMALL": 1},
+        "parameters": {"BEAMS": 2},
+        "checkers": True,
+        "timeout_s": 600,
+        "units": ["hx_beam"],
+        "tests": ["test_random_4bit", "test_high_beams"],
+    }
 ]
 
 
@@ -285,6 +305,8 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.num_ant = len(dut.beam_frm_mask)
+        parameters = json.loads(os.environ.get("HX_PARAMETERS", "{}"))
+        self.built_beams = int(parameters.get("BEAMS", BEAMS))
         self.ports = NamedPorts(dut)
         self.outputs = {}
         self.cycle = 0
@@ -419,6 +441,8 @@ class Bench:
         self.drive("beam_frm_beam", frame.beam_word())
         await FallingEdge(self.dut.clk)
         self.drive("beam_frm_valid", 0)
+        # Beams that the build lacks are not enabled (datasheet 3.1)
+        frame.enable &= (1 << self.built_beams) - 1
 
     async def wait_until(self, condition, cycles, what):
         for _ in range(cycles):
@@ -545,12 +569,14 @@ async def run_frames(bench, frames, cycles):
         await bench.handoff(frame)
     await bench.wait_until(lambda: len(bench.dones) >= first_request + len(frames), cycles, "slot release")
     await bench.wait_until(lambda: len(bench.packets()) >= first_packet + len(frames), 4096, "packets")
-    passes = bench.beats_of_passes()[first_pass:]
+    passes = iter(bench.beats_of_passes()[first_pass:])
     packets = bench.packets()[first_packet:]
     bench.check_pass_lengths(frames, first_request)
     for position, frame in enumerate(frames):
         sums = expected_sums(frame, bench.gains_re, bench.gains_im, bench.slopes)
-        bench.check_beats(frame, sums, passes[position])
+        # A frame without enabled beams in the build sends no data beat
+        beats = next(passes, []) if frame.enable else []
+        bench.check_beats(frame, sums, beats)
         bench.check_packet(frame, sums, packets[position], first_request + position)
 
 
@@ -559,7 +585,8 @@ async def run_frames(bench, frames, cycles):
 # ----------------------------------------------------------------------------
 @cocotb.test()
 async def test_random_4bit(dut):
-    """Two queued 4-bit frames, both banks, Walsh with blanking, absent antennas."""
+    """Two queued 4-bit frames, both banks, Walsh with blanking, absent antennas
+    including the first and the last."""
     bench = Bench(dut, suite_seed(1))
     await bench.start(compute=(192, 224, 16))
     bench.ready_chance = 0.5
@@ -569,8 +596,10 @@ async def test_random_4bit(dut):
         await bench.write_weights(1)
         rng = bench.rng
         frames = [
+            # The first and last antenna absent: the first word of each chunk
+            # loads zero into its set, and the last still ends the chunk
             bench.random_frame(0, 2, bank=0, walsh=(1, 3, 1, 0xFFF0),
-                               mask=random_mask(rng, bench.num_ant, 5)),
+                               mask=random_mask(rng, bench.num_ant, 5) & ~1 & ~(1 << (bench.num_ant - 1))),
             bench.random_frame(0, 4, bank=1, walsh=(1, 0, 0, 0x1234), enable=0xB,
                                mask=random_mask(rng, bench.num_ant, 3)),
         ]
@@ -588,7 +617,7 @@ async def test_random_8bit(dut):
     async def body():
         await bench.write_weights(1)
         frame = bench.random_frame(1, 5, 1, bank=1, enable=0x5, walsh=(1, 1, 1, 0xFF80),
-                                   mask=random_mask(bench.rng, bench.num_ant, 4))
+                                   mask=random_mask(bench.rng, bench.num_ant, 4) & ~1)
         await run_frames(bench, [frame], 12000)
 
     await watchdog(body(), 200000)
@@ -623,44 +652,65 @@ async def test_extremes(dut):
 
 
 @cocotb.test()
+async def test_high_beams(dut):
+    """Frames that enable only beams 2 and 3, then beam 1 alone. A build with
+    two beams sends the first as a header and a trailer and releases its slot
+    at the grant."""
+    bench = Bench(dut, suite_seed(6))
+    await bench.start(compute=(192, 224, 16))
+
+    async def body():
+        await bench.write_weights(0)
+        frames = [bench.random_frame(0, 3, enable=0xC), bench.random_frame(0, 4, enable=0x2)]
+        await run_frames(bench, frames, 2 * 11000)
+
+    await watchdog(body(), 200000)
+
+
+@cocotb.test()
 async def test_drop_when_held(dut):
-    """With the sink held, two packets fill the FIFO and the third frame is
-    dropped at its pass start, released at once and counted."""
+    """With the sink held, six frames are handed off back to back, two packets
+    fill the FIFO and the four later frames are dropped at their pass starts,
+    released at once and counted. A seventh frame wraps the queue pointers."""
     bench = Bench(dut, suite_seed(4))
     await bench.start(compute=(192, 192, 16))
     bench.ready_chance = 0.0
 
     async def body():
         await bench.write_weights(0)
-        frames = [bench.random_frame(0, slot) for slot in (0, 1, 2)]
-        for frame in frames:
+        frames = [bench.random_frame(0, slot) for slot in range(6)]
+        # The dropped frames read nothing, so only the two sent are loaded
+        for frame in frames[:2]:
             await bench.load(frame)
         for frame in frames:
             await bench.handoff(frame)
-        await bench.wait_until(lambda: len(bench.dones) >= 3, 3 * 6000, "three releases")
-        assert bench.grants == 2 and bench.drops == 1, f"{bench.grants} grants, {bench.drops} drops"
-        assert bench.drop_events == 1, f"{bench.drop_events} drop events"
-        # The dropped frame is released within a few cycles of its pass start
-        assert bench.dones[2][0] - bench.requests[2] <= 8, "dropped frame not released at once"
-        assert bench.dones[2][1] == frames[2].slot
+        await bench.wait_until(lambda: len(bench.dones) >= 6, 3 * 6000, "six releases")
+        assert bench.grants == 2 and bench.drops == 4, f"{bench.grants} grants, {bench.drops} drops"
+        assert bench.drop_events == 4, f"{bench.drop_events} drop events"
+        for position in range(2, 6):
+            # A dropped frame is released within a few cycles of its pass start
+            cycle, slot, _, _ = bench.dones[position]
+            assert cycle - bench.requests[position] <= 8, f"frame {position} not released at once"
+            assert slot == frames[position].slot, f"frame {position} released slot {slot}"
         assert len(bench.beats_of_passes()) == 2
 
         bench.ready_chance = 1.0
         await bench.wait_until(lambda: len(bench.packets()) >= 2, 2000, "held packets")
-        later = bench.random_frame(0, 5)
+        later = bench.random_frame(0, 2)
         await bench.load(later)
         await bench.handoff(later)
-        await bench.wait_until(lambda: len(bench.packets()) >= 3, 6000, "packet after the drop")
+        await bench.wait_until(lambda: len(bench.packets()) >= 3, 6000, "packet after the drops")
         # The packet event follows its last beat by a register
         for _ in range(4):
             await FallingEdge(dut.clk)
         packets = bench.packets()
         passes = bench.beats_of_passes()
-        for position, (frame, sequence) in enumerate(((frames[0], 0), (frames[1], 1), (later, 3))):
+        for position, (frame, sequence) in enumerate(((frames[0], 0), (frames[1], 1), (later, 6))):
             sums = expected_sums(frame, bench.gains_re, bench.gains_im, bench.slopes)
             bench.check_beats(frame, sums, passes[position])
             bench.check_packet(frame, sums, packets[position], sequence)
         assert bench.packet_events == 3, f"{bench.packet_events} packet events"
+        bench.check_pass_lengths([later], 6)
 
     await watchdog(body(), 200000)
 
