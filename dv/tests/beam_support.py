@@ -233,6 +233,24 @@ async def beam_errors(session, ingest, dropped=(), window_refused=0):
     return errors, frames
 
 
+def monitor_errors(env, frames):
+    """Passes of hx_beam_monitor: one per frame that enables a beam, none over the pass budget."""
+    try:
+        monitor = env.dut.u_beam_monitor
+        passes = int(monitor.passes.value)
+        over = int(monitor.pass_over_budget.value)
+        longest = (int(monitor.pass_max_4.value), int(monitor.pass_max_8.value))
+    except AttributeError as error:
+        return [f"beam monitor not readable: {error}"]
+    errors = []
+    if passes != len(frames):
+        errors.append(f"beam monitor: {passes} passes, {len(frames)} frames enabled a beam")
+    if over:
+        errors.append(f"beam monitor: {over} passes over the budget, longest 4-bit {longest[0]}, 8-bit {longest[1]}")
+    env.log.info(f"beam passes {passes}, longest 4-bit {longest[0]} cycles, 8-bit {longest[1]} cycles")
+    return errors
+
+
 def fail_on(errors, log):
     for text in errors[:40]:
         log.error(text)
@@ -240,7 +258,7 @@ def fail_on(errors, log):
 
 
 async def check_beam_run(session, dropped=(), window_refused=0, least_frames=1, **options):
-    """Correlator outputs and counters, then every beam packet and the beam counters.
+    """Correlator outputs and counters, then every beam packet, the beam counters and the passes.
 
     Fails when fewer than least_frames frames enabled a beam, because such a
     run would check nothing of the beams.
@@ -248,6 +266,7 @@ async def check_beam_run(session, dropped=(), window_refused=0, least_frames=1, 
     env = session.env
     ingest, integration, seen = await check_all(session, **options)
     errors, frames = await beam_errors(session, ingest, dropped, window_refused)
+    errors += monitor_errors(env, frames)
     if len(frames) < least_frames:
         errors.append(f"{len(frames)} frames enabled a beam, the test needs at least {least_frames}")
     fail_on(errors, env.log)
