@@ -63,7 +63,6 @@ for suite in SUITES:
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
-FULL = DEFS["HX_MODE_FULL"]
 PARALLEL = DEFS["HX_MODE_PARALLEL"]
 ALL_BEAMS = (1 << BEAMS) - 1
 LIMIT = {4: 8, 8: 128}
@@ -92,8 +91,11 @@ TONE_FAILS = (0x1100, 0xFFFF)
 CHANNEL_GROUPS = 256
 CHANNEL_KEYS = (63, 128, 254, 255)
 CHANNEL_MEMORY = 1 << 27
+
+# Half 1 lies past the memory and is never written, because the run is one integration
 CHANNEL_BASES = (0x0000_0000, 0x0800_0000)
 
+# Frame 0 of the pattern is stamped two cycles after the START response
 TPG_SETTLE = 2
 TPG_PERIOD = 12_288
 
@@ -128,7 +130,8 @@ def extreme_samples(rng, build, bits):
 
 
 def extreme_weights(rng, build):
-    """Gain parts of -128 and 127 only, slopes of whole quarter and eighth turns and random ones."""
+    """Gain parts of -128 and 127 only. Beam 0 has slope 0 and gains of -128 - 128j, beam 1 an
+    eighth of a turn per channel on every other antenna, the rest random slopes."""
     gains = np.where(rng.random((BEAMS, build.signals, 2)) < 0.5, -128, 127)
     gains[0] = -128
     slopes = rng.integers(0, 1 << 16, size=(BEAMS, build.num_ant))
@@ -138,17 +141,13 @@ def extreme_weights(rng, build):
 
 
 def largest_shift(build, bits):
-    """Shift that keeps the largest sum of the build and width inside 127."""
+    """Shift that keeps the largest sum of the build and width inside 127 (181 bounds |W|)."""
     peak = build.num_ant * 181 * math.hypot(LIMIT[bits], LIMIT[bits])
     return math.ceil(math.log2(peak / 127))
 
 
 def enabled(build, skip=()):
     return build.all_antennas & ~sum(1 << a for a in skip)
-
-
-def sanity(errors, log):
-    fail_on(errors, log)
 
 
 # ----------------------------------------------------------------------------
@@ -229,7 +228,7 @@ async def test_beam_point_source(dut):
     for frame in frames:
         channels = [i for i in range(CHANNELS) if 4 * frame.group + i]
         errors += power_errors(frame, 0, POINT_RATIO, channels)
-    sanity(errors, env.log)
+    fail_on(errors, env.log)
 
 
 # ----------------------------------------------------------------------------
@@ -259,7 +258,7 @@ async def test_beam_extremes(dut):
         bound = build.num_ant * 181 * math.hypot(LIMIT[bits], LIMIT[bits])
         if peak < 0.99 * bound:
             errors.append(f"stimulus: largest sum of beam 0 at {bits} bits is {peak}, bound {bound:.0f}")
-    sanity(errors, env.log)
+    fail_on(errors, env.log)
 
 
 @cocotb.test()
@@ -277,7 +276,7 @@ async def test_beam_saturation(dut):
     total = frames[0].outputs.size
     if sum(frames[0].saturated) == total:
         errors.append("stimulus: every component saturated, so no value is checked")
-    sanity(errors, env.log)
+    fail_on(errors, env.log)
 
 
 # ----------------------------------------------------------------------------
@@ -325,7 +324,7 @@ async def test_beam_flagged(dut):
             errors.append(f"stimulus: frame {frame.t} mask 0x{frame.mask:x} holds antennas {absent}")
     if ingest.counts["FRAME_TIMEOUT"] != 2:
         errors.append(f"stimulus: {ingest.counts['FRAME_TIMEOUT']} frames timed out, meant 2")
-    sanity(errors, env.log)
+    fail_on(errors, env.log)
 
 
 # ----------------------------------------------------------------------------
@@ -354,7 +353,7 @@ async def test_beam_walsh(dut):
                             gains, slopes)
         if np.array_equal(with_walsh, without):
             errors.append(f"stimulus: frame {frame.t} beams do not change with demodulation")
-    sanity(errors, env.log)
+    fail_on(errors, env.log)
 
 
 # ----------------------------------------------------------------------------
@@ -385,7 +384,7 @@ async def test_beam_channels(dut):
         errors.append(f"stimulus: beam frames of groups {[frame.group for frame in frames]}")
     if len(integration.integrations()) != 1:
         errors.append(f"stimulus: {len(integration.integrations())} integrations, meant one in half 0")
-    sanity(errors, env.log)
+    fail_on(errors, env.log)
 
 
 # ----------------------------------------------------------------------------
