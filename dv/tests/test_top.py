@@ -399,8 +399,9 @@ async def test_random_initial_state(dut):
     if response != RESP_OKAY:
         errors.append("ID read not OKAY")
     if fields_of("ID", value) != ID_FIELDS:
-        errors.append(f"ID fields {fields_of('ID', value)}, release 1.3 has {ID_FIELDS}")
-    response = await regs.master.read(0x800, 4)
+        errors.append(f"ID fields {fields_of('ID', value)}, release 1.4 has {ID_FIELDS}")
+    # 0x800 and above are the weight window, so the unlisted address is below it
+    response = await regs.master.read(0x7FC, 4)
     if int(response.resp) != RESP_SLVERR or int.from_bytes(response.data, "little"):
         errors.append("unlisted address must read zero with SLVERR")
     if await regs.write_resp("ID", 0x1234) != RESP_OKAY:
