@@ -932,8 +932,9 @@ need. ``sby`` with the command line of ``make formal`` and a prefix of its own
 proved it (base case and induction passed) in 45 s for release 1.4, and
 ``dv/formal/bugs.py ftbuf_grant_ignores_compute ftbuf_owed_slot_freed``
 reported both rows caught with a trace from reset, at ``f_grant_allowed`` and
-``f_caused_step``. The full ``make formal`` was not run. The same properties
-run as concurrent assertions in every simulation.
+``f_caused_step``. After the merge with the top level, ``make formal`` passed
+every job, ``hx_ftbuf_own`` in 58 s. The same properties run as concurrent
+assertions in every simulation.
 
 The deliberate test bugs below were each applied to a copy of ``rtl/`` outside
 the repository, never to the shipped RTL, and run with ``--rtl-root``.
