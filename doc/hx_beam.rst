@@ -17,22 +17,24 @@ ports and registers is given in the interface specification (sections 4.3,
 
 The unit is a small tree of modules.
 
-======================  ====================================================
-Module                  Job
-======================  ====================================================
-``hx_beam``             Frame queue, pass sequencing, read requests, Walsh
-                        signs and blanks, weight table reads, release of
-                        the frame's slots
-``hx_beam_mac``         32 lanes by four beams of complex products, two
-                        accumulator sets (one per chunk of the pair), the
-                        8-bit nibble combine
-``hx_beam_weights``     Two weight banks with the window port, the weight
-                        generator (phasor table, complex gain products) and
-                        the double-buffered channel table
-``hx_beam_phasor``      Constant table of the 1,024 phasors (generated)
-``hx_beam_pack``        Reservation and drop decision, requantization,
-                        header and trailer, beam FIFO and ``m_axis_beam``
-======================  ====================================================
+========================  ====================================================
+Module                    Job
+========================  ====================================================
+``hx_beam``               Frame queue, pass sequencing and release of the
+                          frame's slots
+``hx_beam_reader``        Read requests, weight table fills and reads, Walsh
+                          signs and blanks, word tags
+``hx_beam_mac``           32 lanes by four beams of complex products, two
+                          accumulator sets (one per chunk of the pair), the
+                          8-bit nibble combine
+``hx_beam_weights``       Two weight banks with the window port, the weight
+                          generator (phasor table, complex gain products) and
+                          the double-buffered channel table
+``hx_beam_phasor``        Constant table of the phasors, by quadrant (generated)
+``hx_beam_pack``          Reservation and drop decision, header and trailer,
+                          beam FIFO and ``m_axis_beam``
+``hx_beam_pack_requant``  Shift, rounding, saturation and their count
+========================  ====================================================
 
 2 Internal Interfaces
 =====================

@@ -831,8 +831,8 @@ the bound checkers enabled, run with ``dv/run_tests.py --suite ingest_small``
 and ``--suite ingest_large``. The ``ftbuf`` suites and the top-level suites
 were not run for this change. Verilator ``-Wall`` and slang passed on the four
 ingest files alone in both builds, and ``verible-verilog-format --verify``
-passed on every changed file. ``make lint`` of the top level fails, because
-hx_xeng does not yet connect the new ports of hx_ingest and hx_csr.
+passed on every changed file. ``make lint`` of the top level passed once
+hx_xeng connected the new ports of hx_ingest and hx_csr.
 
 For the beam reader of ``hx_ftbuf`` in release 1.4, ``ftbuf_large`` and
 ``ftbuf_small`` passed 19 of 19 each, and ``ingest_large`` and
