@@ -23,7 +23,11 @@ and reads the values in force back for ``ACTIVE_CONFIG``, the ``ACTIVE_ANT``
 registers, ``ACTIVE_SUB``, ``ACTIVE_SK_ENABLE``, ``ACTIVE_SK_WINDOW``, the
 ``ACTIVE_WALSH`` registers and ``ACTIVE_BEAM_CTRL``. The antennas that hx_ingest flags by SK are kept in
 ``SK_STATUS``. The refusal rules and the copy of the values that the last
-accepted START or COMMIT applied are in ``hx_csr_rules``.
+accepted START or COMMIT applied are in ``hx_csr_rules``. The weight window is
+in ``hx_csr_window``: the shadow bank and its busy condition, the refusal of
+window writes with its event, the queue of window accesses and the registers
+that drive the ``win_*`` ports. Both submodules are placed inside ``hx_csr``,
+which keeps the register channels, the address decode and the read mux.
 ``ID`` is a constant that holds the block identifier and version 1.4 of the
 block in its fields IDENT, MAJOR and MINOR (interface section 5.1).
 
@@ -342,7 +346,8 @@ that is cancelled by a STOP or START before its ack, or refused by rule 11,
 leaves the bank in force. A swap COMMIT cancelled after its ack stays in the
 copy, as interface section 7.2 requires.
 
-The shadow bank, which the window reaches, is the other bank. It is *busy*
+The shadow bank, which the window reaches, is the other bank. It is kept in
+``hx_csr_window`` with the swap state of the last accepted COMMIT. It is *busy*
 while a swap COMMIT is accepted and not yet ended, that is from its write
 until its ack and then while ``commit_pending`` is high, or while
 ``bank_frames`` has the bit of the shadow bank set. A STOP or START accepted
@@ -358,7 +363,9 @@ is not named has blocks in force.
 A write to ``BEAM_WINDOW`` (0x800 to 0xFFF) is decided in the cycle in which
 it takes effect. An antenna at or above ``NUM_ANT`` is answered OKAY at once
 and ignored. Otherwise a busy shadow bank answers SLVERR at once and counts
-event 31, and a free one forwards the write. A forwarded write keeps the write
+event 31, and a free one forwards the write. ``hx_csr`` decodes the window
+address and the antenna, and ``hx_csr_window`` decides the refusal or the
+forward combinationally in the same cycle. A forwarded write keeps the write
 channel (neither ``awready`` nor ``wready`` rises) until ``win_done``, and its
 OKAY response follows ``win_done`` by one cycle. A read of an antenna at or
 above ``NUM_ANT`` returns zero at once, and any other window read keeps the read
@@ -698,16 +705,18 @@ Suite             Tests  Passed
 ``tpg_small``     10     10
 ================  =====  ======
 
-The rows are from runs of ``dv/run_tests.py --suite <suite>`` on the revision
-that added the beam registers and the weight window. ``tpg_*`` has no bound
-checker on ``hx_csr``, and ``hx_csr`` has no bound checker of its own.
-``python3 sw/gen_regs.py --check`` passed. Verilator ``-Wall`` and slang
-passed on ``hx_csr`` and ``hx_csr_rules`` alone in both builds, and every
-changed RTL file passed ``verible-verilog-format --verify``. ``make lint`` on
-the whole block fails, because hx_xeng does not yet connect the new ports of
-``hx_csr`` and hx_ingest nor drive event bits 28 to 31, and it reports nothing
-in these units. No top-level test was run, and the window port has not been
-run against hx_beam itself.
+The rows are from ``python3 dv/run_tests.py -j 2 --suite hx_csr_small
+--suite hx_csr_large --suite tpg_small --suite tpg_large`` on the revision
+that moved the weight window into ``hx_csr_window``, and ``make lint`` passed
+on that revision in both builds. ``tpg_*`` has no bound checker on
+``hx_csr``, and ``hx_csr`` has no bound checker of its own. No top-level test
+was run on that revision.
+
+On the earlier revision that added the beam registers and the weight window,
+the same suites passed with the same counts, ``python3 sw/gen_regs.py
+--check`` passed, and Verilator ``-Wall`` and slang passed on ``hx_csr`` and
+``hx_csr_rules`` alone in both builds. The window port was not run against
+hx_beam itself in these suites.
 
 The test reference of the modulated pattern and the transaction model's
 pattern source (``dv/model/hx_tpg_model.py``), written separately, gave the

@@ -184,7 +184,7 @@ module hx_csr #(
   reg  [     STRB_W-1:0] w_strb_reg;
   reg                    bvalid_reg;
   reg  [            1:0] bresp_reg;
-  reg                    wwin_wait_reg;
+  wire                   wwin_wait;
   wire                   wwin_done;
 
   wire                   aw_take = s_axil_awvalid && s_axil_awready;
@@ -199,8 +199,8 @@ module hx_csr #(
     end
   endgenerate
 
-  assign s_axil_awready = !rst && !aw_held_reg && !bvalid_reg && !wwin_wait_reg;
-  assign s_axil_wready  = !rst && !w_held_reg && !bvalid_reg && !wwin_wait_reg;
+  assign s_axil_awready = !rst && !aw_held_reg && !bvalid_reg && !wwin_wait;
+  assign s_axil_wready  = !rst && !w_held_reg && !bvalid_reg && !wwin_wait;
   assign s_axil_bvalid  = bvalid_reg;
   assign s_axil_bresp   = bresp_reg;
 
@@ -267,9 +267,9 @@ module hx_csr #(
   reg [1:0] run_state_reg;
   wire stopped = (run_state_reg == RUN_STOPPED);
   wire wr_static = write_fire && wr_static_addr && stopped;
-  wire shadow_busy;
-  wire window_refusal = write_fire && wr_window_addr && wr_window_built && shadow_busy;
-  wire window_forward = write_fire && wr_window_addr && wr_window_built && !shadow_busy;
+  wire window_write = write_fire && wr_window_addr && wr_window_built;
+  wire window_refusal;
+  wire window_forward;
   wire [1:0] write_resp = ((wr_rw_addr || wr_ro_addr || (wr_static_addr && stopped)) &&
                            !window_refusal) ? RESP_OKAY : RESP_SLVERR;
 
@@ -639,7 +639,6 @@ module hx_csr #(
   reg commit_timed_reg;
   reg [`HX_T_W-1:0] commit_time_held_reg;
   reg [`HX_BEAM_W-1:0] beam_shadow_reg;
-  reg swap_commit_reg;
   wire applied_bank;
   wire [NUM_ANT-1:0] ant_enable_value;
 
@@ -670,7 +669,6 @@ module hx_csr #(
       commit_timed_reg         <= 1'b0;
       commit_time_held_reg     <= {`HX_T_W{1'b0}};
       beam_shadow_reg          <= {`HX_BEAM_W{1'b0}};
-      swap_commit_reg          <= 1'b0;
     end else begin
       run_start_reg <= start_accept;
       run_stop_reg  <= stop_accept;
@@ -698,13 +696,6 @@ module hx_csr #(
         commit_timed_reg         <= commit_accept && ctrl_timed;
         commit_time_held_reg     <= commit_time_reg;
         beam_shadow_reg          <= {applied_bank ^ ctrl_swap, beam_ctrl_reg[BEAM_CTRL_W-1:0]};
-      end
-
-      // A swap COMMIT keeps the older bank in use until it is no longer pending
-      if (commit_accept) begin
-        swap_commit_reg <= ctrl_swap;
-      end else if (start_accept || stop_accept || ingest_refuse) begin
-        swap_commit_reg <= 1'b0;
       end
 
       // A refusal in the cycle of the ingest decision stays flagged
@@ -772,115 +763,49 @@ module hx_csr #(
   // --------------------------------------------------------------------------
   // Weight window
   // --------------------------------------------------------------------------
-  // The shadow bank is in use while a swap COMMIT waits for its ack or is
-  // pending, or while a frame of that bank holds a slot.
-  wire shadow_bank = !applied_bank;
-  wire swap_busy = swap_commit_reg && (ack_wait_reg || commit_pending);
-
-  assign shadow_busy = swap_busy || bank_frames[shadow_bank];
-
-  // Accesses wait in their channel until hx_beam answers, so at most one
-  // write and one read are queued. The write goes first.
-  reg                  wwin_queued_reg;
-  reg                  wwin_bank_reg;
-  reg  [WIN_SEL_W-1:0] wwin_sel_reg;
-  reg  [   DATA_W-1:0] wwin_data_reg;
-  reg                  rwin_wait_reg;
-  reg                  rwin_queued_reg;
-  reg                  rwin_bank_reg;
-  reg  [WIN_SEL_W-1:0] rwin_sel_reg;
-  reg                  win_valid_reg;
-  reg                  win_write_reg;
-  reg                  win_bank_reg;
-  reg  [WIN_SEL_W-1:0] win_sel_reg;
-  reg  [   DATA_W-1:0] win_wdata_reg;
-  wire                 rwin_start;
+  wire                 shadow_bank;
+  wire                 shadow_busy;
+  wire                 window_refused;
+  wire                 rwin_wait;
   wire                 rwin_done;
-  wire                 win_answer = win_valid_reg && win_done;
-  wire                 wwin_start = wwin_queued_reg && !win_valid_reg;
+  wire [   DATA_W-1:0] rwin_data;
   wire                 rd_window_forward;
   wire [WIN_SEL_W-1:0] rd_window_sel;
 
-  assign rwin_start = rwin_queued_reg && !win_valid_reg && !wwin_queued_reg;
-  assign wwin_done  = win_answer && win_write_reg;
-  assign rwin_done  = win_answer && !win_write_reg;
-
-  // Bits 31:16 of a slope word are not stored
-  localparam [DATA_W-1:0] SLOPE_MASK = (1 << `HX_BEAM_SLOPE_W) - 1;
-
-  function [DATA_W-1:0] window_word;
-    input [DATA_W-1:0] value;
-    input slope;
-    begin
-      window_word = slope ? (value & SLOPE_MASK) : value;
-    end
-  endfunction
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wwin_wait_reg   <= 1'b0;
-      wwin_queued_reg <= 1'b0;
-      rwin_wait_reg   <= 1'b0;
-      rwin_queued_reg <= 1'b0;
-      win_valid_reg   <= 1'b0;
-      win_write_reg   <= 1'b0;
-    end else begin
-      if (window_forward) begin
-        wwin_wait_reg   <= 1'b1;
-        wwin_queued_reg <= 1'b1;
-      end else if (wwin_start) begin
-        wwin_queued_reg <= 1'b0;
-      end else if (wwin_done) begin
-        wwin_wait_reg <= 1'b0;
-      end
-
-      if (rd_window_forward) begin
-        rwin_wait_reg   <= 1'b1;
-        rwin_queued_reg <= 1'b1;
-      end else if (rwin_start) begin
-        rwin_queued_reg <= 1'b0;
-      end else if (rwin_done) begin
-        rwin_wait_reg <= 1'b0;
-      end
-
-      if (wwin_start || rwin_start) begin
-        win_valid_reg <= 1'b1;
-        win_write_reg <= wwin_start;
-      end else if (win_answer) begin
-        win_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  // Byte enables do not apply, since the banks take whole words
-  always @(posedge clk) begin
-    if (window_forward) begin
-      wwin_bank_reg <= shadow_bank;
-      wwin_sel_reg  <= wr_window_sel;
-      wwin_data_reg <= window_word(w_data_reg, wr_window_sel[0]);
-    end
-    if (rd_window_forward) begin
-      rwin_bank_reg <= shadow_bank;
-      rwin_sel_reg  <= rd_window_sel;
-    end
-    if (wwin_start) begin
-      win_bank_reg  <= wwin_bank_reg;
-      win_sel_reg   <= wwin_sel_reg;
-      win_wdata_reg <= wwin_data_reg;
-    end else if (rwin_start) begin
-      win_bank_reg  <= rwin_bank_reg;
-      win_sel_reg   <= rwin_sel_reg;
-      win_wdata_reg <= {DATA_W{1'b0}};
-    end
-  end
-
-  assign win_valid = win_valid_reg;
-  assign win_write = win_write_reg;
-  assign win_bank  = win_bank_reg;
-  assign win_beam  = win_sel_reg[1+`HX_ANT_W+:`HX_BEAM_IDX_W];
-  assign win_ant   = win_sel_reg[1+:`HX_ANT_W];
-  assign win_word  = win_sel_reg[0];
-  assign win_wdata = win_wdata_reg;
+  hx_csr_window u_window (
+      .clk          (clk),
+      .rst          (rst),
+      .wr_request   (window_write),
+      .wr_sel       (wr_window_sel),
+      .wr_data      (w_data_reg),
+      .wr_refuse    (window_refusal),
+      .wr_forward   (window_forward),
+      .wr_wait      (wwin_wait),
+      .wr_done      (wwin_done),
+      .rd_request   (rd_window_forward),
+      .rd_sel       (rd_window_sel),
+      .rd_wait      (rwin_wait),
+      .rd_done      (rwin_done),
+      .rd_data      (rwin_data),
+      .applied_bank (applied_bank),
+      .commit_accept(commit_accept),
+      .commit_swap  (ctrl_swap),
+      .swap_cancel  (start_accept || stop_accept || ingest_refuse),
+      .commit_busy  (commit_busy),
+      .bank_frames  (bank_frames),
+      .shadow_bank  (shadow_bank),
+      .shadow_busy  (shadow_busy),
+      .refused      (window_refused),
+      .win_valid    (win_valid),
+      .win_write    (win_write),
+      .win_bank     (win_bank),
+      .win_beam     (win_beam),
+      .win_ant      (win_ant),
+      .win_word     (win_word),
+      .win_wdata    (win_wdata),
+      .win_done     (win_done),
+      .win_rdata    (win_rdata)
+  );
 
   // Active configuration as the CONFIG register lays it out
   wire [DATA_W-1:0] active_config_value =
@@ -938,33 +863,30 @@ module hx_csr #(
   reg  [`HX_NUM_EVENTS-1:0] events_reg;
   reg  [               1:0] refusals_reg;
   reg  [         SAT_W-1:0] sat_count_reg;
-  reg                       window_refused_reg;
   reg  [     `HX_SUB_W-1:0] sent_sub_reg;
   reg  [       NUM_ENG-1:0] busy_reg;
   reg                       clear_reg;
-  reg  [        DATA_W-1:0] sent_count_reg     [     0:NUM_SUB-1];
+  reg  [        DATA_W-1:0] sent_count_reg[     0:NUM_SUB-1];
   wire [`HX_NUM_EVENTS-1:0] counted;
-  reg  [        DATA_W-1:0] count_reg          [0:NUM_COUNTERS-1];
-  reg  [        DATA_W-1:0] busy_count_reg     [     0:NUM_ENG-1];
+  reg  [        DATA_W-1:0] count_reg     [0:NUM_COUNTERS-1];
+  reg  [        DATA_W-1:0] busy_count_reg[     0:NUM_ENG-1];
   reg  [        DATA_W-1:0] cycles_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      events_reg         <= {`HX_NUM_EVENTS{1'b0}};
-      refusals_reg       <= 2'd0;
-      sat_count_reg      <= {SAT_W{1'b0}};
-      window_refused_reg <= 1'b0;
-      sent_sub_reg       <= {`HX_SUB_W{1'b0}};
-      busy_reg           <= {NUM_ENG{1'b0}};
-      clear_reg          <= 1'b0;
+      events_reg    <= {`HX_NUM_EVENTS{1'b0}};
+      refusals_reg  <= 2'd0;
+      sat_count_reg <= {SAT_W{1'b0}};
+      sent_sub_reg  <= {`HX_SUB_W{1'b0}};
+      busy_reg      <= {NUM_ENG{1'b0}};
+      clear_reg     <= 1'b0;
     end else begin
-      events_reg         <= events & UNIT_EVENTS;
-      refusals_reg       <= {1'b0, write_refusal} + {1'b0, ingest_refuse};
-      sat_count_reg      <= beam_sat_count;
-      window_refused_reg <= window_refusal;
-      sent_sub_reg       <= integration_sent_sub;
-      busy_reg           <= engine_busy;
-      clear_reg          <= ctrl_clear;
+      events_reg    <= events & UNIT_EVENTS;
+      refusals_reg  <= {1'b0, write_refusal} + {1'b0, ingest_refuse};
+      sat_count_reg <= beam_sat_count;
+      sent_sub_reg  <= integration_sent_sub;
+      busy_reg      <= engine_busy;
+      clear_reg     <= ctrl_clear;
     end
   end
 
@@ -973,7 +895,7 @@ module hx_csr #(
   assign counted = events_reg |
       ({{(`HX_NUM_EVENTS - 1) {1'b0}}, |refusals_reg} << `HX_EV_COMMIT_REFUSED) |
       ({{(`HX_NUM_EVENTS - 1) {1'b0}}, |sat_count_reg} << `HX_EV_BEAM_SATURATED) |
-      ({{(`HX_NUM_EVENTS - 1) {1'b0}}, window_refused_reg} << `HX_EV_WINDOW_REFUSED);
+      ({{(`HX_NUM_EVENTS - 1) {1'b0}}, window_refused} << `HX_EV_WINDOW_REFUSED);
 
   genvar e;
   generate
@@ -1284,7 +1206,7 @@ module hx_csr #(
     endcase
   end
 
-  assign s_axil_arready = !rst && !rvalid_reg && !rwin_wait_reg;
+  assign s_axil_arready = !rst && !rvalid_reg && !rwin_wait;
   assign s_axil_rvalid  = rvalid_reg;
   assign s_axil_rdata   = rdata_reg;
   assign s_axil_rresp   = rresp_reg;
@@ -1300,7 +1222,7 @@ module hx_csr #(
       rresp_reg  <= read_hit ? RESP_OKAY : RESP_SLVERR;
     end else if (rwin_done) begin
       rvalid_reg <= 1'b1;
-      rdata_reg  <= window_word(win_rdata, win_sel_reg[0]);
+      rdata_reg  <= rwin_data;
       rresp_reg  <= RESP_OKAY;
     end else if (rvalid_reg && s_axil_rready) begin
       rvalid_reg <= 1'b0;

@@ -8,6 +8,7 @@ rtl/hx_ram_sp.v
 rtl/hx_fifo.v
 rtl/hx_reg_slice.v
 rtl/hx_csr_rules.v
+rtl/hx_csr_window.v
 rtl/hx_csr.v
 rtl/hx_tpg.v
 rtl/hx_ingest_config.v

@@ -21,7 +21,7 @@ SUITES = [
     {
         "name": f"hx_csr_{build}",
         "toplevel": "hx_csr",
-        "sources": ["rtl/hx_csr_rules.v", "rtl/hx_csr.v"],
+        "sources": ["rtl/hx_csr_rules.v", "rtl/hx_csr_window.v", "rtl/hx_csr.v"],
         "includes": ["rtl"],
         "defines": {f"HX_BUILD_{build.upper()}": 1},
         "parameters": {},

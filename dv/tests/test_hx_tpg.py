@@ -22,7 +22,7 @@ SUITES = [
     {
         "name": f"tpg_{build}",
         "toplevel": "hx_tpg_harness",
-        "sources": ["rtl/hx_csr_rules.v", "rtl/hx_csr.v", "rtl/hx_tpg.v", "dv/tests/hx_tpg_harness.v"],
+        "sources": ["rtl/hx_csr_rules.v", "rtl/hx_csr_window.v", "rtl/hx_csr.v", "rtl/hx_tpg.v", "dv/tests/hx_tpg_harness.v"],
         "includes": ["rtl"],
         "defines": {f"HX_BUILD_{build.upper()}": 1},
         "parameters": {},
