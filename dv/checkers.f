@@ -34,3 +34,5 @@ dv/checkers/hx_beam_checker.sv
 dv/checkers/hx_beam_binds.sv
 dv/checkers/hx_beam_pack_checker.sv
 dv/checkers/hx_beam_pack_binds.sv
+dv/checkers/hx_beam_weights_checker.sv
+dv/checkers/hx_beam_weights_binds.sv
