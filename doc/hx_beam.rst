@@ -551,8 +551,62 @@ Suite                            Tests  Passed  Failed
 ``hx_beam_pack_two_beams``       2      2       0
 ===============================  =====  ======  ======
 
-No bound checker covers the window and fill handshakes of
-``hx_beam_weights``. The timing of the stages above has not been measured,
+``hx_beam_weights_checker`` is bound to every ``hx_beam_weights`` instance,
+so it runs in the ``hx_beam_weights`` and ``hx_beam`` suites and at the top
+level. Its assertions are listed below. E is ``BEAMS`` * ``NUM_ANT``, the
+entries that a fill reads.
+
+=============================  ===============================================================
+Assertion                      Rule
+=============================  ===============================================================
+``a_win_valid_held``           ``win_valid`` stays high until ``win_done``
+``a_win_fields_held``          The fields of an access do not change before its ``win_done``
+``a_win_done_once``            ``win_done`` answers an access that was offered in the cycle
+                               before and not yet answered
+``a_win_write_rdata``          ``win_rdata`` is zero with the ``win_done`` of a write
+``a_win_latency``              ``win_done`` comes at most E + 2 cycles after the access is
+                               first offered
+``a_fill_start_idle``          ``fill_start`` only while ``fill_busy`` is low
+``a_fill_one_open``            ``fill_start`` only after the previous ``fill_done`` or in its
+                               cycle
+``a_fill_done_started``        One ``fill_done`` per ``fill_start``
+``a_fill_busy_span``           ``fill_busy`` is high from the cycle after ``fill_start`` to the
+                               cycle before ``fill_done``
+``a_fill_latency``             ``fill_done`` comes at most E + 16 cycles after ``fill_start``
+``a_table_read_outside_fill``  No table read of a buffer from its ``fill_start`` to the cycle
+                               before its ``fill_done``
+``a_quiet_after_reset``        ``win_done``, ``fill_busy`` and ``fill_done`` are low in the
+                               cycle after every reset edge
+``a_outputs_known``            ``win_done``, ``fill_busy`` and ``fill_done`` are never unknown
+=============================  ===============================================================
+
+The fill bound holds whatever the window does, because the fill has priority
+at the bank's port. The window bound is one read phase of a fill and the two
+cycles of an access. The checker was added on a revision on which
+``python3 dv/run_tests.py -j 2 --suite 'hx_beam_*'`` passed all 43 tests of
+the nine ``hx_beam``, ``hx_beam_weights`` and ``hx_beam_pack`` suites with it
+bound. No top-level suite was run with the checker.
+
+Each of the deliberate test bugs below was applied to a copy of ``rtl/``
+outside the repository and run with ``--rtl-root`` against the named suites.
+They are not part of the product.
+
+=====  ====================================================  ==============================  ==============================================
+Bug    Change                                                Suites                          Stopped by
+=====  ====================================================  ==============================  ==============================================
+w1     ``busy_reg`` cleared one stage early, so              ``hx_beam_small``,              ``a_fill_busy_span`` in ``hx_beam_small``; the
+       ``fill_busy`` falls a cycle before ``fill_done``      ``hx_beam_weights_small``       bench's own ``fill_busy`` check in
+                                                                                             ``hx_beam_weights_small``
+w2     ``win_rdata`` of a write loaded from the bank         ``hx_beam_small``,              ``a_win_write_rdata`` in both
+                                                             ``hx_beam_weights_small``
+w3     ``fill_conflict`` of ``hx_beam_reader`` tied low      ``hx_beam_small``,              ``a_table_read_outside_fill`` in both
+                                                             ``hx_beam_large``
+=====  ====================================================  ==============================  ==============================================
+
+The tests of the suites do not read ``win_rdata`` after a write, so w2 is
+found by the checker alone. In each run the assertion ended the simulation
+before any test failed on data, so it is not known whether the tests alone
+would have failed on w1 in ``hx_beam_small`` or on w3. The timing of the stages above has not been measured,
 because no synthesis was run for these modules.
 
 

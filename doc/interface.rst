@@ -1968,7 +1968,9 @@ build has to hx_beam, which holds the two weight banks on single-port macros.
 hx_csr has decided a refusal before it forwards a write, so hx_beam never
 refuses. ``win_valid`` and the fields are held from hx_csr's registers until
 ``win_done``, and a new access starts at the earliest in the cycle after
-``win_done``. hx_beam gives its own weight fill priority at the bank's port.
+``win_done``. hx_beam ignores ``win_valid`` and the fields in the cycle of
+``win_done``, so a source may lower ``win_valid`` there. hx_beam gives its own
+weight fill priority at the bank's port.
 
 =====================  =====  ==========================================================
 Signal                 Width  Meaning
