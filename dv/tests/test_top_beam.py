@@ -46,16 +46,16 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "beam_large_channels":     38,
-    "beam_large_extremes":     45,
-    "beam_large_flagged":      88,
-    "beam_large_point_source": 49,
-    "beam_large_random_4bit":  34,
-    "beam_large_random_8bit":  49,
-    "beam_large_saturation":   11,
-    "beam_large_tpg":          22,
-    "beam_large_walsh":        25,
-    "beam_small":              106,
+    "beam_large_channels":     31,
+    "beam_large_extremes":     58,
+    "beam_large_flagged":      152,
+    "beam_large_point_source": 92,
+    "beam_large_random_4bit":  53,
+    "beam_large_random_8bit":  94,
+    "beam_large_saturation":   22,
+    "beam_large_tpg":          32,
+    "beam_large_walsh":        46,
+    "beam_small":              123,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
