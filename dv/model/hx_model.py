@@ -659,8 +659,8 @@ class IngestModel:
 
     bitmap is a frame's arrival bitmap and valid its valid bitmap, which the
     token carries as its mask. bank is the weight bank in force in the values
-    of the last accepted START or COMMIT, which a STOP does not undo. The SK verdict of an accepted packet is
-    applied at its last beat. The design writes it HX_SK_LATENCY edges later
+    of the last accepted START or COMMIT, which a STOP does not undo. The SK
+    verdict of an accepted packet is applied at its last beat. The design writes it HX_SK_LATENCY edges later
     and holds the frame's token until then, so tokens, masks and counts come
     out the same.
     """
