@@ -113,7 +113,7 @@ class WeightBanks:
         status = await env.regs.read("BEAM_STATUS")
         assert status & SHADOW_BANK == bank, f"window expected on bank {bank}: {beam_status_text(status)}"
         gains, slopes = weights
-        refused = await env.regs.write_weights(gains, slopes, self.build.num_ant)
+        refused = await env.regs.write_weights(gains.tolist(), slopes.tolist(), self.build.num_ant)
         assert refused == 0, f"{refused} window writes refused while loading bank {bank}: {beam_status_text(status)}"
         self.record(bank, weights, first_t)
 

@@ -367,7 +367,7 @@ async def test_reset_mid_pass(dut):
     clean.frames_at_rate(frame_keys(20, 2, 1), begin, period=0, spacing=0)
     await clean.finish()
     if baseline:
-        errors.append(f"{baseline} beam packets recorded across the reset")
+        errors.append(f"{baseline} beam packets on m_axis_beam between the reset and the next START")
     await check_beam_run(clean, clean_banks, loose=("TOKEN_HELD", "STOPPED_PKT"), label="after reset")
     status = await regs.read("BEAM_STATUS")
     expect(errors, env, not status & (SHADOW_BUSY | BANK0_FRAMES | BANK1_FRAMES),
