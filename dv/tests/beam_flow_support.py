@@ -290,17 +290,25 @@ async def beam_errors(env, frames, dropped=(), refused=0, label="", packets=None
 
 
 async def check_beam_run(session, banks, dropped=(), refused=0, dropped_keys=(), loose=("TOKEN_HELD",),
-                         exact=None, label=""):
-    """Correlator output and counters, then the beam packets, counters and monitor."""
+                         exact=None, label="", errors=None):
+    """Correlator output and counters, then the beam packets, counters and monitor.
+
+    Beam mismatches fail at once, or are added to errors when a list is given,
+    so that a test can report its own checks beside them.
+    """
     env = session.env
     ingest, integration, seen = await check_array(session, dropped_keys=dropped_keys, loose=loose, exact=exact)
     frames = expected_frames(env, ingest, banks)
-    errors, values, counts = await beam_errors(env, frames, dropped, refused, label)
-    for text in errors[:40]:
+    found, values, counts = await beam_errors(env, frames, dropped, refused, label)
+    for text in found[:40]:
         env.log.error(text)
-    assert not errors, f"{len(errors)} beam mismatches, first: {errors[0]}"
-    env.log.info(f"{label or 'beams'} ({env.build.name}): {len(env.beam_packets)} beam packets exact, "
-                 f"counters {counts}")
+    if errors is None:
+        assert not found, f"{len(found)} beam mismatches, first: {found[0]}"
+    else:
+        errors.extend(found)
+    if not found:
+        env.log.info(f"{label or 'beams'} ({env.build.name}): {len(env.beam_packets)} beam packets exact, "
+                     f"counters {counts}")
     return ingest, integration, seen, frames, values
 
 

@@ -181,14 +181,14 @@ async def test_finding29_swap_beams_off(dut):
            f"COMMIT after the swap not taken, STATUS 0x{status:x}")
     await session.finish()
 
-    ingest, _, _, frames, _ = await check_beam_run(session, banks, label="finding 29")
+    ingest, _, _, frames, _ = await check_beam_run(session, banks, label="finding 29", errors=errors)
     outcomes = commit_outcomes(ingest)
     env.log.info(f"finding 29 ({build.name}): commits {outcomes}, beam packets of t {[f.t for f in frames]}")
     expect(errors, env, [(o, t) for o, t, _ in outcomes] == [("done", 11), ("done", 13)],
            f"commits resolved as {outcomes}, planned done at 11 and 13")
     expect(errors, env, [f.t for f in frames] == [13, 14] and all(f.config.beam_bank == 1 for f in frames),
            f"beam frames {[(f.t, f.config.beam_bank) for f in frames]}, expected t 13 and 14 on bank 1")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -235,13 +235,13 @@ async def test_finding30_refused_in_flight(dut):
     await read_back(env, errors, "bank 1 after the reload", replacement, sample_points(env.rng, build))
     await session.finish()
 
-    ingest, _, _, frames, _ = await check_beam_run(session, banks, refused=refused, label="finding 30")
+    ingest, _, _, frames, _ = await check_beam_run(session, banks, refused=refused, label="finding 30", errors=errors)
     banks_of = [(f.t, f.config.beam_bank) for f in frames]
     env.log.info(f"finding 30 ({build.name}): bank 1 free at cycle {freed}, {refused} refused writes, "
                  f"frames {banks_of}, commits {commit_outcomes(ingest)}")
     expect(errors, env, banks_of == [(20, 1), (21, 1), (22, 1), (23, 0), (24, 0)], f"frame banks {banks_of}")
     expect(errors, env, refused >= 3, f"only {refused} writes refused")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 @cocotb.test()
@@ -301,7 +301,7 @@ async def test_finding30_across_stop(dut):
     session.frames_at_rate(frame_keys(40, 1, 1), begin, period=BACK_TO_BACK, spacing=BACK_TO_BACK)
     await session.finish()
 
-    ingest, _, _, frames, _ = await check_beam_run(session, banks, refused=refused, label="finding 30, stop")
+    ingest, _, _, frames, _ = await check_beam_run(session, banks, refused=refused, label="finding 30, stop", errors=errors)
     banks_of = [(f.t, f.config.beam_bank, bin(f.mask).count("1")) for f in frames]
     env.log.info(f"finding 30 across STOP ({build.name}): {refused} refused writes, frames (t, bank, antennas) "
                  f"{banks_of}, commits {commit_outcomes(ingest)}")
@@ -310,7 +310,7 @@ async def test_finding30_across_stop(dut):
                                      (40, 0, build.num_ant)], f"frames (t, bank, antennas) {banks_of}")
     expect(errors, env, [c[0] for c in commit_outcomes(ingest)] == ["cancelled"],
            f"commits {commit_outcomes(ingest)}, expected one cancelled")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -347,13 +347,13 @@ async def test_finding33_commit_one_subarray(dut):
     expect(errors, env, sub == longer.sub_register(build, 1), f"ACTIVE_SUB[1] 0x{sub:x} after the commit")
     await session.finish()
 
-    ingest, _, _, frames, _ = await check_beam_run(session, banks, label="finding 33")
+    ingest, _, _, frames, _ = await check_beam_run(session, banks, label="finding 33", errors=errors)
     banks_of = [(f.t, f.config.beam_bank) for f in frames]
     env.log.info(f"finding 33 ({build.name}): commits {commit_outcomes(ingest)}, frames {banks_of}")
     expect(errors, env, [(o, t) for o, t, _ in commit_outcomes(ingest)] == [("done", 4)],
            f"commit resolved as {commit_outcomes(ingest)}, planned done at t_c = 4")
     expect(errors, env, banks_of == [(t, 1) for t, _ in keys], f"frame banks {banks_of}, every one on bank 1")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -386,12 +386,12 @@ async def test_timed_swap_under_traffic(dut):
     expect(errors, env, active == want, f"ACTIVE_BEAM_CTRL 0x{active:x}, expected 0x{want:x}")
     irq = await regs.read("IRQ_STATUS")
     expect(errors, env, irq & IRQ_COMMIT_DONE, f"IRQ_STATUS 0x{irq:x} without COMMIT_DONE")
-    ingest, _, _, frames, _ = await check_beam_run(session, banks, refused=refused, label="timed swap")
+    ingest, _, _, frames, _ = await check_beam_run(session, banks, refused=refused, label="timed swap", errors=errors)
     shape = [(f.t, f.config.beam_bank, f.config.beam_enable) for f in frames]
     env.log.info(f"timed swap ({build.name}): frames (t, bank, enables) {shape}, commits {commit_outcomes(ingest)}")
     expect(errors, env, shape == [(50, 1, 15), (51, 1, 15), (52, 0, 5), (53, 0, 5), (54, 0, 5)],
            f"frames (t, bank, enables) {shape}")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -430,14 +430,14 @@ async def test_rule12_refusals(dut):
            f"COMMIT naming both subarrays not taken, STATUS 0x{status:x}")
     await session.finish()
 
-    ingest, _, _, frames, _ = await check_beam_run(session, banks, label="rule 12")
+    ingest, _, _, frames, _ = await check_beam_run(session, banks, label="rule 12", errors=errors)
     outcomes = commit_outcomes(ingest)
     shape = [(f.t, f.config.beam_bank, f.config.beam_enable) for f in frames]
     env.log.info(f"rule 12 ({build.name}): commits {outcomes}, frames (t, bank, enables) {shape}")
     expect(errors, env, outcomes == [("refused", None, (12,)), ("refused", None, (12,)), ("done", 2, ())],
            f"commits resolved as {outcomes}")
     expect(errors, env, shape == [(0, 1, 15), (1, 1, 15), (2, 0, 3), (3, 0, 3)], f"frames {shape}")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -500,6 +500,6 @@ async def test_start_swap_status_window(dut):
     await session.finish()
     await status_errors(env, errors, "stopped", (0xF, 0))
     await read_back(env, errors, "bank 0 after the run", second, sample_points(env.rng, build))
-    _, _, _, frames, _ = await check_beam_run(session, banks, label="START with SWAP")
+    _, _, _, frames, _ = await check_beam_run(session, banks, label="START with SWAP", errors=errors)
     expect(errors, env, [f.config.beam_bank for f in frames] == [1, 1], "frames not on bank 1")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"

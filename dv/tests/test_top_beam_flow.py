@@ -113,7 +113,9 @@ async def target1_beams(dut, offset, mode, bits):
 
     label = f"{name}, {bits}-bit"
     counts = await env.read_counts()
-    _, _, _, frames, values = await check_beam_run(session, banks, exact={"FRAME_DROPPED": 0}, label=label)
+    found = []
+    _, _, _, frames, values = await check_beam_run(session, banks, exact={"FRAME_DROPPED": 0}, label=label,
+                                                   errors=found)
 
     target = 100.0 * rounds(build, mode) * CHANNELS * SAMPLES * PASSES[bits] / period
     window = cycles1 - cycles0
@@ -122,7 +124,7 @@ async def target1_beams(dut, offset, mode, bits):
                  f"{', '.join(f'{f:.2f}%' for f in figures)} over {window} cycles, computed load {target:.1f}%, "
                  f"{len(frames)} beam packets, port ready one cycle in {PORT_QUARTER}, dropped "
                  f"{counts['FRAME_DROPPED']}, late {counts['LATE']}, tready low {env.tready_low}")
-    errors = target1_errors(env, counts, count, figures, target)
+    errors = target1_errors(env, counts, count, figures, target) + found
     if len(frames) != count:
         errors.append(f"{len(frames)} frames enabled a beam, {count} sent")
     if values["held_frames"]:
@@ -194,11 +196,13 @@ async def test_target3_beams(dut):
     await env.until(window_start + window)
     after = snapshot(monitors)
     await session.finish()
-    _, _, _, frames, _ = await check_beam_run(session, banks, label="target 3, parallel hand")
+    found = []
+    _, _, _, frames, _ = await check_beam_run(session, banks, label="target 3, parallel hand", errors=found)
 
     deltas = differences(before, after)
     load = TARGET3_PERIODS * rounds(build, PARALLEL) * CHANNELS * SAMPLES
     errors, lowest, toggles = target3_errors(deltas, window, load, log=env.log.info)
+    errors += found
     env.log.info(f"TARGET 3 WITH BEAMS ({build.name}): lowest clock-enable low fraction {100 * lowest[0]:.2f}% "
                  f"(engine {lowest[1]}, {lowest[2]} stage), operand toggles in idle or flagged cycles {toggles}, "
                  f"{len(frames)} beam packets, antennas {missing[0]} and {missing[1]} missing")
@@ -223,15 +227,15 @@ async def test_one_block_subarray(dut):
     count = 4
     session.frames_at_rate(frame_keys(30, count, 1), begin)
     await session.finish()
-    _, _, _, frames, values = await check_beam_run(
-        session, banks, exact={"FRAME_DROPPED": 0}, label="one-block subarray")
     errors = []
+    _, _, _, frames, values = await check_beam_run(
+        session, banks, exact={"FRAME_DROPPED": 0}, label="one-block subarray", errors=errors)
     expect(errors, env, len(frames) == count, f"{len(frames)} beam packets expected, {count} frames sent")
     expect(errors, env, values["held_frames"] > 0,
            "no frame held its slot past compute, although a pass outlasts a one-block compute")
     env.log.info(f"one-block subarray ({build.name}): held_frames {values['held_frames']}, "
                  f"held_cycles {values['held_cycles']}")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -272,8 +276,9 @@ async def test_held_port(dut):
     env.log.info(f"held port ({build.name}): sequence numbers received {sequences}, counters while held "
                  f"{held_counts}")
     expect(errors, env, sequences == [0, 1, 4], f"sequence numbers {sequences}, expected [0, 1, 4]")
-    await check_beam_run(session, banks, dropped={2, 3}, exact={"FRAME_DROPPED": 0}, label="held port")
-    assert not errors, "; ".join(errors)
+    await check_beam_run(session, banks, dropped={2, 3}, exact={"FRAME_DROPPED": 0}, label="held port",
+                         errors=errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -308,16 +313,16 @@ async def test_finding32_hold_recovery(dut):
     probe.close()
 
     dropped_keys = dropped_from_headers(env, keys, 0)
+    errors = []
     _, _, seen, frames, values = await check_beam_run(session, banks, dropped_keys=dropped_keys,
-                                                      label="finding 32")
+                                                      label="finding 32", errors=errors)
     env.log.info(f"finding 32 ({build.name}): responses released at cycle {released}, deepest beam queue "
                  f"{probe.deepest} frames at cycle {probe.deepest_at}, TOKEN_HELD {seen['TOKEN_HELD']}, "
                  f"frames dropped at ingest {sorted(dropped_keys)}, held_frames {values['held_frames']}")
-    errors = []
     expect(errors, env, probe.deepest >= 2,
            f"at most {probe.deepest} frames waited for a pass, the hold did not queue passes back to back")
     expect(errors, env, len(frames) == count - len(dropped_keys), f"{len(frames)} beam frames expected")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
 
 
 # ----------------------------------------------------------------------------
@@ -368,8 +373,9 @@ async def test_reset_mid_pass(dut):
     await clean.finish()
     if baseline:
         errors.append(f"{baseline} beam packets on m_axis_beam between the reset and the next START")
-    await check_beam_run(clean, clean_banks, loose=("TOKEN_HELD", "STOPPED_PKT"), label="after reset")
+    await check_beam_run(clean, clean_banks, loose=("TOKEN_HELD", "STOPPED_PKT"), label="after reset",
+                         errors=errors)
     status = await regs.read("BEAM_STATUS")
     expect(errors, env, not status & (SHADOW_BUSY | BANK0_FRAMES | BANK1_FRAMES),
            f"after the clean run's stop: {beam_status_text(status)}")
-    assert not errors, "; ".join(errors)
+    assert not errors, f"{len(errors)} errors, first: {errors[0]}"
