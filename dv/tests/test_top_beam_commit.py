@@ -14,7 +14,7 @@ for folder in ("model", "tb", "tests"):
         sys.path.insert(0, str(DV / folder))
 
 from beam_flow_support import (  # noqa: E402
-    ALL_BEAMS, BANK0_FRAMES, BANK_LSB, BANK1_FRAMES, SHADOW_BANK, SHADOW_BUSY, WeightBanks, active_bank, beam_session,
+    ALL_BEAMS, BANK0_FRAMES, BANK1_FRAMES, SHADOW_BANK, SHADOW_BUSY, WeightBanks, active_bank, beam_session,
     beam_status_text, check_beam_run, monitor_values, random_weights, window_words, with_beams,
 )
 from hx_regs import IRQ_BITS, RESP_OKAY, RESP_SLVERR  # noqa: E402
@@ -159,8 +159,8 @@ async def test_finding29_swap_beams_off(dut):
     env.log.info(f"swap COMMIT with every beam off done at cycle {done}")
     expect(errors, env, done < begin + 2 * FRAME_PERIOD, f"swap COMMIT still pending after t = 11 left, cycle {done}")
     seen = await regs.read("ACTIVE_BEAM_CTRL")
-    expect(errors, env, seen == 1 << BANK_LSB,
-           f"ACTIVE_BEAM_CTRL 0x{seen:x} after the swap, expected bank 1 with beams off")
+    want = config.copy(beam_bank=1).active_beam_register()
+    expect(errors, env, seen == want, f"ACTIVE_BEAM_CTRL 0x{seen:x} after the swap, expected 0x{want:x}")
     await status_errors(env, errors, "after the swap", (SHADOW_BANK | SHADOW_BUSY, 0))
     irq = await regs.read("IRQ_STATUS")
     expect(errors, env, irq & IRQ_COMMIT_DONE, f"IRQ_STATUS 0x{irq:x} without COMMIT_DONE after the swap")
