@@ -34,7 +34,8 @@ LARGE_TESTS = [
 SMALL_SHARES = [
     ["test_target1_full_4bit", "test_target1_parallel_4bit", "test_target3_beams"],
     ["test_target1_full_8bit", "test_target1_parallel_8bit"],
-    ["test_one_block_subarray", "test_held_port", "test_finding32_hold_recovery", "test_reset_mid_pass"],
+    ["test_held_port", "test_finding32_hold_recovery", "test_reset_mid_pass"],
+    ["test_one_block_subarray"],
 ]
 TIMEOUT_S = 2400
 
@@ -46,7 +47,7 @@ SUITES = [
 ] + [
     {"name": f"beam_flow_small_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
      "checkers": True, "timeout_s": TIMEOUT_S, "units": ["hx_xeng"], "tests": tests}
-    for share, tests in zip("abc", SMALL_SHARES)
+    for share, tests in zip("abcd", SMALL_SHARES)
 ]
 
 warnings.filterwarnings("ignore", category=DeprecationWarning)
@@ -111,7 +112,7 @@ async def target1_beams(dut, offset, mode, bits):
     busy1 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
     await session.finish(limit=4 * period + 200_000)
 
-    label = f"{name}, {bits}-bit"
+    label = name
     counts = await env.read_counts()
     found = []
     _, _, _, frames, values = await check_beam_run(session, banks, exact={"FRAME_DROPPED": 0}, label=label,
@@ -120,7 +121,7 @@ async def target1_beams(dut, offset, mode, bits):
     target = 100.0 * rounds(build, mode) * CHANNELS * SAMPLES * PASSES[bits] / period
     window = cycles1 - cycles0
     figures = [100.0 * (b1 - b0) / window for b0, b1 in zip(busy0, busy1)]
-    env.log.info(f"TARGET 1 WITH BEAMS ({build.name}, {label}): engine busy "
+    env.log.info(f"TARGET 1 WITH BEAMS ({build.name}, {label}, {bits}-bit): engine busy "
                  f"{', '.join(f'{f:.2f}%' for f in figures)} over {window} cycles, computed load {target:.1f}%, "
                  f"{len(frames)} beam packets, port ready one cycle in {PORT_QUARTER}, dropped "
                  f"{counts['FRAME_DROPPED']}, late {counts['LATE']}, tready low {env.tready_low}")
