@@ -261,6 +261,25 @@ def expected_frames(env, ingest, banks):
     return beam_frames(env.build, ingest.tokens, banks.of_token)
 
 
+async def drain_beams(env, limit=8 * PASS_BUDGET[("small", 8)], poll=64):
+    """Wait until every frame handed to hx_beam is released and m_axis_beam is idle.
+
+    The block counts as stopped once its records are FREE, which a pass that
+    outlasts its frame's compute can follow by up to a pass.
+    """
+    monitor = beam_monitor(env.dut)
+    valid = env.dut.m_axis_beam_tvalid
+    begin = env.cycle
+    quiet = 0
+    while quiet < 2:
+        idle = int(monitor.handoffs.value) == int(monitor.passes.value) and not int(valid.value)
+        quiet = quiet + 1 if idle else 0
+        if env.cycle - begin > limit:
+            raise AssertionError(f"beam path not idle {limit} cycles after the stop: {monitor_values(env.dut)}, "
+                                 f"m_axis_beam_tvalid {int(valid.value)}")
+        await env.cycles(poll)
+
+
 async def beam_errors(env, frames, dropped=(), refused=0, label="", packets=None):
     """Received beam packets, beam counters and the pass monitor against the expected frames.
 
@@ -297,6 +316,7 @@ async def check_beam_run(session, banks, dropped=(), refused=0, dropped_keys=(),
     so that a test can report its own checks beside them.
     """
     env = session.env
+    await drain_beams(env)
     ingest, integration, seen = await check_array(session, dropped_keys=dropped_keys, loose=loose, exact=exact)
     frames = expected_frames(env, ingest, banks)
     found, values, counts = await beam_errors(env, frames, dropped, refused, label)
