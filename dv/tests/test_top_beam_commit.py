@@ -44,6 +44,15 @@ SUITES = [
     for share, tests in zip("ab", SMALL_SHARES)
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "beam_commit_small_a": 44,
+    "beam_commit_small_b": 50,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 HALF_PERIOD = FRAME_PERIOD // 2

@@ -50,6 +50,17 @@ SUITES = [
     for share, tests in zip("abcd", SMALL_SHARES)
 ]
 
+# Measured CPU seconds per suite, which order the runner's work
+COST_S = {
+    "beam_flow_small_a": 33,
+    "beam_flow_small_b": 56,
+    "beam_flow_small_c": 40,
+    "beam_flow_small_d": 11,
+}
+for suite in SUITES:
+    if suite["name"] in COST_S:
+        suite["cost_s"] = COST_S[suite["name"]]
+
 warnings.filterwarnings("ignore", category=DeprecationWarning)
 
 SAMPLES = DEFS["HX_TIMES_PER_FRAME"]
