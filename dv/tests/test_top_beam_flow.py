@@ -21,6 +21,7 @@ from beam_flow_support import (  # noqa: E402
 )
 from hx_model import CHANNELS  # noqa: E402
 from hx_packets import DEFS  # noqa: E402
+from hx_regs import RESP_OKAY  # noqa: E402
 from hx_top_config import FULL, PARALLEL, full_rate_spacing, period_of  # noqa: E402
 from subarray_support import array_config, current_build, dropped_from_headers, expect  # noqa: E402
 from test_top import FRAME_PERIOD, frame_keys, wait_for  # noqa: E402
@@ -123,16 +124,15 @@ async def target1_beams(dut, offset, mode, bits):
     busy1 = [await regs.read(f"ENGINE_BUSY[{k}]") for k in range(build.num_eng)]
     await session.finish(limit=4 * period + 200_000)
 
-    label = name
     counts = await env.read_counts()
     found = []
-    _, _, _, frames, values = await check_beam_run(session, banks, exact={"FRAME_DROPPED": 0}, label=label,
+    _, _, _, frames, values = await check_beam_run(session, banks, exact={"FRAME_DROPPED": 0}, label=name,
                                                    errors=found)
 
     target = 100.0 * rounds(build, mode) * CHANNELS * SAMPLES * PASSES[bits] / period
     window = cycles1 - cycles0
     figures = [100.0 * (b1 - b0) / window for b0, b1 in zip(busy0, busy1)]
-    env.log.info(f"TARGET 1 WITH BEAMS ({build.name}, {label}, {bits}-bit): engine busy "
+    env.log.info(f"TARGET 1 WITH BEAMS ({build.name}, {name}, {bits}-bit): engine busy "
                  f"{', '.join(f'{f:.2f}%' for f in figures)} over {window} cycles, computed load {target:.1f}%, "
                  f"{len(frames)} beam packets, port ready one cycle in {PORT_QUARTER}, dropped "
                  f"{counts['FRAME_DROPPED']}, late {counts['LATE']}, tready low {env.tready_low}")
@@ -195,7 +195,8 @@ async def test_target3_beams(dut):
     # Frames with two antennas missing close by the timeout, halfway to the next frame
     last_end = (len(present) - 1) * spacing + PAYLOAD_BEATS[4]
     session.close_timeout = (last_end + FRAME_PERIOD) // 2
-    await env.regs.write("CLOSE_TIMEOUT", session.close_timeout)
+    response = await env.regs.write_resp("CLOSE_TIMEOUT", session.close_timeout)
+    assert response == RESP_OKAY, f"write of CLOSE_TIMEOUT answered {response} while stopped"
     begin = await session.start_checked() + 200
     count = TARGET3_PERIODS + 1
     for index, (t, group) in enumerate(frame_keys(402, count, 1)):
