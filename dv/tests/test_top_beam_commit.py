@@ -46,8 +46,15 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "beam_commit_small_a": 44,
-    "beam_commit_small_b": 50,
+    "beam_commit_large_finding29_swap_beams_off":      67,
+    "beam_commit_large_finding30_refused_in_flight":   60,
+    "beam_commit_large_finding30_across_stop":         63,
+    "beam_commit_large_finding33_commit_one_subarray": 61,
+    "beam_commit_large_timed_swap_under_traffic":      86,
+    "beam_commit_large_rule12_refusals":               50,
+    "beam_commit_large_start_swap_status_window":      34,
+    "beam_commit_small_a":                             44,
+    "beam_commit_small_b":                             50,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:

@@ -53,10 +53,18 @@ SUITES = [
 
 # Measured CPU seconds per suite, which order the runner's work
 COST_S = {
-    "beam_flow_small_a": 33,
-    "beam_flow_small_b": 56,
-    "beam_flow_small_c": 40,
-    "beam_flow_small_d": 11,
+    "beam_flow_large_target1_full_4bit":       51,
+    "beam_flow_large_finding31_parallel_4bit": 35,
+    "beam_flow_large_target1_full_8bit":       136,
+    "beam_flow_large_target1_parallel_8bit":   108,
+    "beam_flow_large_target3_beams":           42,
+    "beam_flow_large_one_block_subarray":      32,
+    "beam_flow_large_held_port":               64,
+    "beam_flow_large_reset_mid_pass":          26,
+    "beam_flow_small_a":                       33,
+    "beam_flow_small_b":                       56,
+    "beam_flow_small_c":                       40,
+    "beam_flow_small_d":                       11,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
