@@ -17,22 +17,24 @@ ports and registers is given in the interface specification (sections 4.3,
 
 The unit is a small tree of modules.
 
-======================  ====================================================
-Module                  Job
-======================  ====================================================
-``hx_beam``             Frame queue, pass sequencing, read requests, Walsh
-                        signs and blanks, weight table reads, release of
-                        the frame's slots
-``hx_beam_mac``         32 lanes by four beams of complex products, two
-                        accumulator sets (one per chunk of the pair), the
-                        8-bit nibble combine
-``hx_beam_weights``     Two weight banks with the window port, the weight
-                        generator (phasor table, complex gain products) and
-                        the double-buffered channel table
-``hx_beam_phasor``      Constant table of the 1,024 phasors (generated)
-``hx_beam_pack``        Reservation and drop decision, requantization,
-                        header and trailer, beam FIFO and ``m_axis_beam``
-======================  ====================================================
+========================  ====================================================
+Module                    Job
+========================  ====================================================
+``hx_beam``               Frame queue, pass sequencing and release of the
+                          frame's slots
+``hx_beam_reader``        Read requests, weight table fills and reads, Walsh
+                          signs and blanks, word tags
+``hx_beam_mac``           32 lanes by four beams of complex products, two
+                          accumulator sets (one per chunk of the pair), the
+                          8-bit nibble combine
+``hx_beam_weights``       Two weight banks with the window port, the weight
+                          generator (phasor table, complex gain products) and
+                          the double-buffered channel table
+``hx_beam_phasor``        Constant table of the phasors, by quadrant (generated)
+``hx_beam_pack``          Reservation and drop decision, header and trailer,
+                          beam FIFO and ``m_axis_beam``
+``hx_beam_pack_requant``  Shift, rounding, saturation and their count
+========================  ====================================================
 
 2 Internal Interfaces
 =====================
@@ -127,7 +129,9 @@ in hand-off order. An entry holds the frame's slots, t, g, mask, width, Walsh
 fields and beam fields. Every queued frame owns a slot that hx_ftbuf cannot
 give to another frame, so the queue cannot overflow. Beam enables at or above
 the ``BEAMS`` parameter are cleared as a frame leaves the queue, so a layout
-run with fewer beams treats them as not enabled in the packet as well.
+run with fewer beams treats them as not enabled in the packet as well. A
+frame left with no enabled beam gets a packet of a header and a trailer, and
+its pass ends at ``pkt_grant`` as it does at ``pkt_drop``, without reads.
 
 3.2 Pass sequence
 -----------------
@@ -397,7 +401,7 @@ Stage  Work
 2      Partial products of theta: D * c[4:0] (16 bits kept) and
        D * c[9:5] (11 bits kept)
 3      theta = low + (high << 5) mod 2^16, index j = theta[15:6]
-12      Phasor lookup (``hx_beam_phasor``, registered)
+4      Phasor lookup (``hx_beam_phasor``, registered)
 5      Eight 8 x 8 signed products, X and Y
 6      Complex sums (17 bits)
 7      (P + 64 - [P < 0]) >>> 7, which is rnd(P / 128) with ties away from zero
@@ -454,7 +458,7 @@ Stage  Work
 2      Bias added: 2^(S-1) - [v < 0] for S of 1 to 15, nothing for S = 0
        (24 bits)
 3      Arithmetic shift right by S, clamp to -127 to 127, saturation flag
-12      Count of the 64 saturation flags (adder tree)
+4      Count of the 64 saturation flags (adder tree)
 =====  ======================================================================
 
 The bias and the arithmetic shift give sign(v) * floor((abs(v) + 2^(S-1)) /
@@ -501,7 +505,8 @@ Suite                             Build and tests
 ================================  ========================================================
 ``hx_beam_weights_large``         64 antennas, four beams, macros: fills with random and
                                   extreme gains and slopes (-128 parts, slope 0xFFFF,
-                                  c = 0 and 1023), a table read during a fill of the other
+                                  c = 0 and 1023), every phasor entry through gains of
+                                  -128 and -128j, a table read during a fill of the other
                                   buffer, window read-back, window accesses offered at
                                   four points of a fill, reset in mid-fill
 ``hx_beam_weights_small``         32 antennas, four beams, flops: the same tests
@@ -516,6 +521,39 @@ Suite                             Build and tests
 ``hx_beam_pack_two_beams``        32 antennas, two beams: absent beams down to a
                                   two-beat packet, back-to-back packets
 ================================  ========================================================
+
+The cover points of ``hx_beam_pack_checker`` are listed below. Each is hit by
+the ``hx_beam_pack`` suites.
+
+==============================  ==============================================
+Cover point                     Event
+==============================  ==============================================
+``c_drop``                      A packet is dropped
+``c_fifo_full``                 516 beats are committed
+``c_request_at_answer``         A request in the cycle of the previous answer
+``c_answer_after_header_wait``  An answer more than two cycles after its request
+``c_packet_without_data``       A packet of two beats is granted
+``c_port_stall``                A beat is offered and not taken
+``c_landing_full``              The landing queue is full
+==============================  ==============================================
+
+The results of ``python3 dv/run_tests.py --suite 'hx_beam_weights_*' --suite
+'hx_beam_pack_*'`` on this release are listed below.
+
+===============================  =====  ======  ======
+Suite                            Tests  Passed  Failed
+===============================  =====  ======  ======
+``hx_beam_weights_large``        5      5       0
+``hx_beam_weights_small``        5      5       0
+``hx_beam_weights_three_beams``  5      5       0
+``hx_beam_pack_large``           6      6       0
+``hx_beam_pack_small``           6      6       0
+``hx_beam_pack_two_beams``       2      2       0
+===============================  =====  ======  ======
+
+No bound checker covers the window and fill handshakes of
+``hx_beam_weights``. The timing of the stages above has not been measured,
+because no synthesis was run for these modules.
 
 
 13 Verification
@@ -560,9 +598,9 @@ sums with einsum. Every test compares the exact sums at the beat input of
 hx_beam_pack and every packet on ``m_axis_beam`` (header, data, trailer and
 saturation counts), and checks each pass against its budget. The suites
 ``hx_beam_large`` and ``hx_beam_small`` run every test, and
-``hx_beam_two_beams`` runs ``test_random_4bit`` on the small build with
-``BEAMS`` = 2, where the frames' enables of beams 2 and 3 are cleared. The
-tests are listed below.
+``hx_beam_two_beams`` runs ``test_random_4bit`` and ``test_high_beams`` on
+the small build with ``BEAMS`` = 2, where the frames' enables of beams 2 and
+3 are cleared. The tests are listed below.
 
 ==========================  ===========================================================================
 Test                        Case
@@ -574,8 +612,11 @@ Test                        Case
                             antennas (antenna 0 among them), a compute read in every cycle
 ``test_extremes``           Samples of -8 - 8j and -128 - 128j with gains of -128 - 128j, negated on
                             odd steps for half the antennas, shifts 0, 8, 12 and 15, saturation
-``test_drop_when_held``     Sink held: two packets fill the FIFO, the third frame is dropped and
-                            released at once, and the next packet shows the sequence gap
+``test_high_beams``         A frame of beams 2 and 3 and one of beam 1 alone; with two beams built
+                            the first is a packet of a header and a trailer
+``test_drop_when_held``     Sink held: six frames handed off back to back, two packets fill the
+                            FIFO, the other four are dropped and released at once, and a seventh
+                            frame wraps the queue and shows the sequence gap
 ``test_reset_mid_pass``     Reset in mid-pass, and a frame (Walsh p = 8, B = 255) handed off in the
                             first cycle after reset
 ==========================  ===========================================================================
@@ -586,10 +627,24 @@ release are listed below.
 =====================  =====  ======  ======
 Suite                  Tests  Passed  Failed
 =====================  =====  ======  ======
-``hx_beam_large``      5      5       0
-``hx_beam_small``      5      5       0
-``hx_beam_two_beams``  1      1       0
+``hx_beam_large``      6      6       0
+``hx_beam_small``      6      6       0
+``hx_beam_two_beams``  2      2       0
 =====================  =====  ======  ======
+
+Line and branch coverage of the unit's own modules was measured with
+``python3 dv/run_tests.py --suite hx_beam_large --suite hx_beam_small
+--coverage`` and ``verilator_coverage``, over the points that Verilator
+places in these files. ``make coverage`` does not yet list ``hx_beam`` among
+its units. The figures are listed below.
+
+======================  ==========  ===========
+Module                  Lines       Branches
+======================  ==========  ===========
+``hx_beam``             58 of 58    24 of 24
+``hx_beam_reader``      174 of 174  95 of 95
+``hx_beam_mac``         124 of 124  69 of 69
+======================  ==========  ===========
 
 14 Known Limitations
 ====================
@@ -601,9 +656,6 @@ The limitations found so far are listed below.
   make a pass up to 36 cycles longer than the budget. Every pass measured by
   the unit bench is at least 404 cycles below its budget, and no test drives
   hx_opnet's own read pattern against hx_beam.
-* A frame whose enabled beams all lie at or above ``BEAMS`` (a layout run
-  with fewer than four beams) would get a packet without data beats, which the
-  beat sequencer does not produce. The product always has four beams.
-* The unit bench does not run the top level. The hand-off from hx_tsched,
-  the real hx_ftbuf port and the window accesses of hx_csr are covered only
-  where the top-level tests run with ``hx_beam`` wired in.
+* No top-level test of the beam path existed when these results were
+  taken, so the hand-off from hx_tsched, the real hx_ftbuf port and the
+  window accesses of hx_csr have not been run against ``hx_beam``.
