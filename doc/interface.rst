@@ -777,9 +777,9 @@ frames, their tokens leave in order, and packets are then discarded as
 frame, is read out in full, and when every record is FREE the block is stopped
 and the STOPPED interrupt cause is set. STOPPED does not wait for hx_beam: a
 beam pass that outlasts its frame's compute (6.4) still runs to its end and
-its packet is sent after the block has become stopped, so software that needs
-every beam packet waits for ``BEAM_STATUS.BANK0_FRAMES`` and ``BANK1_FRAMES``
-to clear. A STOP cancels a pending commit. STOP while stopped or
+its packet is sent after the block has become stopped. Once
+``BEAM_STATUS.BANK0_FRAMES`` and ``BANK1_FRAMES`` are both clear every pass
+has ended, and the packets still to come are those in the beam FIFO. A STOP cancels a pending commit. STOP while stopped or
 stopping is ignored. When START and STOP are written together, STOP wins.
 
 5.3 Configuration
