@@ -1469,6 +1469,97 @@ the ack protocol), ``tpg_*`` (modulation against a Hadamard reference) and
 ``hx_output_*`` and ``hx_dump_*`` (the weight factor at every K of the
 table under backpressure, version 3 headers, the record fields).
 
+5.5 Tied-array beams
+--------------------
+
+The beam tests are in ``dv/tests/test_top_beam.py`` (data, suites
+``beam_large_*`` and ``beam_small``), ``dv/tests/test_top_beam_flow.py``
+(targets, drops and holds, suites ``beam_flow_large_*`` and
+``beam_flow_small_*``) and ``dv/tests/test_top_beam_commit.py`` (banks, swaps
+and the window, suites ``beam_commit_large_*`` and ``beam_commit_small_*``),
+with their helpers in ``beam_support.py`` and ``beam_flow_support.py``. The
+transaction model of the beams is ``dv/model/hx_beam_model.py``. It builds the
+phasor table from its definition with NumPy, takes the Walsh signs from the
+Sylvester matrix of ``hx_walsh.py``, forms each beam with ``np.einsum`` over the
+antennas of the frame's mask and then shifts, rounds and saturates. Every test
+runs on both builds, compares every beam packet (header, data and trailer) with
+the model, runs the correlator checks of the release 1.3 tests on the same
+frames, and checks from ``u_beam_monitor`` (section 3.4) that every frame that
+enables a beam has one pass and that no pass exceeds the budget of Interface,
+section 6.4. The tests are listed below.
+
+=====================================  ====================================================================
+Test                                   Stimulus and checks
+=====================================  ====================================================================
+``test_beam_random_4bit``              Random data and weights with four beams (full polarization, n = 1),
+                                       two beams in parallel hand and one beam
+``test_beam_random_8bit``              The same at 8 bits with four beams and two beams in parallel hand
+``test_beam_point_source``             A common signal with a phase ramp across the channels that the
+                                       slope of beam 0 matches: beam 0's power is over 8 times that of
+                                       every other beam, and every value is exact
+``test_beam_extremes``                 Samples of -8 and -128 with gain parts of -128 and 127
+``test_beam_saturation``               Every beam saturated with shifts 0 to 3, trailer counts and
+                                       ``BEAM_SATURATED`` against the model
+``test_beam_flagged``                  Disabled, missing (timed out) and SK-flagged antennas at 4 and 8 bits,
+                                       three beams
+``test_beam_walsh``                    Demodulation at p = 3, B = 1 and at p = 8, B = 1 at t = 2^32 - 1,
+                                       three beams
+``test_beam_channels``                 G = 256 with only groups 63, 128, 254 and 255 sent, so absolute
+                                       channels reach 1,023
+``test_beam_tpg``                      The pattern source with four beams
+``test_target1_*``                     Target 1 with four beams and the beam port ready one cycle in four,
+                                       both modes at 4 and 8 bits: no beam drop, engine busy unchanged, no
+                                       slot held past compute's release (``held_frames`` 0)
+``test_finding31_parallel_4bit``       Finding 31, the large build's case of the above in parallel hand at 4
+                                       bits
+``test_target3_beams``                 Target 3 with beams on: enables low and operand toggles unchanged
+``test_one_block_subarray``            A one-block subarray at full rate: slots held past compute (4
+                                       frames), no frame dropped
+``test_held_port``                     The beam port held low, then released: whole packets only, two
+                                       dropped and counted, the sequence gap, the interrupt cause, the
+                                       correlator bit-exact
+``test_finding32_hold_recovery``       Finding 32: small build, a one-block subarray, the port at one beat
+                                       in 8 cycles, a memory hold that queues frames, no beam drop after it
+``test_reset_mid_pass``                Reset during a pass, a register read and a packet in the first cycle
+                                       after reset, then a clean bit-exact run
+``test_finding29_swap_beams_off``      Finding 29: a swap COMMIT with every beam off stops being pending
+                                       and the next COMMIT is accepted
+``test_finding30_refused_in_flight``   Finding 30: window writes refused while a frame of the shadow bank
+                                       holds a slot, both packets with their own bank's weights
+``test_finding30_across_stop``         Finding 30 across a STOP with frames of both banks in flight
+``test_finding33_commit_one_subarray`` Finding 33: a COMMIT naming one of two subarrays after a window
+                                       write is accepted and the bank is unchanged
+``test_timed_swap_under_traffic``      A timed swap: frames before t_c on the old weights, from t_c on the
+                                       new, header BANK field
+``test_rule12_refusals``               A swap and a ``BEAM_CTRL`` change refused by rule 12, accepted when
+                                       every subarray with blocks is named
+``test_start_swap_status_window``      START with SWAP, ``BEAM_STATUS``, window read-back, and the small
+                                       build's window words of antennas 32 to 63
+=====================================  ====================================================================
+
+The longest passes that ``u_beam_monitor`` measured in the target 1 tests of
+``make test`` are listed below against the budget of Interface, section 6.4.
+The monitor counts a pass from its frame's hand-off, so its figure can only be
+longer than the pass itself.
+
+==================  =========================  =======================  ========
+Build, width        Full polarization          Parallel hand            Budget
+==================  =========================  =======================  ========
+Large, 4 bits       4,426                      4,426                    4,864
+Large, 8 bits       8,487                      8,487                    10,496
+Small, 4 bits       2,225                      2,225                    2,688
+Small, 8 bits       4,255                      4,255                    6,272
+==================  =========================  =======================  ========
+
+Engine busy stayed within 0.01 points of the computed load in all eight
+target 1 cases with beams on (75.0% and 41.7% large, 83.3% and 50.0% small).
+The unit benches ``hx_beam_*``, ``hx_beam_weights_*`` and ``hx_beam_pack_*``
+check the unit's sums, weights, requantization, reservation and FIFO against
+NumPy (hx_beam datasheet, sections 13 and 12.8), ``ftbuf_*`` the owed slots,
+the grant rule and the beam read port, ``hx_compute_*`` the hand-off,
+``hx_csr_*`` the beam registers, rule 12, the swap and the window refusal, and
+``ingest_*`` the beam fields on every token and ``bank_frames``.
+
 6 Not Tested
 ============
 
