@@ -1488,54 +1488,54 @@ frames, and checks from ``u_beam_monitor`` (section 3.4) that every frame that
 enables a beam has one pass and that no pass exceeds the budget of Interface,
 section 6.4. The tests are listed below.
 
-=====================================  ====================================================================
-Test                                   Stimulus and checks
-=====================================  ====================================================================
-``test_beam_random_4bit``              Random data and weights with four beams (full polarization, n = 1),
-                                       two beams in parallel hand and one beam
-``test_beam_random_8bit``              The same at 8 bits with four beams and two beams in parallel hand
-``test_beam_point_source``             A common signal with a phase ramp across the channels that the
-                                       slope of beam 0 matches: beam 0's power is over 8 times that of
-                                       every other beam, and every value is exact
-``test_beam_extremes``                 Samples of -8 and -128 with gain parts of -128 and 127
-``test_beam_saturation``               Every beam saturated with shifts 0 to 3, trailer counts and
-                                       ``BEAM_SATURATED`` against the model
-``test_beam_flagged``                  Disabled, missing (timed out) and SK-flagged antennas at 4 and 8 bits,
-                                       three beams
-``test_beam_walsh``                    Demodulation at p = 3, B = 1 and at p = 8, B = 1 at t = 2^32 - 1,
-                                       three beams
-``test_beam_channels``                 G = 256 with only groups 63, 128, 254 and 255 sent, so absolute
-                                       channels reach 1,023
-``test_beam_tpg``                      The pattern source with four beams
-``test_target1_*``                     Target 1 with four beams and the beam port ready one cycle in four,
-                                       both modes at 4 and 8 bits: no beam drop, engine busy unchanged, no
-                                       slot held past compute's release (``held_frames`` 0)
-``test_finding31_parallel_4bit``       Finding 31, the large build's case of the above in parallel hand at 4
-                                       bits
-``test_target3_beams``                 Target 3 with beams on: enables low and operand toggles unchanged
-``test_one_block_subarray``            A one-block subarray at full rate: slots held past compute (4
-                                       frames), no frame dropped
-``test_held_port``                     The beam port held low, then released: whole packets only, two
-                                       dropped and counted, the sequence gap, the interrupt cause, the
-                                       correlator bit-exact
-``test_finding32_hold_recovery``       Finding 32: small build, a one-block subarray, the port at one beat
-                                       in 8 cycles, a memory hold that queues frames, no beam drop after it
-``test_reset_mid_pass``                Reset during a pass, a register read and a packet in the first cycle
-                                       after reset, then a clean bit-exact run
-``test_finding29_swap_beams_off``      Finding 29: a swap COMMIT with every beam off stops being pending
-                                       and the next COMMIT is accepted
-``test_finding30_refused_in_flight``   Finding 30: window writes refused while a frame of the shadow bank
-                                       holds a slot, both packets with their own bank's weights
-``test_finding30_across_stop``         Finding 30 across a STOP with frames of both banks in flight
-``test_finding33_commit_one_subarray`` Finding 33: a COMMIT naming one of two subarrays after a window
-                                       write is accepted and the bank is unchanged
-``test_timed_swap_under_traffic``      A timed swap: frames before t_c on the old weights, from t_c on the
-                                       new, header BANK field
-``test_rule12_refusals``               A swap and a ``BEAM_CTRL`` change refused by rule 12, accepted when
-                                       every subarray with blocks is named
-``test_start_swap_status_window``      START with SWAP, ``BEAM_STATUS``, window read-back, and the small
-                                       build's window words of antennas 32 to 63
-=====================================  ====================================================================
+=======================================  ====================================================================
+Test                                     Stimulus and checks
+=======================================  ====================================================================
+``test_beam_random_4bit``                Random data and weights with four beams (full polarization, n = 1),
+                                         two beams in parallel hand and one beam
+``test_beam_random_8bit``                The same at 8 bits with four beams and two beams in parallel hand
+``test_beam_point_source``               A common signal with a phase ramp across the channels that the
+                                         slope of beam 0 matches: beam 0's power is over 8 times that of
+                                         every other beam, and every value is exact
+``test_beam_extremes``                   Samples of -8 and -128 with gain parts of -128 and 127
+``test_beam_saturation``                 Every beam saturated with shifts 0 to 3, trailer counts and
+                                         ``BEAM_SATURATED`` against the model
+``test_beam_flagged``                    Disabled, missing (timed out) and SK-flagged antennas at 4 and 8 bits,
+                                         three beams
+``test_beam_walsh``                      Demodulation at p = 3, B = 1 and at p = 8, B = 1 at t = 2^32 - 1,
+                                         three beams
+``test_beam_channels``                   G = 256 with only groups 63, 128, 254 and 255 sent, so absolute
+                                         channels reach 1,023
+``test_beam_tpg``                        The pattern source with four beams
+``test_target1_*``                       Target 1 with four beams and the beam port ready one cycle in four,
+                                         both modes at 4 and 8 bits: no beam drop, engine busy unchanged, no
+                                         slot held past compute's release (``held_frames`` 0)
+``test_finding31_parallel_4bit``         Finding 31, the large build's case of the above in parallel hand at 4
+                                         bits
+``test_target3_beams``                   Target 3 with beams on: enables low and operand toggles unchanged
+``test_one_block_subarray``              A one-block subarray at full rate: slots held past compute (4
+                                         frames), no frame dropped
+``test_held_port``                       The beam port held low, then released: whole packets only, two
+                                         dropped and counted, the sequence gap, the interrupt cause, the
+                                         correlator bit-exact
+``test_finding32_hold_recovery``         Finding 32: small build, a one-block subarray, the port at one beat
+                                         in 8 cycles, a memory hold that queues frames, no beam drop after it
+``test_reset_mid_pass``                  Reset during a pass, a register read and a packet in the first cycle
+                                         after reset, then a clean bit-exact run
+``test_finding29_swap_beams_off``        Finding 29: a swap COMMIT with every beam off stops being pending
+                                         and the next COMMIT is accepted
+``test_finding30_refused_in_flight``     Finding 30: window writes refused while a frame of the shadow bank
+                                         holds a slot, both packets with their own bank's weights
+``test_finding30_across_stop``           Finding 30 across a STOP with frames of both banks in flight
+``test_finding33_commit_one_subarray`    Finding 33: a COMMIT naming one of two subarrays after a window
+                                         write is accepted and the bank is unchanged
+``test_timed_swap_under_traffic``        A timed swap: frames before t_c on the old weights, from t_c on the
+                                         new, header BANK field
+``test_rule12_refusals``                 A swap and a ``BEAM_CTRL`` change refused by rule 12, accepted when
+                                         every subarray with blocks is named
+``test_start_swap_status_window``        START with SWAP, ``BEAM_STATUS``, window read-back, and the small
+                                         build's window words of antennas 32 to 63
+=======================================  ====================================================================
 
 The longest passes that ``u_beam_monitor`` measured in the target 1 tests of
 ``make test`` are listed below against the budget of Interface, section 6.4.
