@@ -1527,7 +1527,7 @@ Test                                     Stimulus and checks
 ``test_finding30_refused_in_flight``     Finding 30: window writes refused while a frame of the shadow bank
                                          holds a slot, both packets with their own bank's weights
 ``test_finding30_across_stop``           Finding 30 across a STOP with frames of both banks in flight
-``test_finding33_commit_one_subarray`    Finding 33: a COMMIT naming one of two subarrays after a window
+``test_finding33_commit_one_subarray``  Finding 33: a COMMIT naming one of two subarrays after a window
                                          write is accepted and the bank is unchanged
 ``test_timed_swap_under_traffic``        A timed swap: frames before t_c on the old weights, from t_c on the
                                          new, header BANK field
