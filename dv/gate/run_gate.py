@@ -29,6 +29,7 @@ RUNS = (
     ("test_top_subarray", "test_commit_refusals", "subarray_small"),
     ("test_top_sk", "test_sk_tone_burst_4bit", "sk_small"),
     ("test_top_walsh", "test_walsh_weights", "walsh_small"),
+    ("test_top_beam", "test_beam_random_4bit", "beam_small"),
 )
 
 

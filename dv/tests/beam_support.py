@@ -2,6 +2,7 @@
 # beam_support.py : sessions and checks for tied-array beams
 # ============================================================================
 
+import os
 import sys
 from pathlib import Path
 
@@ -235,6 +236,11 @@ async def beam_errors(session, ingest, dropped=(), window_refused=0):
 
 def monitor_errors(env, frames):
     """Passes of hx_beam_monitor: one per frame that enables a beam, none over the pass budget."""
+    # The netlist of make gate-test has no bound monitors, so there the
+    # packets alone are checked, and the log says so
+    if os.environ.get("HX_SUITE", "").startswith("gate_"):
+        env.log.info("beam monitor not bound in the netlist: pass count and budget not checked")
+        return []
     try:
         monitor = env.dut.u_beam_monitor
         passes = int(monitor.passes.value)
