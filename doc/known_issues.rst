@@ -8,8 +8,8 @@ Known Issues
 
 This list holds every failing test, every missed or unmeasured target and
 every feature of the requirements that the block does not have, for release
-1.3 (release 1.2 with Walsh phase-switch demodulation and timed commits). None of the
-entries is a data corruption or a hang. Each line gives the reason. A test
+1.4 (release 1.3 with the tied-array beamformer). None of the entries is a
+data corruption or a hang. Each line gives the reason. A test
 listed here that fails is also listed in ``dv/known_failures.txt`` so that it
 does not fail CI.
 
@@ -19,9 +19,10 @@ does not fail CI.
 Every feature of the requirements is in release 1.0 and is tested at the top
 level of both builds. Of the requirements' later work, the independent
 subarrays (release 1.1), the spectral-kurtosis flagging at ingest (release
-1.2) and the Walsh phase-switch demodulation with timed commits (release 1.3)
-are built and tested at the top level of both builds. The beamformer tap and
-the 2x16-bit output are not built. The
+1.2), the Walsh phase-switch demodulation with timed commits (release 1.3)
+and the tied-array beamformer tapping the frame buffer (release 1.4) are
+built and tested at the top level of both builds. The 2x16-bit output is not
+built. The
 tile is laid out only at ``DIM`` = 4, and hx_lta has no layout at the large
 build's size. The layouts of hx_tile and hx_lta are of the release 1.1 RTL,
 which neither unit has changed since (Build and Test, section 8.5).
@@ -40,6 +41,28 @@ No test in ``dv/known_failures.txt`` fails at present.
 
    * - Figure
      - State
+   * - Large build synthesis of release 1.4
+     - ``make synth BUILDS=large`` was not run on the release 1.4 RTL. The
+       small build's synthesis of the beam RTL took 77 minutes here beside
+       the test runs (1,541,010 cells, against 944,946 in release 1.3), so
+       the large build's, at more than two hours, did not fit in the time
+       left for the release. The large build's figures in the README are of
+       the release 1.3 RTL.
+   * - Layout of hx_beam
+     - ``make pnr DESIGN=hx_beam`` was not run. The unit did not exist at
+       the start of the work, and the small build's synthesis and the CI
+       runs took the machine until the release. The flow config for it
+       (32 antennas, ``BEAMS`` from make) is in ``syn/config.mk``.
+   * - Two-core CI time of release 1.4
+     - ``.ci/run`` under ``taskset -c 0,1`` on an idle machine was not run
+       for release 1.4. The beam suites add about 25 CPU-minutes of tests
+       and 20 mutant rows to the 50.4 minutes of release 1.3, so the figure
+       is expected near 70 minutes but is not measured.
+   * - Gate-level checks of release 1.4
+     - ``make gate-test`` now includes ``test_beam_random_4bit`` and
+       ``make gate-reset`` has ``m_axis_beam_tvalid`` among its outputs.
+       Their results on the release 1.4 netlist are given in the README;
+       where the README gives none, the run did not finish.
    * - Unconstrained endpoints on the release 1.3 netlists
      - OpenSTA ``check_setup`` on both netlists of the release 1.3 RTL
        found no unclocked register and no loop, and 32 (small) and 86
@@ -77,6 +100,52 @@ reasoning, and have no failing test.
 
    * - Area
      - Weakness
+   * - Beam pass budget
+     - The pass budget of Interface, section 6.4, is the first weight fill
+       plus the worst case of every chunk pair, and leaves no room for the
+       fixed overheads of hx_beam (the fill latency, two cycles to the first
+       request, the pipeline and the last beats, up to 36 cycles). A compute
+       read pattern that gave every pair its longest tail could exceed the
+       budget by that much. The longest passes measured were 404 cycles or
+       more under the budget in every build and width (Verification, section
+       5.5), and ``a_pass_budget`` of ``hx_beam_checker`` would stop a test
+       that exceeded it.
+   * - Beam area
+     - hx_beam copies each finished accumulator set into a holding register,
+       so that the next pair's reads never stall (11,776 flops beside the
+       accumulators, hx_beam datasheet, section 8). With the 128 products
+       the small build grew from 944,946 to 1,541,010 cells in synthesis.
+   * - Beam accumulator enables
+     - ``sum_present_reg`` and ``sum_first_reg`` of ``hx_beam_mac`` each drive
+       the enables and selects of about 8,400 accumulator flops. Synthesis
+       meets timing on them (+384.0 ps at WC, the worst group of the small
+       build), but synthesis has ideal wires, so a layout would need to
+       buffer or replicate them.
+   * - Beam tests
+     - Target 1 at 8 bits with beams is measured over 2 frame periods, not
+       the 4 of the 8-bit target 1 tests. Finding 32's back-to-back passes
+       are inferred from the monitor's hand-offs less its releases reaching
+       2 or more, not from the FIFO's occupancy. The data tests write their
+       weights only while the block is stopped (the swaps under traffic are
+       in the commit tests). The 32-bit wrap of the beam sequence number is
+       not tested. ``check_counts`` of the testbench compares events 0 to 27
+       only, so events 28 to 31 are checked by the beam tests alone.
+   * - Beam monitor
+     - ``u_beam_monitor`` measures a pass from its frame's hand-off, so its
+       figure includes hx_beam's queueing and can only read longer than the
+       pass. ``conflict_grants`` derives the grant rule of Interface, section
+       8.12, again, and ``held_frames`` looks at the release of a frame's
+       first slot only. The netlist of ``make gate-test`` has no monitors,
+       so the gate-level beam test checks the packets only.
+   * - Beam proof
+     - The ownership proof of hx_ftbuf with the second reader runs on the
+       small build only. The large build's antenna-half bit of the grant
+       rule is checked in simulation only.
+   * - Weight window
+     - A window write takes the whole word and ignores the byte enables.
+       Window accesses are refused only by hx_csr, so hx_beam holds no
+       check of its own that a write never reaches a bank in use beyond the
+       bound assertions of hx_csr's inputs.
    * - Mutant stage on the CI machine
      - The CI run of 0c4d127 on the CI machine (8 cores) passed lint, the
        tests and coverage and stopped in ``make mutants`` with a Python
