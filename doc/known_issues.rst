@@ -116,11 +116,11 @@ reasoning, and have no failing test.
        accumulators, hx_beam datasheet, section 8). With the 128 products
        the small build grew from 944,946 to 1,541,010 cells in synthesis.
    * - Beam accumulator enables
-     - ``sum_present_reg`` and ``sum_first_reg`` of ``hx_beam_mac`` each drive
-       the enables and selects of about 8,400 accumulator flops. Synthesis
-       meets timing on them (+384.0 ps at WC, the worst group of the small
-       build), but synthesis has ideal wires, so a layout would need to
-       buffer or replicate them.
+     - ``sum_present_reg`` of ``hx_beam_mac`` reaches 8,410 accumulator
+       flops, the worst path groups of the small build's synthesis (+384.0
+       ps at WC), and ``sum_first_reg`` starts the next beam groups (+407.1
+       ps). Synthesis has ideal wires and no buffering, so a layout would
+       need to buffer or replicate these flops.
    * - Beam tests
      - Target 1 at 8 bits with beams is measured over 2 frame periods, not
        the 4 of the 8-bit target 1 tests. Finding 32's back-to-back passes
@@ -143,9 +143,8 @@ reasoning, and have no failing test.
        rule is checked in simulation only.
    * - Weight window
      - A window write takes the whole word and ignores the byte enables.
-       Window accesses are refused only by hx_csr, so hx_beam holds no
-       check of its own that a write never reaches a bank in use beyond the
-       bound assertions of hx_csr's inputs.
+       The refusal is decided in hx_csr alone, and hx_beam writes whatever
+       reaches its window port.
    * - Mutant stage on the CI machine
      - The CI run of 0c4d127 on the CI machine (8 cores) passed lint, the
        tests and coverage and stopped in ``make mutants`` with a Python
