@@ -747,9 +747,11 @@ not judged.
 -----------
 
 The figures measured are given in the following table. The layouts are of
-the release 1.1 RTL, whose hx_tile and hx_lta releases 1.2 and 1.3 did not
-change. Both synthesis rows are of the release 1.3 RTL (commit dcce3f9, whose
-RTL is that of the release), with Walsh demodulation. Slack is the worst at the corner, in picoseconds, and each
+the release 1.1 RTL, whose hx_tile and hx_lta releases 1.2 to 1.4 did not
+change. The first small-build synthesis row is of the release 1.4 RTL with the
+beamformer (commit 95c3c0d). The other synthesis rows are of the release 1.3
+RTL (commit dcce3f9), because the large build was not synthesized on the
+release 1.4 RTL (Known Issues). Slack is the worst at the corner, in picoseconds, and each
 row names the target that produced it. No array was cut with
 ``SYNTH_MOCK_LARGE_MEMORIES``.
 
@@ -758,8 +760,9 @@ Target                                     Cells      Area (um²)    WC setup  W
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 ``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
 ``make pnr DESIGN=hx_lta``                 61,775     7,709.9       25.9      64.7      444.1     20.2      0      pass
-``make synth BUILDS=small``                944,946    444,857.4     269.2     n/j       943.4     n/j       n/a    pass
-``make synth BUILDS=large``                2,666,126  1,238,897.2   315.4     n/j       960.1     n/j       n/a    pass
+``make synth BUILDS=small`` (1.4)          1,541,010  539,577.8     384.0     n/j       948.8     n/j       n/a    pass
+``make synth BUILDS=small`` (1.3)          944,946    444,857.4     269.2     n/j       943.4     n/j       n/a    pass
+``make synth BUILDS=large`` (1.3)          2,666,126  1,238,897.2   315.4     n/j       960.1     n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
@@ -768,6 +771,42 @@ large build at WC, and -46.2 ps at BC in both). Every row is of the
 constraints of section 8.2, with the port delays referred to a register
 clock pin, and every port had both delays (1,175 data inputs and 1,311
 outputs in each build).
+
+The small build's synthesis of the release 1.4 RTL took 77 minutes with 4
+threads on a machine shared with eight test workers, most of it in ABC's
+mapping of the flattened top level, which now holds hx_beam. Its hold before
+clock tree synthesis, not judged, is -7.9 ps at WC and -46.2 ps at BC, and
+it checked 1,176 data inputs and 1,889 outputs for both port delays. Its ten
+worst setup path groups at WC are listed below.
+
+=====  ========================================  ============================================  ==========  =====
+Rank   Start                                     End                                           Slack (ps)  Paths
+=====  ========================================  ============================================  ==========  =====
+1      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` imaginary accumulators         384.0       4,160
+2      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` real accumulators              384.0       4,250
+3      ``ingest.u_sk.beat_s2_reg``               ``ingest.u_sk.s2_reg``                        386.7       31
+4      ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.u_wfifo`` flops              393.9       1,024
+5      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    400.3       366
+6      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` imaginary accumulators         407.1       1,728
+7      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` real accumulators              408.4       1,638
+8      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              421.0       1,024
+9      ``ingest.u_config.check_reg``             ``ingest.u_config.timed_late_reg``            435.2       1
+10     ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``                446.1       22
+=====  ========================================  ============================================  ==========  =====
+
+OpenSTA ``check_setup`` with the options below was run on the small
+release 1.4 netlist in the same way. It found no unclocked register, loop,
+multiple clock or generated clock fault, and 33 unconstrained endpoints, all
+on the reset tree: the D pins of the 17 engine reset copies and the 12 unit
+copies (hx_beam has its own), the synchronizer's second flop, and
+``s_axis_tready``, ``m_axi_rready`` and ``m_axi_bready``.
+
+The first synthesis attempt of the release 1.4 RTL stopped in Yosys, because
+the 1,024-entry phasor table of ``hx_beam_phasor`` was inferred as a 16 Kbit
+ROM, over the flow's 4,096-bit limit. The table now holds the cosine and sine
+of the first quadrant (two 256-entry tables of 7 bits) and rebuilds every
+entry by symmetry, and ``sw/gen_phasor.py`` checks all 1,024 entries against
+their definition.
 
 The ``hx_tile`` layout is at ``DIM`` = 4, with the per-row reset copies of
 ``hx_reset_copy``, and its unit tag is 22 bits wide. It routed every net
