@@ -70,7 +70,9 @@ No test in ``dv/known_failures.txt`` fails at present.
        the false path from the reset sources takes out of timing: the D pins
        of the reset copies, the synchronizer's second flop and the three
        readies that depend on the reset alone (Build and Test, section 8.5).
-       It was not run on the release 1.1 or 1.2 netlists.
+       It was not run on the release 1.1 or 1.2 netlists. On the small
+       release 1.4 netlist it found 33 of the same kinds, one more for the
+       reset copy of hx_beam. The large release 1.4 netlist was not made.
    * - hx_lta slack in synthesis
      - hx_lta has not changed since release 1.1, but its write FIFO groups
        moved from outside the ten worst of the release 1.1 netlists (whose
