@@ -551,6 +551,32 @@ from its token input port, the next token,                                      
 and not from the token that opens the record                                                           fields 0x9 on the frame and 0x50e388b in the
                                                                                                        record. The simulation ends there, so the five
                                                                                                        tests after it did not run
+hx_csr keeps a COMMIT with SWAP pending, and  ``beam_commit_small_a::test_finding29_swap_beams_off``   Both fail. With every beam off, COMMIT_PENDING
+refuses later COMMITs and window writes,      and ``hx_csr_small::swap_with_beams_off``                is still set 36,864 cycles after the swap
+until hx_beam sends or drops a packet                                                                  COMMIT. The unit test reads BEAM_STATUS 0x2
+(finding 29)                                                                                           (SHADOW_BUSY) after ``commit_pending`` has
+                                                                                                       fallen
+hx_csr refuses a window write only while a    ``test_finding30_refused_in_flight`` and                 Both fail. After the swap and after the STOP,
+COMMIT with SWAP is pending, not while a      ``test_finding30_across_stop`` of                        BEAM_STATUS shows BANK1_FRAMES without
+frame of the shadow bank holds a slot         ``beam_commit_small_a``                                  SHADOW_BUSY and the window writes are answered
+(finding 30)                                                                                           OKAY. They reach frames in flight, so 3,893
+                                                                                                       components of the packet of t = 22 and 2,978 of
+                                                                                                       t = 31 differ from the model
+The bug of finding 30                         ``hx_csr_small::window_refused_by_frames`` and           Both fail: BEAM_STATUS reads 0x9 and 0xc,
+                                              ``window_across_stop``                                   without SHADOW_BUSY, while ``bank_frames`` names
+                                                                                                       the shadow bank
+hx_beam_weights generates one weight per two  ``beam_flow_large_finding31_parallel_4bit``              Fails: ``a_fill_latency`` of
+cycles, so a channel table fill takes 1,024                                                            ``hx_beam_weights_checker`` stops the test at
+cycles in the large build (finding 31)                                                                 34,341 ns, with no ``fill_done`` 273 cycles
+                                                                                                       after ``fill_start``
+hx_beam_pack grants a pass only when the      ``beam_flow_small_c::test_finding32_hold_recovery``      Fails: the packet of t = 83, the fourth frame,
+FIFO has room for twice its packet (finding                                                            is dropped after the hold. ``BEAM_DROPPED``
+32)                                                                                                    reads 1 and 7 beam packets leave for 8
+hx_csr makes the START or COMMIT after any    ``test_finding33_commit_one_subarray`` of                Both fail. Rule 12 refuses the COMMIT that names
+window write a bank swap (finding 33)         ``beam_commit_small_b`` and                              subarray 1 (STATUS 0x211, ``COMMIT_REFUSED``
+                                              ``hx_csr_small::beam_rule_12``                           counted once), so the headers of packets 10 and
+                                                                                                       11 keep interval 1 where the model gives 2. The
+                                                                                                       unit test finds the same COMMIT refused
 ============================================  =======================================================  ================================================
 
 The four bugs of the verdict-at-close tests and of the SK values in force
@@ -572,6 +598,25 @@ The bugs of findings 25 to 27 of the review of the Walsh demodulation plan
 (Design Review, section 8) are kept as patches in ``dv/findings/`` as well, and
 were run in the same way against the tests that the design review names for
 them.
+
+The bugs of findings 29 to 33 of the review of the beamformer plan (Design
+Review, section 9) are kept as patches in ``dv/findings/`` too. Each copy was
+run with the bound checkers against the tests that the design review names
+for it, on the small build, and the bug of finding 31 on the large build,
+which is the only build of its suite. Every named test failed, so no test was
+added. The bugs of findings 29, 30 and 33 were not run on the large-build
+suites of those tests. The bug of finding 31 is stopped by a bound assertion
+before the test reaches its own checks. A run on a copy of the testbench
+without the bind of ``hx_beam_weights_checker`` was not completed, so it is
+not known whether the pass budget and slot hold checks of the test catch the
+bug on their own.
+
+The plan's fault of finding 32 was a drop-free rate stated too low, which is
+a fault of the specification and cannot be planted in the RTL. Its deliberate
+test bug takes room from the FIFO instead, so that a pass of four beams is
+dropped whenever a beat of the packet before it is still in the FIFO at its
+start. By the same reasoning it would also drop back-to-back passes that
+follow no hold, which was not run.
 
 The bugs of findings 18 to 23 of the review of the subarray plan (Design
 Review, section 6) are kept as patches in ``dv/findings/``, and
