@@ -60,9 +60,13 @@ No test in ``dv/known_failures.txt`` fails at present.
        is expected near 70 minutes but is not measured.
    * - Gate-level checks of release 1.4
      - ``make gate-test`` now includes ``test_beam_random_4bit`` and
-       ``make gate-reset`` has ``m_axis_beam_tvalid`` among its outputs.
-       Their results on the release 1.4 netlist are given in the README;
-       where the README gives none, the run did not finish.
+       ``make gate-reset`` has ``m_axis_beam_tvalid`` among its outputs, but
+       neither passed on the release 1.4 netlist. ``make gate-reset`` was
+       started on the small netlist of 95c3c0d (1,541,010 cells) beside a
+       ``.ci/run``, and the kernel stopped Icarus when it had taken 16 GB
+       while reading the netlist. It was not repeated, and ``make
+       gate-test`` was not run. The gate-level figures in the README are of
+       the release 1.3 netlist.
    * - Unconstrained endpoints on the release 1.3 netlists
      - OpenSTA ``check_setup`` on both netlists of the release 1.3 RTL
        found no unclocked register and no loop, and 32 (small) and 86
