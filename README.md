@@ -145,6 +145,10 @@ Every figure below names the make target and the test that measured it.
 | Operand toggles in idle or flagged cycles | zero | 0 on both builds | `make test` (`top_flow_*::test_target3_parallel_hand`) |
 | Target 3 with SK-flagged antennas | at least 50% low, zero toggles | lowest stage 58.33% (large), 50.00% (small), 0 toggles | `make test` (`sk_commit_*::test_sk_target3`) |
 | Target 3 with Walsh demodulation on | at least 50% low, zero toggles | lowest stage 58.33% (large), 50.00% (small), 0 toggles | `make test` (`walsh_*::test_walsh_target3`) |
+| Target 1 with four beams and the beam port ready one cycle in four, both modes and widths | busy within 3 points, no beam drop, no slot held past compute's release | busy within 0.01 points of the load in all eight cases (75.0% / 41.7% large, 83.3% / 50.0% small), no beam drop, `held_frames` 0 | `make test` (`beam_flow_*::test_target1_*`, `beam_flow_large_finding31_parallel_4bit`) |
+| Target 3 with beams on | at least 50% low, zero toggles | unchanged, 0 toggles | `make test` (`beam_flow_*::test_target3_beams`) |
+| Beam pass, start to the release of its slots | at most 4,864 / 10,496 cycles (large, 4 / 8 bits), 2,688 / 6,272 (small) | longest 4,426 / 8,487 (large), 2,225 / 4,255 (small), none over the budget in any test | `make test` (`beam_flow_*::test_target1_*`, from `u_beam_monitor`) |
+| Beam packets | bit-exact against the model | every packet of every beam test, header, data and trailer, with the correlator's output bit-exact beside them | `make test` (`beam_*`, `beam_flow_*`, `beam_commit_*`) |
 | SK verdicts of `hx_ingest_sk` | bit-exact against NumPy | 358 verdicts exact, each exactly 24 cycles after its last beat | `make test` (`ingest_sk`) |
 | Visibilities and weights | bit-exact | bit-exact in every top-level test | `make test` (`top_*`, `width_*`, `commit_*`, `top_tpg_*`, `top_flow_*`, `sk_*`, `walsh_*`) |
 | Slot ownership of hx_ftbuf, pairs included | proved | proved (k-induction, bitwuzla) | `make formal` |
@@ -155,17 +159,24 @@ Every figure below names the make target and the test that measured it.
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
-| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +269.2 ps, 944,946 cells, 147 macros | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +315.4 ps, 2,666,126 cells, 375 macros | `make synth BUILDS=large` |
+| Small build synthesis at 480 MHz, release 1.4 | no negative setup slack at the slow corner | WC setup +384.0 ps, 1,541,010 cells | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | not run on the release 1.4 RTL (Known Issues); release 1.3: WC setup +315.4 ps, 2,666,126 cells, 375 macros | `make synth BUILDS=large` |
+| hx_beam layout, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not run (Known Issues) | `make pnr DESIGN=hx_beam` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
-| Top-level tests on the small build's netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets), the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) and the Walsh `test_walsh_weights` (p = 3, B = 7, K = 128) passed | `make gate-test` |
-| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
+| Top-level tests on the small build's netlist | bit-exact | not passed on the release 1.4 netlist (Known Issues); release 1.3 below | `make gate-test` |
+| Top-level tests on the release 1.3 small netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets), the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) and the Walsh `test_walsh_weights` (p = 3, B = 7, K = 128) passed | `make gate-test` |
+| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | not passed on the release 1.4 netlist (Icarus stopped at 16 GB, Known Issues); release 1.3: all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
-The layout and the gate-level checks run outside CI. The synthesis and
-gate-level figures are of the release 1.3 RTL (commit dcce3f9), and the
-worst setup groups are the frame counter of `hx_tpg` (small build) and the
-SK pipeline of `hx_ingest_sk` (large build), all with positive slack. OpenSTA
+The layout and the gate-level checks run outside CI. The small build's
+synthesis figure is of the release 1.4 RTL (commit 95c3c0d), whose worst
+setup groups are the accumulator enables of `hx_beam_mac`, with positive
+slack, and OpenSTA `check_setup` on that netlist found 33 unconstrained
+endpoints, all on the reset tree (Build and Test, section 8.5). The large
+build's synthesis and the gate-level figures are of the release 1.3 RTL
+(commit dcce3f9), whose worst setup groups were the frame counter of
+`hx_tpg` (small build) and the SK pipeline of `hx_ingest_sk` (large build),
+all with positive slack. OpenSTA
 `check_setup` found no unclocked register, and its unconstrained endpoints
 (32 small, 86 large) all lie on the reset tree (Build and Test, section 8.5).
 The layouts are of the release 1.1 RTL, which neither laid-out unit has
