@@ -176,7 +176,7 @@ endpoints, all on the reset tree (Build and Test, section 8.5). The large
 build's synthesis and the gate-level figures are of the release 1.3 RTL
 (commit dcce3f9), whose worst setup groups were the frame counter of
 `hx_tpg` (small build) and the SK pipeline of `hx_ingest_sk` (large build),
-all with positive slack. OpenSTA
+all with positive slack. On the release 1.3 netlists OpenSTA
 `check_setup` found no unclocked register, and its unconstrained endpoints
 (32 small, 86 large) all lie on the reset tree (Build and Test, section 8.5).
 The layouts are of the release 1.1 RTL, which neither laid-out unit has
