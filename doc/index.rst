@@ -14,11 +14,12 @@ integration with per-baseline, per-group weights. The array can be split
 into up to four subarrays of 8-antenna blocks, each with its own interval and
 dump boundaries. It is written in Verilog-2005 for ASAP7 at one 480 MHz
 clock, in a large build (64 antennas, four tile engines) and a small build
-(32 antennas, one engine). This datasheet describes release 1.3, which adds
-Walsh phase-switch demodulation and timed commits to release 1.2 and writes
-output format version 3. Release 1.2 added spectral-kurtosis flagging at
-ingest, and release 1.1 the subarrays and output format version 2. The
-``ID`` register gives 0x4858_0103.
+(32 antennas, one engine). This datasheet describes release 1.4, which adds
+the tied-array beamformer (up to four beams from the frame buffer on a second
+output stream) to release 1.3. Release 1.3 added Walsh phase-switch
+demodulation and timed commits and writes output format version 3, release
+1.2 added spectral-kurtosis flagging at ingest, and release 1.1 the subarrays
+and output format version 2. The ``ID`` register gives 0x4858_0104.
 
 The datasheet is made of the files below. The interface specification is
 normative for everything seen at the ports and registers. The unit sections
@@ -35,6 +36,7 @@ File                   Section
 ``hx_lta.rst``         Long-term accumulator: hx_lta and its models
 ``hx_output.rst``      Integration and readout: hx_dump, hx_wgt and
                        hx_readout
+``hx_beam.rst``        Tied-array beamformer: hx_beam
 ``hx_regs.rst``        Registers and test patterns: hx_csr and hx_tpg
 ``verification.rst``   Top-level test plan
 ``design_review.rst``  Findings of the plan reviews and their coverage
