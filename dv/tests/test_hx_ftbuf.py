@@ -509,43 +509,54 @@ class OwnerModel:
     def slots(self, slot, pair, slot2):
         return [slot, slot2] if pair else [slot]
 
+    def front_request(self, name, slot, pair, slot2, old, new):
+        """Apply fill_start, fill_done or acquire to new; None for any other request."""
+        if name == "fill_start":
+            good = (slot < NUM_SLOTS and old[slot] == FREE and
+                    (not pair or (slot2 < NUM_SLOTS and slot2 != slot and old[slot2] == FREE)))
+            if good:
+                for s in self.slots(slot, pair, slot2):
+                    new[s] = FILL
+                self.partner[slot] = slot2 if pair else None
+                if pair:
+                    self.partner[slot2] = slot
+            return good
+        if name == "fill_done":
+            good = self.frame_is(slot, pair, slot2, FILL)
+            if good:
+                for s in self.slots(slot, pair, slot2):
+                    new[s] = READY
+            return good
+        if name == "acquire":
+            good = (bool(self.queue) and self.queue[0] == slot and
+                    self.frame_is(slot, pair, slot2, READY))
+            if good:
+                for s in self.slots(slot, pair, slot2):
+                    new[s] = COMPUTE
+            return good
+        return None
+
+    def advance_queue(self, requests):
+        if requests.get("acquire", (0, 0, 0, False))[3]:
+            self.queue.pop(0)
+        if requests.get("fill_done", (0, 0, 0, False))[3]:
+            self.queue.append(requests["fill_done"][0])
+
     def step(self, requests):
         """Apply one cycle of requests; return whether any was refused."""
         refused = False
         old = list(self.state)
         new = list(self.state)
         for name, (slot, pair, slot2) in requests.items():
-            if name == "fill_start":
-                good = (slot < NUM_SLOTS and old[slot] == FREE and
-                        (not pair or (slot2 < NUM_SLOTS and slot2 != slot and old[slot2] == FREE)))
-                if good:
-                    for s in self.slots(slot, pair, slot2):
-                        new[s] = FILL
-                    self.partner[slot] = slot2 if pair else None
-                    if pair:
-                        self.partner[slot2] = slot
-            elif name == "fill_done":
-                good = self.frame_is(slot, pair, slot2, FILL)
-                if good:
-                    for s in self.slots(slot, pair, slot2):
-                        new[s] = READY
-            elif name == "acquire":
-                good = (bool(self.queue) and self.queue[0] == slot and
-                        self.frame_is(slot, pair, slot2, READY))
-                if good:
-                    for s in self.slots(slot, pair, slot2):
-                        new[s] = COMPUTE
-            else:
+            good = self.front_request(name, slot, pair, slot2, old, new)
+            if good is None:
                 good = self.frame_is(slot, pair, slot2, COMPUTE)
                 if good:
                     for s in self.slots(slot, pair, slot2):
                         new[s] = FREE
             refused |= not good
             requests[name] = (slot, pair, slot2, good)
-        if requests.get("acquire", (0, 0, 0, False))[3]:
-            self.queue.pop(0)
-        if requests.get("fill_done", (0, 0, 0, False))[3]:
-            self.queue.append(requests["fill_done"][0])
+        self.advance_queue(requests)
         self.state = new
         return refused
 
@@ -1202,33 +1213,17 @@ class OwedModel(OwnerModel):
         release_hit = set()
         done_hit = set()
         for name, (slot, pair, slot2) in requests.items():
-            if name == "fill_start":
-                good = (slot < NUM_SLOTS and old[slot] == FREE and
-                        (not pair or (slot2 < NUM_SLOTS and slot2 != slot and old[slot2] == FREE)))
+            good = self.front_request(name, slot, pair, slot2, old, new)
+            if name == "acquire":
                 if good:
                     for s in self.slots(slot, pair, slot2):
-                        new[s] = FILL
-                    self.partner[slot] = slot2 if pair else None
-                    if pair:
-                        self.partner[slot2] = slot
-            elif name == "fill_done":
-                good = self.frame_is(slot, pair, slot2, FILL)
-                if good:
-                    for s in self.slots(slot, pair, slot2):
-                        new[s] = READY
-            elif name == "acquire":
-                good = (bool(self.queue) and self.queue[0] == slot and
-                        self.frame_is(slot, pair, slot2, READY))
-                if good:
-                    for s in self.slots(slot, pair, slot2):
-                        new[s] = COMPUTE
                         owed[s] = beam
                         released[s] = False
             elif name == "release_valid":
                 good = self.frame_is(slot, pair, slot2, COMPUTE) and not self.released[slot]
                 if good:
                     release_hit.update(self.slots(slot, pair, slot2))
-            else:
+            elif good is None:
                 good = self.frame_is(slot, pair, slot2, COMPUTE) and self.owed[slot]
                 if good:
                     done_hit.update(self.slots(slot, pair, slot2))
@@ -1244,10 +1239,7 @@ class OwedModel(OwnerModel):
             else:
                 released[s] = gone_compute
                 owed[s] = not gone_beam
-        if requests.get("acquire", (0, 0, 0, False))[3]:
-            self.queue.pop(0)
-        if requests.get("fill_done", (0, 0, 0, False))[3]:
-            self.queue.append(requests["fill_done"][0])
+        self.advance_queue(requests)
         self.state = new
         self.owed = owed
         self.released = released

@@ -206,7 +206,7 @@ small-build netlist (Build and Test, section 9).
 | `make model` | The Murphi protocol models in `dv/protocol` (outside CI) |
 | `make formal` | The SymbiYosys proofs in `dv/formal` |
 | `make synth`, `make pnr` | Synthesis and layout with the OpenROAD flow (outside CI) |
-| `make gate-test`, `make gate-reset` | A release test, a two-subarray test and an SK test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
+| `make gate-test`, `make gate-reset` | A release test, a two-subarray test, an SK test, a Walsh test and a beam test on the small build's netlist in Verilator, and its reset from X in Icarus (outside CI) |
 
 The test command, which `.ci/run` calls after installing its tools, is:
 
