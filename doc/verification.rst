@@ -569,6 +569,9 @@ hx_beam_weights generates one weight per two  ``beam_flow_large_finding31_parall
 cycles, so a channel table fill takes 1,024                                                            ``hx_beam_weights_checker`` stops the test at
 cycles in the large build (finding 31)                                                                 34,341 ns, with no ``fill_done`` 273 cycles
                                                                                                        after ``fill_start``
+The bug of finding 31                         ``beam_flow_large_finding31_parallel_4bit``, on a copy   Fails: ``a_pass_budget`` of ``hx_beam_checker``
+                                              of the testbench without the bind of                     stops the test at 43,525 ns, on a pass longer
+                                              ``hx_beam_weights_checker``                              than 4,864 cycles
 hx_beam_pack grants a pass only when the      ``beam_flow_small_c::test_finding32_hold_recovery``      Fails: the packet of t = 83, the fourth frame,
 FIFO has room for twice its packet (finding                                                            is dropped after the hold. ``BEAM_DROPPED``
 32)                                                                                                    reads 1 and 7 beam packets leave for 8
@@ -606,10 +609,10 @@ for it, on the small build, and the bug of finding 31 on the large build,
 which is the only build of its suite. Every named test failed, so no test was
 added. The bugs of findings 29, 30 and 33 were not run on the large-build
 suites of those tests. The bug of finding 31 is stopped by a bound assertion
-before the test reaches its own checks. A run on a copy of the testbench
-without the bind of ``hx_beam_weights_checker`` was not completed, so it is
-not known whether the pass budget and slot hold checks of the test catch the
-bug on their own.
+before the test reaches its own checks, and so is its run on a copy of the
+testbench without the bind of ``hx_beam_weights_checker``. That copy was not
+run without ``hx_beam_checker`` as well, so it is not known whether the pass
+budget and slot hold checks of the test catch the bug on their own.
 
 The plan's fault of finding 32 was a drop-free rate stated too low, which is
 a fault of the specification and cannot be planted in the RTL. Its deliberate
