@@ -143,10 +143,6 @@ module hx_ftbuf #(
   wire                        beam_index_ok;
   wire [       NUM_SLOTS-1:0] slot_write;
   wire [       NUM_SLOTS-1:0] slot_read;
-  // Beam reads per slot, read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       NUM_SLOTS-1:0] slot_beam_read;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_SLOTS*SLOT_W-1:0] partner_flat;
   reg                         error_reg;
 
@@ -317,8 +313,6 @@ module hx_ftbuf #(
       assign slot_free[state_index] = (state_reg[state_index] == `HX_SLOT_FREE);
       assign slot_write[state_index] = write_ok && (wr_slot == state_index);
       assign slot_read[state_index] = read_ok && (rd_slot == state_index);
-      assign slot_beam_read[state_index] = (beam_rd_grant != 2'b00) &&
-          (beam_rd_slot == state_index);
       assign partner_flat[state_index*SLOT_W+:SLOT_W] = partner_reg[state_index];
     end
   endgenerate
