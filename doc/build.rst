@@ -478,23 +478,68 @@ file ends in ``PASS``.
 6.1 Results
 -----------
 
-The table holds 49 rows over eleven units (hx_ingest, hx_ftbuf, hx_opnet,
-hx_tile, hx_tsched, hx_lta, hx_wgt, hx_dump, hx_readout, hx_csr and
-hx_tpg), of which 25 are on control lines. Rows m01 to m34 come from the
-plain draw, of which m10, m19, m20, m23 and m24 left with their lines. Rows
-m35 to m54 come from the draw on the lines changed since cca93b7. Every unit
-is enabled. The outcome of ``dv/mutants/run.py`` on the RTL of commit
-694cd83 is given in the following table.
+The table holds 102 rows over thirteen units (hx_ingest, hx_ingest_sk,
+hx_ftbuf, hx_opnet, hx_tile, hx_tsched, hx_lta, hx_wgt, hx_dump, hx_readout,
+hx_csr, hx_tpg and hx_beam), of which 52 are on control lines. Rows m01 to
+m34 come from the plain draw and the later rows from the draws on changed
+lines listed in ``dv/mutants/draws.txt``. Every unit is enabled. The
+statuses in the table are given below.
+
+=========================  =====  ==========================================
+Status                     Rows   Rows by id
+=========================  =====  ==========================================
+active (killed when run)   95     every row not listed below
+active, not closed         1      m109
+equivalent (eqy)           5      m15, m18, m46, m80, m95
+waived                     2      m07, m102
+=========================  =====  ==========================================
+
+Release 1.4 changed the RTL of hx_ftbuf, hx_tsched, hx_ingest and hx_csr and
+added hx_beam, so the 57 rows of these five units, the new rows m91 to m110
+included, were run on the RTL of 6a43c9a with the following command.
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py --units hx_beam hx_ftbuf hx_tsched hx_ingest hx_csr \
+       -j 2 --make-jobs 1
+
+It ran at nice 10 without a ``make test`` report, so its 30 baseline tests in
+6 suites ran first, and it took 22.5 minutes of wall time and 2,418 s of
+CPU time (``/usr/bin/time``) beside other builds on the shared machine.
+Its outcome is given in the following table. The rows of the other eight
+units were not run in this release, and their last results are those of
+release 1.3 below.
 
 =========================  =====  ==========================================
 Outcome                    Rows   Rows by id
 =========================  =====  ==========================================
-killed                     45     every row not listed below
-survived, equivalent       3      m15, m18, m46
-survived, waived           1      m07
+killed                     53     every row of the five units not listed
+                                  below
+survived, equivalent       2      m15, m95
+survived, waived           1      m102
+survived, not accepted     1      m109
 =========================  =====  ==========================================
 
-The table was run in two parts, each with ``dv/mutants/run.py --rows ... -j 2
+Rows m91 to m110 were committed with their tests before any of them was
+run, and 17 were killed at their first run. Of the three that survived, m95
+was proved equivalent (section 6.2). Row m109 changes the lint sink
+``unused_bits`` of hx_csr, which nothing reads, but neither of its eqy
+proofs finished (section 6.2), so the row is not closed and ``make
+mutants`` fails on it until it is. Row m102 changes
+``slot_beam_read`` of hx_ftbuf, which has no reader, so it cannot change
+an output either. Its eqy run was not made, because the small build of
+hx_ftbuf was still being partitioned after 300 s, with 12,480 partitions
+written, and the row is waived. Six rows are killed by a bound assertion,
+which stops the simulation: m99 by ``a_owed_agrees``, m100 by
+``a_grant_allowed`` and m101 by ``a_beam_macros`` of ``hx_ftbuf_checker``,
+m103 by ``assert_read_owned_slot``, m104 by
+``assert_reserve_with_tail_and_room`` and m105 by
+``assert_acquire_free_slot`` of ``hx_tsched_checker``. The assertions were
+read from the simulation logs of a second run of each row on a copy of
+``rtl/``. Whether the tests' own checks would also fail without the checkers
+was not run.
+
+The 49-row table of an earlier release was run in two parts, each with ``dv/mutants/run.py --rows ... -j 2
 --make-jobs 1`` at nice 10 on two cores of a machine shared with other
 builds, and neither part left a row unaccepted. Their times were measured
 with ``/usr/bin/time`` and are given in the following table. The baselines
@@ -538,8 +583,8 @@ taken from ``make test``, and 2.8 minutes in the eight-core run of df5e288
 6.2 Equivalence Proofs
 ----------------------
 
-The proofs were run with ``dv/mutants/eqy/prove.py -j 2`` at nice 10, one
-proof at a time on the shared machine. Their results and the partition
+The proofs were run with ``dv/mutants/eqy/prove.py`` at nice 10, with
+``-j 2`` and one proof at a time on the shared machine unless stated below. Their results and the partition
 counts of m07 are given in the following table.
 
 =====  =======  ==========  ======================  =========  =============
@@ -551,6 +596,10 @@ m18    large    708         PASS                    15.6 min   c948c8f
 m18    small    708         PASS                    12.0 min   c948c8f
 m46    large    2,019       PASS                    25.0 min   694cd83
 m46    small    1,977       PASS                    21.6 min   694cd83
+m95    small    390         PASS                    7.6 min    6a43c9a
+m95    large    390         PASS                    5.6 min    6a43c9a
+m109   small    2,989       stopped, 1,971 proved   41.5 min   6a43c9a
+m109   large    3,238       stopped, 316 proved     19.0 min   6a43c9a
 m07    small    20,592      not rerun               none       ff37888
 m07    large    44,255      not rerun               none       ff37888
 =====  =======  ==========  ======================  =========  =============
@@ -560,6 +609,22 @@ and 694cd83, so the m18 proofs hold for 694cd83. The m46 files run
 ``proc -norom`` before ``prep``, because smtbmc cannot take the ROM that
 ``proc`` otherwise makes of the ``pairs_of`` case table. The subarray RTL more than doubles
 the partitions of m15, which were 2,341 (large) and 634 (small) at ff37888.
+
+The m95 files cut both copies of hx_beam_reader to the fan-in cone of
+``phase1_reg``, made its only output, because the faulted line is the next
+state of that register and the copies are otherwise the same text. The whole
+module splits into 6,920 partitions in the small build, which would take
+about two hours at the rate of these proofs. The cut is checked by a
+``select -assert-count`` on the register, so a renamed register stops the
+proof. The m95 proofs were run with ``-j 1`` beside the mutant run. The m109
+files take the whole of hx_csr, because its line drives only the lint sink
+``unused_bits``, which nothing reads, so no register cone is left to cut to.
+The small proof ran with ``-j 2`` and the large one with ``eqy -j 1`` on the
+copy that ``prove.py`` had made. Both were stopped for time with no
+partition failed, so m109 is neither proved nor waived.
+
+The proofs of m15, m18 and m46 were not rerun on the release 1.4 RTL,
+although hx_tsched, the unit of m15, changed.
 
 The proof of m07 was not rerun, because at the rate of the m15 proof its
 small build alone would take about five hours. Its partition counts were

@@ -2408,6 +2408,64 @@ a few percent of those of the eight-core run of 0c4d127 (for example
 of this section and how much from the machine was not separated, because
 release 1.2 was not rerun on this machine.
 
+8.10 Mutant rows of release 1.4
+-------------------------------
+
+Rows m91 to m110 were drawn on the lines changed or new since 76e9a5d, and
+their tests were named and committed before any of them was run. Each names
+a unit suite, because a top-level model takes several minutes to build.
+They were run with the other 37 rows of hx_ftbuf, hx_tsched, hx_ingest and
+hx_csr, whose RTL changed in this release, by ``dv/mutants/run.py --units
+hx_beam hx_ftbuf hx_tsched hx_ingest hx_csr -j 2 --make-jobs 1``. The 37
+older rows were all killed again, apart from m15, which survived as an
+equivalent row. The results of the new rows are given in the following
+table.
+
+=====  ==========  ==========================================  ====================================
+Row    Unit        Test                                        Result
+=====  ==========  ==========================================  ====================================
+m91    hx_beam     ``hx_beam_small::test_random_4bit``         killed, beat compare
+m92    hx_beam     ``hx_beam_small::test_random_4bit``         killed, beat compare
+m93    hx_beam     ``hx_beam_pack_small::test_requant_edges``  killed, beat compare
+m94    hx_beam     ``hx_beam_small::test_random_4bit``         killed, beat compare
+m95    hx_beam     ``hx_beam_small::test_random_4bit``         survived, equivalent (eqy)
+m96    hx_beam     ``hx_beam_small::test_high_beams``          killed, beat count
+m97    hx_beam     ``hx_beam_small::test_random_4bit``         killed, beat compare
+m98    hx_beam     ``hx_beam_pack_small::test_requant_edges``  killed, beat compare
+m99    hx_ftbuf    ``ftbuf_small::test_owed_beam_first``       killed, bound assertion
+m100   hx_ftbuf    ``ftbuf_small::test_grant_rule``            killed, bound assertion
+m101   hx_ftbuf    ``ftbuf_small::test_beam_data_4bit``        killed, bound assertion
+m102   hx_ftbuf    ``ftbuf_small::test_beam_data_4bit``        survived, waived
+m103   hx_tsched   ``hx_compute_small::test_slot_reuse``       killed, bound assertion
+m104   hx_tsched   ``hx_compute_small::test_room_withheld``    killed, bound assertion
+m105   hx_tsched   ``hx_compute_small::test_single_frame``     killed, bound assertion
+m106   hx_ingest   ``ingest_small::test_bank_frames``          killed, ``bank_frames`` compare
+m107   hx_csr      ``hx_csr_small::window_forwarding``         killed, window access compare
+m108   hx_csr      ``hx_csr_small::sub_registers``             killed, register read compare
+m109   hx_csr      ``hx_csr_small::beam_registers``            survived, proof not finished
+m110   hx_csr      ``hx_csr_small::window_refused_by_frames``  killed, ``BEAM_STATUS`` compare
+=====  ==========  ==========================================  ====================================
+
+The assertions of the six rows killed by a bound assertion are named in
+Build and Test, section 6.1. Whether the tests' own checks would also fail
+without the checkers was not run.
+
+No row needed a new or stronger test, because each of the three survivors
+changes logic that cannot reach an output. Row m95 widens the select of
+``frame_t`` in the Walsh phase of hx_beam_reader, and the extra bits fall
+outside the 16-bit phase register. It was proved equivalent with eqy. Rows
+m102 and m109 change the drivers of ``slot_beam_read`` of hx_ftbuf and of
+the lint sink ``unused_bits`` of hx_csr, which nothing reads. Row m102 is
+waived, and the eqy proofs of m109 were stopped unfinished, so that row is
+not closed. The proofs and the waiver are described in Build and Test,
+section 6.
+
+Over the whole table of 102 rows, 95 are active and were killed when last
+run, 5 are equivalent (m15, m18, m46, m80 and m95), 2 are waived (m07 and
+m102) and m109 is not closed. The run above took 22.5 minutes of wall time
+and 2,418 s of CPU time, its 30 baseline tests included, because no ``make
+test`` report was present. It was not timed in ``.ci/run``.
+
 9 Formal Proofs
 ===============
 
