@@ -616,7 +616,11 @@ state of that register and the copies are otherwise the same text. The whole
 module splits into 6,920 partitions in the small build, which would take
 about two hours at the rate of these proofs. The cut is checked by a
 ``select -assert-count`` on the register, so a renamed register stops the
-proof. The m95 proofs were run with ``-j 1`` beside the mutant run. The m109
+proof. As a check that the cut can fail, the small file was run by hand
+against a copy whose line subtracts ``walsh_offset`` in place of adding it,
+and eqy reported the ``phase1_reg`` partition not equivalent. That run was
+stopped once the partition failed. The m95 proofs were run with ``-j 1``
+beside the mutant run. The m109
 files take the whole of hx_csr, because its line drives only the lint sink
 ``unused_bits``, which nothing reads, so no register cone is left to cut to.
 The small proof ran with ``-j 2`` and the large one with ``eqy -j 1`` on the
