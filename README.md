@@ -231,6 +231,16 @@ prints its result and wall-clock time, and `make ci` fails at the end when
 any stage failed. The runner builds the models first and then runs the
 suites, each in order of measured cost (Build and Test, section 4.2).
 
+The release 1.4 run is `.ci/run` of commit 48e1edd (the release's RTL,
+tests and mutant table) on a clean clone with an empty `HOME`, on the 8-core
+machine shortly after the other work had stopped. Its lint passed in 42 s,
+`make test` passed in 1,727 s with 796 passed and 0 failed, `make coverage`
+passed (lines 99.98% and branches 99.7% large, 99.9% and 99.6% small, every
+cover point hit), and `make elab` passed on both builds with no flop array
+above 4,096 bits. Its `make mutants` and the end of `make formal` had not
+finished when this was written, so that run is not recorded as passed here.
+The two-core time of release 1.4 was not measured (Known Issues).
+
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
 24 GB machine. The two-core release 1.3 run is of commit 640e52f, whose
