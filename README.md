@@ -237,9 +237,10 @@ machine shortly after the other work had stopped. Its lint passed in 42 s,
 `make test` passed in 1,727 s with 796 passed and 0 failed, `make coverage`
 passed (lines 99.98% and branches 99.7% large, 99.9% and 99.6% small, every
 cover point hit), and `make elab` passed on both builds with no flop array
-above 4,096 bits. Its `make mutants` and the end of `make formal` had not
-finished when this was written, so that run is not recorded as passed here.
-The two-core time of release 1.4 was not measured (Known Issues).
+above 4,096 bits. `make mutants` passed in 347 s (101 rows, 94 killed, 5
+equivalent, 2 waived), `make formal` passed, and `make ci` passed in 2,125 s
+(35.4 minutes). The two-core time of release 1.4 was not measured (Known
+Issues).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
