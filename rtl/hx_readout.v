@@ -755,7 +755,9 @@ module hx_readout #(
     if (finish) begin
       sent_sub_reg <= rec_sub_reg[seq_slot_reg];
     end
-    if (seq_state_reg == SEQ_WEIGHT_HEADER) begin
+    // Loaded only when the weight header leaves, because the header can wait
+    // in SEQ_WEIGHT_HEADER for the clear of the group before it
+    if (seq_state_reg == SEQ_WEIGHT_HEADER && out_accept) begin
       clear_group_reg <= seq_group_reg;
     end
     if (next_group) begin
