@@ -100,7 +100,7 @@ endif
 # ----------------------------------------------------------------------------
 MACROS                = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 \
                         fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
-                        fakeregfile_128x64 fakeregfile_64x64
+                        fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(MACRO_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(MACRO_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
