@@ -812,7 +812,11 @@ is before t_c keeps the old configuration and every frame at or after t_c
 takes the new one, in whatever order the frames open and close. The header checks of a packet
 (WIDTH, ANTENNA, GROUP, LENGTH) and the completeness of its frame use the
 configuration of the packet's own t, so the two frames of the window can carry
-different configurations.
+different configurations. The block keeps the configurations of every t from
+the t_c of the commit before the newest accepted one (a commit that takes
+effect at once has no t_c). A packet of an older t is behind the high-water
+mark, and it is counted ``LATE`` without the WIDTH, ANTENNA, GROUP and LENGTH
+checks.
 
 If no frame has opened since the start, the commit takes effect at once (for
 the named subarrays only), and COMMIT_PENDING is not set. Otherwise COMMIT_PENDING is set
