@@ -303,13 +303,14 @@ class IngestRef:
         self.outcomes = []
         self.last_accepted = None
         self.sk_flags = []
-        # Configuration on both sides of the commit time
+        # Configuration on both sides of the commit time, kept back to floor
         reset = Config(num_ant)
         self.low = reset
         self.high = reset
         self.epoch_low = 0
         self.epoch_high = 0
         self.commit_t = None
+        self.floor = None
         self.pending = False
         self.commits_done = 0
         self.acks = 0
@@ -335,10 +336,14 @@ class IngestRef:
         return self.shadow
 
     def config_of(self, t):
-        """Configuration and epoch of the frames at t."""
+        """Configuration and epoch of the frames at t (at or after floor)."""
         if self.commit_t is not None and t_at_or_after(t, self.commit_t):
             return self.high, self.epoch_high
         return self.low, self.epoch_low
+
+    def older_than_kept(self, t):
+        """t is before the t_c of the commit before the newest accepted one."""
+        return self.floor is not None and not t_at_or_after(t, self.floor)
 
     def commit_span(self, named):
         """m of section 5.3: the largest interval among the named subarrays,
@@ -364,10 +369,12 @@ class IngestRef:
             self.epoch_high ^= named
             self.epoch_low = self.epoch_high
             self.commit_t = None
+            self.floor = None
             self.commits_done += 1
             self.active = new
             return None
         m = self.commit_span(named)
+        self.floor = self.commit_t
         self.commit_t = (((self.anchor >> m) + 1) << m) % T_MOD
         self.low, self.epoch_low = self.high, self.epoch_high
         self.high = new
@@ -391,6 +398,7 @@ class IngestRef:
             self.refusals.append("late")
             return "late"
         new = self.high.merged(self.shadow, named, self.num_ant)
+        self.floor = self.commit_t
         self.commit_t = time
         self.low, self.epoch_low = self.high, self.epoch_high
         self.high = new
@@ -408,6 +416,7 @@ class IngestRef:
         self.epoch_high ^= ALL_SUBS
         self.epoch_low = self.epoch_high
         self.commit_t = None
+        self.floor = None
         self.pending = False
         self.active = self.shadow
 
@@ -486,22 +495,32 @@ class IngestRef:
         if field(word, D["HX_IN_VERSION_LSB"], D["HX_IN_VERSION_W"]) != D["HX_IN_VERSION"]:
             return "BAD_VERSION"
         t = field(word, D["HX_IN_T_LSB"], D["HX_IN_T_W"])
-        config, epoch = self.config_of(t)
-        if field(word, D["HX_IN_WIDTH_LSB"], D["HX_IN_WIDTH_W"]) != config.wide:
-            return "BAD_WIDTH"
         ant = field(word, D["HX_IN_ANT_LSB"], D["HX_IN_ANT_W"])
-        if ant >= self.num_ant or ant not in config.enabled:
-            return "BAD_ANTENNA"
         group = field(word, D["HX_IN_GROUP_LSB"], D["HX_IN_GROUP_W"])
-        if group >= config.groups:
-            return "BAD_GROUP"
-        if field(word, D["HX_IN_LENGTH_LSB"], D["HX_IN_LENGTH_W"]) != config.length:
-            return "BAD_LENGTH"
+
+        # A t older than every configuration kept skips the four configuration
+        # checks and is late, because such a t is always behind the high-water mark
+        old = self.older_than_kept(t)
+        config, epoch = self.config_of(t)
+        if not old:
+            if field(word, D["HX_IN_WIDTH_LSB"], D["HX_IN_WIDTH_W"]) != config.wide:
+                return "BAD_WIDTH"
+            if ant >= self.num_ant or ant not in config.enabled:
+                return "BAD_ANTENNA"
+            if group >= config.groups:
+                return "BAD_GROUP"
+            if field(word, D["HX_IN_LENGTH_LSB"], D["HX_IN_LENGTH_W"]) != config.length:
+                return "BAD_LENGTH"
         if header_keep != KEEP_ALL:
             return "BAD_KEEP"
         if header_last:
             return "TRUNCATED"
         key = (t, group)
+        if old:
+            if self.hwm is None or key_later(key, self.hwm):
+                raise AssertionError(f"packet of t = {t}, older than the configurations kept, "
+                                     f"is not behind the high-water mark {self.hwm}")
+            return "LATE"
 
         # Frame checks
         if self.hwm is not None and not key_later(key, self.hwm):
