@@ -691,6 +691,8 @@ class IngestModel:
         self.commits = []
         self.active = None
         self.previous = None
+        self.newest_tc = None
+        self.floor = None
         self.sk_flags = []
         self.commit_refused = False
         self.config_error = False
@@ -722,6 +724,8 @@ class IngestModel:
         self.active = config
         self.epoch = tuple(e ^ 1 for e in self.epoch)
         self.previous = None
+        self.newest_tc = None
+        self.floor = None
         self.newest_t = None
         self.newest_cycle = None
         self.hwm = None
@@ -815,9 +819,13 @@ class IngestModel:
             self.active = merged
             self.epoch = self._toggled(named)
             self.previous = None
+            self.newest_tc = None
+            self.floor = None
             return
         record.outcome = "pending"
         record.t_c = record.timed if record.timed is not None else commit_time_m(self.newest_t, shift)
+        self.floor = self.newest_tc
+        self.newest_tc = record.t_c
         self.pending = record
 
     def commit_tc(self, cycle):
@@ -828,8 +836,12 @@ class IngestModel:
                 return record.t_c
         return 0
 
+    def older_than_kept(self, t):
+        """t is before the t_c of the commit before the newest accepted one in this run."""
+        return self.floor is not None and not at_or_after(t & T_MASK, self.floor)
+
     def config_of(self, t):
-        """Configuration and epochs that a frame of time index t takes."""
+        """Configuration and epochs that a frame of time index t takes, for t at or after floor."""
         if self.pending is not None and at_or_after(t, self.pending.t_c):
             return self.pending.config, self._toggled(self.pending.named)
         if self.previous is not None and later(self.previous[0], t):
@@ -920,18 +932,28 @@ class IngestModel:
             return "BAD_MAGIC"
         if packet.version != DEFS["HX_IN_VERSION"]:
             return "BAD_VERSION"
-        if packet.width != config.width_code:
-            return "BAD_WIDTH"
-        if packet.antenna >= self.build.num_ant or not (config.enable >> packet.antenna) & 1:
-            return "BAD_ANTENNA"
-        if packet.group >= config.groups:
-            return "BAD_GROUP"
-        if packet.length != PAYLOAD_BYTES[config.bits]:
-            return "BAD_LENGTH"
+
+        # A t older than every configuration kept skips the four configuration checks
+        old = self.older_than_kept(packet.t)
+        if not old:
+            if packet.width != config.width_code:
+                return "BAD_WIDTH"
+            if packet.antenna >= self.build.num_ant or not (config.enable >> packet.antenna) & 1:
+                return "BAD_ANTENNA"
+            if packet.group >= config.groups:
+                return "BAD_GROUP"
+            if packet.length != PAYLOAD_BYTES[config.bits]:
+                return "BAD_LENGTH"
         if packet.header_keep != KEEP_ALL:
             return "BAD_KEEP"
         if packet.header_last:
             return "TRUNCATED"
+        if old:
+            key = (packet.t & T_MASK, packet.group)
+            if self.hwm is None or key_later(key, self.hwm):
+                raise AssertionError(f"packet {packet.antenna}/{packet.t}/{packet.group}, older than the "
+                                     f"configurations kept, is not behind the high-water mark {self.hwm}")
+            return "LATE"
         return None
 
     def _frame_outcome(self, packet):

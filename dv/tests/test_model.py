@@ -348,6 +348,33 @@ def check_commit_control(rng, build):
     assert modes == [(25, parallel, 2), (2, parallel, 2)], modes
 
 
+def check_commit_older_packets(rng, build):
+    """G from 3 to 2 at t_c = 42, then a commit pending at t_c = 44: t = 41 is older than
+    every configuration kept and is late whatever its group or width, t = 42 keeps G = 2."""
+    three = Config(interval=0, groups=3, enable=build.all_antennas)
+    two = three.copy(groups=2)
+    last = three.copy(groups=3, interval=2)
+    packets = []
+    keys = [(40, 0), (40, 1), (40, 2), (41, 0), (41, 1), (41, 2), (42, 0), (42, 1)]
+    for index, (t, group) in enumerate(keys):
+        packets += frame_packets(build, t, group, random_frame(rng, build), 1000 + 3000 * index)
+    frame = random_frame(rng, build)
+    old_group = InPacket(5, 2, 41, frame[5], start=26000, end=26032)
+    old_width = InPacket(6, 0, 41, frame[6], width=DEFS["HX_WIDTH_8BIT"], start=26100, end=26132)
+    old_last = InPacket(7, 2, 41, frame[7], header_last=True, start=26200, end=26200)
+    old_magic = InPacket(8, 2, 41, frame[8], magic=0, start=26300, end=26332)
+    own_group = InPacket(9, 2, 42, frame[9], start=26400, end=26432)
+    stray = [old_group, old_width, old_last, old_magic, own_group]
+    controls = [(10, "start", three), (1000 + 3000 * 5 + 2000, "commit", two),
+                (1000 + 3000 * 7 + 2000, "commit", last), (30000, "stop", None)]
+    ingest, _ = run_model(build, packets + stray, controls, 50_000, 4, 1)
+    seen = [(r.outcome, r.t_c) for r in ingest.commits]
+    assert seen == [("done", 42), ("cancelled", 44)], seen
+    outcomes = [p.outcome for p in stray]
+    assert outcomes == ["LATE", "LATE", "TRUNCATED", "BAD_MAGIC", "BAD_GROUP"], outcomes
+    assert ingest.counts["FRAME_ACCEPTED"] == len(keys)
+
+
 def check_memory_errors(rng, build):
     """Error responses placed by region ordinal: counts and the packets that carry ERROR."""
     config = Config(interval=0, groups=2, enable=build.all_antennas)
@@ -1386,6 +1413,7 @@ def run_all(seed=1):
         check_commit_enable(rng, build)
         check_commit_width(rng, build)
         check_commit_control(rng, build)
+        check_commit_older_packets(rng, build)
         check_memory_errors(rng, build)
         check_membership(build)
         check_commit_refusals(build)
