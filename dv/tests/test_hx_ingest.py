@@ -1468,6 +1468,100 @@ async def test_commit_before_frame(dut):
 
 
 # ----------------------------------------------------------------------------
+# Packets older than the configurations kept
+# ----------------------------------------------------------------------------
+def wide_header(ant, group, t, tb):
+    """A 4-bit packet whose WIDTH alone says 8 bits."""
+    return Packet.build(ant, group, t, tb.payload(), width=1, header_kw={"length": PAYLOAD_BYTES})
+
+
+async def send_cases(tb, cases, where):
+    """Each packet's model outcome as listed, then the event counts of design and model."""
+    for want, packet in cases:
+        header = packet.header
+        name = (f"{where}: antenna {header >> D['HX_IN_ANT_LSB'] & 0xFF}, "
+                f"t {header >> D['HX_IN_T_LSB'] & (T_MOD - 1)}")
+        outcome = await tb.send(packet)
+        assert outcome == want, f"{name}: model outcome {outcome}, planned {want}"
+    await tb.idle(60)
+    model = {k: v for k, v in tb.model.events.items() if v}
+    design = {k: v for k, v in tb.events.items() if v}
+    assert design == model, f"{where}: event counts differ:\n design {design}\n model  {model}"
+
+
+async def old_packets_run(dut, timed):
+    """G = 3 with frames 40 and 41 in every group, G = 2 from t_c1 = 42, then two
+    more commits at t_c2 = 44 (G = 3, n = 2) and 48, untimed or timed."""
+    tb = await setup(dut, groups=3, quorum=1, close_timeout=400000)
+    await tb.start()
+    for t in (40, 41):
+        for group in range(3):
+            assert await tb.frame(t, group) == ["PKT_ACCEPTED"] * tb.num_ant
+    assert await tb.commit(groups=2) == 42
+    for group in range(2):
+        assert await tb.frame(42, group) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.idle(100)
+    assert tb.commit_done == 1 and int(dut.commit_pending.value) == 0, "first commit not done"
+
+    async def commit(t_c, **kw):
+        if timed:
+            assert await tb.commit_timed(t_c, **kw) == "accepted"
+        else:
+            assert await tb.commit(**kw) == t_c
+
+    # Second commit pending
+    await commit(44, groups=3, interval=2)
+    await send_cases(tb, [
+        ("LATE", tb.good(5, 41, group=2)),
+        ("LATE", wide_header(6, 0, 41, tb)),
+        ("TRUNCATED", Packet.build(7, 2, 41, tb.payload(), truncate=0)),
+        ("BAD_KEEP", Packet.build(8, 2, 41, tb.payload(), keep={0: KEEP_ALL ^ 1})),
+        ("BAD_MAGIC", Packet.build(9, 2, 41, tb.payload(), header_kw={"magic": 0x12345678})),
+        ("BAD_GROUP", tb.good(10, 42, group=2)),
+        ("BAD_WIDTH", wide_header(11, 0, 42, tb)),
+        ("BAD_GROUP", tb.good(12, 43, group=2)),
+        ("LATE", tb.good(13, 42, group=0)),
+    ], "second commit pending")
+
+    # Second commit done
+    for group in range(3):
+        assert await tb.frame(44, group) == ["PKT_ACCEPTED"] * tb.num_ant
+    await tb.idle(100)
+    assert tb.commit_done == 2 and int(dut.commit_pending.value) == 0, "second commit not done"
+    await send_cases(tb, [
+        ("LATE", tb.good(14, 41, group=2)),
+        ("BAD_GROUP", tb.good(15, 42, group=2)),
+    ], "second commit done")
+
+    # Third commit pending, so t_c2 = 44 is the oldest t kept
+    await commit(48, groups=2, interval=2)
+    await send_cases(tb, [
+        ("LATE", tb.good(16, 42, group=2)),
+        ("LATE", wide_header(17, 0, 43, tb)),
+        ("BAD_WIDTH", wide_header(18, 0, 44, tb)),
+    ], "third commit pending")
+
+    await tb.drain()
+    await tb.stop()
+    tb.check()
+    assert tb.commit_done == 2
+    assert tb.model.events["LATE"] == 6 and tb.model.events["FRAME_ACCEPTED"] == 11
+
+
+@cocotb.test()
+async def test_commit_old_packets(dut):
+    """Untimed commits: a packet older than the commit before the newest is LATE after the
+    configuration-free checks, one at or after it meets its own t's configuration."""
+    await old_packets_run(dut, timed=False)
+
+
+@cocotb.test()
+async def test_timed_commit_old_packets(dut):
+    """The same with the second and third commits timed."""
+    await old_packets_run(dut, timed=True)
+
+
+# ----------------------------------------------------------------------------
 # Timed commits and Walsh values
 # ----------------------------------------------------------------------------
 def token_walsh(tb):
