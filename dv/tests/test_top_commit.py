@@ -14,7 +14,8 @@ for folder in ("model", "tb", "tests"):
         sys.path.insert(0, str(DV / folder))
 
 from hx_model import InPacket  # noqa: E402
-from hx_regs import CTRL_COMMIT, CTRL_START, CTRL_STOP  # noqa: E402
+from hx_packets import DEFS  # noqa: E402
+from hx_regs import CTRL_COMMIT, CTRL_START, CTRL_STOP, IRQ_BITS  # noqa: E402
 from hx_top_config import (  # noqa: E402
     FRAME_PERIOD, FRAME_PERIOD8, FULL, IRQ_COMMIT_DONE, IRQ_COMMIT_REFUSED, PARALLEL, ConfigSession,
     check_all, full_rate_spacing, new_env, status_bits,
@@ -22,7 +23,7 @@ from hx_top_config import (  # noqa: E402
 from test_top import check_traffic, frame_keys  # noqa: E402
 
 # Every test runs at the full input rate, one frame per 12,288 cycles (49,152
-# at 8 bits). The large build is split six ways and the small build three ways
+# at 8 bits). The large build is split seven ways and the small build four ways
 # to keep each suite under about a quarter of an hour of simulation.
 LARGE_SHARES = [
     ["test_commit_mode_round_trip", "test_commit_interval_up_down"],
@@ -31,18 +32,20 @@ LARGE_SHARES = [
     ["test_commit_readout_held", "test_commit_interval_step", "test_commit_stop_restart"],
     ["test_start_stuck_counter", "test_output_held_slots"],
     ["test_commit_interval_boundary", "test_commit_target2_mode"],
+    ["test_commit_old_packet"],
 ]
 
 SUITES = [
     {"name": f"commit_large_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_large.f"],
      "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"], "tests": tests}
-    for share, tests in zip("abcdef", LARGE_SHARES)
+    for share, tests in zip("abcdefg", LARGE_SHARES)
 ] + [
     {"name": f"commit_small_{share}", "toplevel": "hx_xeng", "filelists": ["rtl/hx_xeng_small.f"],
      "checkers": True, "timeout_s": 1800, "units": ["hx_xeng"], "tests": tests}
     for share, tests in (("a", LARGE_SHARES[0] + LARGE_SHARES[1] + LARGE_SHARES[2]),
                          ("b", LARGE_SHARES[3] + LARGE_SHARES[4]),
-                         ("c", LARGE_SHARES[5]))
+                         ("c", LARGE_SHARES[5]),
+                         ("d", LARGE_SHARES[6]))
 ]
 
 # Measured CPU seconds per suite, which order the runner's work
@@ -203,6 +206,36 @@ async def test_commit_target2_mode(dut):
         (0, FULL, [2]), (1, PARALLEL, [2]), (2, PARALLEL, [1])]
     assert [i.region for i in integration.integrations()] == [0, 1, 0]
     check_traffic(env, integration, "target 2 across a mode commit")
+
+
+@cocotb.test()
+async def test_commit_old_packet(dut):
+    """G from 3 to 2 at t_c1 = 62, a second commit pending at 63, then a packet of t = 61, group 2: LATE."""
+    env, session, begin = await commit_session(dut, 306, dict(interval=0, groups=3))
+    regs = env.regs
+    three = session.config
+    two = three.copy(groups=2)
+    parallel = two.copy(mode=PARALLEL)
+    assert session.plan_commit(61, two) == 62
+    assert session.plan_commit(62, parallel) == 63
+    session.frames_at_rate(frame_keys(60, 2, 3) + frame_keys(62, 1, 2), begin)
+    old = InPacket(5, 2, 61, env.random_frame()[5])
+    session.send(old, begin + 7 * P + HALF + 1_000)
+    await session.commit(two, at=begin + 5 * P + HALF)
+    await session.commit(parallel, at=begin + 7 * P + HALF)
+    await session.finish()
+
+    late = await regs.read(f"COUNT[{DEFS['HX_EV_LATE']}]")
+    bad_group = await regs.read(f"COUNT[{DEFS['HX_EV_BAD_GROUP']}]")
+    irq = await regs.read("IRQ_STATUS")
+    assert (late, bad_group) == (1, 0), f"LATE counts {late} and BAD_GROUP {bad_group}, planned 1 and 0"
+    assert not irq & (1 << IRQ_BITS["BAD_PACKET"]), f"BAD_PACKET cause set, IRQ_STATUS 0x{irq:x}"
+
+    ingest, integration, _ = await check_all(session)
+    check_commits(ingest, session, [("done", 62), ("cancelled", 63)])
+    assert old.outcome == "LATE", f"model outcome {old.outcome}"
+    assert [(s[0], s[4], s[5]) for s in shapes(integration)] == [(60, 3, [1, 1, 1]), (61, 3, [1, 1, 1]),
+                                                                 (62, 2, [1, 1])]
 
 
 # ----------------------------------------------------------------------------
