@@ -170,6 +170,7 @@ module hx_ingest #(
   wire [ `HX_IN_LENGTH_W-1:0] field_length;
   wire [         `HX_T_W-1:0] field_t;
   wire                        header_after;
+  wire                        header_old;
   wire [           CFG_W-1:0] low_cfg;
   wire [         NUM_ANT-1:0] low_enable;
   wire [       SUB_CFG_W-1:0] low_sub;
@@ -272,18 +273,20 @@ module hx_ingest #(
       reject_event = `HX_EV_BAD_MAGIC;
     end else if (field_version != `HX_IN_VERSION) begin
       reject_event = `HX_EV_BAD_VERSION;
-    end else if (width_bad[side]) begin
+    end else if (width_bad[side] && !header_old) begin
       reject_event = `HX_EV_BAD_WIDTH;
-    end else if (ant_bad[side]) begin
+    end else if (ant_bad[side] && !header_old) begin
       reject_event = `HX_EV_BAD_ANTENNA;
-    end else if (group_bad[side]) begin
+    end else if (group_bad[side] && !header_old) begin
       reject_event = `HX_EV_BAD_GROUP;
-    end else if (length_bad[side]) begin
+    end else if (length_bad[side] && !header_old) begin
       reject_event = `HX_EV_BAD_LENGTH;
     end else if (!keep_ok) begin
       reject_event = `HX_EV_BAD_KEEP;
     end else if (in_last_reg) begin
       reject_event = `HX_EV_TRUNCATED;
+    end else if (header_old) begin
+      reject_event = `HX_EV_LATE;
     end else begin
       reject = 1'b0;
     end
@@ -817,6 +820,7 @@ module hx_ingest #(
       .anchor_next_t       (anchor_next_t),
       .header_t            (field_t),
       .header_after        (header_after),
+      .header_old          (header_old),
       .low_cfg             (low_cfg),
       .low_enable          (low_enable),
       .low_sub             (low_sub),
@@ -874,7 +878,7 @@ module hx_ingest #(
       events_next[beat_event_reg] = 1'b1;
     end
     events_next[`HX_EV_PKT_ACCEPTED]     = set_valid;
-    events_next[`HX_EV_LATE]             = decide_late || payload_late;
+    events_next[`HX_EV_LATE]             = events_next[`HX_EV_LATE] || decide_late || payload_late;
     events_next[`HX_EV_DUPLICATE]        = decide_duplicate;
     events_next[`HX_EV_UNANCHORED]       = decide_unanchored;
     events_next[`HX_EV_DROPPED_PKT]      = decide_dropped;

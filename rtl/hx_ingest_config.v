@@ -37,6 +37,7 @@ module hx_ingest_config #(
     // Header in stage 0
     input  wire [            `HX_T_W-1:0] header_t,
     output wire                           header_after,
+    output wire                           header_old,
     output wire [          `HX_CFG_W-1:0] low_cfg,
     output wire [            NUM_ANT-1:0] low_enable,
     output wire [          SUB_CFG_W-1:0] low_sub,
@@ -158,6 +159,8 @@ module hx_ingest_config #(
   reg  [     BEAM_W-1:0] high_beam_reg;
   reg                    boundary_valid_reg;
   reg  [        T_W-1:0] boundary_last_reg;
+  reg                    oldest_valid_reg;
+  reg  [        T_W-1:0] oldest_last_reg;
 
   reg                    pending_reg;
   reg                    wait_reg;
@@ -318,8 +321,19 @@ module hx_ingest_config #(
   end
 
   // t - t_c is t + ~(t_c - 1); a clear sign bit is at or after t_c
-  assign header_diff = header_t + ~boundary_last_now;
+  assign header_diff  = header_t + ~boundary_last_now;
   assign header_after = at_once || (boundary_valid_now && !header_diff[T_W-1]);
+
+  // Frames before the commit time ahead of the newest one have no
+  // configuration kept, and are all behind the high-water mark
+  wire           oldest_valid_now;
+  wire [T_W-1:0] oldest_last_now;
+  wire [T_W-1:0] oldest_diff;
+
+  assign oldest_valid_now = at_once ? 1'b0 : resolve ? boundary_valid_reg : oldest_valid_reg;
+  assign oldest_last_now = resolve ? boundary_last_reg : oldest_last_reg;
+  assign oldest_diff = header_t + ~oldest_last_now;
+  assign header_old = oldest_valid_now && oldest_diff[T_W-1];
 
   assign low_cfg = resolve ? high_cfg_reg : low_cfg_reg;
   assign low_enable = resolve ? high_enable_reg : low_enable_reg;
@@ -357,6 +371,8 @@ module hx_ingest_config #(
       high_beam_reg      <= {BEAM_W{1'b0}};
       boundary_valid_reg <= 1'b0;
       boundary_last_reg  <= {T_W{1'b0}};
+      oldest_valid_reg   <= 1'b0;
+      oldest_last_reg    <= {T_W{1'b0}};
       pending_reg        <= 1'b0;
       wait_reg           <= 1'b0;
       check_reg          <= 1'b0;
@@ -376,6 +392,7 @@ module hx_ingest_config #(
       low_beam_reg       <= beam_shadow;
       high_beam_reg      <= beam_shadow;
       boundary_valid_reg <= 1'b0;
+      oldest_valid_reg   <= 1'b0;
       pending_reg        <= 1'b0;
       wait_reg           <= 1'b0;
       check_reg          <= 1'b0;
@@ -404,6 +421,7 @@ module hx_ingest_config #(
         low_beam_reg       <= shadow_beam_now;
         high_beam_reg      <= shadow_beam_now;
         boundary_valid_reg <= 1'b0;
+        oldest_valid_reg   <= 1'b0;
       end else if (resolve) begin
         low_cfg_reg        <= high_cfg_reg;
         low_enable_reg     <= high_enable_reg;
@@ -421,6 +439,8 @@ module hx_ingest_config #(
         high_beam_reg      <= shadow_beam_now;
         boundary_valid_reg <= 1'b1;
         boundary_last_reg  <= boundary_last_now;
+        oldest_valid_reg   <= boundary_valid_reg;
+        oldest_last_reg    <= boundary_last_reg;
         pending_reg        <= 1'b1;
       end
 
