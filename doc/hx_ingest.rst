@@ -197,6 +197,12 @@ and SK values of each subarray. The interval field of
 the global configuration is always a copy of subarray 0's interval. A packet
 whose t is at or after t_c, in serial order, takes the high configuration,
 and every other packet the low one. Without a commit time both are the same.
+The unit also keeps the commit time before the newest, which is where the
+low configuration begins. A packet before it has no configuration kept, and
+its frame has left the window, because a commit is taken only after the
+first token at or after the last t_c has left. Such a packet skips the four
+configuration checks and is rejected at the header as ``LATE``, after the
+``tkeep`` and ``tlast`` checks of its header beat.
 The header checks (WIDTH, ANTENNA, GROUP, LENGTH), the payload length, the
 slot count and the completeness of a frame all follow that pick. Masks and
 intervals do not change how a packet is checked. They are carried to hx_dump.
@@ -220,12 +226,14 @@ The events that change the configuration are listed below.
 ===========================  ==================================================================
 Event                        Effect
 ===========================  ==================================================================
-Start                        Low and high become the shadow, every epoch toggles, t_c cleared,
+Start                        Low and high become the shadow, every epoch toggles, both t_c cleared,
                              pending commit cancelled, the values in force become the shadow
 Commit, no frame opened      Low and high become the new configuration, the named epochs
-                             toggle, and ``commit_done`` pulses without ``commit_pending``
+                             toggle, both t_c are cleared, and ``commit_done`` pulses without
+                             ``commit_pending``
 Commit, frames opened        Low becomes the old high, high becomes the new configuration,
-                             t_c is set as above, ``commit_pending`` rises
+                             the old t_c becomes the one before the newest, t_c is set as
+                             above, ``commit_pending`` rises
 Timed commit accepted        As a commit with frames opened, with t_c from ``commit_time``,
                              also when no frame has opened
 Timed commit refused         Nothing changes, ``commit_late`` is high with the ack
@@ -667,10 +675,6 @@ The specification leaves the following open, and the unit behaves as stated.
   queue, not when hx_dump takes it.
 * The token queue has eight entries, which holds six frame tokens and the stop
   marker.
-* Only the newest commit time is kept. A packet older than the commit time
-  before it is checked against the configuration that followed that older
-  commit. Such a packet is always behind the high-water mark, so its outcome
-  differs only when a header check fails first.
 * A commit is ignored unless the unit is running, and while another commit is
   pending. Packets before the first start are checked against the reset
   configuration and are ``STOPPED_PKT`` in any case.

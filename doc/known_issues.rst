@@ -260,11 +260,6 @@ reasoning, and have no failing test.
        so a machine with less memory may not route it, and nothing else of
        size can run beside it. hx_lta at the large build's size was not laid
        out.
-   * - Commit time of older frames
-     - hx_ingest keeps only the newest commit time. A packet older than the
-       commit before it is checked against the wrong configuration. Such a
-       packet is always late, so only its reject reason can differ. The
-       model has the same limit.
    * - Tokens of an earlier run
      - If tokens of a previous run are still queued after a start, their
        leaving sets ``ACTIVE_CONFIG`` to their configuration. The commit
