@@ -367,13 +367,15 @@ event 31, and a free one forwards the write. ``hx_csr`` decodes the window
 address and the antenna, and ``hx_csr_window`` decides the refusal or the
 forward combinationally in the same cycle. A forwarded write keeps the write
 channel (neither ``awready`` nor ``wready`` rises) until ``win_done``, and its
-OKAY response follows ``win_done`` by one cycle. A read of an antenna at or
-above ``NUM_ANT`` returns zero at once, and any other window read keeps the read
-channel until ``win_done`` and returns ``win_rdata``. Each side holds at most
-one access, and the port serves them one at a time, a waiting write before a
-waiting read. An access is offered from the cycle after it is decided, at the
-earliest two cycles after the previous ``win_done``, and its bank, beam,
-antenna, word and data are registers held until ``win_done``.
+OKAY response follows ``win_done`` by one cycle. The byte enables are not
+forwarded, because the banks store whole words and an unwritten byte would
+otherwise be lost. A read of an antenna at or above ``NUM_ANT`` returns zero at
+once, and any other window read keeps the read channel until ``win_done`` and
+returns ``win_rdata``. Each side holds at most one access, and the port serves
+them one at a time, a waiting write before a waiting read. An access is offered
+from the cycle after it is decided, at the earliest two cycles after the
+previous ``win_done``, and its bank, beam, antenna, word and data are registers
+held until ``win_done``.
 
 3.9 Rules chosen here
 ---------------------
@@ -402,8 +404,6 @@ The specification leaves the following open, and the unit behaves as stated.
   twice in ``COUNT[26]``.
 * CTRL.TIMED with START, or without COMMIT, does nothing, and ``commit_timed``
   is low after a START.
-* A window write takes the whole word and ignores the byte enables, because
-  the banks store whole words and an unwritten byte would otherwise be lost.
 * Bits 31:16 of a slope word are cleared by ``hx_csr`` on the way to hx_beam
   and on the way back, so they read zero whatever the bank holds.
 * A write to a window word of a missing antenna is answered OKAY even while the

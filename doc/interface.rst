@@ -208,8 +208,9 @@ may arrive in either order or together. A write takes effect in the cycle after
 both have been accepted, and its response follows. A read returns the register
 value of the cycle in which its address is accepted. When a read and a write to
 one register are accepted in the same cycle, the read returns the old value.
-Byte enables apply to RW registers. Control (``CTRL``) and write-one-to-clear
-bits act only on bytes whose enable is set.
+Byte enables apply to RW registers other than ``BEAM_WINDOW``, whose writes take
+the whole word. Control (``CTRL``) and write-one-to-clear bits act only on bytes
+whose enable is set.
 
 2.6 Beam stream ``m_axis_beam``
 -------------------------------
@@ -678,11 +679,12 @@ Address     Name                       Access  Reset               Fields
                                                                    i = 0 to 15 (shadow)
 0x240+4i    ``ACTIVE_WALSH_INDEX[i]``  RO      0                   Walsh indices in force, fields as
                                                                    ``WALSH_INDEX[i]``
-0x800-FFF   ``BEAM_WINDOW``            RW      not reset           Weight window of the shadow bank (6.4): word
-                                                                   0x800 + 0x200 b + 8 a holds the gains of beam b,
-                                                                   antenna a (7:0 X real, 15:8 X imaginary, 23:16
-                                                                   Y real, 31:24 Y imaginary), word 0x804 + 0x200 b
-                                                                   + 8 a its slope in bits 15:0
+0x800-FFF   ``BEAM_WINDOW``            RW      not reset           Weight window of the shadow bank (6.4), written
+                                                                   whole (2.5). Word 0x800 + 0x200 b + 8 a holds
+                                                                   the gains of beam b, antenna a (7:0 X real,
+                                                                   15:8 X imaginary, 23:16 Y real, 31:24 Y
+                                                                   imaginary), word 0x804 + 0x200 b + 8 a its
+                                                                   slope in bits 15:0
 ==========  =========================  ======  ==================  ===============================================
 
 Record states are coded FREE 0, ACCUM 1, CLOSING 2, READOUT 3. ``STATUS``

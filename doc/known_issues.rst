@@ -147,10 +147,6 @@ reasoning, and have no failing test.
      - The ownership proof of hx_ftbuf with the second reader runs on the
        small build only. The large build's antenna-half bit of the grant
        rule is checked in simulation only.
-   * - Weight window
-     - A window write takes the whole word and ignores the byte enables.
-       The refusal is decided in hx_csr alone, and hx_beam writes whatever
-       reaches its window port.
    * - Mutant stage on the CI machine
      - The CI run of 0c4d127 on the CI machine (8 cores) passed lint, the
        tests and coverage and stopped in ``make mutants`` with a Python
