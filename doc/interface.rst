@@ -207,10 +207,12 @@ The slave accepts one write and one read at a time. The write address and data
 may arrive in either order or together. A write takes effect in the cycle after
 both have been accepted, and its response follows. A read returns the register
 value of the cycle in which its address is accepted. When a read and a write to
-one register are accepted in the same cycle, the read returns the old value.
-Byte enables apply to RW registers other than ``BEAM_WINDOW``, whose writes take
-the whole word. Control (``CTRL``) and write-one-to-clear bits act only on bytes
-whose enable is set.
+one register are accepted in the same cycle, the read returns the old value. A
+read accepted at the edge after a write's acceptance returns the old value, and
+one accepted two or more edges after it returns the new value. Byte enables
+apply to RW registers other than ``BEAM_WINDOW``, whose writes take the whole
+word. Control (``CTRL``) and write-one-to-clear bits act only on bytes whose
+enable is set.
 
 2.6 Beam stream ``m_axis_beam``
 -------------------------------
