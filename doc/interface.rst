@@ -321,10 +321,10 @@ remaining beats are not written.
 3.4 Frame window
 ----------------
 
-The ingest unit holds at most two frames whose token has not yet left (the
-*window*). Each window entry is open or closed-waiting and holds the arrival
-bitmap of the antennas whose packets were accepted. A packet passes the frame checks as
-follows, in this order.
+The ingest unit holds at most two frames whose token has not yet entered the
+token queue (the *window*). Each window entry is open or closed-waiting and
+holds the arrival bitmap of the antennas whose packets were accepted. A packet
+passes the frame checks as follows, in this order.
 
 1. If the high-water mark is valid and the key is not later than it, the packet
    is ``LATE``.
@@ -334,7 +334,7 @@ follows, in this order.
 3. Otherwise the key names a new frame. The anchor rule (3.5) is applied first.
    When the window is full and the key is not later than the older entry, the
    packet is ``LATE``. When the window is full otherwise, the older entry closes and its
-   token leaves at once (it is the oldest).
+   token enters the token queue at once (it is the oldest).
 4. The new frame takes a free slot of the frame buffer, or two at 8 bits. If
    not enough are free, it is opened as dropped: ``FRAME_DROPPED`` is counted,
    its packets are counted as ``DROPPED_PKT`` and it will emit no token.
@@ -342,15 +342,15 @@ follows, in this order.
 An entry closes when its bitmap equals the enabled antennas (complete), when it
 has been open for ``CLOSE_TIMEOUT`` cycles (``FRAME_TIMEOUT`` is counted; the
 entry closes ``CLOSE_TIMEOUT`` + 1 cycles after the header decision that opened
-it, and a packet decided in that cycle is ``LATE``), when
-a packet for a third frame forces it (step 3), or on a stop. A closed entry
-emits its token as soon as no older entry is in the window, so tokens leave in
-key order. A closed-waiting entry keeps its bitmap and accepts no packet. When a
-token leaves (or a dropped entry closes in its turn), the high-water mark
-becomes that frame's key. ``FRAME_ACCEPTED`` is counted for every token, and
-``FRAME_INCOMPLETE`` for every token whose arrival bitmap differs from the
-enabled antennas. Every rule of this section uses the arrival bitmap, and the
-token carries the valid bitmap of 3.7 as its antenna mask.
+it, and a packet decided in that cycle is ``LATE``), when a packet for a third
+frame forces it (step 3), or on a stop. A closed entry emits its token as soon
+as no older entry is in the window, so tokens enter the token queue in key
+order. A closed-waiting entry keeps its bitmap and accepts no packet. When a
+token enters the token queue (or a dropped entry closes in its turn), the
+high-water mark becomes that frame's key. ``FRAME_ACCEPTED`` is counted for
+every token, and ``FRAME_INCOMPLETE`` for every token whose arrival bitmap
+differs from the enabled antennas. Every rule of this section uses the arrival
+bitmap, and the token carries the valid bitmap of 3.7 as its antenna mask.
 
 A frame opened by a packet whose payload later fails still exists, and can
 close with an empty bitmap. Its token is sent, and every product of that frame
@@ -381,10 +381,10 @@ opens the first frame at its first packet.
 The frame buffer holds six slots of one 4-bit frame each. A slot is FREE, FILL
 (owned by ingest), READY (closed, queued for compute) or COMPUTE (owned by the
 compute path). A slot goes from FREE to FILL when a frame opens, from FILL to
-READY when its token leaves, from READY to COMPUTE when the compute path starts
-that frame, and back to FREE after the last read of its last round. Slots reach
-COMPUTE in token order. An 8-bit frame takes any two FREE slots, which change
-state together (8.3).
+READY when its token enters the token queue, from READY to COMPUTE when the
+compute path starts that frame, and back to FREE after the last read of its last
+round. Slots reach COMPUTE in token order. An 8-bit frame takes any two FREE
+slots, which change state together (8.3).
 
 Six slots, rather than four, let four 4-bit frames wait behind an 8-bit frame
 in compute, which is what a switch from 8-bit to 4-bit samples at full rate
@@ -732,18 +732,18 @@ The beam registers follow the Walsh ones (6.4). ``BEAM_CTRL`` is a shadow
 register of global fields, applied by a START or COMMIT with the others. Every
 beam is off after reset. ``ACTIVE_BEAM_CTRL`` shows the values in force and
 changes together with ``ACTIVE_CONFIG``, and its BANK field is the bank of the
-newest token, or of the last START before the first token. ``BEAM_WINDOW``
-reaches the shadow bank, which is the bank that is not in force in the values
-that the last accepted START or COMMIT applied (``BEAM_STATUS.SHADOW_BANK``).
-A window write is answered SLVERR, ignored and counted as ``WINDOW_REFUSED``
-when that bank is in use (6.4), and ``BEAM_STATUS.SHADOW_BUSY`` shows whether it
-is. Window reads are never refused and return the shadow bank's word, a few
-cycles later than a register read. Bits 31:16 of a slope word read zero. In the
-small build the words of antennas 32 to 63 read zero, and writes to them are
-ignored and answered OKAY. Window words are not reset, so software writes a
-complete set (every word of every beam that it enables) before the bank is
-swapped in. BANK0_FRAMES and BANK1_FRAMES are set while a frame whose
-configuration names that bank holds a frame buffer slot.
+newest token taken by hx_dump, or of the last START before the first token.
+``BEAM_WINDOW`` reaches the shadow bank, which is the bank that is not in force
+in the values that the last accepted START or COMMIT applied
+(``BEAM_STATUS.SHADOW_BANK``). A window write is answered SLVERR, ignored and
+counted as ``WINDOW_REFUSED`` when that bank is in use (6.4), and
+``BEAM_STATUS.SHADOW_BUSY`` shows whether it is. Window reads are never refused
+and return the shadow bank's word, a few cycles later than a register read. Bits
+31:16 of a slope word read zero. In the small build the words of antennas 32 to
+63 read zero, and writes to them are ignored and answered OKAY. Window words are
+not reset, so software writes a complete set (every word of every beam that it
+enables) before the bank is swapped in. BANK0_FRAMES and BANK1_FRAMES are set
+while a frame whose configuration names that bank holds a frame buffer slot.
 
 ``ID`` identifies the block and its version. MAJOR and MINOR give the release
 of the block, which is 1.4, and IDENT holds the characters "HX" in ASCII. The
@@ -825,10 +825,12 @@ checks.
 If no frame has opened since the start, the commit takes effect at once (for
 the named subarrays only), and COMMIT_PENDING is not set. Otherwise COMMIT_PENDING is set
 from the cycle after the COMMIT until the cycle after the first token at or
-after t_c leaves hx_ingest. In that cycle ``ACTIVE_CONFIG``, the
-``ACTIVE_ANT`` registers and ``ACTIVE_SUB`` take the new values and the
-COMMIT_DONE interrupt cause is set. They always show the configuration of the
-newest token that has left hx_ingest, or of the start before the first one.
+after t_c is taken from the token queue by hx_dump. In that cycle
+``ACTIVE_CONFIG``, the ``ACTIVE_ANT`` registers and ``ACTIVE_SUB`` take the new
+values and the COMMIT_DONE interrupt cause is set. They always show the
+configuration of the newest token taken from the token queue by hx_dump, or of
+the start before the first one. A token held at a record handover (6.1) keeps
+the commit pending.
 
 Every token carries a configuration epoch bit per subarray. Every epoch toggles
 at a start, and the epoch of each named subarray toggles at every commit that
@@ -905,17 +907,17 @@ write, so that every chip of an array and the receivers can change at the same
 frame. hx_csr checks rules 1 to 10 and the pending commit as for any COMMIT, and
 then hx_ingest checks rule 11 when it takes the commit, between one and three
 cycles after the COMMIT write. t_new and m are those defined above, and t_new
-counts every frame opened up to and including that cycle. A timed COMMIT
-refused by rule 11 has the outcome of any refused COMMIT, set in the cycle in
-which hx_ingest refuses it. An accepted timed COMMIT is pending until the first
-token at or after t_c leaves hx_ingest, whether or not a frame has opened since
-the start, and every frame before t_c keeps the old configuration. CONFIG_ERROR
-and COMMIT_REFUSED are cleared when hx_ingest accepts a COMMIT, which for an
-untimed COMMIT is always the case. A COMMIT written before hx_ingest has
-decided the previous one, up to and including the cycle of that decision, is
-refused as while pending. An untimed COMMIT otherwise follows the rules above
-unchanged. Timed commits serve every configuration field, not only the
-Walsh values.
+counts every frame opened up to and including that cycle. A timed COMMIT refused
+by rule 11 has the outcome of any refused COMMIT, set in the cycle in which
+hx_ingest refuses it. An accepted timed COMMIT is pending until the first token
+at or after t_c is taken from the token queue by hx_dump, whether or not a frame
+has opened since the start, and every frame before t_c keeps the old
+configuration. CONFIG_ERROR and COMMIT_REFUSED are cleared when hx_ingest
+accepts a COMMIT, which for an untimed COMMIT is always the case. A COMMIT
+written before hx_ingest has decided the previous one, up to and including the
+cycle of that decision, is refused as while pending. An untimed COMMIT otherwise
+follows the rules above unchanged. Timed commits serve every configuration
+field, not only the Walsh values.
 
 The cases in which a COMMIT meets another event are listed below.
 
@@ -927,7 +929,8 @@ COMMIT while a commit is pending                Refused: no effect on the pendin
                                                 the COMMIT_REFUSED interrupt cause and event 26 are set
 COMMIT breaking a rule of the table above       Refused as while pending
 COMMIT in the cycle in which the pending        Refused, because COMMIT_PENDING is still set in that cycle
-commit's first token leaves
+commit's first token is taken from the token
+queue by hx_dump
 COMMIT with an illegal shadow configuration     Refused with CONFIG_ERROR only (no COMMIT_REFUSED, no
                                                 interrupt cause); the configuration in force stays. If a
                                                 commit is also pending or a rule is broken, both
@@ -1420,9 +1423,9 @@ Compute release of a slot still owed to        The slot stays in COMPUTE until h
 hx_beam                                        returns to FREE in the cycle after the later release
 Window write to the shadow bank while a        Refused (SLVERR, ``WINDOW_REFUSED``), weights unchanged
 frame of that bank holds a slot
-Window write after a swap COMMIT is accepted   Refused until the first token at or after t_c has left
-and before it takes effect                     hx_ingest and the older bank's frames have returned their
-                                               slots
+Window write after a swap COMMIT is accepted   Refused until the first token at or after t_c has been
+and before it takes effect                     taken from the token queue by hx_dump and the older
+                                               bank's frames have returned their slots
 STOP cancelling a pending swap                 Frames already opened with either bank keep it and keep it
                                                in use until their slots are FREE. The swap stays in the
                                                values of the last accepted COMMIT, so the window reaches
@@ -1547,7 +1550,8 @@ Signal                                                     Width       Meaning
 =========================================================  ==========  ==============================================
 ``fill_start``, ``fill_start_slot``                        1, 3        FREE to FILL (a frame opens)
 ``fill_start_pair``, ``fill_start_slot2``                  1, 3        Second slot of an 8-bit frame, FREE to FILL
-``fill_done``, ``fill_done_slot``                          1, 3        FILL to READY (its token leaves)
+``fill_done``, ``fill_done_slot``                          1, 3        FILL to READY (its token enters the
+                                                                       token queue)
 ``fill_done_pair``, ``fill_done_slot2``                    1, 3        Second slot, FILL to READY
 ``wr_valid``                                               1           Write two words
 ``wr_slot``, ``wr_ant``, ``wr_ch``, ``wr_pair``            3, 6, 2, 3  Slot (FILL), antenna, channel, word pair
