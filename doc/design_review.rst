@@ -362,8 +362,8 @@ one large-build suite per test, ``subarray_large_<test>``.
        that the old record just closed, and the token waits for that whole
        readout while every frame is dropped.
      - Medium
-     - A subarray without a current record opens in the lowest half in which
-       it can open at once.
+     - A subarray without a current record opens in a half in which it can
+       open at once.
      - ``subarray_*::test_split_under_traffic``,
        ``hx_dump_*::test_split_opens_at_once``
    * - 21

@@ -1122,13 +1122,11 @@ group the frame count and saturation flag. hx_dump handles each token in three s
 2. For every subarray s that has blocks in the token and no current record
    after step 1, choose the half h of its new record. A subarray that had a
    current record before the token opens in the other half. Any other
-   subarray opens in the lowest half in which it can open at once. Record (s,
-   h) can open when it is FREE and every other record of half h that is not
-   FREE has the token's mode and a mask that shares no block with the token's
-   mask of s. While any new record cannot open, the token is held and
-   ``TOKEN_HELD`` is counted once for it. A subarray without a record before
-   the token that can open in neither half takes the lowest half that allows
-   it first, with every choice made again each cycle.
+   subarray opens in a half in which it can open. Which of two such halves it
+   takes is free. Record (s, h) can open when it is FREE and every other
+   record of half h that is not FREE has the token's mode and a mask that
+   shares no block with the token's mask of s. While any new record cannot
+   open, the token is held and ``TOKEN_HELD`` is counted once for it.
 3. Open the new records, all in one cycle, mark the frame first for each
    subarray and group whose frame count in that subarray's record is zero, add
    one to those counts, and pass the frame on with each subarray's half and
@@ -1142,11 +1140,9 @@ fills, and ingest drops new frames and counts them. Frames already in the
 buffer are never lost. A record in ACCUM or CLOSING is never read, and records
 of one half that are not FREE never share a word.
 
-Integrations in which no frame was accepted are never started or sent. After a
-START every subarray with blocks opens in half 0, because every record is
-FREE. With subarray 0 holding every block and the others empty, the records
-of subarray 0 are the two regions of release 1.0 and alternate per started
-integration.
+Integrations in which no frame was accepted are never started or sent. With
+subarray 0 holding every block and the others empty, the records of subarray 0
+are the two regions of release 1.0 and alternate per started integration.
 
 A record passes from CLOSING to READOUT when every write of its frames has been
 acknowledged and no weight update is pending or running. A frame's completion (``frame_done``) counts against every

@@ -351,13 +351,6 @@ reasoning, and have no failing test.
        release 1.1 RTL, and on the release 1.2 RTL no hx_csr group is among
        the ten worst, whose slacks are all +375.1 ps or more), and hx_csr
        has no bound checker of its own.
-   * - Held token evaluation
-     - hx_dump evaluates a held token again every third cycle or later,
-       after any information request, where Interface 6.1 says the choice is
-       made again each cycle. When both halves become free within that
-       window, a new subarray takes half 0, not the half that freed first.
-       No test frees two records within a few cycles of a held token's
-       decision, so the half chosen in that case is not tested.
    * - CLOSING waits for weight updates
      - A record passes from CLOSING to READOUT only when no weight update is
        pending or running for any record, so its handover can wait a few
@@ -397,9 +390,12 @@ reasoning, and have no failing test.
    * - Half chosen by readout timing
      - When a new subarray can open in neither half at once, its half depends
        on which readout ends first. The transaction model raises
-       ``Undetermined`` there unless a test marks the case settled, so the
-       subarray tests keep to cases where the half follows from the
-       specification.
+       ``Undetermined`` there unless a test marks the case settled. Where a
+       new subarray can open in both halves, as after every START, Interface
+       6.1 leaves the half free, but the model takes half 0, as the block
+       does. ``subarray_*::test_target2_per_record`` compares the memory
+       traffic of each subarray and half with the model, so a design that
+       took half 1 there would fail it although it meets the specification.
    * - Memory errors with two subarrays in a half
      - The model places ID 0 memory errors by their order within a half, which
        is undetermined when two subarrays have records in one half.
