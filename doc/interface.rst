@@ -316,7 +316,8 @@ after a ``tlast`` beat is a new packet, whatever happened to the one before.
 After an ``OVERLONG`` packet the discarded beats are not checked further. If
 the packet's frame closes (by timeout or stop) while its payload is arriving,
 the packet is counted as ``LATE`` at its next beat, its bit stays clear and its
-remaining beats are not written.
+remaining beats are not written. A payload beat in the cycle in which its frame
+closes counts as after the close.
 
 3.4 Frame window
 ----------------
