@@ -908,8 +908,10 @@ write, so that every chip of an array and the receivers can change at the same
 frame. hx_csr checks rules 1 to 10 and the pending commit as for any COMMIT, and
 then hx_ingest checks rule 11 when it takes the commit, between one and three
 cycles after the COMMIT write. t_new and m are those defined above, and t_new
-counts every frame opened up to and including that cycle. A timed COMMIT refused
-by rule 11 has the outcome of any refused COMMIT, set in the cycle in which
+counts every frame opened up to and including that cycle. Whether a frame whose
+header beat comes within three cycles before the COMMIT takes effect counts in
+t_new is free. ``COMMIT_TC`` shows the t_c chosen. A timed COMMIT refused by
+rule 11 has the outcome of any refused COMMIT, set in the cycle in which
 hx_ingest refuses it. An accepted timed COMMIT is pending until the first token
 at or after t_c is taken from the token queue by hx_dump, whether or not a frame
 has opened since the start, and every frame before t_c keeps the old
