@@ -589,9 +589,10 @@ packet with the transaction model.
        were taken within about 4,100 cycles, their passes ran back to back,
        and the fourth found too little room and was dropped.
      - Medium
-     - The drop-free rate is the peak production rate, one beat in 8 cycles
-       in the small build and one in 16 in the large build, and the bound on
-       a slot's hold is the queue's drain (Interface, section 6.4).
+     - The drop-free rate is the production rate averaged over a pass, one
+       beat in 8 cycles in the small build and one in 16 in the large build,
+       and the bound on a slot's hold is the queue's drain (Interface, section
+       6.4).
      - ``beam_flow_small_*::test_finding32_hold_recovery``, at one beat in 8
        cycles after a memory hold, with no beam drop
    * - 33

@@ -1294,9 +1294,10 @@ beams. A pass never waits for ``m_axis_beam``.
 
 A pass takes at most the cycles in the table below from its start to its
 release of the frame's slots (8.12), measured by the tests on every frame. A
-pass produces at most one data beat in 16 cycles in the large build and one
-in 8 cycles in the small build, so a consumer that takes a beat at least that
-often never causes a drop, even after a hold of the frame stream.
+pass produces at most one data beat per 16 cycles in the large build and per 8
+cycles in the small build, on average over the pass, and beats can leave back
+to back. A consumer that takes a beat at least that often never causes a drop,
+even after a hold of the frame stream.
 
 =======================  =============  =============  =============  =============
 Figure                   Large, 4 bits  Large, 8 bits  Small, 4 bits  Small, 8 bits
