@@ -958,8 +958,9 @@ settings) change only while the block is stopped.
 ------------------
 
 Every counter is 32 bits, wraps, and is cleared by reset and by
-CLEAR_COUNTERS. Events that happen in one cycle in different units are each
-counted. The counters are listed below by index e; the macro names are
+CLEAR_COUNTERS. An event in the cycle in which CLEAR_COUNTERS clears the
+counters is not counted. Events that happen in one cycle in different units are
+each counted. The counters are listed below by index e; the macro names are
 ``HX_EV_*``.
 
 ====  ========================  ==============================================================
@@ -1412,6 +1413,7 @@ Memory error response and record handover      The error is recorded in its reco
 Reset with a memory response outstanding       The response is abandoned with the transaction; no
                                                counter, flag or interrupt cause survives the reset
 W1C and a new event on one bit                 The bit stays set, in ``IRQ_STATUS`` and in ``SK_STATUS``
+CLEAR_COUNTERS and an event in one cycle       The event is not counted (5.4)
 SK verdict and its frame's close in one cycle  The frame closes, and the verdict is applied to it in the
                                                token queue
 Pending SK verdict and its frame's token       The token waits at the head of the queue until the verdict
