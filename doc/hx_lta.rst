@@ -955,6 +955,16 @@ whole unit, and ``a_one_push``, ``a_read_in_push_order`` and
 address register takes the burst address with bit 0 inverted failed
 ``a_read_in_push_order`` in ``hx_lta_small::test_random_rmw``.
 
+The completion register of ``hx_lta_pack`` loads at every completed burst
+without looking at its own valid, which is safe only because the issue arbiter
+takes it within ``NUM_ENG`` cycles and a burst takes at least 64 cycles. An
+``hx_handshake_checker`` bound to its ``m_cmp`` port fails if a completion
+ever replaces one that is still held. Both lta suites pass with it. Two copies
+with planted faults (completions refused for 128 of every 256 cycles, with and
+without a payload load at every beat) were stopped first by
+``a_write_drained`` and ``a_write_in_push_order``, so this checker has not
+been seen to fire.
+
 The drain credits and the readout ring do not touch ``hx_lta_issue``, whose
 read data reservation now counts the RMW ring, so the harness is unchanged.
 Both tasks are bounded. ``make formal`` runs them. The results of a run of

@@ -154,3 +154,24 @@ bind hx_lta_axi hx_lta_axi_checker #(
     .rst     (rst),
     .reserved(readout_reserved_reg)
 );
+
+// The completion register reloads at every completed burst without waiting
+// for its ready, so a reload while it is held would lose a completion
+bind hx_lta_pack hx_handshake_checker #(
+    .WIDTH($bits(m_cmp_burst) + $bits(m_cmp_slot) + $bits(m_cmp_sub) + $bits(m_cmp_group) + 4)
+) u_cmp_checker (
+    .clk(clk),
+    .rst(rst),
+    .valid(m_cmp_valid),
+    .ready(m_cmp_ready),
+    .data({
+      m_cmp_burst,
+      m_cmp_first,
+      m_cmp_frame_set,
+      m_cmp_frame_end,
+      m_cmp_slot,
+      m_cmp_region,
+      m_cmp_sub,
+      m_cmp_group
+    })
+);
