@@ -140,14 +140,26 @@ coverage:
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
+# The macro models read are those of MACROS in syn/config.mk, as the flow
+# evaluates it for the build, so that elab fails where synthesis would. The
+# config is evaluated by a make of its own, named through CONFIG_MAKE and
+# without the caller's flags, because a line naming MAKE would also run
+# under make -n.
+CONFIG_MAKE := $(MAKE)
+
 elab:
 	$(call require,yosys)
 	$(call require_top)
 	@mkdir -p $(BUILD_DIR)/elab
 	@for build in $(BUILDS); do \
 	  echo "elab: $$build build"; \
+	  macros=$$(env -u MAKEFLAGS -u MAKELEVEL $(CONFIG_MAKE) --no-print-directory -s -f syn/config.mk \
+	    DESIGN=hx_xeng BUILD=$$build --eval 'flow-macros: ; @echo $$(MACROS)' flow-macros) || \
+	    { echo "elab: MACROS of syn/config.mk could not be read"; exit 1; }; \
+	  test -n "$$macros" || { echo "elab: MACROS of syn/config.mk is empty"; exit 1; }; \
 	  status=0; \
-	  HX_BUILD=$$build HX_ELAB_DIR=$(BUILD_DIR)/elab yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl >/dev/null 2>&1 || status=$$?; \
+	  HX_BUILD=$$build HX_MACROS="$$macros" HX_ELAB_DIR=$(BUILD_DIR)/elab \
+	    yosys -q -l $(BUILD_DIR)/elab/$$build.log -c syn/elab.tcl >/dev/null 2>&1 || status=$$?; \
 	  grep -E '^(elab:|hx_xeng/|Warning:|ERROR:)' $(BUILD_DIR)/elab/$$build.log || true; \
 	  if [ $$status -ne 0 ]; then echo "elab: $$build failed, see $(BUILD_DIR)/elab/$$build.log"; exit 1; fi; \
 	done

@@ -338,9 +338,14 @@ point mapping and the exclusions are described in Verification, section 11.
 
 ``syn/elab.tcl`` reads each whole build with ``read_slang`` as synthesis reads
 it: ``HX_USE_MACROS`` is defined, so that the RAM wrappers place every RAM
-above 4,096 bits on macros, and the macro models of ``syn/macros`` are black
-boxes. It then runs ``hierarchy -check -top hx_xeng`` and ``proc``, and fails
-on:
+above 4,096 bits on macros, and the macros are black boxes. The models read
+are those of the macros that ``MACROS`` in ``syn/config.mk`` names, the list
+from which the flow takes its LEF and liberty files. ``make elab`` evaluates
+the config for each build and passes the list to the script. A macro that a
+build instantiates and ``MACROS`` lacks stops the check with its name, as it
+would stop synthesis, and so does a name in ``MACROS`` without a model in
+``syn/macros``. The script then runs ``hierarchy -check -top hx_xeng`` and
+``proc``, and fails on:
 
 - any latch other than the enable latch of ``hx_clock_gate``;
 - any combinational loop, found by ``scc`` on the flattened design;

@@ -1,8 +1,9 @@
 # ============================================================================
 # elab.tcl : Yosys structural check of one shipped build
 # ============================================================================
-# Run from the repository root as HX_BUILD=large yosys -c syn/elab.tcl;
-# HX_ELAB_DIR sets the folder of the memory list (default build/elab).
+# Run from the repository root by make elab, which sets HX_BUILD and passes
+# the MACROS list of syn/config.mk in HX_MACROS. HX_ELAB_DIR sets the folder
+# of the memory list and the read log (default build/elab).
 
 set build $::env(HX_BUILD)
 set filelist rtl/hx_xeng_$build.f
@@ -10,21 +11,69 @@ if {[info exists ::env(HX_FILELIST)]} {
   set filelist $::env(HX_FILELIST)
 }
 
+set elab_dir build/elab
+if {[info exists ::env(HX_ELAB_DIR)]} {
+  set elab_dir $::env(HX_ELAB_DIR)
+}
+file mkdir $elab_dir
+
+# ----------------------------------------------------------------------------
+# Macros of the flow
+# ----------------------------------------------------------------------------
+# Only the macros that synthesis is given a liberty file for are read, so a
+# macro that the RTL instantiates and MACROS lacks stops this check as it
+# stops synthesis.
+if {![info exists ::env(HX_MACROS)] || [llength $::env(HX_MACROS)] == 0} {
+  error "elab: $build: HX_MACROS is empty, so the macros of syn/config.mk are unknown"
+}
+set macro_types [lsort -unique $::env(HX_MACROS)]
+set macro_files {}
+set macro_args {}
+foreach name $macro_types {
+  set path syn/macros/$name.v
+  if {![file isfile $path]} {
+    error "elab: $build: MACROS of syn/config.mk names $name, which has no model $path"
+  }
+  lappend macro_files $path
+  lappend macro_args --blackboxed-module $name
+}
+yosys log "elab: $build macros [join $macro_types {, }]"
+
 # ----------------------------------------------------------------------------
 # Read and elaborate
 # ----------------------------------------------------------------------------
 # The build is read as synthesis reads it: HX_USE_MACROS puts every RAM above
-# 4,096 bits behind the wrappers on macros, and the macro models of
-# syn/macros are black boxes.
-set macro_files [lsort [glob syn/macros/*.v]]
-set macro_types {}
-set macro_args {}
-foreach path $macro_files {
-  set name [file rootname [file tail $path]]
-  lappend macro_types $name
-  lappend macro_args --blackboxed-module $name
+# 4,096 bits behind the wrappers on macros, and the macro models are black
+# boxes. slang names every module it cannot find, and the names are taken
+# from its output, which is kept in <build>.read beside the log.
+set read_log $elab_dir/$build.read
+if {[catch {yosys tee -o $read_log read_slang -f $filelist --top hx_xeng -D HX_USE_MACROS \
+    {*}$macro_args {*}$macro_files}]} {
+  set handle [open $read_log]
+  set read_text [read $handle]
+  close $handle
+  set unknown {}
+  foreach {entry name} [regexp -all -inline {unknown module '([^']*)'} $read_text] {
+    lappend unknown $name
+  }
+  set unknown [lsort -unique $unknown]
+  set missing {}
+  set absent {}
+  foreach name $unknown {
+    if {[file isfile syn/macros/$name.v]} {
+      lappend missing $name
+    } else {
+      lappend absent $name
+    }
+  }
+  if {[llength $missing] > 0} {
+    yosys log "elab: $build instantiates [join $missing {, }], missing from MACROS of syn/config.mk"
+  }
+  if {[llength $absent] > 0} {
+    yosys log "elab: $build instantiates [join $absent {, }], with no module or macro model"
+  }
+  error "elab: $build: read_slang failed, see $read_log"
 }
-yosys read_slang -f $filelist --top hx_xeng -D HX_USE_MACROS {*}$macro_args {*}$macro_files
 yosys hierarchy -check -top hx_xeng
 yosys proc
 
@@ -80,11 +129,6 @@ yosys select -clear
 # may hold more than 4,096 bits. Arrays that read_slang splits into single
 # registers (those with a reset) are not memories and are not seen here.
 yosys memory_collect
-set elab_dir build/elab
-if {[info exists ::env(HX_ELAB_DIR)]} {
-  set elab_dir $::env(HX_ELAB_DIR)
-}
-file mkdir $elab_dir
 set mem_list $elab_dir/$build.mems
 yosys tee -q -o $mem_list select -list t:\$mem_v2
 set handle [open $mem_list]
