@@ -11,6 +11,11 @@ BUILD_DIR   := build
 PYTHON      ?= python3
 TEST_ARGS   ?=
 
+# syn/config.mk is evaluated by a make of its own, without the caller's
+# flags. It is named through CONFIG_MAKE because a recipe line that names
+# MAKE runs even under make -n.
+CONFIG_MAKE := $(MAKE)
+
 RTL_FILES     = $(sort $(wildcard rtl/*.v))
 CHECKER_FILES = $(sort $(wildcard dv/checkers/*.sv))
 MODEL_FILES   = $(sort $(wildcard dv/protocol/*.m))
@@ -141,12 +146,7 @@ coverage:
 # Elaboration check
 # ----------------------------------------------------------------------------
 # The macro models read are those of MACROS in syn/config.mk, as the flow
-# evaluates it for the build, so that elab fails where synthesis would. The
-# config is evaluated by a make of its own, named through CONFIG_MAKE and
-# without the caller's flags, because a line naming MAKE would also run
-# under make -n.
-CONFIG_MAKE := $(MAKE)
-
+# evaluates it for the build, so that elab fails where synthesis would.
 elab:
 	$(call require,yosys)
 	$(call require_top)
@@ -239,22 +239,32 @@ FLOW_HOME   ?= /opt/orfs/flow
 SYN_DIR     := $(BUILD_DIR)/syn
 DESIGN      ?= hx_tile
 UNIT        ?=
+BUILD       ?= small
 TILE_DIM    ?= 4
+BEAMS       ?= 4
 NUM_CORES   ?= 4
 
 # Yosys abc hangs with a long TMPDIR and TERM unset, so both are pinned here.
 ORFS = TMPDIR=/tmp TERM=$${TERM:-dumb} $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(NUM_CORES) \
-  TILE_DIM=$(TILE_DIM)
+  TILE_DIM=$(TILE_DIM) BEAMS=$(BEAMS)
+
+# Results folder of design $(1) in build $(2), as syn/config.mk names it
+flow_name = $(shell env -u MAKEFLAGS -u MAKELEVEL $(CONFIG_MAKE) --no-print-directory -s \
+  -f syn/config.mk DESIGN=$(1) BUILD=$(2) TILE_DIM=$(TILE_DIM) BEAMS=$(BEAMS) \
+  --eval 'flow-name: ; @echo $$(DESIGN_NICKNAME)' flow-name)
+
+# A unit is synthesized in BUILD, and the whole block in each of BUILDS
+SYNTH_RUNS = $(if $(filter-out hx_xeng,$(UNIT)),$(UNIT):$(BUILD),$(addprefix hx_xeng:,$(BUILDS)))
 
 synth:
 	$(call require,yosys openroad)
 	$(call require_top)
 	@mkdir -p $(SYN_DIR)
 	@$(PYTHON) syn/report.py script synth > $(SYN_DIR)/synth_corners.tcl
-	@for target in $(if $(UNIT),$(UNIT):$(firstword $(BUILDS)),$(addprefix hx_xeng:,$(BUILDS))); do \
-	  design=$${target%:*}; build=$${target#*:}; \
-	  case $$design in hx_xeng) name=$${design}_$$build ;; hx_tile) name=hx_tile_dim$(TILE_DIM) ;; *) name=$$design ;; esac; \
+	@for target in $(foreach run,$(SYNTH_RUNS),$(run):$(call flow_name,$(word 1,$(subst :, ,$(run))),$(word 2,$(subst :, ,$(run))))); do \
+	  design=$${target%%:*}; rest=$${target#*:}; build=$${rest%%:*}; name=$${rest#*:}; \
+	  test -n "$$name" || { echo "synth: syn/config.mk names no results folder for $$design"; exit 1; }; \
 	  echo "synth: $$name"; \
 	  log=$(SYN_DIR)/$$name.log; \
 	  { $(ORFS) DESIGN=$$design BUILD=$$build synth && \
@@ -267,12 +277,13 @@ synth:
 pnr:
 	$(call require,yosys openroad klayout)
 	@mkdir -p $(SYN_DIR)
-	@name=$(DESIGN)$(if $(filter hx_tile,$(DESIGN)),_dim$(TILE_DIM)); \
+	@name=$(call flow_name,$(DESIGN),$(BUILD)); \
+	test -n "$$name" || { echo "pnr: syn/config.mk names no results folder for $(DESIGN)"; exit 1; }; \
 	echo "pnr: $$name"; \
 	log=$(SYN_DIR)/$$name.log; \
 	$(PYTHON) syn/report.py script finish > $(SYN_DIR)/finish_corners.tcl; \
-	{ $(ORFS) DESIGN=$(DESIGN) finish && \
-	  $(ORFS) DESIGN=$(DESIGN) run RUN_SCRIPT=$(CURDIR)/$(SYN_DIR)/finish_corners.tcl \
+	{ $(ORFS) DESIGN=$(DESIGN) BUILD=$(BUILD) finish && \
+	  $(ORFS) DESIGN=$(DESIGN) BUILD=$(BUILD) run RUN_SCRIPT=$(CURDIR)/$(SYN_DIR)/finish_corners.tcl \
 	    RUN_LOG_NAME_STEM=6_corners; } > $$log 2>&1 || \
 	  { tail -20 $$log; echo "pnr: $$name failed, see $$log"; exit 1; }; \
 	$(PYTHON) syn/report.py summary finish $(SYN_DIR) $$name

@@ -688,19 +688,45 @@ way each is built are given in the following table.
 ``hx_tile`` takes its reduced size from the ``DIM`` parameter, so no
 wrapper is needed. A tile cell maps to 1,873 cells, and ``DIM`` = 8
 synthesizes to 128,597 cells (``make synth UNIT=hx_tile TILE_DIM=8``), so
-``DIM`` = 4 is the largest square tile under 40,000 cells. ``make synth`` runs the builds named in ``BUILDS`` (both
-by default), and ``make pnr`` runs ``DESIGN`` (``hx_tile`` by default).
-``NUM_CORES`` (default 4) sets the OpenROAD threads.
+``DIM`` = 4 is the largest square tile under 40,000 cells. ``make synth``
+runs the whole block in the builds named in ``BUILDS`` (both by default).
+``make synth UNIT=<design>`` runs one unit, and ``make pnr`` runs ``DESIGN``
+(``hx_tile`` by default). Both take the unit in the build named by ``BUILD``,
+which is ``small`` unless given on the command line and does not follow
+``BUILDS``, so ``hx_lta`` and ``hx_beam`` are built as the table gives them.
+``BUILD=large`` gives ``hx_lta`` four engines and ``hx_beam`` 64 antennas.
+``hx_tile`` does not depend on the build. ``NUM_CORES`` (default 4) sets the
+OpenROAD threads.
 
 ``hx_beam`` is taken alone, with the files ``rtl/hx_beam*.v`` and the common
-wrappers, at the small build's 32 antennas. The make variable ``BEAMS``
+wrappers, at the antenna count of ``BUILD``. The make variable ``BEAMS``
 (default 4) is passed to the block's ``BEAMS`` parameter, which sets the
-beams that the tree builds. A full-size block that synthesizes to more than 40,000 cells is laid out at
-a reduced ``BEAMS`` (``make pnr DESIGN=hx_beam BEAMS=2``), so the synthesis
-cell count of ``make synth UNIT=hx_beam`` decides the value. Runs with any
-``BEAMS`` write the folders ``build/syn/*/asap7/hx_beam``, so a later run with another
-``BEAMS`` replaces the results of the earlier one. No ``hx_beam`` run has
-been made yet.
+beams that the tree builds. A full-size block that synthesizes to more than
+40,000 cells is laid out at a reduced ``BEAMS`` (``make pnr DESIGN=hx_beam
+BEAMS=2``), so the synthesis cell count of ``make synth UNIT=hx_beam``
+decides the value. No ``hx_beam`` run has been made yet.
+
+Each run writes its logs, reports and results under
+``build/syn/*/asap7/<name>/base`` and its own log to
+``build/syn/<name>.log``. The name is the ``DESIGN_NICKNAME`` of
+``syn/config.mk``, and it holds every make variable that changes the
+netlist, as given in the following table. The flow synthesizes again only
+when a source file is newer than the netlist, not when a define or a top
+parameter changes, so runs that differ in these variables must not share a
+folder. ``make synth`` and ``make pnr`` take the name from the config, so a
+layout uses the netlist of its own build, ``BEAMS`` and ``DIM``. Runs with
+another ``BEAMS`` write a folder of their own (``hx_beam_small_beams4`` and
+``hx_beam_small_beams2``), and both results are kept.
+
+===========  ====================================  ========================
+``DESIGN``   Results folder                        Default
+===========  ====================================  ========================
+``hx_tile``  ``hx_tile_dim<TILE_DIM>``             ``hx_tile_dim4``
+``hx_lta``   ``hx_lta_<BUILD>``                    ``hx_lta_small``
+``hx_beam``  ``hx_beam_<BUILD>_beams<BEAMS>``      ``hx_beam_small_beams4``
+``hx_xeng``  ``hx_xeng_<build>``, one per build    ``hx_xeng_large``,
+             of ``BUILDS``                         ``hx_xeng_small``
+===========  ====================================  ========================
 
 8.2 Constraints
 ---------------
@@ -763,8 +789,11 @@ Setting                   Value                                  Reason
 ``ADDER_MAP_FILE``        empty                                  no adder cell mapping
 ``CORNER``, ``CORNERS``   ``WC``, ``WC BC``                      setup at slow, hold at both
 ``VERILOG_DEFINES``       ``HX_ASAP7``, ``HX_USE_MACROS``        ICG cell, SRAM macros
-``VERILOG_TOP_PARAMS``    ``NUM_ANT 32 BEAMS $(BEAMS)`` for      small build, beams of a
-                          ``hx_beam``                            reduced layout
+``VERILOG_TOP_PARAMS``    ``NUM_ANT`` of ``BUILD`` (32 small)    antennas of the build, beams
+                          and ``BEAMS $(BEAMS)`` for             of a reduced layout
+                          ``hx_beam``
+``DESIGN_NICKNAME``       design with ``DIM``, build or          one results folder per
+                          ``BEAMS`` (section 8.1)                netlist
 ``ADDITIONAL_LEFS/LIBS``  ``fakeram7`` and ``fakeregfile``       sizes of ``hx_ram_macro``
 ``MACRO_PLACE_HALO``      2 2                                    platform macros
 ``GDS_ALLOW_EMPTY``       ``fake.*``                             macros have no layout

@@ -2,6 +2,9 @@
 # config.mk : OpenROAD flow setup for the Holbrook-XENG blocks
 # ============================================================================
 # Passed as DESIGN_CONFIG, with DESIGN set to hx_tile, hx_lta, hx_beam or hx_xeng.
+# The results folder (DESIGN_NICKNAME) names every make variable that changes
+# the netlist, because the flow does not synthesize again when only the
+# defines or top parameters change.
 
 DESIGN       ?= hx_tile
 BUILD        ?= small
@@ -36,7 +39,7 @@ export VERILOG_TOP_PARAMS = DIM $(TILE_DIM)
 export CORE_UTILIZATION   = 45
 export PLACE_DENSITY      = 0.60
 else ifeq ($(DESIGN),hx_lta)
-export DESIGN_NICKNAME    = hx_lta
+export DESIGN_NICKNAME    = hx_lta_$(BUILD)
 export VERILOG_FILES      = $(COMMON_RTL) $(sort $(wildcard $(RTL_DIR)/hx_lta*.v))
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.60
@@ -56,11 +59,11 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* I*xp*_AS
 export CTS_ARGS           = -sink_clustering_enable -repair_clock_nets \
                             -distance_between_buffers 5 -sink_buffer_max_cap_derate 0.1
 else ifeq ($(DESIGN),hx_beam)
-# Small-build antenna count. BEAMS sets the beams that the tree builds, so a
-# reduced layout can take fewer lanes of multipliers and accumulators.
-export DESIGN_NICKNAME    = hx_beam
+# BEAMS sets the beams that the tree builds, so a reduced layout can take
+# fewer lanes of multipliers and accumulators.
+export DESIGN_NICKNAME    = hx_beam_$(BUILD)_beams$(BEAMS)
 export VERILOG_FILES      = $(COMMON_RTL) $(sort $(wildcard $(RTL_DIR)/hx_beam*.v))
-export VERILOG_TOP_PARAMS = NUM_ANT 32 BEAMS $(BEAMS)
+export VERILOG_TOP_PARAMS = NUM_ANT $(BUILD_ANTENNAS) BEAMS $(BEAMS)
 export CORE_UTILIZATION   = 40
 export PLACE_DENSITY      = 0.60
 else ifeq ($(DESIGN),hx_xeng)
@@ -73,7 +76,12 @@ else
 $(error config.mk: unknown DESIGN $(DESIGN), expected hx_tile, hx_lta, hx_beam or hx_xeng)
 endif
 
-BUILD_DEFINE = $(if $(filter large,$(BUILD)),HX_BUILD_LARGE,HX_BUILD_SMALL)
+ifneq ($(words $(BUILD))$(filter small large,$(BUILD)),1$(strip $(BUILD)))
+$(error config.mk: unknown BUILD $(BUILD), expected small or large)
+endif
+
+BUILD_DEFINE   = $(if $(filter large,$(BUILD)),HX_BUILD_LARGE,HX_BUILD_SMALL)
+BUILD_ANTENNAS = $(if $(filter large,$(BUILD)),64,32)
 
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export VERILOG_DEFINES      = -D HX_ASAP7 -D HX_USE_MACROS -D $(BUILD_DEFINE)
