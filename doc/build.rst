@@ -925,7 +925,10 @@ The ``hx_lta`` layout (``make pnr DESIGN=hx_lta``, small build, one engine)
 is of the release 1.1 RTL, on a copy of main at a5b4919, with the config of
 the release 1.0 layout. It routed every net with no DRC violation at 44.1%
 utilization, and checked 730 data inputs and 1,229 outputs for both port
-delays. Its worst setup path at WC (+25.9 ps) runs from the input
+delays. These are the ports of the one-engine unit, since Yosys
+(``read_slang`` of the unit's files at a5b4919 and at the present RTL, run
+by hand) counts 730 data inputs and 1,229 outputs besides ``clk`` with
+``HX_BUILD_SMALL``, and 1,030 and 1,235 with ``HX_BUILD_LARGE``. Its worst setup path at WC (+25.9 ps) runs from the input
 ``s_rd_len`` to the output ``s_rd_ready``, a path through the unit between
 two port delays, and its worst hold path at BC (+20.2 ps) from the AXI
 unit's last-beat flop to the readout ring. The run took 3 hours 31 minutes

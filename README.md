@@ -183,9 +183,9 @@ The layouts are of the release 1.1 RTL, which neither laid-out unit has
 changed since. `hx_tile` is
 laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
 cell maps to 1,873 cells and `DIM` = 8 is already 128,597 cells. `hx_lta` is
-laid out whole at the small build's size (one engine, 44,845 cells after
-synthesis, a little above the 40,000-cell guide, because it has no reduced
-size). Both layouts use one config and one SDC, in which every port delay is
+laid out whole at the small build's size (one engine, as its port count
+shows, 44,845 cells after synthesis, a little above the 40,000-cell guide,
+because it has no reduced size). Both layouts use one config and one SDC, in which every port delay is
 referred to a register clock pin inside the block (Build and Test, section
 8.2). For `hx_lta` the config adds clock tree settings and allows the ASAP7
 hold buffers, without which hold repair at its 2,300 or so register-file
