@@ -147,10 +147,6 @@ reasoning, and have no failing test.
      - The ownership proof of hx_ftbuf with the second reader runs on the
        small build only. The large build's antenna-half bit of the grant
        rule is checked in simulation only.
-   * - Weight window
-     - A window write takes the whole word and ignores the byte enables.
-       The refusal is decided in hx_csr alone, and hx_beam writes whatever
-       reaches its window port.
    * - Mutant stage on the CI machine
      - The CI run of 0c4d127 on the CI machine (8 cores) passed lint, the
        tests and coverage and stopped in ``make mutants`` with a Python
@@ -260,11 +256,6 @@ reasoning, and have no failing test.
        so a machine with less memory may not route it, and nothing else of
        size can run beside it. hx_lta at the large build's size was not laid
        out.
-   * - Commit time of older frames
-     - hx_ingest keeps only the newest commit time. A packet older than the
-       commit before it is checked against the wrong configuration. Such a
-       packet is always late, so only its reject reason can differ. The
-       model has the same limit.
    * - Tokens of an earlier run
      - If tokens of a previous run are still queued after a start, their
        leaving sets ``ACTIVE_CONFIG`` to their configuration. The commit
@@ -355,13 +346,6 @@ reasoning, and have no failing test.
        release 1.1 RTL, and on the release 1.2 RTL no hx_csr group is among
        the ten worst, whose slacks are all +375.1 ps or more), and hx_csr
        has no bound checker of its own.
-   * - Held token evaluation
-     - hx_dump evaluates a held token again every third cycle or later,
-       after any information request, where Interface 6.1 says the choice is
-       made again each cycle. When both halves become free within that
-       window, a new subarray takes half 0, not the half that freed first.
-       No test frees two records within a few cycles of a held token's
-       decision, so the half chosen in that case is not tested.
    * - CLOSING waits for weight updates
      - A record passes from CLOSING to READOUT only when no weight update is
        pending or running for any record, so its handover can wait a few
@@ -401,9 +385,12 @@ reasoning, and have no failing test.
    * - Half chosen by readout timing
      - When a new subarray can open in neither half at once, its half depends
        on which readout ends first. The transaction model raises
-       ``Undetermined`` there unless a test marks the case settled, so the
-       subarray tests keep to cases where the half follows from the
-       specification.
+       ``Undetermined`` there unless a test marks the case settled. Where a
+       new subarray can open in both halves, as after every START, Interface
+       6.1 leaves the half free, but the model takes half 0, as the block
+       does. ``subarray_*::test_target2_per_record`` compares the memory
+       traffic of each subarray and half with the model, so a design that
+       took half 1 there would fail it although it meets the specification.
    * - Memory errors with two subarrays in a half
      - The model places ID 0 memory errors by their order within a half, which
        is undetermined when two subarrays have records in one half.
