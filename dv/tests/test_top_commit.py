@@ -56,9 +56,11 @@ COST_S = {
     "commit_large_d": 168,
     "commit_large_e": 165,
     "commit_large_f": 129,
+    "commit_large_g": 39,
     "commit_small_a": 128,
     "commit_small_b": 109,
     "commit_small_c": 41,
+    "commit_small_d": 13,
 }
 for suite in SUITES:
     if suite["name"] in COST_S:
