@@ -929,14 +929,16 @@ Module                  Suites                                 Checks
                                                                target 2, and 8-bit saturation at interval 10,
                                                                with words that end the integration exactly on
                                                                2^31 - 1 and one past it
-``test_top_commit.py``  ``commit_small_a`` to ``_c``,          Mode, interval, group count, enable and width
-                        ``commit_large_a`` to ``_f``           commits under traffic, interval commits with t_new
+``test_top_commit.py``  ``commit_small_a`` to ``_d``,          Mode, interval, group count, enable and width
+                        ``commit_large_a`` to ``_g``           commits under traffic, interval commits with t_new
                                                                on and just before a boundary, target 2 across a
                                                                mode commit, the epoch case with t_c = 2^n, a
                                                                commit held at the region handover, stop and
                                                                restart, a stuck counter after a start, the
-                                                               output held past the slot count, and the
-                                                               COMMIT_PENDING, COMMIT_REFUSED and interrupt rules
+                                                               output held past the slot count, the
+                                                               COMMIT_PENDING, COMMIT_REFUSED and interrupt
+                                                               rules, and a packet older than the commit before
+                                                               the newest one (section 5.6)
 ``test_top_tpg.py``     ``top_tpg_small``,                     Both patterns and widths bit-exact, the rotation
                         ``top_tpg_large_a`` and ``_b``         rule checked from the output alone, antenna
                                                                enables, external packets discarded and counted,
@@ -1607,6 +1609,59 @@ NumPy (hx_beam datasheet, sections 13 and 12.8), ``ftbuf_*`` the owed slots,
 the grant rule and the beam read port, ``hx_compute_*`` the hand-off,
 ``hx_csr_*`` the beam registers, rule 12, the swap and the window refusal, and
 ``ingest_*`` the beam fields on every token and ``bank_frames``.
+
+5.6 Packets older than the configurations kept
+----------------------------------------------
+
+Ingest keeps the configurations of every t from the t_c of the commit before
+the newest accepted one (Interface Specification, section 5.3). A packet of
+an older t is counted ``LATE`` after the MAGIC, VERSION and header-beat
+``tkeep`` and ``tlast`` checks, and every other packet is checked against the
+configuration of its own t. ``IngestRef`` and ``IngestModel`` apply this
+rule, and the model self-check works one case by hand
+(``check_commit_older_packets``). The tests are listed below.
+
+===================================  ==========================  ===============================================
+Test                                 Suites                      Stimulus and checks
+===================================  ==========================  ===============================================
+``test_commit_old_packets``          ``ingest_small``,           G = 3 with frames 40 and 41 in every group, G = 2
+                                     ``ingest_large``            from t_c = 42, then commits at t_c = 44 (G = 3,
+                                                                 n = 2) and 48. While the second is pending, a
+                                                                 valid packet of t = 41 and group 2 and one with a
+                                                                 bad WIDTH are ``LATE``, and header faults give
+                                                                 ``BAD_KEEP``, ``TRUNCATED`` and ``BAD_MAGIC``.
+                                                                 Packets of t = 42 and 43 are rejected by the
+                                                                 configuration of t = 42, group 2 included. After
+                                                                 the second commit t = 41 stays ``LATE``, and with
+                                                                 the third pending t = 42 and 43 are ``LATE`` and
+                                                                 t = 44 is checked. The event counts are compared
+                                                                 with the model after each step
+``test_timed_commit_old_packets``    ``ingest_small``,           The same with the second and third commits timed
+                                     ``ingest_large``
+``test_commit_old_packet``           ``commit_small_d``,         G from 3 to 2 at t_c = 62, a second commit
+                                     ``commit_large_g``          pending at 63, then a valid packet of t = 61 and
+                                                                 group 2. ``COUNT[10]`` must read 1,
+                                                                 ``COUNT[5]`` 0 and ``IRQ_STATUS.BAD_PACKET``
+                                                                 clear, and every output packet and counter must
+                                                                 match the model
+===================================  ==========================  ===============================================
+
+The tests were run with ``dv/run_tests.py`` (the runner of ``make test``) and
+the bound checkers, first on the RTL of commit 4d75233, in which hx_ingest kept
+one commit time, and then on the RTL that keeps the commit time before the
+newest. On the first, every new test failed with ``BAD_GROUP`` or
+``BAD_WIDTH`` counted where the model gives ``LATE``, ``BAD_KEEP`` or
+``TRUNCATED``. The results are listed below, with the CPU time of each suite
+on the second RTL.
+
+==================  =================  ==================  ========  ================
+Suite               New tests, before  Whole suite, after  CPU time  Simulated cycles
+==================  =================  ==================  ========  ================
+``ingest_small``    0 of 2 passed      57 of 57 passed     27 s      not recorded
+``ingest_large``    0 of 2 passed      57 of 57 passed     59 s      not recorded
+``commit_small_d``  0 of 1 passed      1 of 1 passed       13 s      112,942
+``commit_large_g``  0 of 1 passed      1 of 1 passed       39 s      119,836
+==================  =================  ==================  ========  ================
 
 6 Not Tested
 ============
