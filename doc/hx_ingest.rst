@@ -760,8 +760,8 @@ runner of ``make test``.
 ================  =====  ===========================================================
 Suite             Tests  Covers
 ================  =====  ===========================================================
-``ingest_large``  55     Complete frames, every header and payload rejection,
-``ingest_small``  55     timeout, timeout and stop under a packet, straggler after
+``ingest_large``  57     Complete frames, every header and payload rejection,
+``ingest_small``  57     timeout, timeout and stop under a packet, straggler after
                          timeout, duplicate behind an open frame, third frame, drops
                          with tokens or slots held, anchor and quorum, restart with
                          an earlier t, t across 2^32, reset in mid-packet with a
@@ -791,7 +791,8 @@ Suite             Tests  Covers
                          a timed and an untimed t_c and through a commit at
                          once, ``bank_frames`` for an open frame, a queued
                          frame, frames of both banks across a swap and after
-                         compute releases them
+                         compute releases them, packets older than the commit
+                         time before the newest, untimed and timed
 ``ftbuf_large``   19     Ownership errors, READY order, release and request in one
 ``ftbuf_small``   19     cycle, writes and reads every cycle on two slots, reset
                          under reads and writes, paired ownership, random requests,
@@ -829,6 +830,12 @@ bank set, and with every slot FREE and no ``fill_start`` in this cycle or the
 one before no bit may be set. The ingest checker adds ``a_token_bank`` (a token
 at the queue head has its bank's bit set), ``a_bank_frames_reset`` and the
 cover point ``c_both_banks``.
+
+With the commit time before the newest kept in ``hx_ingest_config``,
+``ingest_large`` and ``ingest_small`` passed 57 of 57 each with the bound
+checkers, run with ``dv/run_tests.py --suite 'ingest_*' -j 2``. The two new
+tests (``test_commit_old_packets`` and ``test_timed_commit_old_packets``)
+failed on the RTL that kept one commit time.
 
 For release 1.4, ``ingest_large`` and ``ingest_small`` passed 55 of 55 each with
 the bound checkers enabled, run with ``dv/run_tests.py --suite ingest_small``

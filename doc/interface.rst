@@ -818,8 +818,8 @@ takes the new one, in whatever order the frames open and close. The header check
 (WIDTH, ANTENNA, GROUP, LENGTH) and the completeness of its frame use the
 configuration of the packet's own t, so the two frames of the window can carry
 different configurations. The block keeps the configurations of every t from
-the t_c of the commit before the newest accepted one (a commit that takes
-effect at once has no t_c). A packet of an older t is behind the high-water
+the t_c of the commit before the newest one accepted since the start (a commit
+that takes effect at once has no t_c). A packet of an older t is behind the high-water
 mark, and it is counted ``LATE`` without the WIDTH, ANTENNA, GROUP and LENGTH
 checks.
 
