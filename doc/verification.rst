@@ -1099,7 +1099,9 @@ two tests of the table, in suites ``subarray_large_cover`` and
 ``subarray_small_cover``, written to reach two cover points), with their session, memory hooks and checks in
 ``subarray_support.py``. Each large-build test is a suite of its own,
 ``subarray_large_<test>``, on the shared large model, and the small build runs
-them in ``subarray_small`` and ``subarray_small_hold_a`` to ``_c``. Every test
+them in ``subarray_small`` and ``subarray_small_hold_a`` to ``_c``.
+``test_queued_count_clear`` is in ``test_top_readout_clear.py``, and its
+small-build suite is ``subarray_small_queued_count_clear``. Every test
 starts from random flops with a falling ``rst_n``, takes every expected packet
 and counter from the transaction model and NumPy, checks every burst against
 the model's records with the readout monitor, and compares all 28 event
@@ -1142,6 +1144,13 @@ Test                                     Finding  Large       Small       Checks
 ``test_stop_reset_mid_readout``          none     66,753      40,362      Stop and reset in mid-readout with several
                                                                           subarrays, and an access in the first cycle after
                                                                           the reset
+``test_queued_count_clear``              none     363,927     364,255     Parallel hand, G = 3, fixed memory latency. The
+                                                                          last beat of group 2 falls 40 to 13 cycles before
+                                                                          a weight header, one cycle less per index, so its
+                                                                          frame command holds the information port while a
+                                                                          count clear is queued. Fails from offset 34 up on a
+                                                                          readout that gives the queued clear the group of
+                                                                          the next weight header
 ``test_split_held_both_halves``          none     34,138      30,512      The array split while both halves are held in
                                                                           READOUT, so the new subarray can open in neither
                                                                           half at once
