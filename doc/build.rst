@@ -846,80 +846,95 @@ not judged.
 8.5 Results
 -----------
 
-The figures measured are given in the following table. The layouts are of
-the release 1.1 RTL, whose hx_tile and hx_lta releases 1.2 to 1.4 did not
-change. The first small-build synthesis row is of the release 1.4 RTL with the
-beamformer (commit 95c3c0d). The other synthesis rows are of the release 1.3
-RTL (commit dcce3f9), because the large build was not synthesized on the
-release 1.4 RTL (Known Issues). Slack is the worst at the corner, in picoseconds, and each
-row names the target that produced it. No array was cut with
-``SYNTH_MOCK_LARGE_MEMORIES``.
+The figures measured are given in the following table. The synthesis rows
+are of the release RTL as it stands at commit db6a595, both builds at full
+size (``make synth`` on copies of main whose RTL and ``hx_xeng`` flow
+settings are those of db6a595). The layouts are of the release 1.1 RTL,
+which hx_tile and hx_lta have kept since. Slack is the worst at the corner,
+in picoseconds, and each row names the target that produced it. No array was
+cut with ``SYNTH_MOCK_LARGE_MEMORIES``.
 
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 Target                                     Cells      Area (um²)    WC setup  WC hold   BC setup  BC hold   DRC    Result
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 ``make pnr DESIGN=hx_tile``                37,036     4,702.4       881.7     69.7      1,127.2   19.8      0      pass
 ``make pnr DESIGN=hx_lta``                 61,775     7,709.9       25.9      64.7      444.1     20.2      0      pass
-``make synth BUILDS=small`` (1.4)          1,541,010  539,577.8     384.0     n/j       948.8     n/j       n/a    pass
-``make synth BUILDS=small`` (1.3)          944,946    444,857.4     269.2     n/j       943.4     n/j       n/a    pass
-``make synth BUILDS=large`` (1.3)          2,666,126  1,238,897.2   315.4     n/j       960.1     n/j       n/a    pass
+``make synth BUILDS=small``                1,539,912  539,511.4     311.1     n/j       989.6     n/j       n/a    pass
+``make synth BUILDS=large``                3,220,240  1,328,684.4   339.0     n/j       970.7     n/j       n/a    pass
 =========================================  =========  ============  ========  ========  ========  ========  =====  ======
 
 In the table, n/j marks hold before clock tree synthesis, which is not
-judged (the worst is -8.6 ps in the small build and -8.1 ps in the
-large build at WC, and -46.2 ps at BC in both). Every row is of the
-constraints of section 8.2, with the port delays referred to a register
-clock pin, and every port had both delays (1,175 data inputs and 1,311
-outputs in each build).
+judged (the worst is -7.9 ps at WC and -46.2 ps at BC in both builds). Every
+row is of the constraints of section 8.2, with the port delays referred to a
+register clock pin, and every port had both delays (1,176 data inputs and
+1,889 outputs in each build). The large build's synthesis took 59 minutes
+with 6 threads beside unit test runs, and the small build's 47 minutes with
+6 threads beside a ``.ci/run``, most of each in ABC's mapping of the
+flattened top level, which holds hx_beam. Every ``hx_xeng`` build holds its
+tiles at ``DIM`` = 16.
 
-The small build's synthesis of the release 1.4 RTL took 77 minutes with 4
-threads on a machine shared with eight test workers, most of it in ABC's
-mapping of the flattened top level, which now holds hx_beam. Its hold before
-clock tree synthesis, not judged, is -7.9 ps at WC and -46.2 ps at BC, and
-it checked 1,176 data inputs and 1,889 outputs for both port delays. Its ten
-worst setup path groups at WC are listed below.
+The ten worst setup path groups of each build at WC are given in the two
+tables below, the small build first. A group holds the paths between one
+start register (or port) and one end register, with bit and array indices
+merged. The groups are formed by ``syn/report.py`` from the 20,000 worst
+endpoints. The accumulator enables of ``hx_beam_mac`` (``sum_present_reg``
+and ``sum_first_reg``, each driving every accumulator flop) lead the small
+build and follow the SK pipeline of ``hx_ingest_sk`` in the large build. The
+worst group of each build is above +300 ps, so no path needed a fix in the
+RTL.
 
 =====  ========================================  ============================================  ==========  =====
 Rank   Start                                     End                                           Slack (ps)  Paths
 =====  ========================================  ============================================  ==========  =====
-1      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` imaginary accumulators         384.0       4,160
-2      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` real accumulators              384.0       4,250
-3      ``ingest.u_sk.beat_s2_reg``               ``ingest.u_sk.s2_reg``                        386.7       31
-4      ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.u_wfifo`` flops              393.9       1,024
-5      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    400.3       366
-6      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` imaginary accumulators         407.1       1,728
-7      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` real accumulators              408.4       1,638
-8      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              421.0       1,024
-9      ``ingest.u_config.check_reg``             ``ingest.u_config.timed_late_reg``            435.2       1
-10     ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``                446.1       22
+1      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` imaginary accumulators         311.1       4,015
+2      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` real accumulators              311.1       4,003
+3      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` imaginary accumulators         319.3       1,873
+4      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` real accumulators              326.6       1,885
+5      ``ingest.u_sk.beat_s2_reg``               ``ingest.u_sk.s2_reg``                        331.0       31
+6      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    350.1       332
+7      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``                390.6       38
+8      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    399.6       10
+9      ``beam.u_mac.sum_present_reg``            ``beam.u_mac.sum_present_reg``                412.9       1
+10     ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``                417.3       23
 =====  ========================================  ============================================  ==========  =====
 
-OpenSTA ``check_setup`` with the options below was run on the small
-release 1.4 netlist in the same way. It found no unclocked register, loop,
-multiple clock or generated clock fault, and 33 unconstrained endpoints, all
-on the reset tree: the D pins of the 17 engine reset copies and the 12 unit
-copies (hx_beam has its own), the synchronizer's second flop, and
-``s_axis_tready``, ``m_axi_rready`` and ``m_axi_bready``.
+=====  ========================================  ============================================  ==========  =====
+Rank   Start                                     End                                           Slack (ps)  Paths
+=====  ========================================  ============================================  ==========  =====
+1      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    339.0       342
+2      ``ingest.u_sk.beat_s2_reg``               ``ingest.u_sk.s2_reg``                        351.6       33
+3      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` imaginary accumulators         352.2       3,110
+4      ``beam.u_mac.sum_present_reg``            ``beam.u_mac`` real accumulators              360.6       3,163
+5      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` imaginary accumulators         378.4       2,778
+6      ``beam.u_mac.sum_first_reg``              ``beam.u_mac`` real accumulators              378.4       2,725
+7      ``tpg.wait_reg``                          ``tpg.t_reg``                                 398.8       30
+8      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              400.7       1,652
+9      ``ingest.write_data_reg``                 ``ingest.u_sk.power_reg``                     407.5       283
+10     ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.sat_event_reg``              435.4       1
+=====  ========================================  ============================================  ==========  =====
 
-The first synthesis attempt of the release 1.4 RTL stopped in Yosys, because
-the 1,024-entry phasor table of ``hx_beam_phasor`` was inferred as a 16 Kbit
-ROM, over the flow's 4,096-bit limit. The table now holds the cosine and sine
-of the first quadrant (two 256-entry tables of 7 bits) and rebuilds every
-entry by symmetry, and ``sw/gen_phasor.py`` checks all 1,024 entries against
-their definition.
+OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
+-multiple_clock -loops -generated_clocks`` was run by hand on both netlists,
+in the flow's ``run`` step (``RUN_SCRIPT``) with the design and constraints
+of ``make synth`` and the false path from the reset sources that its report
+script sets. It found no unclocked register, no loop, no multiple clock and
+no generated clock fault in either build. Every unconstrained endpoint lies
+on the reset tree that the false path takes out of timing: the D pins of the
+engine reset copies (17 per engine), the D pins of the unit copies of
+``hx_reset_copy`` (12 small, 15 large, hx_beam among them), the second flop
+of ``hx_reset_sync``, and the outputs ``s_axis_tready``, ``m_axi_rready``
+and ``m_axi_bready``, which are high outside reset and so depend on the
+reset alone. That makes 33 endpoints in the small build and 87 in the large
+build. The reset is asserted asynchronously and released through the
+synchronizer (Interface, section 7.1), and before placement only data pins
+are timed.
 
 The ``hx_tile`` layout is at ``DIM`` = 4, with the per-row reset copies of
 ``hx_reset_copy``, and its unit tag is 22 bits wide. It routed every net
 with no DRC violation, at 49.2% utilization, and checked 121 data inputs and
 93 outputs for both port delays. The run took 1 hour 52 minutes with 6
 threads on a machine shared with other builds, of which detailed routing
-took 63 minutes and peaked at 10.9 GB. The small build's synthesis of the
-release 1.3 RTL took about 30 minutes and the large build's about 33
-minutes, each with 4 threads on a machine shared with test runs, and the
-large one beside the build of the gate-level model. The release 1.2 RTL gave
-WC setup +375.1 ps (small, 904,620 cells) and +378.7 ps (large, 2,599,828
-cells). Every ``hx_xeng`` build holds its tiles at
-``DIM`` = 16.
+took 63 minutes and peaked at 10.9 GB.
 
 The ``hx_lta`` layout (``make pnr DESIGN=hx_lta``, small build, one engine)
 is of the release 1.1 RTL, on a copy of main at a5b4919, with the config of
@@ -955,78 +970,17 @@ Macro                   Small  Large  Unit
 ``fakeram7_256x256``    4      4      ``hx_readout`` data buffer
 ``fakeram7_256x256``    60     216    ``hx_wgt``, one per block pair, bank and half
 ``fakeram7_256x32``     3      3      ``hx_dump`` counts
+``fakeram7_256x32``     0      2      ``hx_beam_weights`` gain banks
 ``fakeregfile_128x64``  24     24     ``hx_lta`` read data buffer
 ``fakeregfile_64x64``   8      32     ``hx_lta`` contribution buffers
-Total                   147    375  
+``fakeregfile_64x64``   72     72     ``hx_beam_pack`` output FIFO
+``fakeregfile_32x46``   0      16     ``hx_beam_weights`` channel tables
+Total                   219    465
 ======================  =====  =====  ===========================================
 
-The ten worst setup path groups of each build at WC are given in the two
-tables below. A group holds the paths between one start register (or port)
-and one end register, with bit and array indices merged. The groups are
-formed by ``syn/report.py`` from the 20,000 worst endpoints. The small build
-comes first. The SK pipeline of ``hx_ingest_sk`` and the write FIFO of
-hx_lta still hold most of the list. Release 1.3 adds two groups: the frame
-counter of hx_tpg (``wait_reg`` to ``t_reg``), which leads the small build at
-+269.2 ps, and the rule 11 check of timed commits in ``hx_ingest_config``
-(``check_reg`` to ``timed_late_reg``, rank 10 in both builds). The worst group
-of each build is above +260 ps, so no path needed a fix in the RTL. hx_lta
-has not changed since release 1.1, and its write FIFO groups moved again
-(+293.7 ps small, +349.4 ps large, against +454.1 ps and +474.9 ps in release
-1.2). The cause was not looked into.
-
-=====  ========================================  ============================================  ==========  =====
-Rank   Start                                     End                                           Slack (ps)  Paths
-=====  ========================================  ============================================  ==========  =====
-1      ``tpg.wait_reg``                          ``tpg.t_reg``                                 269.2       32
-2      ``lta.u_datapath.l1_contribution_reg``    ``lta.u_datapath.u_wfifo`` flops              293.7       768
-3      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                        333.7       51
-4      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    358.4       776
-5      ``ingest.u_sk.hold_lower_reg``            ``ingest.u_sk.lower_part_reg``                376.6       70
-6      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              378.2       1,280
-7      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    390.3       20
-8      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``                398.8       17
-9      ``ingest.u_sk.level2_s1_reg``             ``ingest.u_sk.level3_s2_reg``                 415.8       83
-10     ``ingest.u_config.check_reg``             ``ingest.u_config.timed_late_reg``            416.0       1
-=====  ========================================  ============================================  ==========  =====
-
-=====  ========================================  ============================================  ==========  =====
-Rank   Start                                     End                                           Slack (ps)  Paths
-=====  ========================================  ============================================  ==========  =====
-1      ``ingest.u_sk.beat_s1_reg``               ``ingest.u_sk.s2_reg``                        315.4       44
-2      ``ingest.u_sk.power_reg``                 ``ingest.u_sk.entry2_reg``                    321.7       720
-3      ``tpg.wait_reg``                          ``tpg.t_reg``                                 335.6       32
-4      ``lta.u_datapath.l1_old_reg``             ``lta.u_datapath.u_wfifo`` flops              349.4       1,408
-5      ``ingest.u_sk.square_reg``                ``ingest.u_sk.lower_part_reg``                391.1       27
-6      ``ingest.write_data_reg``                 ``ingest.u_sk.power_reg``                     401.7       308
-7      ``ingest.in_data_reg``                    ``ingest.u_window.lookup_anchor_diff_reg``    403.5       16
-8      ``ingest.u_sk.hold_upper_reg``            ``ingest.u_sk.upper_part_reg``                408.4       38
-9      ``ingest.u_sk.level1_s1_reg``             ``ingest.u_sk.level2_s2_reg``                 424.3       132
-10     ``ingest.u_config.check_reg``             ``ingest.u_config.timed_late_reg``            424.8       1
-=====  ========================================  ============================================  ==========  =====
-
-OpenSTA ``check_setup -verbose -unconstrained_endpoints -no_clock
--multiple_clock -loops -generated_clocks`` was run on both netlists of the
-release 1.3 RTL, in the flow's ``run`` step with the design and constraints of
-``make synth`` and the false path from the reset sources that its report
-script sets. It found no unclocked register, no loop, no multiple clock and
-no generated clock fault in either build. It found 32 unconstrained endpoints
-in the small build, every one of them on the reset tree that the false path
-takes out of timing: the D pins of the 17 reset copies of the tile engine and
-the 11 unit copies of ``hx_reset_copy``, the second flop of
-``hx_reset_sync``, and the three outputs ``s_axis_tready``,
-``m_axi_rready`` and ``m_axi_bready``, which are high outside reset and so
-depend on the reset alone. The large build had 86 of the same kinds: 68
-engine reset copies (17 in each of four engines), 14 unit copies, the
-synchronizer flop and the same three outputs. The reset is asserted
-asynchronously and released through the synchronizer (Interface, section
-7.1), and before placement only data pins are timed. The check reported
-nothing on the release 1.0 netlist and earlier ones, in runs whose
-constraints were not recorded, and it was not run on the release 1.1 or 1.2
-netlists.
-
-The release 1.0 RTL gave WC setup slacks of +626.6 ps (small, 762,686 cells)
-and +560.6 ps (large, 2,438,102 cells), and its hx_tile layout +797.7 ps
-with 37,061 cells.
+The counts are those of the instances in the two netlists of the table
+above. In the small build the gain banks and channel tables of
+``hx_beam_weights`` are 4,096 bits or less and stay in flops.
 
 8.6 Timing Fixes and Findings
 -----------------------------
