@@ -41,13 +41,6 @@ No test in ``dv/known_failures.txt`` fails at present.
 
    * - Figure
      - State
-   * - Large build synthesis of release 1.4
-     - ``make synth BUILDS=large`` was not run on the release 1.4 RTL. The
-       small build's synthesis of the beam RTL took 77 minutes here beside
-       the test runs (1,541,010 cells, against 944,946 in release 1.3), so
-       the large build's, at more than two hours, did not fit in the time
-       left for the release. The large build's figures in the README are of
-       the release 1.3 RTL.
    * - Layout of hx_beam
      - ``make pnr DESIGN=hx_beam`` was not run. The unit did not exist at
        the start of the work, and the small build's synthesis and the CI
@@ -67,26 +60,24 @@ No test in ``dv/known_failures.txt`` fails at present.
        while reading the netlist. It was not repeated, and ``make
        gate-test`` was not run. The gate-level figures in the README are of
        the release 1.3 netlist.
-   * - Unconstrained endpoints on the release 1.3 netlists
-     - OpenSTA ``check_setup`` on both netlists of the release 1.3 RTL
-       found no unclocked register and no loop, and 32 (small) and 86
-       (large) unconstrained endpoints, every one on the reset tree that
-       the false path from the reset sources takes out of timing: the D pins
-       of the reset copies, the synchronizer's second flop and the three
-       readies that depend on the reset alone (Build and Test, section 8.5).
-       It was not run on the release 1.1 or 1.2 netlists. On the small
-       release 1.4 netlist it found 33 of the same kinds, one more for the
-       reset copy of hx_beam. The large release 1.4 netlist was not made.
+   * - Unconstrained endpoints
+     - OpenSTA ``check_setup`` on both netlists of the release RTL found no
+       unclocked register and no loop, and 33 (small) and 87 (large)
+       unconstrained endpoints, every one on the reset tree that the false
+       path from the reset sources takes out of timing: the D pins of the
+       reset copies, the synchronizer's second flop and the three readies
+       that depend on the reset alone (Build and Test, section 8.5). The
+       check is run by hand, not by a make target.
    * - hx_lta slack in synthesis
-     - hx_lta has not changed since release 1.1, but its write FIFO groups
-       moved from outside the ten worst of the release 1.1 netlists (whose
-       tenth had +837.8 ps small and +760.6 ps large) to +454.1 ps and
-       +474.9 ps in release 1.2 and +293.7 ps (small) and +349.4 ps (large)
-       at WC in release 1.3. The slack is still positive, and the cause was
+     - hx_lta has not changed since release 1.1, but the slack of its write
+       FIFO groups at WC differs from netlist to netlist: outside the ten
+       worst in release 1.1, then between +293.7 ps and +474.9 ps, and
+       +400.7 ps in the large build of the release RTL (outside the ten
+       worst of the small build). The slack is positive, and the cause was
        not looked into.
-   * - Gate-level and synthesis runs beside other work
-     - The release 1.3 synthesis, ``check_setup`` and gate-level runs
-       shared the machine with test runs and a ``.ci/run``, so their run
+   * - Synthesis runs beside other work
+     - The synthesis of the large build shared the machine with unit test
+       runs and that of the small build with a ``.ci/run``, so their run
        times are not those of an idle machine.
    * - Formal proof of hx_lta
      - The hazard-ordering proof of ``hx_lta_issue`` is bounded (depth 17 at
@@ -120,13 +111,14 @@ reasoning, and have no failing test.
      - hx_beam copies each finished accumulator set into a holding register,
        so that the next pair's reads never stall (11,776 flops beside the
        accumulators, hx_beam datasheet, section 8). With the 128 products
-       the small build grew from 944,946 to 1,541,010 cells in synthesis.
+       the small build grew from 944,946 to 1,539,912 cells in synthesis.
    * - Beam accumulator enables
      - ``sum_present_reg`` of ``hx_beam_mac`` reaches 8,410 accumulator
-       flops, the worst path groups of the small build's synthesis (+384.0
-       ps at WC), and ``sum_first_reg`` starts the next beam groups (+407.1
-       ps). Synthesis has ideal wires and no buffering, so a layout would
-       need to buffer or replicate these flops.
+       flops, the worst path groups of the small build's synthesis (+311.1
+       ps at WC, +352.2 ps in the large build), and ``sum_first_reg``
+       starts the next beam groups (+319.3 ps and +378.4 ps). Synthesis has
+       ideal wires and no buffering, so a layout would need to buffer or
+       replicate these flops.
    * - Beam tests
      - Target 1 at 8 bits with beams is measured over 2 frame periods, not
        the 4 of the 8-bit target 1 tests. Finding 32's back-to-back passes
@@ -482,3 +474,22 @@ reasoning, and have no failing test.
        testbench at about 23% and 37%. Trimming the per-cycle Python work
        saved no measurable time, and the remaining simulated cycles are
        mostly those the tests' purposes need (Verification, section 8.4).
+   * - Queued count clear test
+     - ``test_top_readout_clear.py`` makes a weight header wait for the
+       queued count clear of the group before it by placing the last
+       packet of group 2 at 13 to 40 cycles before that header. It logs the
+       wait but does not assert it, because the specification gives no such
+       timing, so a later change of readout timing could leave the hazard
+       unreached while the test still passes. On the readout that loaded
+       the clear's group while waiting, the test failed from an offset of
+       34 cycles on.
+   * - Older packets near 2^31
+     - A packet whose t is exactly 2^31 from the commit time before the
+       newest has no serial order against it. The RTL and both models count
+       it as older and so ``LATE``, and no test sends one.
+   * - Completion port of hx_lta_pack
+     - The completion register reloads at every completed burst without
+       waiting for its ready, safe by the timing bound of the hx_lta
+       datasheet. A bound handshake checker now guards it, but the two
+       planted faults tried were stopped first by other assertions, so that
+       checker has not been seen to fire (hx_lta datasheet, section 9.4).
