@@ -159,8 +159,8 @@ Every figure below names the make target and the test that measured it.
 | Drain acceptance of hx_lta_pack (reserved cells and open bursts find ready high), skip inputs free | proved | proved (k-induction, depth 4) | `make formal` |
 | Record rules of hx_dump (a record opens only when FREE, no two busy records of a half meet) | proved | proved at the large build's size (k-induction, depth 3), covers reached at a reduced size | `make formal` |
 | Protocol models of hx_lta, of the drain reservation and of the subarray records | no error | no error (394, 643,288, 1,658,924 and 1,303,649 states; the pipeline model took 261 s of its 300 s limit) | `make model` |
-| Small build synthesis at 480 MHz, release 1.4 | no negative setup slack at the slow corner | WC setup +384.0 ps, 1,541,010 cells | `make synth BUILDS=small` |
-| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | not run on the release 1.4 RTL (Known Issues); release 1.3: WC setup +315.4 ps, 2,666,126 cells, 375 macros | `make synth BUILDS=large` |
+| Small build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +311.1 ps, 1,539,912 cells, 219 macros | `make synth BUILDS=small` |
+| Large build synthesis at 480 MHz | no negative setup slack at the slow corner | WC setup +339.0 ps, 3,220,240 cells, 465 macros | `make synth BUILDS=large` |
 | hx_beam layout, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not run (Known Issues) | `make pnr DESIGN=hx_beam` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
@@ -168,17 +168,13 @@ Every figure below names the make target and the test that measured it.
 | Top-level tests on the release 1.3 small netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets), the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) and the Walsh `test_walsh_weights` (p = 3, B = 7, K = 128) passed | `make gate-test` |
 | Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | not passed on the release 1.4 netlist (Icarus stopped at 16 GB, Known Issues); release 1.3: all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
-The layout and the gate-level checks run outside CI. The small build's
-synthesis figure is of the release 1.4 RTL (commit 95c3c0d), whose worst
-setup groups are the accumulator enables of `hx_beam_mac`, with positive
-slack, and OpenSTA `check_setup` on that netlist found 33 unconstrained
-endpoints, all on the reset tree (Build and Test, section 8.5). The large
-build's synthesis and the gate-level figures are of the release 1.3 RTL
-(commit dcce3f9), whose worst setup groups were the frame counter of
-`hx_tpg` (small build) and the SK pipeline of `hx_ingest_sk` (large build),
-all with positive slack. On the release 1.3 netlists OpenSTA
-`check_setup` found no unclocked register, and its unconstrained endpoints
-(32 small, 86 large) all lie on the reset tree (Build and Test, section 8.5).
+The layout and the gate-level checks run outside CI. Both synthesis figures
+are of the release RTL at commit db6a595, at full size. The worst setup
+groups are the accumulator enables of `hx_beam_mac` (small build) and the SK
+pipeline of `hx_ingest_sk` (large build), all with positive slack. OpenSTA
+`check_setup`, run by hand on both netlists, found no unclocked register or
+loop, and its unconstrained endpoints (33 small, 87 large) all lie on the
+reset tree (Build and Test, section 8.5).
 The layouts are of the release 1.1 RTL, which neither laid-out unit has
 changed since. `hx_tile` is
 laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
@@ -231,16 +227,18 @@ prints its result and wall-clock time, and `make ci` fails at the end when
 any stage failed. The runner builds the models first and then runs the
 suites, each in order of measured cost (Build and Test, section 4.2).
 
-The release 1.4 run is `.ci/run` of commit 48e1edd (the release's RTL,
-tests and mutant table) on a clean clone with an empty `HOME`, on the 8-core
-machine shortly after the other work had stopped. Its lint passed in 42 s,
-`make test` passed in 1,727 s with 796 passed and 0 failed, `make coverage`
-passed (lines 99.98% and branches 99.7% large, 99.9% and 99.6% small, every
-cover point hit), and `make elab` passed on both builds with no flop array
-above 4,096 bits. `make mutants` passed in 347 s (101 rows, 94 killed, 5
-equivalent, 2 waived), `make formal` passed, and `make ci` passed in 2,125 s
-(35.4 minutes). The two-core time of release 1.4 was not measured (Known
-Issues).
+The latest run is `.ci/run` of commit db6a595 (the release RTL with the
+mends of the frame count clear and of older packets, their tests and the
+mutant table) on a clean clone with an empty `HOME`, on the 8-core machine
+beside the small build's synthesis. Its lint passed in 27 s, `make test`
+passed in 914 s with 804 passed and 0 failed, `make coverage` passed (lines
+4,379 of 4,380 and branches 2,245 of 2,251 large, 4,373 of 4,378 and 2,239
+of 2,249 small, every cover point hit), and `make elab` passed on both
+builds with no flop array above 4,096 bits. `make mutants` passed in 243 s
+(101 rows, 94 killed, 5 equivalent, 2 waived), `make formal` passed, and
+`make ci` passed in 1,189 s (19.8 minutes). The earlier release 1.4 run of
+48e1edd on the idle machine took 2,125 s. The two-core time of release 1.4
+was not measured (Known Issues).
 
 The runs below are `.ci/run` on clean clones of main with an empty `HOME`
 (`env -i PATH=$PATH HOME=<empty folder> bash .ci/run`) on an 8-core,
