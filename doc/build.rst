@@ -1204,9 +1204,10 @@ checked as given in the following table.
 Outputs                                     Rule
 ==========================================  ====================================
 ``s_axis_tready``, ``m_axis_tvalid``,       0 at every sample while ``rst_n``
-``m_axi_awvalid``, ``m_axi_wvalid``,        is low, 0 or 1 at every sample
-``m_axi_bready``, ``m_axi_arvalid``,        after it rises
-``m_axi_rready``, ``s_axil_awready``,
+``m_axis_beam_tvalid``, ``m_axi_awvalid``,  is low, 0 or 1 at every sample
+``m_axi_wvalid``, ``m_axi_bready``,         after it rises
+``m_axi_arvalid``, ``m_axi_rready``,
+``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_bvalid``,
 ``s_axil_arready``, ``s_axil_rvalid``
 ``irq``                                     0 or 1 at the last sample in reset
@@ -1215,6 +1216,23 @@ Outputs                                     Rule
 
 9.3 Results
 -----------
+
+``gate-reset`` passed on the small build's netlist of the release RTL
+(1,539,912 cells, 219 macros, from ``make synth BUILDS=small`` on a copy of
+main at 0fdf3d1, whose RTL is that of db6a595). Every valid and ready was 0
+from the first sample in reset, ``irq`` was 0 from the first sample, and all
+14 outputs of section 9.2 stayed known
+for the 256 cycles after release. The target took 4 minutes 56 s, compile
+and run, on an otherwise idle machine, and Icarus peaked at 16.0 GB while it
+compiled the netlist.
+
+``gate-test`` did not finish on that netlist. It was started with six
+compile jobs (``GATE_JOBS=6``) on the otherwise idle machine and stopped by
+hand after 94 minutes, while Verilator was still converting the top-level
+model, which had taken 90 minutes of CPU time and 10 GB at that point (two
+Verilator processes held about 21 GB together). No test ran, so the
+gate-level test figures below are of the release 1.3 netlist (Known
+Issues).
 
 The results on the small build's netlist of the release 1.3 RTL (944,946
 cells, 147 macros, from ``make synth BUILDS=small`` on a copy of main at

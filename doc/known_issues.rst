@@ -51,15 +51,15 @@ No test in ``dv/known_failures.txt`` fails at present.
        for release 1.4. The beam suites add about 25 CPU-minutes of tests
        and 20 mutant rows to the 50.4 minutes of release 1.3, so the figure
        is expected near 70 minutes but is not measured.
-   * - Gate-level checks of release 1.4
-     - ``make gate-test`` now includes ``test_beam_random_4bit`` and
-       ``make gate-reset`` has ``m_axis_beam_tvalid`` among its outputs, but
-       neither passed on the release 1.4 netlist. ``make gate-reset`` was
-       started on the small netlist of 95c3c0d (1,541,010 cells) beside a
-       ``.ci/run``, and the kernel stopped Icarus when it had taken 16 GB
-       while reading the netlist. It was not repeated, and ``make
-       gate-test`` was not run. The gate-level figures in the README are of
-       the release 1.3 netlist.
+   * - Gate-level test of release 1.4
+     - ``make gate-test`` (five tests, ``test_beam_random_4bit`` among them)
+       did not finish on the small netlist of the release RTL (1,539,912
+       cells). It was stopped after 94 minutes with Verilator still
+       converting the top-level model (90 CPU-minutes, about 21 GB in two
+       processes), so no test ran. The release 1.3 netlist (944,946 cells)
+       took 41 minutes in all. The gate-level test figures in the README are
+       of the release 1.3 netlist. ``make gate-reset`` passed on the release
+       netlist.
    * - Unconstrained endpoints
      - OpenSTA ``check_setup`` on both netlists of the release RTL found no
        unclocked register and no loop, and 33 (small) and 87 (large)

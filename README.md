@@ -164,9 +164,9 @@ Every figure below names the make target and the test that measured it.
 | hx_beam layout, small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not run (Known Issues) | `make pnr DESIGN=hx_beam` |
 | hx_tile at DIM 4, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +881.7 ps (WC), worst hold +19.8 ps (BC), 37,036 cells | `make pnr DESIGN=hx_tile` |
 | hx_lta, small build, ASAP7, 480 MHz | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | routed, 0 DRC, worst setup +25.9 ps (WC), worst hold +20.2 ps (BC), 61,775 cells, on the release 1.1 RTL, which hx_lta still has | `make pnr DESIGN=hx_lta` |
-| Top-level tests on the small build's netlist | bit-exact | not passed on the release 1.4 netlist (Known Issues); release 1.3 below | `make gate-test` |
+| Top-level tests on the small build's netlist | bit-exact | not finished on the netlist of the release RTL (Verilator's model build stopped after 94 minutes, Known Issues); release 1.3 below | `make gate-test` |
 | Top-level tests on the release 1.3 small netlist | bit-exact | `test_random_g1_n0` (six packets), the two-subarray `test_commit_refusals` (ten packets), the SK `test_sk_tone_burst_4bit` (two packets flagged, `SK_STATUS`, cause and `irq`) and the Walsh `test_walsh_weights` (p = 3, B = 7, K = 128) passed | `make gate-test` |
-| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | not passed on the release 1.4 netlist (Icarus stopped at 16 GB, Known Issues); release 1.3: all 13 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
+| Reset from X, small build netlist in Icarus | every valid, ready and `irq` known on leaving reset | pass on the netlist of the release RTL: all 14 known, and every valid and ready low from the first sample in reset | `make gate-reset` |
 
 The layout and the gate-level checks run outside CI. Both synthesis figures
 are of the release RTL at commit db6a595, at full size. The worst setup
@@ -174,7 +174,10 @@ groups are the accumulator enables of `hx_beam_mac` (small build) and the SK
 pipeline of `hx_ingest_sk` (large build), all with positive slack. OpenSTA
 `check_setup`, run by hand on both netlists, found no unclocked register or
 loop, and its unconstrained endpoints (33 small, 87 large) all lie on the
-reset tree (Build and Test, section 8.5).
+reset tree (Build and Test, section 8.5). The reset check from X is of the
+small netlist of that RTL, and the gate-level test figures are of the release
+1.3 netlist, because the model build of the new netlist did not finish
+(Known Issues).
 The layouts are of the release 1.1 RTL, which neither laid-out unit has
 changed since. `hx_tile` is
 laid out at a reduced size (`DIM` = 4, 37,036 cells after layout), because each tile
